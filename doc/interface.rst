@@ -1,0 +1,539 @@
+==============================================
+Transept-LLC Interface Specification
+==============================================
+
+.. sectnum::
+
+Overview
+========
+
+Transept-LLC is a 16 MB shared last-level cache for 16 cores, built from 16 slices of 1 MB.
+Each slice holds 1,024 sets of 16 ways with 64-byte lines and keeps an inclusive MESI directory for the 16 cores.
+Cores reach the slices over a mesh, memory sits behind four AXI4 master ports, I/O agents use one I/O-coherent AXI4 slave port, and software uses an APB4 register file.
+All ports are synchronous to one clock, ``clk_i``, with a target frequency of 384 MHz.
+
+This document specifies everything that is seen at the ports and in the registers.
+The types and widths named here are those of the package ``tsp_pkg`` (``rtl/pkg/tsp_pkg.sv``).
+
+Names and addresses
+===================
+
+Physical addresses (PA) are 48 bits.
+Cores and the cache use a 56-bit on-chip name for every line.
+A page's original color (OPC) is PA bits [19:12].
+A name carries the OPC in its shadow bits [55:48] and the page's current color in bits [19:12].
+The fields of a name are given in the following table.
+
+============  ==========================================================
+Name bits     Content
+============  ==========================================================
+[55:48]       shadow, the original color (PA[19:12])
+[47:20]       PA[47:20]
+[19:16]       slice that holds the line (upper half of the current color)
+[15:12]       color within the slice (lower half of the current color)
+[11:6]        line within the page
+[5:0]         byte within the line, not used by the cache
+============  ==========================================================
+
+The PA of a name is ``{name[47:20], name[55:48], name[11:0]}``.
+An unmoved page has its shadow equal to its color, so its name equals its PA with the color bits copied into the shadow.
+Every message that carries a line carries the line name, name bits [55:6] (``tsp_line_t``, 50 bits).
+The set index within a slice is name bits [15:6].
+Memory only ever sees a PA, never a name.
+
+Cores obtain the current color of a page only from a ``TtLookup`` answer or from a ``SnpRename`` snoop (section `Core agent obligations`_).
+A page that has never moved has no translation-table entry, and its current color is its original color.
+
+Clock, reset and initialization
+===============================
+
+The block has one clock domain.
+APB, mesh, memory and I/O ports all run on ``clk_i``.
+
+================  =====  ==============================================================
+Signal            Dir    Description
+================  =====  ==============================================================
+``clk_i``         in     clock, 384 MHz target
+``rst_ni``        in     asynchronous active-low reset, deasserted through a synchronizer
+``irq_o``         out    interrupt, active high, level
+================  =====  ==============================================================
+
+Reset clears all control state: queues, MSHRs, the writeback buffer, the snoop engine, the replay queue, counters, registers and the fault log.
+RAM contents are not reset.
+Because there is a single clock domain, a reset always resets the whole block, including the APB register file.
+
+After reset each slice writes every tag row as invalid, its four banks in parallel, and the translation table clears its sets.
+Until initialization has ended, the mesh REQ, SRSP and DN ports, the memory ports and the I/O slave accept nothing (every ready is low and no valid is raised).
+``STATUS.INIT_DONE`` shows the end of initialization.
+APB is available during initialization.
+A request presented in the first cycle after initialization ends is accepted and served normally.
+
+Mesh ports
+==========
+
+Each slice k has one REQ input, one SRSP input and one DN output, each a valid/ready channel carrying a packed struct.
+A transfer takes place in a cycle in which valid and ready are both high.
+A sender never withdraws or changes a message while it waits for ready.
+The ports are arrays indexed by slice.
+
+=======================  =====  ===================  ===============================================
+Signal                   Dir    Type                 Description
+=======================  =====  ===================  ===============================================
+``mesh_req_valid_i``     in     [16]                 core-to-slice requests
+``mesh_req_ready_o``     out    [16]
+``mesh_req_i``           in     ``tsp_req_msg_t``    request message
+``mesh_srsp_valid_i``    in     [16]                 snoop responses
+``mesh_srsp_ready_o``    out    [16]                 high once initialization has ended
+``mesh_srsp_i``          in     ``tsp_srsp_msg_t``   snoop response message
+``mesh_dn_valid_o``      out    [16]                 slice-to-core responses and snoops
+``mesh_dn_ready_i``      in     [16]
+``mesh_dn_o``            out    ``tsp_dn_msg_t``     response or snoop message
+=======================  =====  ===================  ===============================================
+
+The mesh itself is outside the block.
+It delivers messages in order for each (core, slice, channel) triple and copies a snoop to every core in its target vector.
+Core k and slice k share mesh position (k mod 4, k div 4).
+
+REQ messages
+------------
+
+The fields of ``tsp_req_msg_t`` are listed below.
+
+=============  ========  ========================================================================
+Field          Bits      Content
+=============  ========  ========================================================================
+``op``         3         ``tsp_req_op_e``
+``src``        4         sending core
+``txn_id``     8         the core's transaction ID, returned in the response
+``part``       4         the core's partition ID
+``line``       50        line name (for ``TtLookup``, the PA line address in the low 42 bits)
+``snp_tag``    7         for ``RenameAck``, the tag of the ``SnpRename`` being acknowledged
+``poison``     8         one bit per 64-bit word of ``data``
+``data``       512       line data for ``WriteBack``
+=============  ========  ========================================================================
+
+The request operations are given in the following table.
+
+==================  ===========================================================================================
+Operation           Meaning
+==================  ===========================================================================================
+``RdShared``        read for a load, the line is absent in the L1
+``RdUnique``        read for a store, the line is absent in the L1
+``Upgrade``         store to a line held in S
+``WriteBack``       eviction of an M line, with data and poison
+``Evict``           eviction of an E line, no data
+``RenameAck``       the core has renamed every structure that held the page named by a ``SnpRename``
+``TtLookup``        the current color of a page, sent to the slice at the core's own mesh position
+==================  ===========================================================================================
+
+An S line is evicted silently.
+The directory's sharer vector is therefore a superset of the L1 copies, while the owner (a core holding E or M) is exact.
+
+SRSP messages
+-------------
+
+The fields of ``tsp_srsp_msg_t`` are listed below.
+A core sends exactly one SRSP message to the snooping slice for every snoop it receives, echoing ``snp_tag``.
+
+=============  ========  ===================================================================
+Field          Bits      Content
+=============  ========  ===================================================================
+``src``        4         responding core
+``snp_tag``    7         the snoop's tag
+``has_data``   1         the core held the line dirty (M, or in its writeback buffer)
+``poison``     8         per-word poison of ``data``
+``data``       512       the dirty line
+=============  ========  ===================================================================
+
+SRSP is always accepted once initialization has ended.
+
+DN messages
+-----------
+
+Responses and snoops of one slice share its DN channel.
+A response has exactly one bit set in ``target``.
+A snoop has one or more.
+The fields of ``tsp_dn_msg_t`` are listed below.
+
+=============  ========  ==========================================================================
+Field          Bits      Content
+=============  ========  ==========================================================================
+``op``         3         ``tsp_dn_op_e``
+``target``     16        destination cores
+``txn_id``     8         the request's transaction ID (responses)
+``snp_tag``    7         snoop tag (snoops), to be echoed in the SRSP message
+``grant``      2         granted state for ``Data`` (``GRANT_S`` or ``GRANT_E``)
+``line``       50        line name (snoops); for ``SnpRename``, any line of the page's old name
+``color``      8         ``TtResp``: current color; ``SnpRename``: the page's new color
+``poison``     8         per-word poison of ``data``; a set bit marks an uncorrectable word
+``data``       512       line data (``Data``)
+=============  ========  ==========================================================================
+
+The DN operations are given in the following table.
+
+=================  ===================================================================================
+Operation          Meaning
+=================  ===================================================================================
+``Data``           line data with the granted state
+``Ack``            completion without data (``Upgrade``, ``WriteBack``, ``Evict``)
+``Error``          the request was refused: partition violation, uncorrectable tag error, memory error
+``Retry``          the request was not accepted for service and changed nothing; send it again later
+``TtResp``         answer to ``TtLookup`` with the page's current color
+``SnpInv``         invalidate the line; return the data if it is dirty
+``SnpShr``         an owner goes to S; return the data if it is dirty
+``SnpRename``      rename the page: old name in ``line``, new color in ``color``
+=================  ===================================================================================
+
+Service rules of a slice
+========================
+
+The slice that holds a line's name is its home.
+A request is served in the order of its lookup in the home slice.
+The outcome of each request is given below, where "others" means every core other than the requester.
+
+==========================  ===================================  ====================================================
+Request                     Directory state                      Outcome
+==========================  ===================================  ====================================================
+``RdShared``                miss                                 memory read, ``Data`` E, requester becomes owner
+``RdShared``                hit, no owner, no other sharer       ``Data`` E, requester becomes owner
+``RdShared``                hit, no owner, other sharers         ``Data`` S, requester added to the sharers
+``RdShared``                hit, other owner                     ``SnpShr`` to the owner, dirty data kept in the LLC,
+                                                                 ``Data`` S, owner cleared
+``RdUnique``                miss                                 memory read, ``Data`` E
+``RdUnique``                hit                                  ``SnpInv`` to all other sharers, dirty data kept,
+                                                                 ``Data`` E, requester sole sharer and owner
+``Upgrade``                 requester is a sharer                ``SnpInv`` to all other sharers, ``Ack``,
+                                                                 requester sole sharer and owner
+``Upgrade``                 requester is not a sharer            served as ``RdUnique``
+``WriteBack``               requester is the owner               data written, line dirty, owner and the
+                                                                 requester's sharer bit cleared, ``Ack``
+``WriteBack``               otherwise                            ``Ack``, data dropped, nothing changes
+``Evict``                   requester is the owner               owner and the requester's sharer bit cleared, ``Ack``
+``Evict``                   otherwise                            ``Ack``, nothing changes
+==========================  ===================================  ====================================================
+
+A ``Data`` response from a hit carries the LLC copy, or the dirty data that the snooped owner returned.
+A granted E line may be written by the core without telling the slice.
+A miss chooses a victim way.
+A victim that is dirty or has sharers is moved to the writeback buffer, which sends ``SnpInv`` to every sharer (back-invalidation), takes the newest dirty data and writes memory if the line is dirty.
+No memory read of a line is issued while a writeback of that line has not received its write response.
+
+Replacement and classification
+------------------------------
+
+Replacement is SRRIP with a 2-bit RRPV per way.
+A filled line is inserted at 2, a hit promotes to 0, and the victim is the lowest-numbered way at 3, after aging every way of the set by one until a way reaches 3.
+The choice ignores whether a way is busy.
+If the chosen way is busy, or the requested line still has a writeback entry, the request waits, and every later request to the same set waits behind it.
+A request is classified as a hit when its tag matches a valid way (busy or not) at its first lookup, otherwise as a miss.
+Replacement state and the hit and miss counters are updated at the first lookup only.
+The sequence of hits and misses of a set therefore depends only on the order of the requests to that set.
+
+Partition check
+---------------
+
+Every request carries a 4-bit partition ID.
+For ``RdShared``, ``RdUnique``, ``Upgrade`` and every I/O request, the slice looks up bit c of ``PART_MASK[p]``, where p is the partition and c the name's current color.
+A request whose bit is clear gets an ``Error`` response (an I/O request gets SLVERR), a fault record of kind ``PART_VIOL`` is logged, and no lookup or allocation takes place.
+``WriteBack``, ``Evict``, ``RenameAck`` and ``TtLookup`` are never checked, so a mask change cannot lose dirty data.
+
+Core agent obligations
+======================
+
+A core, and the testbench's core agent, must obey the following rules.
+The block's correctness depends on them.
+
+#. DN and SRSP are never made to wait on REQ.
+#. A core never sends a request for a line while an earlier request of its own for that line has no final response.
+   ``Retry`` is not final: the retried request is sent again, under the name the core then holds, before any later request for that line.
+#. Responses are matched by ``txn_id``, not by name.
+#. A snoop that finds the line in the core's writeback buffer (a ``WriteBack`` sent but not yet acknowledged) is answered from that buffer with ``has_data`` set.
+   The slice then acknowledges the ``WriteBack`` as stale.
+#. A snoop for a line the core does not hold is answered without data.
+#. ``SnpShr`` leaves an M or E line in S.
+   ``SnpInv`` leaves the line invalid.
+#. A core forms a name only from a TLB entry filled by ``TtLookup`` or renamed by ``SnpRename``.
+   An unmoved page's ``TtResp`` gives its original color.
+#. On ``SnpRename``, the core renames every structure that holds a name of the page: L1 lines, miss entries, writeback buffer, store buffer, TLB and a pending TLB refill.
+   It then sends ``RenameAck`` on REQ to the snooping slice, behind every earlier request it sent there.
+#. Poison bits received with data are kept with the line and returned with it in ``WriteBack`` and SRSP data.
+   A store that overwrites a whole 64-bit word clears that word's bit.
+
+Ordering
+========
+
+The following table gives the outcome wherever requests can meet on one line or resource.
+
+============================================================  ======================================================
+Case                                                          Outcome
+============================================================  ======================================================
+Two cores' requests for one line in one slice                 served in the order of their lookups, which is free;
+                                                              every core sees one coherence order per line
+A response and a later snoop of the same line to one core     the response arrives first (one ordered DN channel)
+A ``WriteBack`` crossing a snoop of the same line             the snoop is answered from the writeback buffer, the
+                                                              ``WriteBack`` is then stale and acknowledged
+An ``Upgrade`` whose S copy was invalidated on the way        served as ``RdUnique``
+A core's requests to different lines                          may complete in any order
+I/O writes with the same AXI ID to one line                   take effect in issue order
+I/O requests with different IDs                               free order
+A request for a set with an older waiting request            waits behind it, in arrival order
+Fault records from several slices in one cycle                logged in a free order
+============================================================  ======================================================
+
+Memory master ports
+===================
+
+Four AXI4 master ports connect memory.
+Port p serves slices 4p to 4p+3.
+Every transfer is one 64-byte beat: ``AxLEN`` = 0, ``AxSIZE`` = 6, ``AxBURST`` = INCR, full ``WSTRB``, ``WLAST`` = 1.
+``AxCACHE`` is 0011 (normal, non-cacheable, bufferable), ``AxPROT`` is 000 and ``AxQOS`` is 0.
+The ID is {slice within the port (2 bits), entry (5 bits)}, the entry being an MSHR for reads and a writeback-buffer entry for writes.
+The address is the PA rebuilt from the line name.
+``WUSER`` and ``RUSER`` carry one poison bit per 64-bit word (bit w for bytes [8w+7:8w]).
+R and B are always accepted once initialization has ended.
+An error response (SLVERR or DECERR) on a read completes the miss with ``Error`` (SLVERR on I/O), logs ``MEM_RD_ERR``, and the line is not allocated.
+An error on a write logs ``MEM_WR_ERR``.
+
+Each port's signals are arrays indexed by port.
+
+===================  =====  =====  ======================  ===================  =====  =====
+Signal               Dir    Bits   Signal                  Dir                  Bits
+===================  =====  =====  ======================  ===================  =====  =====
+``m_axi_awvalid_o``  out    1      ``m_axi_arvalid_o``     out                  1
+``m_axi_awready_i``  in     1      ``m_axi_arready_i``     in                   1
+``m_axi_awid_o``     out    7      ``m_axi_arid_o``        out                  7
+``m_axi_awaddr_o``   out    48     ``m_axi_araddr_o``      out                  48
+``m_axi_awlen_o``    out    8      ``m_axi_arlen_o``       out                  8
+``m_axi_awsize_o``   out    3      ``m_axi_arsize_o``      out                  3
+``m_axi_awburst_o``  out    2      ``m_axi_arburst_o``     out                  2
+``m_axi_awcache_o``  out    4      ``m_axi_arcache_o``     out                  4
+``m_axi_awprot_o``   out    3      ``m_axi_arprot_o``      out                  3
+``m_axi_awqos_o``    out    4      ``m_axi_arqos_o``       out                  4
+``m_axi_wvalid_o``   out    1      ``m_axi_rvalid_i``      in                   1
+``m_axi_wready_i``   in     1      ``m_axi_rready_o``      out                  1
+``m_axi_wdata_o``    out    512    ``m_axi_rid_i``         in                   7
+``m_axi_wstrb_o``    out    64     ``m_axi_rdata_i``       in                   512
+``m_axi_wlast_o``    out    1      ``m_axi_rresp_i``       in                   2
+``m_axi_wuser_o``    out    8      ``m_axi_rlast_i``       in                   1
+``m_axi_bvalid_i``   in     1      ``m_axi_ruser_i``       in                   8
+``m_axi_bready_o``   out    1
+``m_axi_bid_i``      in     7
+``m_axi_bresp_i``    in     2
+===================  =====  =====  ======================  ===================  =====  =====
+
+Each port keeps up to 128 reads (four slices of 32 MSHRs) and 128 writes in flight.
+W data is sent in the same order as AW addresses.
+
+I/O slave port
+==============
+
+The I/O-coherent AXI4 slave port serves DMA agents.
+It accepts INCR bursts of 64-byte beats (``AxSIZE`` = 6) that start on a 64-byte boundary and stay within one 4 KB page.
+Any other size or burst type, or a burst that crosses a page, gets SLVERR on every beat (R) or on the single B response, with no access to the cache.
+``AxUSER`` carries the 4-bit partition ID.
+The port translates a burst's page through the translation table once, so every beat uses the name formed from the page's current color.
+Each beat becomes one line request to the home slice.
+A write merges the bytes enabled by ``WSTRB`` into the line, invalidates every L1 copy (taking dirty data) and leaves the line dirty in the cache.
+A read returns the coherent data without leaving a copy in any L1 state.
+
+=====================  =====  =====  ====================================================
+Signal                 Dir    Bits   Description
+=====================  =====  =====  ====================================================
+``s_axi_aw*_i``        in            ``awvalid``, ``awid`` (8), ``awaddr`` (48), ``awlen`` (8),
+                                     ``awsize`` (3), ``awburst`` (2), ``awuser`` (4)
+``s_axi_awready_o``    out    1
+``s_axi_wvalid_i``     in     1      with ``wdata`` (512), ``wstrb`` (64), ``wlast``
+``s_axi_wready_o``     out    1
+``s_axi_bvalid_o``     out    1      with ``bid`` (8), ``bresp`` (2)
+``s_axi_bready_i``     in     1
+``s_axi_ar*_i``        in            ``arvalid``, ``arid`` (8), ``araddr`` (48), ``arlen`` (8),
+                                     ``arsize`` (3), ``arburst`` (2), ``aruser`` (4)
+``s_axi_arready_o``    out    1
+``s_axi_rvalid_o``     out    1      with ``rid`` (8), ``rdata`` (512), ``rresp`` (2), ``rlast``,
+                                     ``ruser`` (8, poison per word)
+``s_axi_rready_i``     in     1
+=====================  =====  =====  ====================================================
+
+Bursts are served in the order of their acceptance, reads and writes each in their own order, and responses are returned in that order.
+A write burst's B response is OKAY only if every beat succeeded, otherwise SLVERR.
+A read beat with any poisoned word has RRESP = SLVERR and its ``RUSER`` bits set.
+A denied beat (partition violation) returns SLVERR and, for a read, zero data.
+
+Translation table
+=================
+
+The translation table (TT) maps a physical page to its current color.
+It has 8,192 entries in 1,024 sets of 8 ways; the set is PA page bits [9:0] (PA[21:12]).
+Only pages whose current color differs from their original color have entries.
+A lookup of a page without an entry answers with the original color.
+An entry is marked moving while its page is in a migration, from HOLD until RELEASE ends.
+A core's ``TtLookup`` of a moving page is answered with ``Retry``, and the I/O port waits and looks up again, so no agent obtains a new name before the old slice has every ``RenameAck``.
+Each entry carries a return-permitted bit, set by software with the ``TT_PERMIT`` command.
+When a new entry finds its set full, the victim is chosen only among valid entries that are not moving and are return-permitted, and is first moved back to its original color.
+If no entry qualifies, the ``MIGRATE`` command that needed the entry completes with status ``NO_VICTIM``.
+
+The migration engine that moves pages is not built yet.
+Until it is, every entry is invalid, every lookup answers with the original color, and ``MIGRATE`` completes with status ``UNSUPPORTED``.
+
+APB register file
+=================
+
+The APB4 port has the signals listed below.
+Every access completes with ``pready_o``; a register read may insert wait states.
+An access to an unmapped address, or a write to a read-only register, completes with ``pslverr_o`` and changes nothing.
+
+================  =====  =====  ======================
+Signal            Dir    Bits   Description
+================  =====  =====  ======================
+``psel_i``        in     1
+``penable_i``     in     1
+``pwrite_i``      in     1
+``paddr_i``       in     16     byte address
+``pwdata_i``      in     32
+``pstrb_i``       in     4      ignored, full words only
+``pprot_i``       in     3      ignored
+``pready_o``      out    1
+``prdata_o``      out    32
+``pslverr_o``     out    1
+================  =====  =====  ======================
+
+Register map
+------------
+
+The registers are listed below with their byte offsets.
+RO is read-only, RW read-write, W1C write-one-to-clear, and WO write-only (reads return 0).
+
+==========  ===================  ======  ===========  ==============================================================
+Offset      Name                 Access  Reset        Description
+==========  ===================  ======  ===========  ==============================================================
+0x0000      ``ID``               RO      0x54535001   block identification and version
+0x0004      ``STATUS``           RO      0            [0] INIT_DONE, [1] CMD_FULL, [2] CPL_VALID, [3] FAULT_VALID
+0x0010      ``IRQ_STATUS``       W1C     0            interrupt causes, see below
+0x0014      ``IRQ_MASK``         RW      0            1 enables the cause
+0x0018      ``CE_COUNT``         RO      0            correctable ECC errors, saturating
+0x001C      ``UE_COUNT``         RO      0            uncorrectable ECC errors, saturating
+0x0020      ``VIOL_COUNT``       RO      0            partition violations, saturating
+0x0024      ``FAULT_LOST``       RO      0            fault records not logged (log full, or dropped), saturating
+0x0030      ``EPOCH_LEN``        RW      0            cycles per monitor epoch, 0 = no automatic snapshot
+0x0034      ``TOKEN_RATE``       RW      0x10         migration line moves per 256 cycles
+0x0038      ``TOKEN_DEPTH``      RW      0x10         migration token bucket depth
+0x003C      ``ADV_WEIGHTS``      RW      0x00010001   placement advisor weights, [31:16] alpha_A, [15:0] alpha_B
+0x0040      ``FAULT_REC0``       RO      0            oldest fault record, word 0
+0x0044      ``FAULT_REC1``       RO      0            oldest fault record, word 1: line name bits [37:6]
+0x0048      ``FAULT_REC2``       RO      0            oldest fault record, word 2: line name bits [55:38]
+0x004C      ``FAULT_POP``        WO      n/a          write any value to remove the oldest record
+0x0050      ``FAULT_COUNT``      RO      0            records in the log (0 to 32)
+0x0060      ``CMD_ARG0``         RW      0            command argument 0
+0x0064      ``CMD_ARG1``         RW      0            command argument 1
+0x0068      ``CMD_ARG2``         RW      0            command argument 2
+0x006C      ``CMD_PUSH``         WO      n/a          [3:0] opcode, [15:8] tag; queues the command with ARG0..2
+0x0070      ``CPL0``             RO      0            oldest completion: [31] valid, [19:16] status, [11:8] opcode,
+                                                      [7:0] tag
+0x0074      ``CPL1``             RO      0            oldest completion result
+0x0078      ``CPL_POP``          WO      n/a          write any value to remove the oldest completion
+0x0080      ``MON_SEL``          RW      0            [19:16] slice, [8] snapshot copy, [6:4] counter kind,
+                                                      [3:0] color or partition index
+0x0084      ``MON_DATA``         RO      0            the selected counter
+0x0200      ``PART_MASK``        RW      all ones     16 x 8 words: partition p, colors [32w+31:32w] at 0x200 + 32p + 4w
+==========  ===================  ======  ===========  ==============================================================
+
+A fault record's word 0 holds [31] valid, [27:24] kind, [20:16] unit (0 to 15 a slice, 16 the I/O port), [11:8] core and [3:0] partition.
+The fault log holds 32 records.
+A record that finds the log full is not logged and ``FAULT_LOST`` counts it.
+A correctable-error record that finds the log half full or more is not logged either, and is still counted in ``CE_COUNT`` and ``FAULT_LOST``, so repeated correctable errors cannot crowd out a later uncorrectable error.
+
+The fault kinds are given below.
+
+=====  ================  ===========================================================
+Kind   Name              Cause
+=====  ================  ===========================================================
+0      ``PART_VIOL``     partition violation
+1      ``TAG_CE``        corrected tag error
+2      ``TAG_UE``        uncorrectable tag error, way invalidated (fatal)
+3      ``DATA_CE``       corrected data error
+4      ``DATA_UE``       uncorrectable data word returned with poison
+5      ``MEM_RD_ERR``    memory read error response
+6      ``MEM_WR_ERR``    memory write error response
+7      ``IO_BURST``      unsupported I/O burst
+=====  ================  ===========================================================
+
+``IRQ_STATUS`` bits are set by events and cleared by writing one.
+``irq_o`` is the OR of ``IRQ_STATUS & IRQ_MASK``.
+
+=====  ==============  ==================================================
+Bit    Name            Set by
+=====  ==============  ==================================================
+0      ``UE``          an uncorrectable data error record
+1      ``FATAL``       an uncorrectable tag error record
+2      ``VIOL``        a partition violation record
+3      ``MEM_ERR``     a memory read or write error record
+4      ``CPL``         a completion entering the completion queue
+5      ``LOST``        a fault record not logged
+6      ``CE``          a correctable error record
+=====  ==============  ==================================================
+
+Commands
+--------
+
+Software writes ``CMD_ARG0`` to ``CMD_ARG2`` and then ``CMD_PUSH``.
+The command queue holds 8 commands; a push to a full queue is refused with ``pslverr_o``.
+Every command produces exactly one completion, in the order of the commands.
+The completion queue holds 8 entries, and a command is not started while it is full.
+
+======  ================  ===================================================  ==================================
+Opcode  Command           Arguments                                            Result (``CPL1``)
+======  ================  ===================================================  ==================================
+1       ``MIGRATE``       ARG0 PA page [35:0], ARG1 [7:0] destination color    0
+2       ``TT_LOOKUP``     ARG0 PA page [35:0]                                  [8] entry present, [7:0] color
+3       ``ADVISE``        ARG0 PA page or core, ARG1..2 candidate mask words   [31:16] cost, [7:0] color
+4       ``SNAPSHOT``      none                                                 0
+5       ``TT_PERMIT``     ARG0 PA page [35:0], ARG1 [0] return permitted       0
+======  ================  ===================================================  ==================================
+
+The completion status codes are given below.
+
+======  ================  =======================================================
+Status  Name              Meaning
+======  ================  =======================================================
+0       ``OK``            done
+1       ``NO_ENTRY``      ``TT_PERMIT`` of a page without an entry
+2       ``BUSY_PAGE``     ``MIGRATE`` of a page that is already moving
+3       ``BAD_CMD``       unknown opcode
+4       ``NO_VICTIM``     the translation table set is full and no entry may return
+5       ``UNSUPPORTED``   the unit that serves the command is not built yet
+======  ================  =======================================================
+
+``MIGRATE`` and ``ADVISE`` currently complete with ``UNSUPPORTED``.
+``SNAPSHOT`` copies every slice's epoch counters to their snapshot copies and clears them, in the same cycle in all slices.
+A nonzero ``EPOCH_LEN`` does the same every ``EPOCH_LEN`` cycles.
+
+Monitor counters
+----------------
+
+``MON_SEL`` selects one counter of one slice, and ``MON_DATA`` returns it.
+The counter kinds are hits (0), misses (1) and usage (2) of a color in the current epoch or its snapshot copy, occupancy of a color (3) and occupancy of a partition in that slice (4).
+Usage counts the lines of a color hit for the first time in an epoch.
+Occupancy counts valid lines.
+Every counter saturates at its maximum.
+An increment in the cycle of a snapshot is counted in the epoch that ends.
+
+Errors
+======
+
+The outcome of each error seen at the ports is given below.
+
+====================================  ============================================================
+Error                                 Outcome
+====================================  ============================================================
+Partition violation                   ``Error`` or SLVERR, ``PART_VIOL`` record, no allocation
+Correctable tag or data ECC error     corrected, counted, ``TAG_CE`` or ``DATA_CE`` record
+Uncorrectable data word               data returned with its poison bit, ``DATA_UE`` record,
+                                      ``IRQ_STATUS.UE``; the word stays poisoned in the cache and in
+                                      memory until a write covers the whole word
+Uncorrectable tag error               way invalidated, ``Error`` response to a request that needed
+                                      it, ``TAG_UE`` record, ``IRQ_STATUS.FATAL``
+Memory read error                     ``Error`` or SLVERR, ``MEM_RD_ERR`` record, no allocation
+Memory write error                    ``MEM_WR_ERR`` record
+Unsupported I/O burst                 SLVERR, ``IO_BURST`` record, no access
+Bad command                           completion with status ``BAD_CMD``
+====================================  ============================================================
