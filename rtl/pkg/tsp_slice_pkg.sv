@@ -1,0 +1,201 @@
+// ============================================================================
+// tsp_slice_pkg.sv : types shared between the units of one slice
+// ============================================================================
+
+package tsp_slice_pkg;
+
+  import tsp_pkg::*;
+
+  // ==========================================================================
+  // Queue sizes
+  // ==========================================================================
+
+  localparam int unsigned TAG_WQ_DEPTH = 2;
+  localparam int unsigned DATA_WQ_DEPTH = 2;
+  localparam int unsigned TAG_WQ_CNT_W = $clog2(TAG_WQ_DEPTH + 1);
+  localparam int unsigned DATA_WQ_CNT_W = $clog2(DATA_WQ_DEPTH + 1);
+
+  localparam int unsigned NUM_REPLAY = 16;
+  localparam int unsigned REPLAY_ID_W = $clog2(NUM_REPLAY);
+
+  localparam int unsigned REQ_FIFO_DEPTH = 4;
+  localparam int unsigned IO_FIFO_DEPTH = 4;
+  localparam int unsigned IO_RSP_FIFO_DEPTH = 8;
+
+  // egress slots reserved for pipeline responses
+  localparam int unsigned EGRESS_DEPTH = 16;
+  localparam int unsigned EGRESS_CREDIT_W = $clog2(EGRESS_DEPTH + 1);
+
+  typedef logic [REPLAY_ID_W-1:0] tsp_replay_id_t;
+
+  // ==========================================================================
+  // Pipeline operation
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    OPK_CORE  = 3'd0,  // mesh request (RdShared, RdUnique, Upgrade, WriteBack, Evict)
+    OPK_IO_RD = 3'd1,
+    OPK_IO_WR = 3'd2,
+    OPK_FILL  = 3'd3,  // completion: memory fill or read error
+    OPK_SNOOP = 3'd4,  // completion: snoops of a hit are all acknowledged
+    OPK_MIG   = 3'd5
+  } tsp_op_kind_e;
+
+  // where the op's response goes
+  typedef enum logic [1:0] {
+    DEST_NONE = 2'd0,
+    DEST_CORE = 2'd1,
+    DEST_IO   = 2'd2
+  } tsp_rsp_dest_e;
+
+  // One op as it travels A..E. Completion ops carry the MSHR entry, its way,
+  // the snoop result and the fill or snoop data in the payload fields.
+  typedef struct packed {
+    tsp_op_kind_e   kind;
+    tsp_rsp_dest_e  dest;
+    tsp_req_op_e    req_op;
+    tsp_core_id_t   src;
+    tsp_txn_id_t    txn_id;
+    tsp_io_tag_t    io_tag;
+    tsp_part_t      part;
+    tsp_line_t      line;
+    // replay
+    logic           replay;
+    tsp_replay_id_t replay_id;
+    logic           counted;      // hit or miss already reported to the monitor
+    logic           err;          // memory read error (fill) or failed fetch (replayed I/O write)
+    // completion
+    tsp_mshr_id_t   mshr_id;
+    tsp_way_t       way;
+    logic           snp_inv;      // snoop was SnpInv (else SnpShr)
+    tsp_core_vec_t  snp_targets;
+    logic           has_data;     // payload holds snoop data
+    // payload
+    tsp_byte_mask_t strb;
+    tsp_poison_t    poison;
+    tsp_line_data_t data;
+  } tsp_slice_op_t;
+
+  // ==========================================================================
+  // MSHR
+  // ==========================================================================
+
+  // T3 allocation. A fill with dest DEST_NONE fetches a line for a partial
+  // I/O write, a snoop entry with dest DEST_NONE snoops for a waiting request.
+  typedef struct packed {
+    logic           snoop;         // 1: snoop of a hit, 0: memory fill
+    tsp_line_t      line;
+    tsp_way_t       way;
+    tsp_rsp_dest_e  dest;
+    tsp_core_id_t   src;
+    tsp_txn_id_t    txn_id;
+    tsp_io_tag_t    io_tag;
+    tsp_part_t      part;
+    logic           snp_inv;
+    tsp_core_vec_t  snp_targets;
+    logic           waiter_valid;  // replay slot that waits for this fetch
+    tsp_replay_id_t waiter;
+  } tsp_mshr_alloc_t;
+
+  // MSHR retirement, for the replay queue
+  typedef struct packed {
+    tsp_mshr_id_t   id;
+    logic           err;           // the fetch failed
+    logic           waiter_valid;
+    tsp_replay_id_t waiter;
+  } tsp_mshr_retire_t;
+
+  // ==========================================================================
+  // Writeback buffer
+  // ==========================================================================
+
+  typedef struct packed {
+    tsp_line_t     line;
+    logic          dirty;
+    tsp_core_vec_t sharers;
+    logic          owner_valid;
+    tsp_core_id_t  owner;
+    tsp_part_t     part;
+  } tsp_wbb_alloc_t;
+
+  // ==========================================================================
+  // Snoop engine
+  // ==========================================================================
+
+  typedef struct packed {
+    tsp_snp_tag_t  tag;
+    tsp_dn_op_e    op;
+    tsp_core_vec_t targets;
+    tsp_line_t     line;
+  } tsp_snp_req_t;
+
+  typedef struct packed {
+    tsp_mshr_id_t   id;
+    logic           has_data;
+    tsp_poison_t    poison;
+    tsp_line_data_t data;
+  } tsp_snp_done_t;
+
+  // ==========================================================================
+  // Responses to egress
+  // ==========================================================================
+
+  // A unicast response; egress sets target to the one-hot of core.
+  typedef struct packed {
+    tsp_dn_op_e     op;
+    tsp_core_id_t   core;
+    tsp_txn_id_t    txn_id;
+    tsp_grant_e     grant;
+    tsp_line_t      line;
+    tsp_poison_t    poison;
+    tsp_line_data_t data;
+  } tsp_slice_rsp_t;
+
+  // ==========================================================================
+  // Color monitor
+  // ==========================================================================
+
+  typedef logic [LOCAL_COLOR_W-1:0] tsp_local_color_t;
+
+  typedef struct packed {
+    tsp_local_color_t color;
+    tsp_part_t        part;
+    logic             hit;
+    logic             miss;
+    logic             first_touch;
+    logic             alloc;
+    tsp_local_color_t alloc_color;
+    tsp_part_t        alloc_part;
+    logic             evict;
+    tsp_local_color_t evict_color;
+    tsp_part_t        evict_part;
+  } tsp_mon_evt_t;
+
+  // ==========================================================================
+  // Fault sources merged per slice
+  // ==========================================================================
+
+  localparam int unsigned FSRC_INGRESS = 0;
+  localparam int unsigned FSRC_TAG = 1;
+  localparam int unsigned FSRC_DATA = 2;
+  localparam int unsigned FSRC_MSHR = 3;
+  localparam int unsigned FSRC_WBB = 4;
+  localparam int unsigned NUM_FAULT_SRCS = 5;
+
+  // ==========================================================================
+  // Replay queue
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    DEP_NONE = 2'd0,  // waits only for older requests of its set
+    DEP_MSHR = 2'd1,
+    DEP_WBB  = 2'd2
+  } tsp_dep_kind_e;
+
+  typedef struct packed {
+    tsp_dep_kind_e        kind;
+    logic [MSHR_ID_W-1:0] id;    // MSHR or WBB entry
+    logic                 met;   // retired before the op reached the queue
+  } tsp_dep_t;
+
+endpackage
