@@ -1,0 +1,88 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests and protocol models
+# ============================================================================
+
+BUILD    ?= build
+JOBS     ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG    ?= slang
+
+include tools/tools.mk
+-include model/model.mk
+
+RTL_INC  := -Irtl/include
+LINT_CFG := rtl/lint/verilator.vlt
+
+VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) \
+            -j $(JOBS) --build-jobs $(JOBS) -CFLAGS -O1 --x-assign unique --x-initial unique
+VL_RUN   := +verilator+rand+reset+2 +verilator+seed+@SEED@ +TEST=@TEST@
+
+.PHONY: all lint elab test clean
+
+all: lint elab test
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+LINT_BUILDS := full layout
+
+lint: $(addprefix lint-,$(LINT_BUILDS))
+
+lint-full:
+	$(VERILATOR) --lint-only -Wall $(RTL_INC) $(LINT_CFG) -f rtl/tsp_llc.f --top-module tsp_llc_top
+	$(SLANG) $(RTL_INC) -f rtl/tsp_llc.f --top tsp_llc_top --quiet
+
+lint-layout:
+	$(VERILATOR) --lint-only -Wall $(RTL_INC) $(LINT_CFG) +define+TSP_LAYOUT_SLICE -f rtl/tsp_slice.f \
+	  --top-module tsp_slice
+	$(SLANG) $(RTL_INC) -DTSP_LAYOUT_SLICE -f rtl/tsp_slice.f --top tsp_slice --quiet
+
+# ============================================================================
+# Elaboration in synthesis
+# ============================================================================
+
+elab:
+	$(call team_elab,tsp_llc_top,rtl/tsp_llc.f)
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+# One bench: $(1) name, $(2) file list, $(3) top module, $(4) test list, $(5) design module
+define bench
+$(BUILD)/vl/$(1)/V$(3): $(2) $$(shell cat $(2) 2>/dev/null | grep -v '^[+-]')
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(VL_FLAGS) -f $(2) --top-module $(3) -Mdir $$(@D) -o V$(3) > $$(@D)/build.log 2>&1 \
+	  || { tail -n 40 $$(@D)/build.log; exit 1; }
+
+.PHONY: test-$(1)-vl test-$(1)-team
+test-$(1)-vl: $(BUILD)/vl/$(1)/V$(3)
+	dv/run_tests.sh $(4) $(BUILD)/results/$(1)-vl "$(BUILD)/vl/$(1)/V$(3) $(VL_RUN)"
+
+test-$(1)-team:
+	dv/run_tests.sh $(4) $(BUILD)/results/$(1)-team "$(call team_sim_cmd,$(2),$(3),$(5))"
+
+TEST_RUNS += test-$(1)-vl test-$(1)-team
+endef
+
+include dv/benches.mk
+
+test:
+	@rm -rf $(BUILD)/results
+	@mkdir -p $(BUILD)/results
+	@status=0; \
+	for run in $(TEST_RUNS); do \
+	  $(MAKE) --no-print-directory $$run || { status=1; echo "$$run did not finish cleanly"; }; \
+	done; \
+	expected=$(words $(TEST_RUNS)); \
+	found=$$(ls $(BUILD)/results/*/summary 2>/dev/null | wc -l); \
+	cat $(BUILD)/results/*/summary 2>/dev/null | awk -v missing=$$((expected - found)) \
+	  '{ p += $$1; f += $$2; k += $$3 } \
+	   END { f += missing; \
+	         if (missing) print missing " test runs did not start (build failed)"; \
+	         print "known issues: " k; print "test: " p " passed, " f " failed" }'; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)
