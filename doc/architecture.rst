@@ -1,0 +1,233 @@
+==============================================
+Transept-LLC Microarchitecture
+==============================================
+
+.. sectnum::
+
+Block structure
+===============
+
+Transept-LLC is built from 16 identical slices, one per mesh position, and a set of shared units.
+A slice is a 1 MB static-NUCA bank that holds 16 of the 256 page colors.
+It keeps the inclusive MESI directory of its lines and owns their misses, writebacks and snoops.
+The shared units are four AXI4 memory masters, the I/O bridge with the translation table (TT), the APB control block, and, in later work, the migration engine and the placement advisor.
+
+::
+
+              16 x mesh port (REQ in, SRSP in, DN out)
+     +----------------------------------------------------------+
+     | tsp_slice x 16                                           |
+     |  ingress -> arbiter -> tag pipe -> data pipe -> egress   |
+     |  MSHR, writeback buffer, snoop engine, replay queue,     |
+     |  SRRIP and partition check, color monitor                |
+     +----+--------------+------------------------+-------------+
+          | 4 slices     | TtLookup               | I/O line requests
+     +----+---------+  +-+----------------+  +----+-------------+
+     | tsp_mem_     |  | tsp_tt           |--| tsp_io_bridge    |-- AXI4 slave
+     | master x 4   |  | 8,192 entries    |  +------------------+
+     | AXI4 master  |  +------------------+  | tsp_ctrl         |-- APB4, irq
+     +--------------+                        +------------------+
+
+The design runs on one clock, ``clk_i``, with a 2.60 ns period (384 MHz).
+The asynchronous active-low reset ``rst_ni`` is deasserted through the synchronizer wrapper ``tsp_rst_sync``.
+RAMs are reached only through the wrapper ``tsp_ram_1p``, which maps arrays over 4,096 bits onto the ASAP7 fakeram macros.
+
+Geometry
+========
+
+The sizes below are the package parameters of the full configuration.
+The layout configuration, selected by the ``TSP_LAYOUT_SLICE`` define, keeps 256 sets per slice and moves the two unused color bits into the tag.
+
+==========================  ============  ============
+Parameter                   Full          Layout
+==========================  ============  ============
+Slices                      16            16
+Sets per slice              1,024         256
+Ways                        16            16
+Tag and data banks          4             4
+Rows per bank               256           64
+Tag bits per way            36            38
+Tag entry bits with SECDED  75            77
+MSHRs per slice             32            32
+Writeback entries           32            32
+==========================  ============  ============
+
+The set index is name bits [15:6], and set bits [1:0] select the bank.
+
+Slice
+=====
+
+Pipeline
+--------
+
+Every access to the arrays goes through one in-order pipeline, which issues at most one operation per cycle.
+The stages are given below.
+
+=====  ======================================================================================
+Stage  Work
+=====  ======================================================================================
+I0     REQ or I/O request accepted into the ingress FIFO, partition check
+A      round-robin arbitration among three classes, set hazard and credit check
+T1     tag row read, one of four banks
+T2     SECDED correction of the 16 ways
+T3     compare, directory decision, SRRIP victim, MSHR, writeback and replay checks, tag write
+D1     data row read or write, one of four banks
+D2     data SECDED correction
+E      merge, response to DN or to the I/O bridge, data write of a read-modify-write
+=====  ======================================================================================
+
+A hit that needs no snoop reaches DN eight cycles after it is accepted on REQ, inside the 12-cycle budget.
+
+The three arbitration classes take turns round-robin, so no class waits more than two grants.
+The completion class carries memory fills and MSHR snoop completions.
+These need no new resource, so they always progress and free MSHRs.
+The request class carries replays of waiting requests ahead of new mesh and I/O requests.
+The migration class carries migration-engine operations and requests forwarded from another slice.
+A class whose head cannot issue yields its turn.
+
+A set is busy from the issue of an operation until that operation's tag write and data write have reached the SRAM.
+No operation is issued to a busy set, so no operation ever reads a row that an older one will still write, and no bypass is needed.
+The arbiter also holds credits, so that nothing after stage A ever stalls.
+An operation issues only if the egress FIFO can take its response, and a request-class operation issues only if an MSHR, a writeback entry and a replay slot are free for it.
+
+Arrays
+------
+
+Tag and data arrays are single-port SRAMs, split into four banks by set bits [1:0].
+A tag row holds 16 way entries, each protected by its own SECDED code.
+A way entry holds the tag, valid, dirty, busy, the 16-bit sharer vector, owner and owner-valid, RRPV, touched bit and allocating partition.
+A data row holds one line as eight 64-bit words, each protected by a (72,64) SECDED code.
+The macros have no write mask, so every write rewrites a whole row.
+
+Writes enter a two-entry queue per bank and array.
+A queue drains in any cycle in which its bank is not read.
+The arbiter counts queued and in-flight writes of each bank and does not issue an operation that could overflow a queue.
+Each operation reads at most one tag row and one data row and queues at most one write of each, so a read-modify-write of one line takes a single pass.
+
+Errors are corrected on every read and logged.
+A correctable tag error is removed by the row rewrite.
+Data is corrected on its way out, and the stored copy is corrected when the line is next written.
+An uncorrectable data word is poisoned.
+It travels with its poison bit on DN, in the writeback buffer and on the memory ports, and is stored again with check bits that still decode as uncorrectable.
+A partial write that does not cover the whole word keeps it poisoned.
+An uncorrectable tag error invalidates the way and reports a fatal fault.
+
+Misses, writebacks and replays
+------------------------------
+
+Each slice has 32 MSHRs, which track misses and also hits that need snoops.
+A miss chooses its victim in T3, writes the new tag with busy set, and reads the victim's data in its own D1 slot when the victim is dirty.
+A victim that is dirty or has sharers moves to the 32-entry writeback buffer.
+The writeback buffer back-invalidates the victim's L1 copies through the snoop engine, takes the newest dirty data, writes memory and frees the entry on the write response, all without another pipeline pass.
+A fill writes tag and data in one pass and answers the requester from the fill buffer.
+
+A request that meets a busy way, an active MSHR or a writeback entry of its line waits in the replay queue.
+It is replayed when that entry retires.
+Replacement state and the hit or miss classification are updated at the first lookup only.
+
+Replacement
+-----------
+
+Replacement is SRRIP with a 2-bit RRPV: a fill is inserted at 2, a hit promotes to 0, and the victim is the first way at 3, after aging all ways until one reaches 3.
+There is no global replacement state.
+Ways that hold a line of a page with an active page-filter entry are never chosen.
+The choice itself ignores the busy bit.
+If the chosen way is busy, or the line has a writeback entry, the request waits, and every later request to the set waits behind it.
+This keeps a set's replacement decisions a function of the order of its requests alone, independent of memory latency and so of other tenants' traffic.
+
+Partition check
+---------------
+
+Ingress looks up the 256-bit allowed-color mask of the request's partition with the name's color, for RdShared, RdUnique, Upgrade and I/O requests.
+A violation gets an Error response, a fault record and no lookup.
+WriteBack, Evict, RenameAck and TtLookup are never checked.
+
+Snoop engine and egress
+-----------------------
+
+A snoop is tagged with the MSHR or writeback entry that owns it.
+The snoop engine sends one DN message with the target vector, counts the acknowledgements of each entry and captures dirty data.
+A complete MSHR snoop raises a completion operation, and a complete writeback snoop goes straight to the writeback buffer.
+SRSP is always accepted.
+
+Egress is one ordered FIFO that feeds DN.
+Responses, snoops and TT answers enter it in the order they are produced, so a core always sees a response before any later snoop of the same line from the same slice.
+
+Color monitor
+-------------
+
+Each slice counts, for each of its 16 colors, hits, misses and usage in the current epoch, and keeps the occupancy of each color and of each partition.
+Usage counts the lines hit for the first time in the epoch.
+It is derived from the touched bit of each way, which is valid only while its set's epoch-valid flop is set.
+A snapshot clears the 1,024 epoch-valid flops at once, and the next row write of a set clears its stale touched bits, so no sweep is needed.
+A snapshot reaches all slices in the same cycle.
+An increment in the snapshot cycle belongs to the epoch that ends.
+
+Memory master
+=============
+
+Each memory master serves four slices.
+It arbitrates round-robin among their MSHR reads and, separately, among their writeback writes, and issues single-beat 64-byte AXI4 bursts.
+An ID is {slice within the port, entry}.
+The address is always rebuilt from the line name, so memory never sees a name.
+Read data and write responses are routed back by ID and always accepted.
+
+I/O bridge and translation table
+================================
+
+The I/O bridge splits each AXI4 burst into line requests.
+One TT lookup per burst gives the page's current color, and so the names of its lines.
+Line requests enter the home slice's request class on an ordered path per slice, and responses are returned in acceptance order.
+An I/O write invalidates all L1 copies, merges its strobed bytes and leaves the line dirty in the cache.
+A partial write that misses fetches the line first.
+
+The TT holds 8,192 entries in 1,024 sets of 8 ways in single-port SRAM.
+An entry maps a physical page to its current color and marks a page that is moving.
+Lookups from the I/O bridge, the cores' TtLookup requests, software and the migration engine share one access per cycle.
+A full set gives up a victim only among entries that software has marked return-permitted and that are not moving.
+
+Control
+=======
+
+The APB block holds identification, status, interrupt status, mask and clear, error counters, the fault log, the epoch timer, the advisor and token-bucket settings, the partition masks, the command and completion queues and the monitor read window.
+Correctable-error records are dropped once the fault log is half full, and are still counted, so a stuck bit cannot crowd out a later uncorrectable or partition fault.
+
+Page migration
+==============
+
+Migration moves a page from source slice S (old name) to destination slice D (new name) without copying it in memory.
+It is specified here and is not built yet.
+The phases are given below.
+
+=========  ===================================================================  =============================================
+Phase      Action                                                               Ends when
+=========  ===================================================================  =============================================
+HOLD       filter entries installed in S and D, TT entry marked moving,          no operation, queued write, MSHR, writeback
+           requests for the page under either name held, S drains               entry or snoop of the page remains in S
+MOVE       64 line moves, one operation in S and one in D each, paced by a      every line is installed in D or was absent
+           token bucket
+COMMIT     TT updated, S sends SnpRename to all cores on its DN channel, the    S has RenameAck from all 16 cores and the
+           I/O bridge is told                                                   I/O bridge
+RELEASE    S forwards its held requests to D under the new name, then D issues  D has issued every held request
+           its own held requests; filters removed, moving mark cleared
+=========  ===================================================================  =============================================
+
+A core's TtLookup of a moving page is answered with Retry.
+No core can therefore learn the new name before S holds every RenameAck, which is the point after which D may snoop and serve the page.
+A request that finds the hold buffer full gets Retry, which changes nothing.
+A core or the I/O bridge never sends a second request for a line before the first has a final response, so a retried request cannot take effect after a newer one.
+
+Budgets
+=======
+
+Each target is met by the mechanism named beside it.
+The hit targets are defined on read hits that need no snoop.
+
+====================================  ========================================================================
+Target                                Mechanism
+====================================  ========================================================================
+0.9 lookups per cycle per slice       one issue per cycle, writes absorbed by bank queues, rare set conflicts
+First data within 12 cycles           the eight stages above plus one egress cycle
+58 reads in flight per AXI port       four slices of 32 MSHRs, and 32 writeback entries per slice
+384 MHz in ASAP7                      SRAM read, SECDED and compare in separate stages
+====================================  ========================================================================
