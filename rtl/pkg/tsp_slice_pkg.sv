@@ -10,7 +10,11 @@ package tsp_slice_pkg;
   // Queue sizes
   // ==========================================================================
 
-  localparam int unsigned TAG_WQ_DEPTH = 2;
+  // Every op reserves a tag write from A to T3, so two entries per bank
+  // would hold uniform hits near 0.72 issues per cycle.
+  // Every op holds a tag write slot from A to T3, so two entries per bank
+  // would hold uniform hits near 0.72 issues per cycle.
+  localparam int unsigned TAG_WQ_DEPTH = 4;
   localparam int unsigned DATA_WQ_DEPTH = 2;
   localparam int unsigned TAG_WQ_CNT_W = $clog2(TAG_WQ_DEPTH + 1);
   localparam int unsigned DATA_WQ_CNT_W = $clog2(DATA_WQ_DEPTH + 1);
@@ -197,5 +201,31 @@ package tsp_slice_pkg;
     logic [MSHR_ID_W-1:0] id;    // MSHR or WBB entry
     logic                 met;   // retired before the op reached the queue
   } tsp_dep_t;
+
+  // ==========================================================================
+  // Tag stage to data stage
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    DSRC_NONE  = 2'd0,
+    DSRC_READ  = 2'd1,  // the row read in D1
+    DSRC_OP    = 2'd2,  // the op's payload (fill, snoop data, WriteBack, full I/O write)
+    DSRC_MERGE = 2'd3   // payload bytes under strb over the row read in D1
+  } tsp_data_src_e;
+
+  typedef struct packed {
+    tsp_slice_op_t  op;
+    tsp_way_t       way;
+    logic           data_rd;
+    logic           data_wr;
+    tsp_data_src_e  wr_src;
+    logic           victim_wb;  // the row read goes to the WBB
+    tsp_wbb_id_t    wbb_id;
+    logic           rsp_valid;
+    tsp_dn_op_e     rsp_op;
+    tsp_grant_e     grant;
+    tsp_data_src_e  rsp_src;
+    tsp_io_status_e io_status;
+  } tsp_dstage_t;
 
 endpackage
