@@ -1,0 +1,129 @@
+#!/usr/bin/env python3
+# ============================================================================
+# draw.py : draw mutant lines with shuf and add them to the table
+# ============================================================================
+"""Draws one-line RTL faults and appends them to mutants.tsv.
+
+Candidate lines are drawn once with shuf, per unit in proportion to its
+logic lines, half of them from control logic. Each drawn line gets the first
+operator of the fixed list that applies to it, starting at a position chosen
+by shuf. Rows already in the table are never redrawn or changed.
+"""
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+TABLE = Path(__file__).with_name("mutants.tsv")
+HEADER = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-eq", r"!=(?!=)", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("lt-ge", r"(?<![<])<(?![<=])", ">="),
+    ("gt-le", r"(?<![->])>(?![>=])", "<="),
+    ("plus-minus", r"(?<=\w) \+ (?=\w)", " - "),
+    ("minus-plus", r"(?<=\w) - (?=\w)", " + "),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[\w(])", ""),
+    ("bit-and-or", r"(?<=\w) & (?=[\w(~])", " | "),
+    ("bit-or-and", r"(?<=\w) \| (?=[\w(~])", " & "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|busy|count|credit|grant|hit|full|empty|ack|pend|"
+    r"owner|sharer|retire|alloc|stall|hazard|init|replay|req", re.I)
+SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodule|"
+                  r"input|output|logic\s|\)|\(|assert|cover|assume|end|begin|else\s*$)")
+
+
+def shuf(items, seed):
+    """Order items with shuf, whose random source is fixed by the seed."""
+    source = f"/tmp/tsp_mutant_seed_{seed}"
+    Path(source).write_bytes((str(seed) * 4096).encode())
+    out = subprocess.run(["shuf", f"--random-source={source}"],
+                         input="\n".join(items) + "\n", capture_output=True,
+                         text=True, check=True)
+    return [line for line in out.stdout.splitlines() if line]
+
+
+def candidates(path):
+    """Logic lines of a file, each with its kind."""
+    rows = []
+    in_assert = False
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        if "`TSP_" in text or "assert property" in text:
+            in_assert = True
+        if in_assert:
+            if text.rstrip().endswith(")") or text.rstrip().endswith(";"):
+                in_assert = False
+            continue
+        if not text.strip() or SKIP.match(text):
+            continue
+        if not any(re.search(op[1], text) for op in OPERATORS):
+            continue
+        kind = "control" if CONTROL_WORDS.search(text) else "data"
+        rows.append((number, text, kind))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", action="append", required=True,
+                        help="NAME=TEST=FILE[,FILE...]")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=384)
+    args = parser.parse_args()
+
+    existing = []
+    if TABLE.exists():
+        existing = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
+    taken = {(row[3], row[4]) for row in existing}
+    next_id = len(existing) + 1
+
+    units = []
+    for spec in args.unit:
+        name, test, files = spec.split("=", 2)
+        pool = []
+        for file in files.split(","):
+            for number, text, kind in candidates(Path(file)):
+                if (file, str(number)) not in taken:
+                    pool.append((file, number, text, kind))
+        units.append((name, test, pool))
+
+    total = sum(len(pool) for _, _, pool in units)
+    if total == 0:
+        sys.exit("no candidate lines")
+
+    rows = []
+    for name, test, pool in units:
+        share = max(1, round(args.count * len(pool) / total))
+        for kind in ("control", "data"):
+            want = (share + (kind == "control")) // 2
+            keys = [f"{f}:{n}" for f, n, _, k in pool if k == kind]
+            for key in shuf(keys, args.seed)[:want]:
+                file, number = key.rsplit(":", 1)
+                text = next(t for f, n, t, _ in pool if f == file and n == int(number))
+                ops = [op for op in OPERATORS if re.search(op[1], text)]
+                start = int(shuf([str(i) for i in range(len(ops))], args.seed + int(number))[0])
+                op = ops[start]
+                new = re.sub(op[1], op[2], text, count=1)
+                rows.append([name, kind, file, number, text.strip(), new.strip(), test])
+
+    with TABLE.open("a") as table:
+        if not existing:
+            table.write("\t".join(HEADER) + "\n")
+        for row in rows:
+            table.write("\t".join([f"M{next_id:02d}"] + row) + "\n")
+            next_id += 1
+    print(f"added {len(rows)} rows to {TABLE.name}")
+
+
+if __name__ == "__main__":
+    main()
