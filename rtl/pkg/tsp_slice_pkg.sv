@@ -179,12 +179,13 @@ package tsp_slice_pkg;
   // Fault sources merged per slice
   // ==========================================================================
 
-  localparam int unsigned FSRC_INGRESS = 0;
-  localparam int unsigned FSRC_TAG = 1;
-  localparam int unsigned FSRC_DATA = 2;
-  localparam int unsigned FSRC_MSHR = 3;
-  localparam int unsigned FSRC_WBB = 4;
-  localparam int unsigned NUM_FAULT_SRCS = 5;
+  localparam int unsigned FSRC_INGRESS = 0;  // REQ partition violations
+  localparam int unsigned FSRC_IO_INGRESS = 1;  // I/O partition violations
+  localparam int unsigned FSRC_TAG = 2;
+  localparam int unsigned FSRC_DATA = 3;
+  localparam int unsigned FSRC_MSHR = 4;
+  localparam int unsigned FSRC_WBB = 5;
+  localparam int unsigned NUM_FAULT_SRCS = 6;
 
   // ==========================================================================
   // Replay queue

@@ -1,0 +1,266 @@
+// ============================================================================
+// tsp_slice_ingress.sv : REQ and I/O intake, partition check
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_slice_ingress
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+(
+    input  logic                                           clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  tsp_slice_id_t                                  slice_id_i,
+    input  logic                                           init_done_i,
+    input  logic           [NUM_PARTS-1:0][NUM_COLORS-1:0] part_mask_i,
+    // mesh REQ
+    input  logic                                           req_valid_i,
+    output logic                                           req_ready_o,
+    input  tsp_req_msg_t                                   req_i,
+    // I/O requests
+    input  logic                                           io_req_valid_i,
+    output logic                                           io_req_ready_o,
+    input  tsp_io_req_t                                    io_req_i,
+    // request-class candidate
+    output logic                                           op_valid_o,
+    input  logic                                           op_ready_i,
+    output tsp_slice_op_t                                  op_o,
+    // TtLookup forwarded to the translation table
+    output logic                                           tt_lookup_valid_o,
+    input  logic                                           tt_lookup_ready_i,
+    output tsp_tt_lookup_t                                 tt_lookup_o,
+    // Error responses to egress
+    output logic                                           rsp_valid_o,
+    input  logic                                           rsp_ready_i,
+    output tsp_slice_rsp_t                                 rsp_o,
+    // denied I/O requests
+    output logic                                           io_rsp_valid_o,
+    input  logic                                           io_rsp_ready_i,
+    output tsp_io_rsp_t                                    io_rsp_o,
+    // partition faults
+    output logic                                           req_fault_valid_o,
+    output tsp_fault_t                                     req_fault_o,
+    output logic                                           io_fault_valid_o,
+    output tsp_fault_t                                     io_fault_o
+);
+
+  // ==========================================================================
+  // Intake and partition check
+  // ==========================================================================
+
+  typedef struct packed {
+    logic         denied;
+    tsp_req_msg_t msg;
+  } req_entry_t;
+
+  typedef struct packed {
+    logic        denied;
+    tsp_io_req_t msg;
+  } io_entry_t;
+
+  req_entry_t req_in;
+  io_entry_t  io_in;
+  req_entry_t req_head;
+  io_entry_t  io_head;
+  logic       req_fifo_ready;
+  logic       io_fifo_ready;
+  logic       req_head_valid;
+  logic       io_head_valid;
+  logic       req_pop;
+  logic       io_pop;
+
+  assign req_in.msg = req_i;
+  assign req_in.denied = req_is_checked(
+      req_i.op
+  ) && !part_mask_i[req_i.part][line_color(
+      req_i.line
+  )];
+  assign io_in.msg = io_req_i;
+  assign io_in.denied = !part_mask_i[io_req_i.part][line_color(io_req_i.line)];
+
+  assign req_ready_o = init_done_i && req_fifo_ready;
+  assign io_req_ready_o = init_done_i && io_fifo_ready;
+
+  tsp_fifo #(
+      .T    (req_entry_t),
+      .DEPTH(REQ_FIFO_DEPTH)
+  ) u_req_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (req_valid_i && init_done_i),
+      .in_ready_o (req_fifo_ready),
+      .in_data_i  (req_in),
+      .out_valid_o(req_head_valid),
+      .out_ready_i(req_pop),
+      .out_data_o (req_head),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  tsp_fifo #(
+      .T    (io_entry_t),
+      .DEPTH(IO_FIFO_DEPTH)
+  ) u_io_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (io_req_valid_i && init_done_i),
+      .in_ready_o (io_fifo_ready),
+      .in_data_i  (io_in),
+      .out_valid_o(io_head_valid),
+      .out_ready_i(io_pop),
+      .out_data_o (io_head),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
+  // REQ head
+  // ==========================================================================
+
+  logic req_is_tt;
+  logic req_is_rename_ack;
+  logic req_denied;
+  logic req_to_pipe;
+  logic io_denied;
+  logic io_to_pipe;
+
+  assign req_is_tt = req_head_valid && !req_head.denied && req_head.msg.op == REQ_TT_LOOKUP;
+  assign req_is_rename_ack = req_head_valid && !req_head.denied &&
+                             req_head.msg.op == REQ_RENAME_ACK;
+  assign req_denied = req_head_valid && req_head.denied;
+  assign req_to_pipe = req_head_valid && !req_head.denied && !req_is_tt && !req_is_rename_ack;
+  assign io_denied = io_head_valid && io_head.denied;
+  assign io_to_pipe = io_head_valid && !io_head.denied;
+
+  // TtLookup carries the PA line address; the page is its upper bits
+  assign tt_lookup_valid_o = req_is_tt;
+  assign tt_lookup_o.page = req_head.msg.line[LINE_IN_PAGE_W+:PA_PAGE_W];
+  assign tt_lookup_o.core = req_head.msg.src;
+  assign tt_lookup_o.txn_id = req_head.msg.txn_id;
+
+  assign rsp_valid_o = req_denied;
+  assign rsp_o.op = DN_ERROR;
+  assign rsp_o.core = req_head.msg.src;
+  assign rsp_o.txn_id = req_head.msg.txn_id;
+  assign rsp_o.grant = GRANT_I;
+  assign rsp_o.line = req_head.msg.line;
+  assign rsp_o.poison = '0;
+  assign rsp_o.data = '0;
+
+  assign io_rsp_valid_o = io_denied;
+  assign io_rsp_o.tag = io_head.msg.tag;
+  assign io_rsp_o.status = IO_RSP_DENIED;
+  assign io_rsp_o.poison = '0;
+  assign io_rsp_o.data = '0;
+
+  // ==========================================================================
+  // Request-class candidate
+  // ==========================================================================
+
+  // The choice between REQ and I/O is held while the candidate waits, so its
+  // payload stays stable.
+  logic pick_io_q;
+  logic pick_io;
+  logic held_q;
+  logic held_io_q;
+
+  always_comb begin
+    if (held_q) begin
+      pick_io = held_io_q;
+    end else if (req_to_pipe && io_to_pipe) begin
+      pick_io = pick_io_q;
+    end else begin
+      pick_io = io_to_pipe;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_io_q <= 1'b0;
+      held_q    <= 1'b0;
+      held_io_q <= 1'b0;
+    end else begin
+      held_q    <= op_valid_o && !op_ready_i;
+      held_io_q <= pick_io;
+      if (op_valid_o && op_ready_i) begin
+        pick_io_q <= !pick_io;
+      end
+    end
+  end
+
+  assign op_valid_o = pick_io ? io_to_pipe : req_to_pipe;
+
+  always_comb begin
+    op_o = '0;
+    if (pick_io) begin
+      op_o.kind   = io_head.msg.write ? OPK_IO_WR : OPK_IO_RD;
+      op_o.dest   = DEST_IO;
+      op_o.req_op = REQ_RD_SHARED;
+      op_o.io_tag = io_head.msg.tag;
+      op_o.part   = io_head.msg.part;
+      op_o.line   = io_head.msg.line;
+      op_o.strb   = io_head.msg.strb;
+      op_o.data   = io_head.msg.data;
+    end else begin
+      op_o.kind   = OPK_CORE;
+      op_o.dest   = DEST_CORE;
+      op_o.req_op = req_head.msg.op;
+      op_o.src    = req_head.msg.src;
+      op_o.txn_id = req_head.msg.txn_id;
+      op_o.part   = req_head.msg.part;
+      op_o.line   = req_head.msg.line;
+      op_o.strb   = '1;
+      op_o.poison = req_head.msg.poison;
+      op_o.data   = req_head.msg.data;
+    end
+  end
+
+  // ==========================================================================
+  // Pops and faults
+  // ==========================================================================
+
+  assign req_pop = (req_to_pipe && !pick_io && op_ready_i) ||
+                   (req_is_tt && tt_lookup_ready_i) ||
+                   req_is_rename_ack ||
+                   (req_denied && rsp_ready_i);
+  assign io_pop = (io_to_pipe && pick_io && op_ready_i) || (io_denied && io_rsp_ready_i);
+
+  always_comb begin
+    req_fault_o        = '0;
+    req_fault_o.kind   = FAULT_PART_VIOL;
+    req_fault_o.unit   = {1'b0, slice_id_i};
+    req_fault_o.core   = req_head.msg.src;
+    req_fault_o.part   = req_head.msg.part;
+    req_fault_o.line   = req_head.msg.line;
+    io_fault_o         = '0;
+    io_fault_o.kind    = FAULT_PART_VIOL;
+    io_fault_o.unit    = {1'b0, slice_id_i};
+    io_fault_o.from_io = 1'b1;
+    io_fault_o.part    = io_head.msg.part;
+    io_fault_o.line    = io_head.msg.line;
+  end
+
+  assign req_fault_valid_o = req_denied && rsp_ready_i;
+  assign io_fault_valid_o  = io_denied && io_rsp_ready_i;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSERT(NoReqBeforeInit_A, !init_done_i |-> !req_ready_o && !io_req_ready_o)
+  `TSP_ASSERT_HANDSHAKE(ReqIn_A, req_valid_i, req_ready_o, req_i)
+  `TSP_ASSERT_HANDSHAKE(IoIn_A, io_req_valid_i, io_req_ready_o, io_req_i)
+  `TSP_ASSERT_HANDSHAKE(OpOut_A, op_valid_o, op_ready_i, op_o)
+  `TSP_ASSERT_HANDSHAKE(TtOut_A, tt_lookup_valid_o, tt_lookup_ready_i, tt_lookup_o)
+  `TSP_ASSERT_HANDSHAKE(RspOut_A, rsp_valid_o, rsp_ready_i, rsp_o)
+  `TSP_ASSERT_HANDSHAKE(IoRspOut_A, io_rsp_valid_o, io_rsp_ready_i, io_rsp_o)
+  `TSP_ASSERT(DeniedNeverToPipe_A, op_valid_o |-> !(pick_io ? io_head.denied : req_head.denied))
+  `TSP_ASSERT(UncheckedNeverDenied_A, req_valid_i && req_ready_o && !req_is_checked(req_i.op
+                                      ) |-> !req_in.denied)
+  `TSP_ASSERT_KNOWN(OpValidKnown_A, op_valid_o)
+
+endmodule
