@@ -1,0 +1,82 @@
+// ============================================================================
+// tb_common_ram.sv : random RAM wrapper check
+// ============================================================================
+
+// One RAM wrapper against a reference memory, driven at random while run_i is high.
+module tb_common_ram #(
+    parameter int unsigned DEPTH = 16,
+    parameter int unsigned WIDTH = 8
+) (
+    input  logic clk_i,
+    input  bit   run_i,
+    output int   passed_o,
+    output int   failed_o
+);
+
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+  logic              req;
+  logic              we;
+  logic [ADDR_W-1:0] addr;
+  logic [ WIDTH-1:0] wdata;
+  logic [ WIDTH-1:0] rdata;
+  logic [ WIDTH-1:0] model       [DEPTH];
+  bit                known       [DEPTH];
+  bit                pending;
+  logic [ WIDTH-1:0] expect_data;
+
+  tsp_ram_1p #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (req),
+      .we_i   (we),
+      .addr_i (addr),
+      .wdata_i(wdata),
+      .rdata_o(rdata)
+  );
+
+  initial begin
+    passed_o = 0;
+    failed_o = 0;
+    pending  = 1'b0;
+    req      = 1'b0;
+    we       = 1'b0;
+    addr     = '0;
+    wdata    = '0;
+    forever begin
+      @(negedge clk_i);
+      req = run_i && ($urandom_range(0, 3) != 0);
+      // few addresses in play, so most reads find written data
+      we  = ($urandom_range(0, 2) == 0);
+      case ($urandom_range(
+          0, 3
+      ))
+        0:       addr = ADDR_W'(DEPTH - 1);
+        1:       addr = ADDR_W'($urandom_range(0, 3) * 64);
+        default: addr = ADDR_W'($urandom_range(0, DEPTH - 1));
+      endcase
+      if (32'(addr) >= DEPTH) addr = '0;
+      for (int i = 0; i < WIDTH; i++) wdata[i] = 1'($urandom);
+      #1;
+      if (pending) begin
+        if (rdata === expect_data) passed_o++;
+        else begin
+          failed_o++;
+          if (failed_o < 5) $display("FAIL %m %0t: read %h expected %h", $time, rdata, expect_data);
+        end
+      end
+      @(posedge clk_i);
+      pending = 1'b0;
+      if (req && we) begin
+        model[addr] = wdata;
+        known[addr] = 1'b1;
+      end else if (req && known[addr]) begin
+        pending     = 1'b1;
+        expect_data = model[addr];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,225 @@
+// ============================================================================
+// tsp_ram_1p.sv : single-port RAM wrapper
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_ram_1p #(
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk_i,
+    input  logic              req_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    // one cycle after a read; holds through write and idle cycles
+    output logic [ WIDTH-1:0] rdata_o
+);
+
+`ifdef TSP_ASAP7_MACROS
+  // smaller arrays stay in flops
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH > MACRO_MIN_BITS);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  // ==========================================================================
+  // Macro choice
+  // ==========================================================================
+
+  typedef enum int unsigned {
+    MACRO_64X256   = 0,
+    MACRO_256X256  = 1,
+    MACRO_128X64   = 2,
+    MACRO_256X32   = 3,
+    MACRO_2048X39  = 4,
+    NUM_MACRO_KIND = 5
+  } macro_kind_e;
+
+  function automatic int unsigned macro_depth(macro_kind_e kind);
+    case (kind)
+      MACRO_64X256:  return 64;
+      MACRO_256X256: return 256;
+      MACRO_128X64:  return 128;
+      MACRO_256X32:  return 256;
+      default:       return 2048;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(macro_kind_e kind);
+    case (kind)
+      MACRO_64X256:  return 256;
+      MACRO_256X256: return 256;
+      MACRO_128X64:  return 64;
+      MACRO_256X32:  return 32;
+      default:       return 39;
+    endcase
+  endfunction
+
+  // placement area in um^2, with the 2 um halo on every side
+  function automatic longint unsigned macro_area(macro_kind_e kind);
+    case (kind)
+      MACRO_64X256:  return 1892;
+      MACRO_256X256: return 3278;
+      MACRO_128X64:  return 530;
+      MACRO_256X32:  return 569;
+      default:       return 4151;
+    endcase
+  endfunction
+
+  function automatic int unsigned tiles_of(int unsigned size, int unsigned tile);
+    return (size + tile - 1) / tile;
+  endfunction
+
+  // The macro with the smallest total area wins, the first listed on a tie.
+  function automatic macro_kind_e pick_macro();
+    macro_kind_e     best;
+    longint unsigned best_area;
+    longint unsigned area;
+    best      = MACRO_64X256;
+    best_area = 0;
+    for (int unsigned k = 0; k < NUM_MACRO_KIND; k++) begin
+      area = longint'(tiles_of(DEPTH, macro_depth(macro_kind_e'(k)))) *
+          longint'(tiles_of(WIDTH, macro_width(macro_kind_e'(k)))) * macro_area(macro_kind_e'(k));
+      if (k == 0 || area < best_area) begin
+        best      = macro_kind_e'(k);
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+
+  if (!USE_MACRO) begin : g_flops
+
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        rdata_q <= mem_q[addr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : g_macro
+
+    localparam macro_kind_e KIND = pick_macro();
+    localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
+    localparam int unsigned MACRO_WIDTH = macro_width(KIND);
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROWS = tiles_of(DEPTH, MACRO_DEPTH);
+    localparam int unsigned COLS = tiles_of(WIDTH, MACRO_WIDTH);
+    localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
+    localparam int unsigned SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [       PAD_W-1:0] wdata_pad;
+    logic [MACRO_ADDR_W-1:0] macro_addr;
+    logic [       SEL_W-1:0] row_sel;
+    logic [       SEL_W-1:0] row_sel_q;
+    logic [       PAD_W-1:0] row_rdata  [ROWS];
+    logic [       PAD_W-1:0] rdata_pad;
+
+    assign wdata_pad  = PAD_W'(wdata_i);
+    assign macro_addr = MACRO_ADDR_W'(addr_i);
+
+    if (ROWS > 1) begin : g_row_sel
+      assign row_sel = SEL_W'(addr_i >> MACRO_ADDR_W);
+    end else begin : g_one_row
+      assign row_sel = '0;
+    end
+
+    // read row select, a datapath register like the macro outputs
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        row_sel_q <= row_sel;
+      end
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic ce;
+      assign ce = req_i && (row_sel == SEL_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        if (KIND == MACRO_64X256) begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == MACRO_256X256) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == MACRO_128X64) begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (KIND == MACRO_256X32) begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk_i),
+              .ce_in  (ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+
+    assign rdata_pad = row_rdata[row_sel_q];
+
+    /* verilator lint_off UNUSEDSIGNAL */  // padding bits of the last column
+    logic [PAD_W-1:0] rdata_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign rdata_unused = rdata_pad;
+    assign rdata_o      = rdata_pad[WIDTH-1:0];
+
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // The wrapper has no reset, so these are checked in every cycle.
+  `TSP_ASSERT_KNOWN(ReqKnown_A, req_i, clk_i, 1'b1)
+  `TSP_ASSERT(AddrInRange_A, req_i |-> (32'(addr_i) < DEPTH), clk_i, 1'b1)
+  `TSP_ASSERT(CtrlKnown_A, req_i |-> !$isunknown({we_i, addr_i}), clk_i, 1'b1)
+
+endmodule
