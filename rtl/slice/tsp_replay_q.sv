@@ -1,0 +1,253 @@
+// ============================================================================
+// tsp_replay_q.sv : waiting requests, set order and wakeups
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_replay_q
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+(
+    input  logic                             clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // T3: a new request takes free_id_o, a replay that waits again keeps its slot
+    input  logic                             enq_valid_i,
+    input  tsp_slice_op_t                    enq_op_i,
+    input  tsp_dep_t                         enq_dep_i,
+    // T3: a replay completed
+    input  logic                             done_valid_i,
+    input  tsp_replay_id_t                   done_id_i,
+    output tsp_replay_id_t                   free_id_o,
+    output logic             [REPLAY_ID_W:0] free_count_o,
+    // T2: does the set have a waiting request
+    input  tsp_set_t                         cam_set_i,
+    output logic                             cam_hit_o,
+    // wakeups
+    input  logic                             mshr_retire_valid_i,
+    input  tsp_mshr_retire_t                 mshr_retire_i,
+    input  logic                             wbb_retire_valid_i,
+    input  tsp_wbb_id_t                      wbb_retire_id_i,
+    // oldest request that may issue
+    output logic                             out_valid_o,
+    input  logic                             out_ready_i,
+    output tsp_slice_op_t                    out_op_o
+);
+
+  localparam logic [REPLAY_ID_W:0] ALL_FREE = (REPLAY_ID_W + 1)'(NUM_REPLAY);
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  logic           [NUM_REPLAY-1:0]                 valid_q;
+  logic           [NUM_REPLAY-1:0]                 issued_q;
+  logic           [NUM_REPLAY-1:0]                 met_q;
+  logic           [NUM_REPLAY-1:0]                 err_q;
+  tsp_dep_kind_e  [NUM_REPLAY-1:0]                 dep_kind_q;
+  logic           [NUM_REPLAY-1:0][ MSHR_ID_W-1:0] dep_id_q;
+  tsp_set_t       [NUM_REPLAY-1:0]                 set_q;
+  // older_q[i][j]: slot j entered before slot i; same_set_q adds "and to the same set"
+  logic           [NUM_REPLAY-1:0][NUM_REPLAY-1:0] older_q;
+  logic           [NUM_REPLAY-1:0][NUM_REPLAY-1:0] older_same_q;
+  logic           [ REPLAY_ID_W:0]                 free_count_q;
+  tsp_slice_op_t                                   op_q         [NUM_REPLAY];
+
+  logic                                            enq_new;
+  logic                                            enq_again;
+  tsp_replay_id_t                                  enq_slot;
+  logic                                            enq_met;
+  logic                                            pop;
+  tsp_replay_id_t                                  pick;
+
+  assign enq_new   = enq_valid_i && !enq_op_i.replay;
+  assign enq_again = enq_valid_i && enq_op_i.replay;
+  assign enq_slot  = enq_op_i.replay ? enq_op_i.replay_id : free_id_o;
+  assign pop       = out_valid_o && out_ready_i;
+
+  // a wakeup in the enqueue cycle is not lost
+  always_comb begin
+    enq_met = enq_dep_i.met || (enq_dep_i.kind == DEP_NONE);
+    if (enq_dep_i.kind == DEP_MSHR && mshr_retire_valid_i &&
+        mshr_retire_i.id == tsp_mshr_id_t'(enq_dep_i.id)) begin
+      enq_met = 1'b1;
+    end
+    if (enq_dep_i.kind == DEP_WBB && wbb_retire_valid_i &&
+        wbb_retire_id_i == tsp_wbb_id_t'(enq_dep_i.id)) begin
+      enq_met = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Free slot
+  // ==========================================================================
+
+  always_comb begin
+    free_id_o = '0;
+    for (int i = NUM_REPLAY - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        free_id_o = tsp_replay_id_t'(i);
+      end
+    end
+  end
+
+  assign free_count_o = free_count_q;
+
+  // ==========================================================================
+  // Set check
+  // ==========================================================================
+
+  always_comb begin
+    cam_hit_o = 1'b0;
+    for (int i = 0; i < NUM_REPLAY; i++) begin
+      if (valid_q[i] && set_q[i] == cam_set_i) begin
+        cam_hit_o = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Oldest eligible slot
+  // ==========================================================================
+
+  logic [NUM_REPLAY-1:0] eligible;
+  logic [NUM_REPLAY-1:0] oldest;
+
+  always_comb begin
+    for (int i = 0; i < NUM_REPLAY; i++) begin
+      eligible[i] = valid_q[i] && !issued_q[i] && met_q[i] && ((older_same_q[i] & valid_q) == '0);
+    end
+    for (int i = 0; i < NUM_REPLAY; i++) begin
+      oldest[i] = eligible[i] && ((older_q[i] & eligible) == '0);
+    end
+  end
+
+  always_comb begin
+    pick = '0;
+    for (int i = NUM_REPLAY - 1; i >= 0; i--) begin
+      if (oldest[i]) begin
+        pick = tsp_replay_id_t'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    out_op_o           = op_q[pick];
+    out_op_o.replay    = 1'b1;
+    out_op_o.replay_id = pick;
+    out_op_o.err       = err_q[pick];
+  end
+
+  assign out_valid_o = |eligible;
+
+  // ==========================================================================
+  // Updates
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      issued_q     <= '0;
+      met_q        <= '0;
+      err_q        <= '0;
+      dep_id_q     <= '0;
+      set_q        <= '0;
+      older_q      <= '0;
+      older_same_q <= '0;
+      free_count_q <= ALL_FREE;
+      for (int i = 0; i < NUM_REPLAY; i++) begin
+        dep_kind_q[i] <= DEP_NONE;
+      end
+    end else begin
+      // wakeups
+      for (int i = 0; i < NUM_REPLAY; i++) begin
+        if (mshr_retire_valid_i && dep_kind_q[i] == DEP_MSHR &&
+            tsp_mshr_id_t'(dep_id_q[i]) == mshr_retire_i.id) begin
+          met_q[i] <= 1'b1;
+        end
+        if (wbb_retire_valid_i && dep_kind_q[i] == DEP_WBB &&
+            tsp_wbb_id_t'(dep_id_q[i]) == wbb_retire_id_i) begin
+          met_q[i] <= 1'b1;
+        end
+        if (mshr_retire_valid_i && mshr_retire_i.err && mshr_retire_i.waiter_valid &&
+            mshr_retire_i.waiter == tsp_replay_id_t'(i)) begin
+          err_q[i] <= 1'b1;
+        end
+      end
+
+      if (pop) begin
+        issued_q[pick] <= 1'b1;
+      end
+
+      if (done_valid_i) begin
+        valid_q[done_id_i]  <= 1'b0;
+        issued_q[done_id_i] <= 1'b0;
+        err_q[done_id_i]    <= 1'b0;
+      end
+
+      if (enq_valid_i) begin
+        valid_q[enq_slot]    <= 1'b1;
+        issued_q[enq_slot]   <= 1'b0;
+        met_q[enq_slot]      <= enq_met;
+        dep_kind_q[enq_slot] <= enq_dep_i.kind;
+        dep_id_q[enq_slot]   <= enq_dep_i.id;
+        set_q[enq_slot]      <= line_set(enq_op_i.line);
+      end
+
+      if (enq_new) begin
+        err_q[enq_slot] <= 1'b0;
+        for (int j = 0; j < NUM_REPLAY; j++) begin
+          older_q[j][enq_slot] <= 1'b0;
+          older_same_q[j][enq_slot] <= 1'b0;
+          older_q[enq_slot][j] <= valid_q[j] && (tsp_replay_id_t'(j) != enq_slot);
+          older_same_q[enq_slot][j] <= valid_q[j] && (tsp_replay_id_t'(j) != enq_slot) &&
+                                       (set_q[j] == line_set(
+              enq_op_i.line
+          ));
+        end
+      end
+
+      case ({
+        enq_new, done_valid_i
+      })
+        2'b10:   free_count_q <= free_count_q - 1'b1;
+        2'b01:   free_count_q <= free_count_q + 1'b1;
+        default: free_count_q <= free_count_q;
+      endcase
+    end
+  end
+
+  // payloads are not reset
+  always_ff @(posedge clk_i) begin
+    if (enq_valid_i) begin
+      op_q[enq_slot] <= enq_op_i;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  logic [REPLAY_ID_W:0] free_seen;
+
+  always_comb begin
+    free_seen = '0;
+    for (int i = 0; i < NUM_REPLAY; i++) begin
+      free_seen = free_seen + (REPLAY_ID_W + 1)'(!valid_q[i]);
+    end
+  end
+
+  `TSP_ASSERT(FreeCountExact_A, free_count_q == free_seen)
+  `TSP_ASSERT(EnqNewHasSlot_A, enq_new |-> free_count_q != '0)
+  `TSP_ASSERT(EnqAgainOwnsSlot_A,
+              enq_again |-> valid_q[enq_op_i.replay_id] && issued_q[enq_op_i.replay_id])
+  `TSP_ASSERT(DoneOwnsSlot_A, done_valid_i |-> valid_q[done_id_i] && issued_q[done_id_i])
+  `TSP_ASSERT(DoneNotEnq_A, done_valid_i && enq_valid_i |-> done_id_i != enq_slot)
+  `TSP_ASSERT(PopWithValid_A, out_ready_i |-> out_valid_o)
+  // replays leave in age order within a set
+  `TSP_ASSERT(SetOrder_A, pop |-> (older_same_q[pick] & valid_q) == '0)
+  `TSP_ASSERT(NoWaitOnNothing_A, enq_valid_i |-> enq_dep_i.kind != DEP_NONE || !enq_op_i.replay)
+  `TSP_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
+
+endmodule
