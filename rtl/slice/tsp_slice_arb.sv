@@ -1,0 +1,280 @@
+// ============================================================================
+// tsp_slice_arb.sv : class round robin, set hazards and credits
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_slice_arb
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+(
+    input  logic                                                               clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                                                               rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                                               init_done_i,
+    // completion class
+    input  logic                                                               cmp_valid_i,
+    output logic                                                               cmp_ready_o,
+    input  tsp_slice_op_t                                                      cmp_op_i,
+    // request class: replays ahead of new requests
+    input  logic                                                               rq_valid_i,
+    output logic                                                               rq_ready_o,
+    input  tsp_slice_op_t                                                      rq_op_i,
+    input  logic                                                               in_valid_i,
+    output logic                                                               in_ready_o,
+    input  tsp_slice_op_t                                                      in_op_i,
+    // migration class
+    input  logic                                                               mig_valid_i,
+    output logic                                                               mig_ready_o,
+    input  tsp_slice_op_t                                                      mig_op_i,
+    // write queues of the arrays
+    input  logic          [                  NUM_BANKS-1:0][ TAG_WQ_CNT_W-1:0] tag_wq_count_i,
+    input  logic          [                  NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_valid_i,
+    input  tsp_set_t      [                  NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_set_i,
+    input  logic          [                  NUM_BANKS-1:0][DATA_WQ_CNT_W-1:0] data_wq_count_i,
+    input  logic          [                  NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_valid_i,
+    input  tsp_set_t      [                  NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_set_i,
+    // free resources
+    input  logic          [            EGRESS_CREDIT_W-1:0]                    egress_credit_i,
+    input  logic          [$clog2(IO_RSP_FIFO_DEPTH+1)-1:0]                    io_rsp_free_i,
+    input  logic          [                    MSHR_ID_W:0]                    mshr_free_i,
+    input  logic          [                     WBB_ID_W:0]                    wbb_free_i,
+    input  logic          [                  REPLAY_ID_W:0]                    replay_free_i,
+    // issue into T1
+    output logic                                                               issue_valid_o,
+    output tsp_slice_op_t                                                      issue_op_o,
+    // I/O responses held by ops in T1..E
+    output logic          [$clog2(IO_RSP_FIFO_DEPTH+1)-1:0]                    io_inflight_o
+);
+
+  localparam int unsigned NUM_STAGES = 6;  // T1 T2 T3 D1 D2 E
+  localparam int unsigned LAST_TAG_STAGE = 2;  // T3
+  localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
+  localparam int unsigned STAGE_CNT_W = $clog2(NUM_STAGES + 1);
+
+  typedef enum logic [1:0] {
+    CLASS_CMP = 2'd0,
+    CLASS_REQ = 2'd1,
+    CLASS_MIG = 2'd2
+  } class_e;
+
+  // ==========================================================================
+  // In-flight ops, T1..E
+  // ==========================================================================
+
+  typedef struct packed {
+    logic          valid;
+    tsp_set_t      set;
+    tsp_rsp_dest_e dest;
+    logic          req_class;  // may take an MSHR or WBB entry at T3
+    logic          req_new;    // may take a replay slot at T3
+    logic          data_wr;    // may queue a data write at E
+  } flight_t;
+
+  flight_t [NUM_STAGES-1:0] flight_q;
+  flight_t                  issue_flight;
+
+  function automatic logic op_data_wr(tsp_op_kind_e kind, logic err, logic has_data,
+                                      tsp_req_op_e req_op);
+    case (kind)
+      OPK_FILL:  return !err;
+      OPK_SNOOP: return has_data;
+      OPK_IO_WR: return 1'b1;
+      OPK_CORE:  return req_op == REQ_WRITEBACK;
+      default:   return 1'b1;
+    endcase
+  endfunction
+
+  function automatic logic op_req_class(tsp_op_kind_e kind);
+    return kind inside {OPK_CORE, OPK_IO_RD, OPK_IO_WR};
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= {flight_q[NUM_STAGES-2:0], issue_flight};
+    end
+  end
+
+  assign issue_flight.valid = issue_valid_o;
+  assign issue_flight.set = line_set(issue_op_o.line);
+  assign issue_flight.dest = issue_op_o.dest;
+  assign issue_flight.req_class = op_req_class(issue_op_o.kind);
+  assign issue_flight.req_new = op_req_class(issue_op_o.kind) && !issue_op_o.replay;
+  assign issue_flight.data_wr = op_data_wr(
+      issue_op_o.kind, issue_op_o.err, issue_op_o.has_data, issue_op_o.req_op
+  );
+
+  // ==========================================================================
+  // Reservations held in flight
+  // ==========================================================================
+
+  logic [EGRESS_CREDIT_W-1:0]                  core_held;
+  logic [       IO_CNT_W-1:0]                  io_held;
+  logic [        MSHR_ID_W:0]                  req_held;
+  logic [      REPLAY_ID_W:0]                  new_held;
+  logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] tag_held;
+  logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] data_held;
+
+  always_comb begin
+    core_held = '0;
+    io_held   = '0;
+    req_held  = '0;
+    new_held  = '0;
+    tag_held  = '0;
+    data_held = '0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (flight_q[s].valid) begin
+        if (flight_q[s].dest == DEST_CORE) begin
+          core_held = core_held + 1'b1;
+        end
+        if (flight_q[s].dest == DEST_IO) begin
+          io_held = io_held + 1'b1;
+        end
+        if (flight_q[s].data_wr) begin
+          data_held[flight_q[s].set[BANK_W-1:0]] = data_held[flight_q[s].set[BANK_W-1:0]] + 1'b1;
+        end
+        if (s <= LAST_TAG_STAGE) begin
+          tag_held[flight_q[s].set[BANK_W-1:0]] = tag_held[flight_q[s].set[BANK_W-1:0]] + 1'b1;
+          if (flight_q[s].req_class) begin
+            req_held = req_held + 1'b1;
+          end
+          if (flight_q[s].req_new) begin
+            new_held = new_held + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign io_inflight_o = io_held;
+
+  // ==========================================================================
+  // Issue check per candidate
+  // ==========================================================================
+
+  // A set is busy while an op to it is in T1..E or a write to it is queued.
+  function automatic logic set_busy(tsp_set_t set, flight_t [NUM_STAGES-1:0] flight,
+                                    logic [NUM_BANKS-1:0][TAG_WQ_DEPTH-1:0] tvalid,
+                                    tsp_set_t [NUM_BANKS-1:0][TAG_WQ_DEPTH-1:0] tset,
+                                    logic [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dvalid,
+                                    tsp_set_t [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dset);
+    logic busy;
+    busy = 1'b0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      busy |= flight[s].valid && flight[s].set == set;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
+        busy |= tvalid[b][e] && tset[b][e] == set;
+      end
+      for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
+        busy |= dvalid[b][e] && dset[b][e] == set;
+      end
+    end
+    return busy;
+  endfunction
+
+  function automatic logic can_issue(tsp_op_kind_e kind, tsp_rsp_dest_e dest, tsp_set_t set,
+                                     logic replay);
+    tsp_bank_t bank;
+    logic      ok;
+    bank = set[BANK_W-1:0];
+    ok   = !set_busy(set, flight_q, tag_wq_valid_i, tag_wq_set_i, data_wq_valid_i, data_wq_set_i);
+    if (dest == DEST_CORE) begin
+      ok &= ({1'b0, core_held} + 1'b1) <= {1'b0, egress_credit_i};
+    end
+    if (dest == DEST_IO) begin
+      ok &= ({1'b0, io_held} + 1'b1) <= {1'b0, io_rsp_free_i};
+    end
+    if (op_req_class(kind)) begin
+      ok &= ({1'b0, req_held} + 1'b1) <= {1'b0, mshr_free_i};
+      ok &= (MSHR_ID_W + 2)'(req_held) + 1'b1 <= (MSHR_ID_W + 2)'(wbb_free_i);
+      if (!replay) begin
+        ok &= ({1'b0, new_held} + 1'b1) <= {1'b0, replay_free_i};
+      end
+    end
+    ok &= (32'(tag_wq_count_i[bank]) + 32'(tag_held[bank]) + 1) <= TAG_WQ_DEPTH;
+    ok &= (32'(data_wq_count_i[bank]) + 32'(data_held[bank]) + 1) <= DATA_WQ_DEPTH;
+    return ok;
+  endfunction
+
+  logic          cmp_ok;
+  logic          req_ok;
+  logic          mig_ok;
+  logic          use_replay;
+  tsp_slice_op_t req_op;
+
+  // a waiting replay always goes ahead of new requests
+  assign use_replay = rq_valid_i;
+  assign req_op = use_replay ? rq_op_i : in_op_i;
+
+  assign cmp_ok = init_done_i && cmp_valid_i && can_issue(
+      cmp_op_i.kind, cmp_op_i.dest, line_set(cmp_op_i.line), cmp_op_i.replay
+  );
+  assign req_ok = init_done_i && (rq_valid_i || in_valid_i) && can_issue(
+      req_op.kind, req_op.dest, line_set(req_op.line), req_op.replay
+  );
+  assign mig_ok = init_done_i && mig_valid_i && can_issue(
+      mig_op_i.kind, mig_op_i.dest, line_set(mig_op_i.line), mig_op_i.replay
+  );
+
+  // ==========================================================================
+  // Class round robin
+  // ==========================================================================
+
+  logic [2:0] class_grant;
+  logic [1:0] class_idx;
+
+  tsp_rr_arb #(
+      .N(3)
+  ) u_class_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      ({mig_ok, req_ok, cmp_ok}),
+      .accept_i   (issue_valid_o),
+      .grant_o    (class_grant),
+      .grant_idx_o(class_idx)
+  );
+
+  assign issue_valid_o = |class_grant;
+  assign cmp_ready_o   = class_grant[CLASS_CMP];
+  assign rq_ready_o    = class_grant[CLASS_REQ] && use_replay;
+  assign in_ready_o    = class_grant[CLASS_REQ] && !use_replay;
+  assign mig_ready_o   = class_grant[CLASS_MIG];
+
+  always_comb begin
+    case (class_e'(class_idx))
+      CLASS_CMP: issue_op_o = cmp_op_i;
+      CLASS_REQ: issue_op_o = req_op;
+      default:   issue_op_o = mig_op_i;
+    endcase
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSERT(NoIssueBeforeInit_A, !init_done_i |-> !issue_valid_o)
+  `TSP_ASSERT(NoIssueToBusySet_A, issue_valid_o |-> !set_busy(line_set(issue_op_o.line), flight_q,
+                                                              tag_wq_valid_i, tag_wq_set_i,
+                                                              data_wq_valid_i, data_wq_set_i))
+  `TSP_ASSERT(OneSetInFlight_A, issue_valid_o |=> flight_q[0].valid)
+  `TSP_ASSERT(EgressNeverOver_A, core_held <= egress_credit_i)
+  `TSP_ASSERT(IoNeverOver_A, io_held <= io_rsp_free_i)
+  `TSP_ASSERT(MshrNeverOver_A, req_held <= mshr_free_i)
+  `TSP_ASSERT(ReplayNeverOver_A, new_held <= replay_free_i)
+  `TSP_ASSERT(CmpReadyWithValid_A, cmp_ready_o |-> cmp_valid_i)
+  `TSP_ASSERT(ReplayReadyWithValid_A, rq_ready_o |-> rq_valid_i)
+  `TSP_ASSERT(InReadyWithValid_A, in_ready_o |-> in_valid_i)
+  `TSP_ASSERT(MigReadyWithValid_A, mig_ready_o |-> mig_valid_i)
+  `TSP_ASSERT_ONEHOT0(OneClass_A, class_grant)
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
+    `TSP_ASSERT(TagQueueNeverOver_A, 32'(tag_wq_count_i[b]) + 32'(tag_held[b]) <= TAG_WQ_DEPTH)
+    `TSP_ASSERT(DataQueueNeverOver_A, 32'(data_wq_count_i[b]) + 32'(data_held[b]) <= DATA_WQ_DEPTH)
+  end
+
+endmodule
