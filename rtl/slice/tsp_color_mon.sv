@@ -1,0 +1,250 @@
+// ============================================================================
+// tsp_color_mon.sv : per-color and per-partition slice counters
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_color_mon
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+#(
+    parameter int unsigned EPOCH_W = EPOCH_CNT_W,
+    parameter int unsigned OCC_W   = OCC_CNT_W
+) (
+    input  logic                           clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // T3 event of a request-class or completion op
+    input  logic                           evt_valid_i,
+    input  tsp_mon_evt_t                   evt_i,
+    // epoch-valid flops: read in T2, set in T3 for the set read one cycle earlier
+    input  tsp_set_t                       epoch_set_i,
+    output logic                           epoch_valid_o,
+    input  logic                           epoch_set_valid_i,
+    // epoch end, same cycle in every slice
+    input  logic                           snapshot_i,
+    // read port
+    input  logic                           rd_valid_i,
+    input  tsp_mon_addr_t                  rd_addr_i,
+    output logic          [APB_DATA_W-1:0] rd_data_o
+);
+
+  typedef logic [EPOCH_W-1:0] epoch_cnt_t;
+  typedef logic [OCC_W-1:0] occ_cnt_t;
+
+  localparam epoch_cnt_t EPOCH_MAX = '1;
+  localparam occ_cnt_t OCC_MAX = '1;
+
+  // ==========================================================================
+  // Epoch-valid flops
+  // ==========================================================================
+
+  // The snapshot cycle itself already reads as invalid, because the op that
+  // reads in T2 during a snapshot counts its usage in the new epoch.
+  logic     [NUM_SETS-1:0] epoch_valid_q;
+  tsp_set_t                epoch_wr_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_valid_q  <= '0;
+      epoch_wr_set_q <= '0;
+    end else begin
+      epoch_wr_set_q <= epoch_set_i;
+      if (snapshot_i) begin
+        epoch_valid_q <= '0;
+      end else if (epoch_set_valid_i) begin
+        epoch_valid_q[epoch_wr_set_q] <= 1'b1;
+      end
+    end
+  end
+
+  assign epoch_valid_o = epoch_valid_q[epoch_set_i] && !snapshot_i;
+
+  // ==========================================================================
+  // Event register
+  // ==========================================================================
+
+  // Event and snapshot are delayed together, so an increment in the snapshot
+  // cycle still lands in the epoch that ends.
+  logic         evt_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the requester partition is not counted here
+  tsp_mon_evt_t evt_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         snapshot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_valid_q <= 1'b0;
+      evt_q       <= '0;
+      snapshot_q  <= 1'b0;
+    end else begin
+      evt_valid_q <= evt_valid_i;
+      evt_q       <= evt_i;
+      snapshot_q  <= snapshot_i;
+    end
+  end
+
+  // ==========================================================================
+  // Epoch counters
+  // ==========================================================================
+
+  epoch_cnt_t [COLORS_PER_SLICE-1:0] hits_q;
+  epoch_cnt_t [COLORS_PER_SLICE-1:0] misses_q;
+  epoch_cnt_t [COLORS_PER_SLICE-1:0] usage_q;
+  epoch_cnt_t [COLORS_PER_SLICE-1:0] snap_hits_q;
+  epoch_cnt_t [COLORS_PER_SLICE-1:0] snap_misses_q;
+  epoch_cnt_t [COLORS_PER_SLICE-1:0] snap_usage_q;
+
+  function automatic epoch_cnt_t epoch_step(epoch_cnt_t count, logic inc);
+    return (inc && (count != EPOCH_MAX)) ? count + 1'b1 : count;
+  endfunction
+
+  for (genvar c = 0; c < COLORS_PER_SLICE; c++) begin : g_color
+    logic       color_match;
+    epoch_cnt_t hits_next;
+    epoch_cnt_t misses_next;
+    epoch_cnt_t usage_next;
+
+    assign color_match = evt_valid_q && (evt_q.color == tsp_local_color_t'(c));
+    assign hits_next   = epoch_step(hits_q[c], color_match && evt_q.hit);
+    assign misses_next = epoch_step(misses_q[c], color_match && evt_q.miss);
+    assign usage_next  = epoch_step(usage_q[c], color_match && evt_q.first_touch);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hits_q[c]        <= '0;
+        misses_q[c]      <= '0;
+        usage_q[c]       <= '0;
+        snap_hits_q[c]   <= '0;
+        snap_misses_q[c] <= '0;
+        snap_usage_q[c]  <= '0;
+      end else if (snapshot_q) begin
+        hits_q[c]        <= '0;
+        misses_q[c]      <= '0;
+        usage_q[c]       <= '0;
+        snap_hits_q[c]   <= hits_next;
+        snap_misses_q[c] <= misses_next;
+        snap_usage_q[c]  <= usage_next;
+      end else begin
+        hits_q[c]   <= hits_next;
+        misses_q[c] <= misses_next;
+        usage_q[c]  <= usage_next;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Occupancy levels
+  // ==========================================================================
+
+  occ_cnt_t [COLORS_PER_SLICE-1:0] occ_color_q;
+  occ_cnt_t [       NUM_PARTS-1:0] occ_part_q;
+
+  function automatic occ_cnt_t occ_step(occ_cnt_t count, logic up, logic down);
+    occ_cnt_t next;
+    next = count;
+    if (up && !down && (count != OCC_MAX)) begin
+      next = count + 1'b1;
+    end else if (down && !up && (count != '0)) begin
+      next = count - 1'b1;
+    end
+    return next;
+  endfunction
+
+  for (genvar c = 0; c < COLORS_PER_SLICE; c++) begin : g_occ_color
+    logic up;
+    logic down;
+
+    assign up   = evt_valid_q && evt_q.alloc && (evt_q.alloc_color == tsp_local_color_t'(c));
+    assign down = evt_valid_q && evt_q.evict && (evt_q.evict_color == tsp_local_color_t'(c));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        occ_color_q[c] <= '0;
+      end else begin
+        occ_color_q[c] <= occ_step(occ_color_q[c], up, down);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_occ_part
+    logic up;
+    logic down;
+
+    assign up   = evt_valid_q && evt_q.alloc && (evt_q.alloc_part == tsp_part_t'(p));
+    assign down = evt_valid_q && evt_q.evict && (evt_q.evict_part == tsp_part_t'(p));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        occ_part_q[p] <= '0;
+      end else begin
+        occ_part_q[p] <= occ_step(occ_part_q[p], up, down);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read port
+  // ==========================================================================
+
+  logic [APB_DATA_W-1:0] rd_data_d;
+  logic [APB_DATA_W-1:0] rd_data_q;
+
+  always_comb begin
+    rd_data_d = '0;
+    unique case (rd_addr_i.kind)
+      MON_HITS: begin
+        rd_data_d = APB_DATA_W'(rd_addr_i.snapshot ? snap_hits_q[rd_addr_i.index] : hits_q[rd_addr_i.index]);
+      end
+      MON_MISSES: begin
+        rd_data_d = APB_DATA_W'(rd_addr_i.snapshot ? snap_misses_q[rd_addr_i.index] :
+            misses_q[rd_addr_i.index]);
+      end
+      MON_USAGE: begin
+        rd_data_d = APB_DATA_W'(rd_addr_i.snapshot ? snap_usage_q[rd_addr_i.index] :
+            usage_q[rd_addr_i.index]);
+      end
+      MON_OCC_COLOR: begin
+        rd_data_d = APB_DATA_W'(occ_color_q[rd_addr_i.index]);
+      end
+      MON_OCC_PART: begin
+        rd_data_d = APB_DATA_W'(occ_part_q[tsp_part_t'(rd_addr_i.index)]);
+      end
+      default: begin
+        rd_data_d = '0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_data_q <= '0;
+    end else if (rd_valid_i) begin
+      rd_data_q <= rd_data_d;
+    end
+  end
+
+  assign rd_data_o = rd_data_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSERT(HitOrMiss_A, evt_valid_i |-> !(evt_i.hit && evt_i.miss))
+  `TSP_ASSERT(FirstTouchIsHit_A, (evt_valid_i && evt_i.first_touch) |-> evt_i.hit)
+  `TSP_ASSERT(
+      NoColorUnderflow_A,
+      (evt_valid_q && evt_q.evict && !(evt_q.alloc && evt_q.alloc_color == evt_q.evict_color)) |-> (occ_color_q[evt_q.evict_color] != '0))
+  `TSP_ASSERT(
+      NoPartUnderflow_A,
+      (evt_valid_q && evt_q.evict && !(evt_q.alloc && evt_q.alloc_part == evt_q.evict_part)) |-> (occ_part_q[evt_q.evict_part] != '0))
+  `TSP_ASSERT(SnapshotClearsEpoch_A, snapshot_i |=> (epoch_valid_q == '0))
+  `TSP_ASSERT(SnapshotClearsCounters_A, snapshot_q |=> (hits_q == '0 && misses_q == '0))
+  `TSP_ASSERT_KNOWN(EvtValidKnown_A, evt_valid_i)
+  `TSP_ASSERT_KNOWN(SnapshotKnown_A, snapshot_i)
+  `TSP_ASSERT_KNOWN(EpochSetValidKnown_A, epoch_set_valid_i)
+  `TSP_ASSERT_KNOWN(RdValidKnown_A, rd_valid_i)
+  `TSP_ASSERT(RdAddrKnown_A, rd_valid_i |-> !$isunknown(rd_addr_i))
+
+endmodule
