@@ -74,19 +74,24 @@ module tsp_ram_1p #(
     return (size + tile - 1) / tile;
   endfunction
 
-  // The macro with the smallest total area wins, the first listed on a tie.
+  // Each instance is charged its area plus a fixed 500 um^2 for straps and pin access, which
+  // keeps deep arrays from splintering into many small macros. The cheapest choice wins, the
+  // first listed on a tie.
+  localparam longint unsigned INSTANCE_COST = 500;
+
   function automatic macro_kind_e pick_macro();
     macro_kind_e     best;
-    longint unsigned best_area;
-    longint unsigned area;
+    longint unsigned best_cost;
+    longint unsigned cost;
     best      = MACRO_64X256;
-    best_area = 0;
+    best_cost = 0;
     for (int unsigned k = 0; k < NUM_MACRO_KIND; k++) begin
-      area = longint'(tiles_of(DEPTH, macro_depth(macro_kind_e'(k)))) *
-          longint'(tiles_of(WIDTH, macro_width(macro_kind_e'(k)))) * macro_area(macro_kind_e'(k));
-      if (k == 0 || area < best_area) begin
+      cost = longint'(tiles_of(DEPTH, macro_depth(macro_kind_e'(k)))) *
+          longint'(tiles_of(WIDTH, macro_width(macro_kind_e'(k)))) *
+          (macro_area(macro_kind_e'(k)) + INSTANCE_COST);
+      if (k == 0 || cost < best_cost) begin
         best      = macro_kind_e'(k);
-        best_area = area;
+        best_cost = cost;
       end
     end
     return best;
