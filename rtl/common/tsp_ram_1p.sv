@@ -18,13 +18,32 @@ module tsp_ram_1p #(
     output logic [ WIDTH-1:0] rdata_o
 );
 
-`ifdef TSP_ASAP7_MACROS
+  // The behavioral model keeps mem_q at the top of the wrapper, where the
+  // testbench reaches it as a backdoor.
+`ifndef TSP_ASAP7_MACROS
+
+  logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [WIDTH-1:0] rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    if (req_i && we_i) begin
+      mem_q[addr_i] <= wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_i && !we_i) begin
+      rdata_q <= mem_q[addr_i];
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+`else
+
   // smaller arrays stay in flops
   localparam int unsigned MACRO_MIN_BITS = 4096;
   localparam bit USE_MACRO = (DEPTH * WIDTH > MACRO_MIN_BITS);
-`else
-  localparam bit USE_MACRO = 1'b0;
-`endif
 
   // ==========================================================================
   // Macro choice
@@ -217,6 +236,8 @@ module tsp_ram_1p #(
     assign rdata_o      = rdata_pad[WIDTH-1:0];
 
   end
+
+`endif
 
   // ==========================================================================
   // Assertions
