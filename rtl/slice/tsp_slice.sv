@@ -1,0 +1,637 @@
+// ============================================================================
+// tsp_slice.sv : one LLC slice
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_slice
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+(
+    input  logic                                            clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                                            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  tsp_slice_id_t                                   slice_id_i,
+    output logic                                            init_done_o,
+    // mesh
+    input  logic                                            req_valid_i,
+    output logic                                            req_ready_o,
+    input  tsp_req_msg_t                                    req_i,
+    input  logic                                            srsp_valid_i,
+    output logic                                            srsp_ready_o,
+    input  tsp_srsp_msg_t                                   srsp_i,
+    output logic                                            dn_valid_o,
+    input  logic                                            dn_ready_i,
+    output tsp_dn_msg_t                                     dn_o,
+    // I/O bridge
+    input  logic                                            io_req_valid_i,
+    output logic                                            io_req_ready_o,
+    input  tsp_io_req_t                                     io_req_i,
+    output logic                                            io_rsp_valid_o,
+    input  logic                                            io_rsp_ready_i,
+    output tsp_io_rsp_t                                     io_rsp_o,
+    // translation table
+    output logic                                            tt_lookup_valid_o,
+    input  logic                                            tt_lookup_ready_i,
+    output tsp_tt_lookup_t                                  tt_lookup_o,
+    input  logic                                            tt_answer_valid_i,
+    output logic                                            tt_answer_ready_o,
+    input  tsp_tt_answer_t                                  tt_answer_i,
+    // memory master
+    output logic                                            mem_rd_valid_o,
+    input  logic                                            mem_rd_ready_i,
+    output tsp_mem_rd_req_t                                 mem_rd_o,
+    input  logic                                            mem_rd_rsp_valid_i,
+    input  tsp_mem_rd_rsp_t                                 mem_rd_rsp_i,
+    output logic                                            mem_wr_valid_o,
+    input  logic                                            mem_wr_ready_i,
+    output tsp_mem_wr_req_t                                 mem_wr_o,
+    input  logic                                            mem_wr_rsp_valid_i,
+    input  tsp_mem_wr_rsp_t                                 mem_wr_rsp_i,
+    // migration class
+    input  logic                                            mig_valid_i,
+    output logic                                            mig_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // the migration engine is not built yet
+    input  tsp_mig_op_t                                     mig_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                            mig_rsp_valid_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // the migration engine is not built yet
+    input  logic                                            mig_rsp_ready_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output tsp_mig_rsp_t                                    mig_rsp_o,
+    // configuration and monitors
+    input  logic            [NUM_PARTS-1:0][NUM_COLORS-1:0] part_mask_i,
+    input  logic                                            snapshot_i,
+    input  logic                                            mon_rd_valid_i,
+    input  tsp_mon_addr_t                                   mon_rd_addr_i,
+    output logic            [         31:0]                 mon_rd_data_o,
+    // fault records
+    output logic                                            fault_valid_o,
+    input  logic                                            fault_ready_i,
+    output tsp_fault_t                                      fault_o,
+    output logic                                            fault_lost_o
+);
+
+  localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
+
+  // ==========================================================================
+  // Arrays
+  // ==========================================================================
+
+  logic                                                   tag_init_done;
+  logic                                                   data_init_done;
+  logic                                                   init_done;
+  logic                                                   tag_rd_valid;
+  tsp_set_t                                               tag_rd_set;
+  logic                                                   tag_rd_valid_out;
+  tsp_tag_row_t                                           tag_row;
+  logic           [      NUM_WAYS-1:0]                    tag_ce;
+  logic           [      NUM_WAYS-1:0]                    tag_ue;
+  logic                                                   tag_wr_valid;
+  tsp_set_t                                               tag_wr_set;
+  tsp_tag_row_t                                           tag_wr_row;
+  logic           [     NUM_BANKS-1:0][ TAG_WQ_CNT_W-1:0] tag_wq_count;
+  logic           [     NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_valid;
+  tsp_set_t       [     NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_set;
+
+  logic                                                   data_rd_valid;
+  tsp_set_t                                               data_rd_set;
+  tsp_way_t                                               data_rd_way;
+  logic                                                   data_rd_valid_out;
+  tsp_line_data_t                                         data_rd_data;
+  tsp_poison_t                                            data_rd_poison;
+  logic           [WORDS_PER_LINE-1:0]                    data_rd_ce;
+  logic                                                   data_wr_valid;
+  tsp_set_t                                               data_wr_set;
+  tsp_way_t                                               data_wr_way;
+  tsp_line_data_t                                         data_wr_data;
+  tsp_poison_t                                            data_wr_poison;
+  logic           [     NUM_BANKS-1:0][DATA_WQ_CNT_W-1:0] data_wq_count;
+  logic           [     NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_valid;
+  tsp_set_t       [     NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_set;
+
+  tsp_tag_array #(
+      .WQ_DEPTH(TAG_WQ_DEPTH)
+  ) u_tag_array (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_o(tag_init_done),
+      .rd_valid_i (tag_rd_valid),
+      .rd_set_i   (tag_rd_set),
+      .rd_valid_o (tag_rd_valid_out),
+      .rd_row_o   (tag_row),
+      .rd_ce_o    (tag_ce),
+      .rd_ue_o    (tag_ue),
+      .wr_valid_i (tag_wr_valid),
+      .wr_set_i   (tag_wr_set),
+      .wr_row_i   (tag_wr_row),
+      .wq_count_o (tag_wq_count),
+      .wq_valid_o (tag_wq_valid),
+      .wq_set_o   (tag_wq_set)
+  );
+
+  tsp_data_array #(
+      .WQ_DEPTH(DATA_WQ_DEPTH)
+  ) u_data_array (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_o(data_init_done),
+      .rd_valid_i (data_rd_valid),
+      .rd_set_i   (data_rd_set),
+      .rd_way_i   (data_rd_way),
+      .rd_valid_o (data_rd_valid_out),
+      .rd_data_o  (data_rd_data),
+      .rd_poison_o(data_rd_poison),
+      .rd_ce_o    (data_rd_ce),
+      .wr_valid_i (data_wr_valid),
+      .wr_set_i   (data_wr_set),
+      .wr_way_i   (data_wr_way),
+      .wr_data_i  (data_wr_data),
+      .wr_poison_i(data_wr_poison),
+      .wq_count_o (data_wq_count),
+      .wq_valid_o (data_wq_valid),
+      .wq_set_o   (data_wq_set)
+  );
+
+  assign init_done   = tag_init_done && data_init_done;
+  assign init_done_o = init_done;
+
+  // ==========================================================================
+  // Ingress
+  // ==========================================================================
+
+  logic                                in_valid;
+  logic                                in_ready;
+  tsp_slice_op_t                       in_op;
+  logic                                ing_rsp_valid;
+  logic                                ing_rsp_ready;
+  tsp_slice_rsp_t                      ing_rsp;
+  logic                                ing_io_rsp_valid;
+  logic                                ing_io_rsp_ready;
+  tsp_io_rsp_t                         ing_io_rsp;
+  logic           [NUM_FAULT_SRCS-1:0] fault_src_valid;
+  tsp_fault_t     [NUM_FAULT_SRCS-1:0] fault_src;
+
+  tsp_slice_ingress u_ingress (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .slice_id_i       (slice_id_i),
+      .init_done_i      (init_done),
+      .part_mask_i      (part_mask_i),
+      .req_valid_i      (req_valid_i),
+      .req_ready_o      (req_ready_o),
+      .req_i            (req_i),
+      .io_req_valid_i   (io_req_valid_i),
+      .io_req_ready_o   (io_req_ready_o),
+      .io_req_i         (io_req_i),
+      .op_valid_o       (in_valid),
+      .op_ready_i       (in_ready),
+      .op_o             (in_op),
+      .tt_lookup_valid_o(tt_lookup_valid_o),
+      .tt_lookup_ready_i(tt_lookup_ready_i),
+      .tt_lookup_o      (tt_lookup_o),
+      .rsp_valid_o      (ing_rsp_valid),
+      .rsp_ready_i      (ing_rsp_ready),
+      .rsp_o            (ing_rsp),
+      .io_rsp_valid_o   (ing_io_rsp_valid),
+      .io_rsp_ready_i   (ing_io_rsp_ready),
+      .io_rsp_o         (ing_io_rsp),
+      .req_fault_valid_o(fault_src_valid[FSRC_INGRESS]),
+      .req_fault_o      (fault_src[FSRC_INGRESS]),
+      .io_fault_valid_o (fault_src_valid[FSRC_IO_INGRESS]),
+      .io_fault_o       (fault_src[FSRC_IO_INGRESS])
+  );
+
+  // ==========================================================================
+  // Arbiter
+  // ==========================================================================
+
+  logic                                cmp_valid;
+  logic                                cmp_ready;
+  tsp_slice_op_t                       cmp_op;
+  logic                                rq_valid;
+  logic                                rq_ready;
+  tsp_slice_op_t                       rq_op;
+  logic          [EGRESS_CREDIT_W-1:0] egress_credit;
+  logic          [       IO_CNT_W-1:0] io_rsp_count;
+  logic          [       IO_CNT_W-1:0] io_rsp_free;
+  logic          [       IO_CNT_W-1:0] io_inflight;
+  logic          [        MSHR_ID_W:0] mshr_free_count;
+  logic          [         WBB_ID_W:0] wbb_free_count;
+  logic          [      REPLAY_ID_W:0] replay_free_count;
+  logic                                issue_valid;
+  tsp_slice_op_t                       issue_op;
+
+  assign io_rsp_free = IO_CNT_W'(IO_RSP_FIFO_DEPTH) - io_rsp_count;
+
+  tsp_slice_arb u_arb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_i    (init_done),
+      .cmp_valid_i    (cmp_valid),
+      .cmp_ready_o    (cmp_ready),
+      .cmp_op_i       (cmp_op),
+      .rq_valid_i     (rq_valid),
+      .rq_ready_o     (rq_ready),
+      .rq_op_i        (rq_op),
+      .in_valid_i     (in_valid),
+      .in_ready_o     (in_ready),
+      .in_op_i        (in_op),
+      // the migration engine is not built, so its class never requests
+      .mig_valid_i    (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */  // the migration class never requests
+      .mig_ready_o    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .mig_op_i       ('0),
+      .tag_wq_count_i (tag_wq_count),
+      .tag_wq_valid_i (tag_wq_valid),
+      .tag_wq_set_i   (tag_wq_set),
+      .data_wq_count_i(data_wq_count),
+      .data_wq_valid_i(data_wq_valid),
+      .data_wq_set_i  (data_wq_set),
+      .egress_credit_i(egress_credit),
+      .io_rsp_free_i  (io_rsp_free),
+      .mshr_free_i    (mshr_free_count),
+      .wbb_free_i     (wbb_free_count),
+      .replay_free_i  (replay_free_count),
+      .issue_valid_o  (issue_valid),
+      .issue_op_o     (issue_op),
+      .io_inflight_o  (io_inflight)
+  );
+
+  assign mig_ready_o     = 1'b0;
+  assign mig_rsp_valid_o = 1'b0;
+  assign mig_rsp_o       = '0;
+
+  // ==========================================================================
+  // Tag and directory stages
+  // ==========================================================================
+
+  tsp_set_t                        cam_set;
+  tsp_line_t                       cam_line;
+  logic             [NUM_WAYS-1:0] way_owner_valid;
+  tsp_mshr_id_t     [NUM_WAYS-1:0] way_owner_id;
+  logic                            replay_cam_hit;
+  logic                            wbb_lookup_hit;
+  tsp_wbb_id_t                     wbb_lookup_id;
+  logic                            wbb_retire_valid;
+  tsp_wbb_id_t                     wbb_retire_id;
+  logic                            epoch_valid;
+  logic                            mshr_alloc_valid;
+  tsp_mshr_alloc_t                 mshr_alloc;
+  tsp_mshr_id_t                    mshr_free_id;
+  logic                            mshr_retire_in_valid;
+  tsp_mshr_id_t                    mshr_retire_in_id;
+  logic                            mshr_retire_valid;
+  tsp_mshr_retire_t                mshr_retire;
+  logic                            wbb_alloc_valid;
+  tsp_wbb_alloc_t                  wbb_alloc;
+  tsp_wbb_id_t                     wbb_free_id;
+  logic                            rq_enq_valid;
+  tsp_slice_op_t                   rq_enq_op;
+  tsp_dep_t                        rq_enq_dep;
+  tsp_replay_id_t                  rq_free_id;
+  logic                            rq_done_valid;
+  tsp_replay_id_t                  rq_done_id;
+  logic                            mon_evt_valid;
+  tsp_mon_evt_t                    mon_evt;
+  logic                            epoch_set_valid;
+  logic                            d1_valid;
+  tsp_dstage_t                     d1;
+
+  tsp_slice_pipe_tag u_pipe_tag (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .slice_id_i         (slice_id_i),
+      .snapshot_i         (snapshot_i),
+      .issue_valid_i      (issue_valid),
+      .issue_op_i         (issue_op),
+      .tag_rd_valid_o     (tag_rd_valid),
+      .tag_rd_set_o       (tag_rd_set),
+      .tag_rd_valid_i     (tag_rd_valid_out),
+      .tag_row_i          (tag_row),
+      .tag_ce_i           (tag_ce),
+      .tag_ue_i           (tag_ue),
+      .tag_wr_valid_o     (tag_wr_valid),
+      .tag_wr_set_o       (tag_wr_set),
+      .tag_wr_row_o       (tag_wr_row),
+      .cam_set_o          (cam_set),
+      .cam_line_o         (cam_line),
+      .way_owner_valid_i  (way_owner_valid),
+      .way_owner_id_i     (way_owner_id),
+      .replay_cam_hit_i   (replay_cam_hit),
+      .wbb_hit_i          (wbb_lookup_hit),
+      .wbb_id_i           (wbb_lookup_id),
+      .wbb_retire_valid_i (wbb_retire_valid),
+      .wbb_retire_id_i    (wbb_retire_id),
+      .epoch_valid_i      (epoch_valid),
+      // the page filter is not built yet, so no way is held
+      .exclude_i          ('0),
+      .mshr_alloc_valid_o (mshr_alloc_valid),
+      .mshr_alloc_o       (mshr_alloc),
+      .mshr_free_id_i     (mshr_free_id),
+      .mshr_retire_valid_o(mshr_retire_in_valid),
+      .mshr_retire_id_o   (mshr_retire_in_id),
+      .wbb_alloc_valid_o  (wbb_alloc_valid),
+      .wbb_alloc_o        (wbb_alloc),
+      .wbb_free_id_i      (wbb_free_id),
+      .rq_enq_valid_o     (rq_enq_valid),
+      .rq_enq_op_o        (rq_enq_op),
+      .rq_enq_dep_o       (rq_enq_dep),
+      .rq_free_id_i       (rq_free_id),
+      .rq_done_valid_o    (rq_done_valid),
+      .rq_done_id_o       (rq_done_id),
+      .mon_evt_valid_o    (mon_evt_valid),
+      .mon_evt_o          (mon_evt),
+      .epoch_set_valid_o  (epoch_set_valid),
+      .fault_valid_o      (fault_src_valid[FSRC_TAG]),
+      .fault_o            (fault_src[FSRC_TAG]),
+      .d1_valid_o         (d1_valid),
+      .d1_o               (d1)
+  );
+
+  // ==========================================================================
+  // Data stages
+  // ==========================================================================
+
+  logic           pipe_rsp_valid;
+  tsp_slice_rsp_t pipe_rsp;
+  logic           pipe_io_rsp_valid;
+  tsp_io_rsp_t    pipe_io_rsp;
+  logic           wbb_data_valid;
+  tsp_wbb_id_t    wbb_data_id;
+  tsp_line_data_t wbb_data;
+  tsp_poison_t    wbb_poison;
+
+  tsp_slice_pipe_data u_pipe_data (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .slice_id_i      (slice_id_i),
+      .d1_valid_i      (d1_valid),
+      .d1_i            (d1),
+      .data_rd_valid_o (data_rd_valid),
+      .data_rd_set_o   (data_rd_set),
+      .data_rd_way_o   (data_rd_way),
+      .data_rd_valid_i (data_rd_valid_out),
+      .data_rd_data_i  (data_rd_data),
+      .data_rd_poison_i(data_rd_poison),
+      .data_rd_ce_i    (data_rd_ce),
+      .data_wr_valid_o (data_wr_valid),
+      .data_wr_set_o   (data_wr_set),
+      .data_wr_way_o   (data_wr_way),
+      .data_wr_data_o  (data_wr_data),
+      .data_wr_poison_o(data_wr_poison),
+      .rsp_valid_o     (pipe_rsp_valid),
+      .rsp_o           (pipe_rsp),
+      .io_rsp_valid_o  (pipe_io_rsp_valid),
+      .io_rsp_o        (pipe_io_rsp),
+      .wbb_data_valid_o(wbb_data_valid),
+      .wbb_data_id_o   (wbb_data_id),
+      .wbb_data_o      (wbb_data),
+      .wbb_poison_o    (wbb_poison),
+      .fault_valid_o   (fault_src_valid[FSRC_DATA]),
+      .fault_o         (fault_src[FSRC_DATA])
+  );
+
+  // ==========================================================================
+  // I/O responses
+  // ==========================================================================
+
+  // An ingress denial leaves a slot for every I/O op in flight and for one
+  // more issued in the same cycle, and never writes beside the E stage.
+  logic        io_fifo_valid;
+  tsp_io_rsp_t io_fifo_in;
+
+  assign ing_io_rsp_ready = !pipe_io_rsp_valid &&
+                            ({1'b0, io_rsp_free} >= ({1'b0, io_inflight} + (IO_CNT_W + 1)'(2)));
+  assign io_fifo_valid = pipe_io_rsp_valid || (ing_io_rsp_valid && ing_io_rsp_ready);
+  assign io_fifo_in = pipe_io_rsp_valid ? pipe_io_rsp : ing_io_rsp;
+
+  tsp_fifo #(
+      .T    (tsp_io_rsp_t),
+      .DEPTH(IO_RSP_FIFO_DEPTH)
+  ) u_io_rsp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (io_fifo_valid),
+      /* verilator lint_off PINCONNECTEMPTY */  // writers hold credits, the FIFO never refuses
+      .in_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data_i  (io_fifo_in),
+      .out_valid_o(io_rsp_valid_o),
+      .out_ready_i(io_rsp_ready_i),
+      .out_data_o (io_rsp_o),
+      .count_o    (io_rsp_count)
+  );
+
+  // ==========================================================================
+  // MSHRs and replay queue
+  // ==========================================================================
+
+  logic          mshr_snp_valid;
+  logic          mshr_snp_ready;
+  tsp_snp_req_t  mshr_snp;
+  logic          mshr_done_valid;
+  tsp_snp_done_t mshr_done;
+
+  tsp_mshr u_mshr (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .slice_id_i        (slice_id_i),
+      .alloc_valid_i     (mshr_alloc_valid),
+      .alloc_i           (mshr_alloc),
+      .free_id_o         (mshr_free_id),
+      .free_count_o      (mshr_free_count),
+      .cam_set_i         (cam_set),
+      .way_owner_valid_o (way_owner_valid),
+      .way_owner_id_o    (way_owner_id),
+      .mem_rd_valid_o    (mem_rd_valid_o),
+      .mem_rd_ready_i    (mem_rd_ready_i),
+      .mem_rd_o          (mem_rd_o),
+      .mem_rd_rsp_valid_i(mem_rd_rsp_valid_i),
+      .mem_rd_rsp_i      (mem_rd_rsp_i),
+      .snp_valid_o       (mshr_snp_valid),
+      .snp_ready_i       (mshr_snp_ready),
+      .snp_o             (mshr_snp),
+      .snp_done_valid_i  (mshr_done_valid),
+      .snp_done_i        (mshr_done),
+      .cmp_valid_o       (cmp_valid),
+      .cmp_ready_i       (cmp_ready),
+      .cmp_op_o          (cmp_op),
+      .retire_valid_i    (mshr_retire_in_valid),
+      .retire_id_i       (mshr_retire_in_id),
+      .retire_valid_o    (mshr_retire_valid),
+      .retire_o          (mshr_retire),
+      .fault_valid_o     (fault_src_valid[FSRC_MSHR]),
+      .fault_o           (fault_src[FSRC_MSHR])
+  );
+
+  tsp_replay_q u_replay_q (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .enq_valid_i        (rq_enq_valid),
+      .enq_op_i           (rq_enq_op),
+      .enq_dep_i          (rq_enq_dep),
+      .done_valid_i       (rq_done_valid),
+      .done_id_i          (rq_done_id),
+      .free_id_o          (rq_free_id),
+      .free_count_o       (replay_free_count),
+      .cam_set_i          (cam_set),
+      .cam_hit_o          (replay_cam_hit),
+      .mshr_retire_valid_i(mshr_retire_valid),
+      .mshr_retire_i      (mshr_retire),
+      .wbb_retire_valid_i (wbb_retire_valid),
+      .wbb_retire_id_i    (wbb_retire_id),
+      .out_valid_o        (rq_valid),
+      .out_ready_i        (rq_ready),
+      .out_op_o           (rq_op)
+  );
+
+  // ==========================================================================
+  // Writeback buffer and snoop engine
+  // ==========================================================================
+
+  logic          wbb_snp_valid;
+  logic          wbb_snp_ready;
+  tsp_snp_req_t  wbb_snp;
+  logic          wbb_done_valid;
+  tsp_snp_done_t wbb_done;
+  logic          dn_snp_valid;
+  logic          dn_snp_ready;
+  tsp_dn_msg_t   dn_snp;
+
+  tsp_wbb u_wbb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .alloc_valid_i     (wbb_alloc_valid),
+      .alloc_i           (wbb_alloc),
+      /* verilator lint_off PINCONNECTEMPTY */  // the credit uses the free count
+      .free_valid_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .free_id_o         (wbb_free_id),
+      .free_count_o      (wbb_free_count),
+      .data_valid_i      (wbb_data_valid),
+      .data_id_i         (wbb_data_id),
+      .data_i            (wbb_data),
+      .poison_i          (wbb_poison),
+      .lookup_line_i     (cam_line),
+      .lookup_hit_o      (wbb_lookup_hit),
+      .lookup_id_o       (wbb_lookup_id),
+      .retire_valid_o    (wbb_retire_valid),
+      .retire_id_o       (wbb_retire_id),
+      .snp_valid_o       (wbb_snp_valid),
+      .snp_ready_i       (wbb_snp_ready),
+      .snp_o             (wbb_snp),
+      .snp_done_valid_i  (wbb_done_valid),
+      .snp_done_i        (wbb_done),
+      .mem_wr_valid_o    (mem_wr_valid_o),
+      .mem_wr_ready_i    (mem_wr_ready_i),
+      .mem_wr_o          (mem_wr_o),
+      .mem_wr_rsp_valid_i(mem_wr_rsp_valid_i),
+      .mem_wr_rsp_i      (mem_wr_rsp_i),
+      .fault_valid_o     (fault_src_valid[FSRC_WBB]),
+      .fault_o           (fault_src[FSRC_WBB]),
+      /* verilator lint_off PINCONNECTEMPTY */  // drain check belongs to the migration class
+      .busy_o            ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  tsp_snoop_eng u_snoop_eng (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_done_i      (init_done),
+      .mshr_snp_valid_i (mshr_snp_valid),
+      .mshr_snp_ready_o (mshr_snp_ready),
+      .mshr_snp_i       (mshr_snp),
+      .mshr_done_valid_o(mshr_done_valid),
+      .mshr_done_o      (mshr_done),
+      .wbb_snp_valid_i  (wbb_snp_valid),
+      .wbb_snp_ready_o  (wbb_snp_ready),
+      .wbb_snp_i        (wbb_snp),
+      .wbb_done_valid_o (wbb_done_valid),
+      .wbb_done_o       (wbb_done),
+      .srsp_valid_i     (srsp_valid_i),
+      .srsp_ready_o     (srsp_ready_o),
+      .srsp_i           (srsp_i),
+      .snp_valid_o      (dn_snp_valid),
+      .snp_ready_i      (dn_snp_ready),
+      .snp_o            (dn_snp),
+      /* verilator lint_off PINCONNECTEMPTY */  // drain check belongs to the migration class
+      .busy_o           ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
+  // Egress
+  // ==========================================================================
+
+  tsp_slice_egress u_egress (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rsp_valid_i (pipe_rsp_valid),
+      .rsp_i       (pipe_rsp),
+      .rsp_credit_o(egress_credit),
+      .snp_valid_i (dn_snp_valid),
+      .snp_ready_o (dn_snp_ready),
+      .snp_i       (dn_snp),
+      .tt_valid_i  (tt_answer_valid_i),
+      .tt_ready_o  (tt_answer_ready_o),
+      .tt_i        (tt_answer_i),
+      .ing_valid_i (ing_rsp_valid),
+      .ing_ready_o (ing_rsp_ready),
+      .ing_i       (ing_rsp),
+      .dn_valid_o  (dn_valid_o),
+      .dn_ready_i  (dn_ready_i),
+      .dn_o        (dn_o)
+  );
+
+  // ==========================================================================
+  // Monitors and faults
+  // ==========================================================================
+
+  tsp_color_mon u_color_mon (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .evt_valid_i      (mon_evt_valid),
+      .evt_i            (mon_evt),
+      .epoch_set_i      (cam_set),
+      .epoch_valid_o    (epoch_valid),
+      .epoch_set_valid_i(epoch_set_valid),
+      .snapshot_i       (snapshot_i),
+      .rd_valid_i       (mon_rd_valid_i),
+      .rd_addr_i        (mon_rd_addr_i),
+      .rd_data_o        (mon_rd_data_o)
+  );
+
+  tsp_fault_merge u_fault_merge (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .slice_id_i        (slice_id_i),
+      .evt_valid_i       (fault_src_valid),
+      .evt_i             (fault_src),
+      .fault_valid_o     (fault_valid_o),
+      .fault_ready_i     (fault_ready_i),
+      .fault_o           (fault_o),
+      .fault_lost_o      (fault_lost_o),
+      /* verilator lint_off PINCONNECTEMPTY */  // the slice reports losses as pulses
+      .fault_lost_count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSERT(NoMigrationYet_A, !mig_valid_i)
+  `TSP_ASSERT(IoRspNeverRefused_A, io_fifo_valid |-> io_rsp_count < IO_CNT_W'(IO_RSP_FIFO_DEPTH))
+  `TSP_ASSERT(OneIoWriter_A, !(pipe_io_rsp_valid && ing_io_rsp_valid && ing_io_rsp_ready))
+  `TSP_ASSERT(MeshQuietInInit_A, !init_done |-> !req_ready_o && !io_req_ready_o && !dn_valid_o)
+  `TSP_ASSERT_HANDSHAKE(Dn_A, dn_valid_o, dn_ready_i, dn_o)
+  `TSP_ASSERT_HANDSHAKE(IoRsp_A, io_rsp_valid_o, io_rsp_ready_i, io_rsp_o)
+  `TSP_ASSERT_HANDSHAKE(MemRd_A, mem_rd_valid_o, mem_rd_ready_i, mem_rd_o)
+  `TSP_ASSERT_HANDSHAKE(MemWr_A, mem_wr_valid_o, mem_wr_ready_i, mem_wr_o)
+  `TSP_ASSERT_HANDSHAKE(Fault_A, fault_valid_o, fault_ready_i, fault_o)
+  `TSP_ASSERT_HANDSHAKE(TtLookup_A, tt_lookup_valid_o, tt_lookup_ready_i, tt_lookup_o)
+
+endmodule

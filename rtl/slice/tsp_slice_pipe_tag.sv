@@ -1,0 +1,733 @@
+// ============================================================================
+// tsp_slice_pipe_tag.sv : T1..T3, tag lookup and directory decision
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_slice_pipe_tag
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+(
+    input  logic                           clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  tsp_slice_id_t                  slice_id_i,
+    input  logic                           snapshot_i,
+    // issue from A
+    input  logic                           issue_valid_i,
+    input  tsp_slice_op_t                  issue_op_i,
+    // tag array
+    output logic                           tag_rd_valid_o,
+    output tsp_set_t                       tag_rd_set_o,
+    input  logic                           tag_rd_valid_i,
+    input  tsp_tag_row_t                   tag_row_i,
+    input  logic            [NUM_WAYS-1:0] tag_ce_i,
+    input  logic            [NUM_WAYS-1:0] tag_ue_i,
+    output logic                           tag_wr_valid_o,
+    output tsp_set_t                       tag_wr_set_o,
+    output tsp_tag_row_t                   tag_wr_row_o,
+    // T2 lookups
+    output tsp_set_t                       cam_set_o,
+    output tsp_line_t                      cam_line_o,
+    input  logic            [NUM_WAYS-1:0] way_owner_valid_i,
+    input  tsp_mshr_id_t    [NUM_WAYS-1:0] way_owner_id_i,
+    input  logic                           replay_cam_hit_i,
+    input  logic                           wbb_hit_i,
+    input  tsp_wbb_id_t                    wbb_id_i,
+    input  logic                           wbb_retire_valid_i,
+    input  tsp_wbb_id_t                    wbb_retire_id_i,
+    input  logic                           epoch_valid_i,
+    // ways held by the page filter
+    input  logic            [NUM_WAYS-1:0] exclude_i,
+    // T3: MSHR
+    output logic                           mshr_alloc_valid_o,
+    output tsp_mshr_alloc_t                mshr_alloc_o,
+    input  tsp_mshr_id_t                   mshr_free_id_i,
+    output logic                           mshr_retire_valid_o,
+    output tsp_mshr_id_t                   mshr_retire_id_o,
+    // T3: writeback buffer
+    output logic                           wbb_alloc_valid_o,
+    output tsp_wbb_alloc_t                 wbb_alloc_o,
+    input  tsp_wbb_id_t                    wbb_free_id_i,
+    // T3: replay queue
+    output logic                           rq_enq_valid_o,
+    output tsp_slice_op_t                  rq_enq_op_o,
+    output tsp_dep_t                       rq_enq_dep_o,
+    input  tsp_replay_id_t                 rq_free_id_i,
+    output logic                           rq_done_valid_o,
+    output tsp_replay_id_t                 rq_done_id_o,
+    // T3: monitor
+    output logic                           mon_evt_valid_o,
+    output tsp_mon_evt_t                   mon_evt_o,
+    output logic                           epoch_set_valid_o,
+    // T3: tag faults
+    output logic                           fault_valid_o,
+    output tsp_fault_t                     fault_o,
+    // to D1
+    output logic                           d1_valid_o,
+    output tsp_dstage_t                    d1_o
+);
+
+  // ==========================================================================
+  // T1 and T2
+  // ==========================================================================
+
+  logic          t1_valid_q;
+  tsp_slice_op_t t1_op_q;
+  logic          t2_valid_q;
+  tsp_slice_op_t t2_op_q;
+  logic          t3_valid_q;
+  tsp_slice_op_t t3_op_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_valid_q <= 1'b0;
+      t2_valid_q <= 1'b0;
+      t3_valid_q <= 1'b0;
+    end else begin
+      t1_valid_q <= issue_valid_i;
+      t2_valid_q <= t1_valid_q;
+      t3_valid_q <= t2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    t1_op_q <= issue_op_i;
+    t2_op_q <= t1_op_q;
+    t3_op_q <= t2_op_q;
+  end
+
+  assign tag_rd_valid_o = t1_valid_q;
+  assign tag_rd_set_o   = line_set(t1_op_q.line);
+
+  assign cam_set_o      = line_set(t2_op_q.line);
+  assign cam_line_o     = t2_op_q.line;
+
+  // T2 results, registered into T3. A WBB entry that retires while the op is
+  // between its lookup and its enqueue still counts as retired.
+  logic                        set_wait_q;
+  logic                        wbb_hit_q;
+  tsp_wbb_id_t                 wbb_id_q;
+  logic                        wbb_met_q;
+  logic                        epoch_valid_q;
+  logic         [NUM_WAYS-1:0] owner_valid_q;
+  tsp_mshr_id_t [NUM_WAYS-1:0] owner_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_wait_q    <= 1'b0;
+      wbb_hit_q     <= 1'b0;
+      wbb_id_q      <= '0;
+      wbb_met_q     <= 1'b0;
+      epoch_valid_q <= 1'b0;
+      owner_valid_q <= '0;
+      owner_id_q    <= '0;
+    end else begin
+      set_wait_q    <= replay_cam_hit_i && !t2_op_q.replay;
+      wbb_hit_q     <= wbb_hit_i;
+      wbb_id_q      <= wbb_id_i;
+      wbb_met_q     <= wbb_hit_i && wbb_retire_valid_i && wbb_retire_id_i == wbb_id_i;
+      epoch_valid_q <= epoch_valid_i && !snapshot_i;
+      owner_valid_q <= way_owner_valid_i;
+      owner_id_q    <= way_owner_id_i;
+    end
+  end
+
+  // ==========================================================================
+  // T3 lookup
+  // ==========================================================================
+
+  tsp_slice_op_t                 op;
+  tsp_set_t                      set;
+  tsp_tag_t                      tag;
+  tsp_core_vec_t                 src_bit;
+  tsp_tag_row_t                  clean_row;
+  logic           [NUM_WAYS-1:0] match;
+  logic                          hit;
+  tsp_way_t                      hit_way;
+  /* verilator lint_off UNUSEDSIGNAL */  // the tag and RRPV of a hit way are not needed
+  tsp_tag_entry_t                hit_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          ue_any;
+  logic                          ce_any;
+  tsp_core_vec_t                 others;
+  logic                          owner_other;
+  logic                          is_sharer;
+
+  assign op      = t3_op_q;
+  assign set     = line_set(op.line);
+  assign tag     = line_tag(op.line);
+  assign src_bit = tsp_core_vec_t'(1) << op.src;
+  assign ue_any  = |tag_ue_i;
+  assign ce_any  = |tag_ce_i;
+
+  // Uncorrectable ways are dropped; touched bits of an epoch that ended are
+  // cleared by whatever row write comes first.
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      clean_row[w] = tag_row_i[w];
+      if (tag_ue_i[w]) begin
+        clean_row[w]      = '0;
+        clean_row[w].rrpv = RRPV_EVICT;
+      end
+      if (!epoch_valid_q) begin
+        clean_row[w].touched = 1'b0;
+      end
+      match[w] = clean_row[w].valid && clean_row[w].tag == tag;
+    end
+  end
+
+  always_comb begin
+    hit_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (match[w]) begin
+        hit_way = tsp_way_t'(w);
+      end
+    end
+  end
+
+  assign hit         = |match;
+  assign hit_entry   = clean_row[hit_way];
+  assign others      = hit_entry.sharers & ~src_bit;
+  assign owner_other = hit_entry.owner_valid && hit_entry.owner != op.src;
+  assign is_sharer   = hit_entry.sharers[op.src];
+
+  // ==========================================================================
+  // Victim
+  // ==========================================================================
+
+  logic                          victim_valid;
+  tsp_way_t                      victim;
+  tsp_rrpv_t      [NUM_WAYS-1:0] rrpv_now;
+  tsp_rrpv_t      [NUM_WAYS-1:0] rrpv_aged;
+  /* verilator lint_off UNUSEDSIGNAL */  // RRPV and touched of the victim are not needed
+  tsp_tag_entry_t                victim_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      rrpv_now[w] = clean_row[w].rrpv;
+    end
+  end
+
+  tsp_rrip u_rrip (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rrpv_i        (rrpv_now),
+      .exclude_i     (exclude_i),
+      .victim_valid_o(victim_valid),
+      .victim_o      (victim),
+      .rrpv_aged_o   (rrpv_aged)
+  );
+
+  assign victim_entry = clean_row[victim];
+
+  // ==========================================================================
+  // Directory decision
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    ACT_NONE  = 3'd0,
+    ACT_WAIT  = 3'd1,  // into the replay queue
+    ACT_SNOOP = 3'd2,  // snoop the other copies, then replay
+    ACT_DONE  = 3'd3,  // served in this pass
+    ACT_ALLOC = 3'd4,  // miss that takes a way
+    ACT_ERROR = 3'd5   // Error response, nothing changes
+  } action_e;
+
+  action_e        action;
+  logic           lookup_kind;
+  logic           count_now;
+  logic           needs_alloc;
+  logic           fetch;
+  logic           snp_inv;
+  tsp_core_vec_t  snp_targets;
+  tsp_dep_t       dep;
+  tsp_tag_row_t   row_d;
+  logic           row_wr;
+  tsp_dstage_t    ds;
+  logic           evt_hit;
+  logic           evt_miss;
+  logic           evt_first;
+  logic           evt_alloc;
+  logic           evt_evict;
+  tsp_part_t      evict_part;
+  logic           wbb_take;
+  logic           is_req;
+  logic           is_full_write;
+  tsp_replay_id_t my_slot;
+
+  assign is_req = op.kind inside {OPK_CORE, OPK_IO_RD, OPK_IO_WR};
+  assign lookup_kind   = (op.kind inside {OPK_IO_RD, OPK_IO_WR}) ||
+                         (op.kind == OPK_CORE &&
+                          op.req_op inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE});
+  assign is_full_write = (op.kind == OPK_IO_WR) && (&op.strb);
+  assign my_slot = op.replay ? op.replay_id : rq_free_id_i;
+
+  // What a request does when it is not made to wait
+  always_comb begin
+    action      = ACT_NONE;
+    needs_alloc = 1'b0;
+    fetch       = 1'b0;
+    snp_inv     = 1'b0;
+    snp_targets = '0;
+    dep         = '0;
+    count_now   = 1'b0;
+
+    if (t3_valid_q && is_req) begin
+      if (op.err) begin
+        action = ACT_ERROR;
+      end else if (set_wait_q) begin
+        action   = ACT_WAIT;
+        dep.kind = DEP_NONE;
+        dep.met  = 1'b1;
+      end else begin
+        count_now = lookup_kind && !op.counted;
+        if (hit && hit_entry.busy) begin
+          action   = ACT_WAIT;
+          dep.kind = DEP_MSHR;
+          dep.id   = owner_id_q[hit_way];
+        end else if (!hit && ue_any) begin
+          action = ACT_ERROR;
+        end else begin
+          unique case (op.kind)
+            OPK_CORE: begin
+              unique case (op.req_op)
+                REQ_RD_SHARED: begin
+                  if (!hit) begin
+                    needs_alloc = 1'b1;
+                    fetch       = 1'b1;
+                  end else if (owner_other) begin
+                    action      = ACT_SNOOP;
+                    snp_targets = tsp_core_vec_t'(1) << hit_entry.owner;
+                  end else begin
+                    action = ACT_DONE;
+                  end
+                end
+                REQ_WRITEBACK, REQ_EVICT: begin
+                  action = ACT_DONE;
+                end
+                default: begin
+                  // RdUnique, Upgrade (served as RdUnique when not a sharer)
+                  if (!hit) begin
+                    needs_alloc = 1'b1;
+                    fetch       = 1'b1;
+                  end else if (others != '0) begin
+                    action      = ACT_SNOOP;
+                    snp_inv     = 1'b1;
+                    snp_targets = others;
+                  end else begin
+                    action = ACT_DONE;
+                  end
+                end
+              endcase
+            end
+            OPK_IO_RD: begin
+              if (!hit) begin
+                needs_alloc = 1'b1;
+                fetch       = 1'b1;
+              end else if (hit_entry.owner_valid) begin
+                action      = ACT_SNOOP;
+                snp_targets = tsp_core_vec_t'(1) << hit_entry.owner;
+              end else begin
+                action = ACT_DONE;
+              end
+            end
+            default: begin
+              // I/O write: a partial miss fetches first, a full-line miss does not
+              if (!hit) begin
+                needs_alloc = 1'b1;
+                fetch       = !is_full_write;
+              end else if (hit_entry.sharers != '0) begin
+                action      = ACT_SNOOP;
+                snp_inv     = 1'b1;
+                snp_targets = hit_entry.sharers;
+              end else begin
+                action = ACT_DONE;
+              end
+            end
+          endcase
+
+          if (needs_alloc) begin
+            if (wbb_hit_q) begin
+              action   = ACT_WAIT;
+              dep.kind = DEP_WBB;
+              dep.id   = MSHR_ID_W'(wbb_id_q);
+              dep.met  = wbb_met_q || (wbb_retire_valid_i && wbb_retire_id_i == wbb_id_q);
+            end else if (victim_entry.valid && victim_entry.busy) begin
+              action   = ACT_WAIT;
+              dep.kind = DEP_MSHR;
+              dep.id   = owner_id_q[victim];
+            end else begin
+              action = ACT_ALLOC;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Row update, resources and response
+  // ==========================================================================
+
+  tsp_tag_entry_t new_entry;
+
+  always_comb begin
+    new_entry       = '0;
+    new_entry.valid = 1'b1;
+    new_entry.dirty = !fetch;
+    new_entry.busy  = fetch;
+    new_entry.tag   = tag;
+    new_entry.rrpv  = RRPV_INSERT;
+    new_entry.part  = op.part;
+  end
+
+  always_comb begin
+    row_d               = clean_row;
+    row_wr              = t3_valid_q && (ce_any || ue_any);
+    ds                  = '0;
+    ds.op               = op;
+    mshr_alloc_valid_o  = 1'b0;
+    mshr_alloc_o        = '0;
+    mshr_retire_valid_o = 1'b0;
+    wbb_take            = 1'b0;
+    rq_enq_valid_o      = 1'b0;
+    rq_enq_dep_o        = dep;
+    rq_done_valid_o     = 1'b0;
+    evt_hit             = 1'b0;
+    evt_miss            = 1'b0;
+    evt_first           = 1'b0;
+    evt_alloc           = 1'b0;
+    evt_evict           = 1'b0;
+    evict_part          = victim_entry.part;
+
+    mshr_alloc_o.line   = op.line;
+    mshr_alloc_o.src    = op.src;
+    mshr_alloc_o.txn_id = op.txn_id;
+    mshr_alloc_o.io_tag = op.io_tag;
+    mshr_alloc_o.part   = op.part;
+    mshr_alloc_o.dest   = DEST_NONE;
+
+    if (count_now) begin
+      evt_hit   = hit;
+      evt_miss  = !hit;
+      evt_first = hit && !hit_entry.touched;
+    end
+
+    // responses of requests
+    ds.rsp_src = DSRC_NONE;
+    ds.grant = GRANT_I;
+    ds.io_status = IO_RSP_OKAY;
+    ds.rsp_op = DN_ACK;
+
+    unique case (action)
+      ACT_NONE: begin
+      end
+
+      ACT_WAIT: begin
+        rq_enq_valid_o = 1'b1;
+      end
+
+      ACT_ERROR: begin
+        ds.rsp_valid = 1'b1;
+        ds.rsp_op    = DN_ERROR;
+        ds.io_status = IO_RSP_MEMERR;
+        rq_done_valid_o = op.replay;
+      end
+
+      ACT_SNOOP: begin
+        row_wr                   = 1'b1;
+        row_d[hit_way].busy      = 1'b1;
+        row_d[hit_way].rrpv      = RRPV_HIT;
+        row_d[hit_way].touched   = 1'b1;
+        mshr_alloc_valid_o       = 1'b1;
+        mshr_alloc_o.snoop       = 1'b1;
+        mshr_alloc_o.way         = hit_way;
+        mshr_alloc_o.snp_inv     = snp_inv;
+        mshr_alloc_o.snp_targets = snp_targets;
+        rq_enq_valid_o           = 1'b1;
+        rq_enq_dep_o.kind        = DEP_MSHR;
+        rq_enq_dep_o.id          = mshr_free_id_i;
+        rq_enq_dep_o.met         = 1'b0;
+      end
+
+      ACT_DONE: begin
+        rq_done_valid_o = op.replay;
+        ds.rsp_valid    = 1'b1;
+        ds.way          = hit_way;
+        if (lookup_kind) begin
+          row_wr                 = 1'b1;
+          row_d[hit_way].rrpv    = RRPV_HIT;
+          row_d[hit_way].touched = 1'b1;
+        end
+        unique case (op.kind)
+          OPK_CORE: begin
+            unique case (op.req_op)
+              REQ_RD_SHARED: begin
+                row_wr     = 1'b1;
+                ds.data_rd = 1'b1;
+                ds.rsp_op  = DN_DATA;
+                ds.rsp_src = DSRC_READ;
+                if (others == '0) begin
+                  ds.grant                   = GRANT_E;
+                  row_d[hit_way].owner_valid = 1'b1;
+                  row_d[hit_way].owner       = op.src;
+                  row_d[hit_way].sharers     = src_bit;
+                end else begin
+                  ds.grant                   = GRANT_S;
+                  row_d[hit_way].owner_valid = 1'b0;
+                  row_d[hit_way].sharers     = hit_entry.sharers | src_bit;
+                end
+              end
+              REQ_WRITEBACK: begin
+                ds.rsp_op = DN_ACK;
+                if (hit && hit_entry.owner_valid && hit_entry.owner == op.src) begin
+                  row_wr                     = 1'b1;
+                  row_d[hit_way].dirty       = 1'b1;
+                  row_d[hit_way].owner_valid = 1'b0;
+                  row_d[hit_way].sharers     = hit_entry.sharers & ~src_bit;
+                  ds.data_wr                 = 1'b1;
+                  ds.wr_src                  = DSRC_OP;
+                end
+              end
+              REQ_EVICT: begin
+                ds.rsp_op = DN_ACK;
+                if (hit && hit_entry.owner_valid && hit_entry.owner == op.src) begin
+                  row_wr                     = 1'b1;
+                  row_d[hit_way].owner_valid = 1'b0;
+                  row_d[hit_way].sharers     = hit_entry.sharers & ~src_bit;
+                end
+              end
+              default: begin
+                row_wr                     = 1'b1;
+                row_d[hit_way].owner_valid = 1'b1;
+                row_d[hit_way].owner       = op.src;
+                row_d[hit_way].sharers     = src_bit;
+                if (op.req_op == REQ_UPGRADE && is_sharer) begin
+                  ds.rsp_op = DN_ACK;
+                end else begin
+                  ds.data_rd = 1'b1;
+                  ds.rsp_op  = DN_DATA;
+                  ds.rsp_src = DSRC_READ;
+                  ds.grant   = GRANT_E;
+                end
+              end
+            endcase
+          end
+          OPK_IO_RD: begin
+            ds.data_rd = 1'b1;
+            ds.rsp_src = DSRC_READ;
+          end
+          default: begin
+            row_d[hit_way].dirty = 1'b1;
+            ds.data_rd           = 1'b1;
+            ds.data_wr           = 1'b1;
+            ds.wr_src            = DSRC_MERGE;
+          end
+        endcase
+      end
+
+      ACT_ALLOC: begin
+        row_wr    = 1'b1;
+        evt_alloc = 1'b1;
+        evt_evict = victim_entry.valid;
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          row_d[w].rrpv = rrpv_aged[w];
+        end
+        row_d[victim] = new_entry;
+        ds.way        = victim;
+        wbb_take      = victim_entry.valid && (victim_entry.dirty || victim_entry.sharers != '0);
+        if (victim_entry.valid && victim_entry.dirty) begin
+          ds.data_rd   = 1'b1;
+          ds.victim_wb = 1'b1;
+          ds.wbb_id    = wbb_free_id_i;
+        end
+        if (fetch) begin
+          mshr_alloc_valid_o = 1'b1;
+          mshr_alloc_o.snoop = 1'b0;
+          mshr_alloc_o.way   = victim;
+          if (op.kind == OPK_IO_WR) begin
+            // the write waits for the line and merges on its replay
+            mshr_alloc_o.dest         = DEST_NONE;
+            mshr_alloc_o.waiter_valid = 1'b1;
+            mshr_alloc_o.waiter       = my_slot;
+            rq_enq_valid_o            = 1'b1;
+            rq_enq_dep_o.kind         = DEP_MSHR;
+            rq_enq_dep_o.id           = mshr_free_id_i;
+            rq_enq_dep_o.met          = 1'b0;
+          end else begin
+            mshr_alloc_o.dest = op.dest;
+            rq_done_valid_o   = op.replay;
+          end
+        end else begin
+          rq_done_valid_o = op.replay;
+          ds.rsp_valid    = 1'b1;
+          ds.data_wr      = 1'b1;
+          ds.wr_src       = DSRC_OP;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    // completions
+    if (t3_valid_q && op.kind == OPK_FILL) begin
+      row_wr              = 1'b1;
+      mshr_retire_valid_o = 1'b1;
+      ds.way              = op.way;
+      row_d[op.way].busy  = 1'b0;
+      if (op.err) begin
+        row_d[op.way]      = '0;
+        row_d[op.way].rrpv = RRPV_EVICT;
+        evt_evict          = 1'b1;
+        evict_part         = clean_row[op.way].part;
+        ds.rsp_valid       = op.dest != DEST_NONE;
+        ds.rsp_op          = DN_ERROR;
+        ds.io_status       = IO_RSP_MEMERR;
+      end else begin
+        ds.data_wr   = 1'b1;
+        ds.wr_src    = DSRC_OP;
+        ds.rsp_valid = op.dest != DEST_NONE;
+        ds.rsp_op    = DN_DATA;
+        ds.grant     = GRANT_E;
+        ds.rsp_src   = DSRC_OP;
+        if (op.dest == DEST_CORE) begin
+          row_d[op.way].owner_valid = 1'b1;
+          row_d[op.way].owner       = op.src;
+          row_d[op.way].sharers     = src_bit;
+        end
+      end
+    end
+
+    if (t3_valid_q && op.kind == OPK_SNOOP) begin
+      row_wr              = 1'b1;
+      mshr_retire_valid_o = 1'b1;
+      ds.way              = op.way;
+      row_d[op.way].busy  = 1'b0;
+      if (op.snp_inv) begin
+        row_d[op.way].sharers = clean_row[op.way].sharers & ~op.snp_targets;
+        if (op.snp_targets[clean_row[op.way].owner]) begin
+          row_d[op.way].owner_valid = 1'b0;
+        end
+      end else begin
+        row_d[op.way].owner_valid = 1'b0;
+      end
+      if (op.has_data) begin
+        row_d[op.way].dirty = 1'b1;
+        ds.data_wr          = 1'b1;
+        ds.wr_src           = DSRC_OP;
+      end
+    end
+
+    rq_enq_op_o         = op;
+    rq_enq_op_o.counted = op.counted || count_now;
+  end
+
+  assign mshr_retire_id_o        = op.mshr_id;
+
+  // ==========================================================================
+  // T3 outputs
+  // ==========================================================================
+
+  assign tag_wr_valid_o          = row_wr;
+  assign tag_wr_set_o            = set;
+  assign tag_wr_row_o            = row_d;
+
+  assign wbb_alloc_valid_o       = wbb_take;
+  assign wbb_alloc_o.line        = tag_set_to_line(victim_entry.tag, slice_id_i, set);
+  assign wbb_alloc_o.dirty       = victim_entry.dirty;
+  assign wbb_alloc_o.sharers     = victim_entry.sharers;
+  assign wbb_alloc_o.owner_valid = victim_entry.owner_valid;
+  assign wbb_alloc_o.owner       = victim_entry.owner;
+  assign wbb_alloc_o.part        = victim_entry.part;
+
+  assign rq_done_id_o            = op.replay_id;
+
+  assign epoch_set_valid_o       = row_wr;
+
+  always_comb begin
+    mon_evt_valid_o       = t3_valid_q && (evt_hit || evt_miss || evt_alloc || evt_evict);
+    mon_evt_o             = '0;
+    mon_evt_o.color       = line_local_color(op.line);
+    mon_evt_o.part        = op.part;
+    mon_evt_o.hit         = evt_hit;
+    mon_evt_o.miss        = evt_miss;
+    mon_evt_o.first_touch = evt_first;
+    mon_evt_o.alloc       = evt_alloc;
+    mon_evt_o.alloc_color = line_local_color(op.line);
+    mon_evt_o.alloc_part  = op.part;
+    mon_evt_o.evict       = evt_evict;
+    mon_evt_o.evict_color = line_local_color(op.line);
+    mon_evt_o.evict_part  = evict_part;
+  end
+
+  always_comb begin
+    fault_valid_o   = t3_valid_q && (ue_any || ce_any);
+    fault_o         = '0;
+    fault_o.kind    = ue_any ? FAULT_TAG_UE : FAULT_TAG_CE;
+    fault_o.unit    = {1'b0, slice_id_i};
+    fault_o.from_io = op.dest == DEST_IO || op.kind inside {OPK_IO_RD, OPK_IO_WR};
+    fault_o.core    = op.src;
+    fault_o.part    = op.part;
+    fault_o.line    = op.line;
+  end
+
+  // ==========================================================================
+  // D1 register
+  // ==========================================================================
+
+  logic        d1_valid_q;
+  tsp_dstage_t d1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_valid_q <= 1'b0;
+    end else begin
+      d1_valid_q <= t3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    d1_q <= ds;
+  end
+
+  assign d1_valid_o = d1_valid_q;
+  assign d1_o       = d1_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSERT(TagReadLinedUp_A, tag_rd_valid_i == t3_valid_q)
+  `TSP_ASSERT_ONEHOT0(OneHitWay_A, match)
+  `TSP_ASSERT(NoMigrationOp_A, t3_valid_q |-> op.kind != OPK_MIG)
+  // a busy way is never replaced; SRRIP's choice ignoring busy is the only way allocated
+  `TSP_ASSERT(AllocNeverBusy_A, t3_valid_q && action == ACT_ALLOC |-> !victim_entry.busy)
+  `TSP_ASSERT(AllocIsSrripChoice_A,
+              t3_valid_q && action == ACT_ALLOC |-> victim_valid && !exclude_i[victim])
+  `TSP_ASSERT(
+      BusyVictimWaits_A,
+      t3_valid_q && is_req && needs_alloc && !wbb_hit_q && victim_entry.valid && victim_entry.busy |-> action == ACT_WAIT && dep.kind == DEP_MSHR)
+  `TSP_ASSERT(
+      BusyWayHasOwner_A,
+      t3_valid_q && action == ACT_WAIT && dep.kind == DEP_MSHR |-> owner_valid_q[hit&&hit_entry.busy?hit_way : victim])
+  `TSP_ASSERT(
+      CompletionWayBusy_A,
+      t3_valid_q && op.kind inside {OPK_FILL, OPK_SNOOP} && !tag_ue_i[op.way] |-> clean_row[op.way].valid && clean_row[op.way].busy)
+  `TSP_ASSERT(HitNotInWbb_A, t3_valid_q && is_req && hit |-> !wbb_hit_q)
+
+  // owner-valid means the owner's sharer bit is set and it is the only sharer
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dir_check
+    `TSP_ASSERT(OwnerIsSoleSharerRead_A,
+                t3_valid_q && clean_row[w].valid && clean_row[w].owner_valid |->
+                clean_row[w].sharers == (tsp_core_vec_t'(1) << clean_row[w].owner))
+    `TSP_ASSERT(OwnerIsSoleSharerWrite_A,
+                row_wr && row_d[w].valid && row_d[w].owner_valid |->
+                row_d[w].sharers == (tsp_core_vec_t'(1) << row_d[w].owner))
+    `TSP_ASSERT(BusyIsValid_A, row_wr && row_d[w].busy |-> row_d[w].valid)
+  end
+
+endmodule
