@@ -1,0 +1,159 @@
+// ============================================================================
+// tsp_backdoor.svh : direct access to the tag and data arrays
+// ============================================================================
+
+typedef logic [2047:0] tsp_ram_word_t;
+
+virtual class tsp_ram_access;
+  pure virtual function int unsigned width();
+  pure virtual function int unsigned depth();
+  pure virtual function tsp_ram_word_t peek(int unsigned row);
+  pure virtual function void poke(int unsigned row, tsp_ram_word_t value);
+endclass
+
+// filled by the probe bound into every RAM wrapper
+tsp_ram_access ram_registry[string];
+
+class tsp_backdoor;
+  tsp_ram_access tag_ram[NUM_SLICES][NUM_BANKS];
+  tsp_ram_access data_ram[NUM_SLICES][NUM_BANKS];
+  int unsigned   found_tag;
+  int unsigned   found_data;
+
+  // first bracketed index after the design instance, and the bank index
+  local function bit parse(string path, output int unsigned slice, output int unsigned bank);
+    int open_at;
+    int n;
+    string digits;
+    slice = 0;
+    bank = 0;
+    n = 0;
+    for (int i = 0; i < path.len(); i++) begin
+      if (path[i] == "[") begin
+        digits = "";
+        for (int j = i + 1; j < path.len() && path[j] != "]"; j++) digits = {digits, string'(path[j])};
+        if (n == 0) slice = digits.atoi();
+        if (i >= 6 && path.substr(i - 6, i - 1) == "u_bank") bank = digits.atoi();
+        n++;
+      end
+    end
+    return n >= 2;
+  endfunction
+
+  function void build();
+    foreach (ram_registry[path]) begin
+      int unsigned s;
+      int unsigned b;
+      if (!parse(path, s, b) || s >= NUM_SLICES || b >= NUM_BANKS) continue;
+      if (ram_registry[path].width() == TAG_ROW_BITS && ram_registry[path].depth() == ROWS_PER_BANK) begin
+        tag_ram[s][b] = ram_registry[path];
+        found_tag++;
+      end else if (ram_registry[path].width() == DATA_ROW_BITS) begin
+        data_ram[s][b] = ram_registry[path];
+        found_data++;
+      end
+    end
+  endfunction
+
+  function bit ready();
+    return found_tag == NUM_SLICES * NUM_BANKS && found_data == NUM_SLICES * NUM_BANKS;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tag rows
+  // --------------------------------------------------------------------------
+  function tsp_tag_entry_t tag_entry(int unsigned slice, tsp_set_t set, int unsigned way);
+    tsp_ram_word_t row;
+    row = tag_ram[slice][line_bank(tsp_line_t'(set))].peek(set_row(set));
+    return tsp_tag_entry_t'(row[way*TAG_CODE_W +: TAG_ENTRY_W]);
+  endfunction
+
+  // way holding the line, -1 if none
+  function int find_way(tsp_line_t line);
+    tsp_ram_word_t row;
+    tsp_set_t set;
+    set = line_set(line);
+    row = tag_ram[line_slice(line)][line_bank(line)].peek(set_row(set));
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      tsp_tag_entry_t e;
+      e = tsp_tag_entry_t'(row[w*TAG_CODE_W +: TAG_ENTRY_W]);
+      if (e.valid && e.tag == line_tag(line)) return w;
+    end
+    return -1;
+  endfunction
+
+  // flips bits of one way's code word (entry and check bits)
+  function void flip_tag(tsp_line_t line, int unsigned way, int unsigned bit_a, int bit_b = -1);
+    tsp_ram_access ram;
+    tsp_ram_word_t row;
+    tsp_set_t set;
+    set = line_set(line);
+    ram = tag_ram[line_slice(line)][line_bank(line)];
+    row = ram.peek(set_row(set));
+    row[way*TAG_CODE_W + bit_a] = ~row[way*TAG_CODE_W + bit_a];
+    if (bit_b >= 0) row[way*TAG_CODE_W + bit_b] = ~row[way*TAG_CODE_W + bit_b];
+    ram.poke(set_row(set), row);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Data rows: the row of a line is found by its contents
+  // --------------------------------------------------------------------------
+  function int find_data_row(tsp_line_t line, tsp_line_data_t data, tsp_poison_t poison);
+    tsp_ram_access ram;
+    ram = data_ram[line_slice(line)][line_bank(line)];
+    for (int unsigned r = 0; r < ram.depth(); r++) begin
+      tsp_ram_word_t row;
+      bit match;
+      row = ram.peek(r);
+      match = 1'b1;
+      for (int w = 0; w < WORDS_PER_LINE && match; w++)
+        if (!poison[w] && row[w*DATA_CODE_W +: WORD_BITS] !== data[w*WORD_BITS +: WORD_BITS]) match = 1'b0;
+      if (match) return int'(r);
+    end
+    return -1;
+  endfunction
+
+  function void flip_data(tsp_line_t line, int unsigned row_index, int unsigned word, int unsigned bit_a,
+                          int bit_b = -1);
+    tsp_ram_access ram;
+    tsp_ram_word_t row;
+    ram = data_ram[line_slice(line)][line_bank(line)];
+    row = ram.peek(row_index);
+    row[word*DATA_CODE_W + bit_a] = ~row[word*DATA_CODE_W + bit_a];
+    if (bit_b >= 0) row[word*DATA_CODE_W + bit_b] = ~row[word*DATA_CODE_W + bit_b];
+    ram.poke(row_index, row);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Invariant: each physical line under at most one name in one set, and the
+  // directory's sharers a superset of the L1 copies
+  // --------------------------------------------------------------------------
+  function void check_invariants(tsp_l1_agent cores[NUM_CORES], tsp_pa_line_t lines[$]);
+    foreach (lines[i]) begin
+      int copies;
+      tsp_core_vec_t holders;
+      tsp_core_vec_t sharers;
+      copies = 0;
+      holders = '0;
+      sharers = '0;
+      for (int c = 0; c < NUM_COLORS; c += 1) begin
+        tsp_line_t name;
+        int w;
+        name = pa_to_line(lines[i], tsp_color_t'(c));
+        w = find_way(name);
+        if (w >= 0) begin
+          tsp_tag_entry_t e;
+          copies++;
+          e = tag_entry(line_slice(name), line_set(name), w);
+          sharers = e.sharers;
+          if (e.owner_valid) sharers[e.owner] = 1'b1;
+        end
+      end
+      for (int c = 0; c < NUM_CORES; c++)
+        if (cores[c].lines.exists(pa_key(lines[i]))) holders[c] = 1'b1;
+      tsp_log::check(copies <= 1, $sformatf("PA line %h held under %0d names", lines[i], copies));
+      tsp_log::check((holders & ~sharers) == '0,
+                     $sformatf("PA line %h held by cores %h, directory sharers %h", lines[i], holders, sharers));
+    end
+  endfunction
+endclass

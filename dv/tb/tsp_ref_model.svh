@@ -1,0 +1,519 @@
+// ============================================================================
+// tsp_ref_model.svh : transaction-level model of the cache subsystem
+// ============================================================================
+
+// ============================================================================
+// Per-set directory, tag and replacement state
+// ============================================================================
+
+class tsp_ref_way;
+  bit            valid;
+  bit            dirty;
+  tsp_line_t     line;
+  tsp_core_vec_t sharers;
+  bit            owner_valid;
+  int unsigned   owner;
+  int unsigned   rrpv;
+  int unsigned   part;
+endclass
+
+class tsp_ref_set;
+  tsp_ref_way ways[NUM_WAYS];
+  bit         exact = 1'b1;
+
+  function new();
+    foreach (ways[w]) ways[w] = new();
+  endfunction
+
+  function int find(tsp_line_t line);
+    foreach (ways[w]) if (ways[w].valid && ways[w].line == line) return w;
+    return -1;
+  endfunction
+
+  // SRRIP victim: an invalid way first, else the lowest way at 3 after aging
+  function int victim();
+    foreach (ways[w]) if (!ways[w].valid) return w;
+    forever begin
+      foreach (ways[w]) if (ways[w].rrpv == RRPV_EVICT) return w;
+      foreach (ways[w]) ways[w].rrpv++;
+    end
+  endfunction
+endclass
+
+// writeback of a victim that may still receive dirty data from a snoop
+typedef struct {
+  tsp_pa_line_t pa;
+  bit           counted;
+  bit           snooped;
+} tsp_victim_rec_t;
+
+// ============================================================================
+// Model
+// ============================================================================
+
+class tsp_ref_model;
+
+  // --------------------------------------------------------------------------
+  // Configuration
+  // --------------------------------------------------------------------------
+  bit promote_on_writeback = 1'b0;   // WriteBack and Evict leave RRPV alone
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  tsp_ref_set  sets[u64_t];
+  bit [NUM_COLORS-1:0] part_mask[NUM_PARTS];
+
+  // memory side expectations, by PA line
+  int unsigned exp_mem_rd[u64_t];
+  int unsigned exp_mem_wr[u64_t];
+  int unsigned rd_err_plan[u64_t];      // reads of a PA that the memory model answers with SLVERR
+  bit          tag_ue_plan[u64_t];      // set with an uncorrectable tag error placed by the testbench
+  tsp_victim_rec_t victims[u64_t][$];
+  bit          inexact_pa[u64_t];
+
+  // snoops expected at each slice's DN port
+  tsp_exp_snoop_t exp_snoops[NUM_SLICES][$];
+
+  // counters
+  longint unsigned hits[NUM_SLICES][COLORS_PER_SLICE];
+  longint unsigned misses[NUM_SLICES][COLORS_PER_SLICE];
+  longint unsigned occ_color[NUM_SLICES][COLORS_PER_SLICE];
+  longint unsigned occ_part[NUM_SLICES][NUM_PARTS];
+  bit              counters_exact[NUM_SLICES];
+  longint unsigned viol_count;
+
+  // fault records expected in the log, in no particular order
+  tsp_exp_fault_t  exp_faults[$];
+
+  // hit and miss sequence per (slice, partition), for isolation
+  bit              hit_log[NUM_SLICES][NUM_PARTS][$];
+
+  function new();
+    reset();
+  endfunction
+
+  // Control state is cleared; RAM contents, and so memory, are not part of it.
+  function void reset();
+    sets.delete();
+    foreach (part_mask[p]) part_mask[p] = '1;
+    exp_mem_rd.delete();
+    exp_mem_wr.delete();
+    rd_err_plan.delete();
+    tag_ue_plan.delete();
+    victims.delete();
+    inexact_pa.delete();
+    foreach (exp_snoops[s]) exp_snoops[s].delete();
+    foreach (hits[s, c]) begin
+      hits[s][c] = 0;
+      misses[s][c] = 0;
+      occ_color[s][c] = 0;
+    end
+    foreach (occ_part[s, p]) occ_part[s][p] = 0;
+    foreach (counters_exact[s]) counters_exact[s] = 1'b1;
+    viol_count = 0;
+    exp_faults.delete();
+    foreach (hit_log[s, p]) hit_log[s][p].delete();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Lookup helpers
+  // --------------------------------------------------------------------------
+  function tsp_ref_set get_set(int unsigned slice, tsp_set_t set);
+    u64_t key;
+    key = u64_t'(slice) * NUM_SETS + u64_t'(set);
+    if (!sets.exists(key)) sets[key] = new();
+    return sets[key];
+  endfunction
+
+  function bit part_allowed(int unsigned part, tsp_color_t color);
+    return part_mask[part][color];
+  endfunction
+
+  // current color of a page: no page moves, so always the original color
+  function tsp_color_t current_color(tsp_pa_line_t pa);
+    return pa_color(pa);
+  endfunction
+
+  function tsp_line_t name_of(tsp_pa_line_t pa);
+    return pa_to_line(pa, current_color(pa));
+  endfunction
+
+  function int unsigned home_slice(tsp_pa_line_t pa);
+    return int'(line_slice(name_of(pa)));
+  endfunction
+
+  function bit pa_exact(tsp_pa_line_t pa);
+    tsp_line_t line;
+    line = name_of(pa);
+    return get_set(line_slice(line), line_set(line)).exact && !inexact_pa.exists(pa_key(pa));
+  endfunction
+
+  function void add_fault(tsp_fault_e kind, int unsigned unit, int unsigned core, int unsigned part,
+                          tsp_line_t line, bit check_core);
+    tsp_exp_fault_t f;
+    f.kind = kind;
+    f.unit = unit;
+    f.core = core;
+    f.part = part;
+    f.line = line;
+    f.check_core = check_core;
+    f.check_line = 1'b1;
+    exp_faults.push_back(f);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Allocation and eviction
+  // --------------------------------------------------------------------------
+  local function void evict(int unsigned slice, tsp_ref_way way);
+    tsp_victim_rec_t rec;
+    tsp_pa_line_t    pa;
+    tsp_core_vec_t   targets;
+    pa = line_to_pa(way.line);
+    rec.pa = pa;
+    rec.counted = way.dirty;
+    targets = way.sharers;
+    if (way.owner_valid) targets[way.owner] = 1'b1;
+    rec.snooped = (targets != '0);
+    if (way.dirty) exp_mem_wr[pa_key(pa)]++;
+    if (targets != '0) begin
+      tsp_exp_snoop_t s;
+      s.op = DN_SNP_INV;
+      s.line = way.line;
+      s.targets = targets;
+      s.victim = 1'b1;
+      exp_snoops[slice].push_back(s);
+    end
+    victims[pa_key(pa)].push_back(rec);
+    if (occ_color[slice][line_local_color(way.line)] > 0) occ_color[slice][line_local_color(way.line)]--;
+    if (occ_part[slice][way.part] > 0) occ_part[slice][way.part]--;
+    way.valid = 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // One request at its lookup in the home slice, in REQ arrival order
+  // --------------------------------------------------------------------------
+  function tsp_expect_t lookup(int unsigned slice, tsp_req_msg_t req, longint cycle);
+    tsp_expect_t   e;
+    tsp_ref_set    set;
+    tsp_ref_way    way;
+    tsp_core_vec_t others;
+    int            w;
+    int unsigned   src;
+    int unsigned   lcolor;
+    tsp_req_op_e   op;
+
+    e.valid = 1'b1;
+    e.op = req.op;
+    e.slice = slice;
+    e.accept_cycle = cycle;
+    e.exact = 1'b1;
+    e.pa = line_to_pa(req.line);
+    src = int'(req.src);
+    op = req.op;
+
+    if (op == REQ_RENAME_ACK) begin
+      e.valid = 1'b0;
+      return e;
+    end
+    if (op == REQ_TT_LOOKUP) begin
+      e.kind = EXP_ANY;
+      return e;
+    end
+
+    // partition check at ingress
+    if (req_is_checked(op) && !part_allowed(req.part, line_color(req.line))) begin
+      e.kind = EXP_ERROR;
+      viol_count++;
+      add_fault(FAULT_PART_VIOL, slice, src, req.part, req.line, 1'b1);
+      return e;
+    end
+
+    if (int'(line_slice(req.line)) != slice)
+      tsp_log::fail($sformatf("request for line %h reached slice %0d, not its home", req.line, slice));
+
+    set = get_set(slice, line_set(req.line));
+    lcolor = line_local_color(req.line);
+    w = set.find(req.line);
+
+    // the first lookup of a set with a broken way invalidates it and fails
+    if (tag_ue_plan.exists(u64_t'(slice) * NUM_SETS + u64_t'(line_set(req.line)))) begin
+      tag_ue_plan.delete(u64_t'(slice) * NUM_SETS + u64_t'(line_set(req.line)));
+      if (w >= 0) begin
+        if (occ_color[slice][lcolor] > 0) occ_color[slice][lcolor]--;
+        if (occ_part[slice][set.ways[w].part] > 0) occ_part[slice][set.ways[w].part]--;
+        set.ways[w].valid = 1'b0;
+      end
+      add_fault(FAULT_TAG_UE, slice, src, req.part, req.line, 1'b0);
+      exp_faults[$].check_line = 1'b0;
+      e.kind = EXP_ERROR;
+      return e;
+    end
+
+    if (!set.exact || inexact_pa.exists(pa_key(e.pa))) begin
+      e.exact = 1'b0;
+      case (op)
+        REQ_RD_SHARED: e.kind = EXP_ANY;
+        REQ_RD_UNIQUE: e.kind = EXP_DATA_E;
+        REQ_UPGRADE:   e.kind = EXP_ANY;
+        default:       e.kind = EXP_ACK;
+      endcase
+      return e;
+    end
+
+    // WriteBack and Evict
+    if (op == REQ_WRITEBACK || op == REQ_EVICT) begin
+      e.kind = EXP_ACK;
+      e.hit = (w >= 0);
+      if (w >= 0) begin
+        way = set.ways[w];
+        if (way.owner_valid && way.owner == src) begin
+          if (op == REQ_WRITEBACK) way.dirty = 1'b1;
+          way.owner_valid = 1'b0;
+          way.sharers[src] = 1'b0;
+        end
+        if (promote_on_writeback) way.rrpv = RRPV_HIT;
+      end
+      return e;
+    end
+
+    // RdShared, RdUnique, Upgrade
+    if (op == REQ_UPGRADE && !(w >= 0 && set.ways[w].sharers[src])) op = REQ_RD_UNIQUE;
+
+    if (w >= 0) begin
+      e.hit = 1'b1;
+      hits[slice][lcolor]++;
+      hit_log[slice][req.part].push_back(1'b1);
+      way = set.ways[w];
+      way.rrpv = RRPV_HIT;
+      others = way.sharers;
+      others[src] = 1'b0;
+      if (way.owner_valid && way.owner != src) others[way.owner] = 1'b1;
+      case (op)
+        REQ_RD_SHARED: begin
+          if (way.owner_valid && way.owner != src) begin
+            tsp_core_vec_t t;
+            t = '0;
+            t[way.owner] = 1'b1;
+            push_snoop(slice, DN_SNP_SHR, req.line, t);
+            e.snooped = 1'b1;
+            e.kind = EXP_DATA_S;
+            way.owner_valid = 1'b0;
+            way.sharers[src] = 1'b1;
+          end else if (others == '0) begin
+            e.kind = EXP_DATA_E;
+            way.owner_valid = 1'b1;
+            way.owner = src;
+            way.sharers = '0;
+            way.sharers[src] = 1'b1;
+          end else begin
+            e.kind = EXP_DATA_S;
+            way.sharers[src] = 1'b1;
+          end
+        end
+        default: begin
+          if (others != '0) begin
+            push_snoop(slice, DN_SNP_INV, req.line, others);
+            e.snooped = 1'b1;
+          end
+          e.kind = (op == REQ_UPGRADE) ? EXP_ACK : EXP_DATA_E;
+          way.owner_valid = 1'b1;
+          way.owner = src;
+          way.sharers = '0;
+          way.sharers[src] = 1'b1;
+        end
+      endcase
+      return e;
+    end
+
+    // miss: victim, memory read, Data E
+    e.hit = 1'b0;
+    misses[slice][lcolor]++;
+    hit_log[slice][req.part].push_back(1'b0);
+    w = set.victim();
+    way = set.ways[w];
+    if (way.valid) evict(slice, way);
+    if (rd_err_plan.exists(pa_key(e.pa)) && rd_err_plan[pa_key(e.pa)] > 0) begin
+      rd_err_plan[pa_key(e.pa)]--;
+      exp_mem_rd[pa_key(e.pa)]++;
+      e.kind = EXP_ERROR;
+      add_fault(FAULT_MEM_RD_ERR, slice, src, req.part, req.line, 1'b0);
+      way.valid = 1'b0;
+      return e;
+    end
+    exp_mem_rd[pa_key(e.pa)]++;
+    way.valid = 1'b1;
+    way.dirty = 1'b0;
+    way.line = req.line;
+    way.sharers = '0;
+    way.sharers[src] = 1'b1;
+    way.owner_valid = 1'b1;
+    way.owner = src;
+    way.rrpv = RRPV_INSERT;
+    way.part = req.part;
+    occ_color[slice][lcolor]++;
+    occ_part[slice][req.part]++;
+    e.kind = EXP_DATA_E;
+    return e;
+  endfunction
+
+  local function void push_snoop(int unsigned slice, tsp_dn_op_e op, tsp_line_t line,
+                                 tsp_core_vec_t targets);
+    tsp_exp_snoop_t s;
+    s.op = op;
+    s.line = line;
+    s.targets = targets;
+    s.victim = 1'b0;
+    exp_snoops[slice].push_back(s);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // I/O requests: their order against mesh requests is not visible at the
+  // ports, so the set leaves exact tracking
+  // --------------------------------------------------------------------------
+  function void io_access(tsp_pa_line_t pa);
+    tsp_line_t line;
+    tsp_ref_set set;
+    line = name_of(pa);
+    set = get_set(line_slice(line), line_set(line));
+    set.exact = 1'b0;
+    inexact_pa[pa_key(pa)] = 1'b1;
+    counters_exact[line_slice(line)] = 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Snoops at DN and their responses
+  // --------------------------------------------------------------------------
+  // Finds the expected snoop for a DN snoop message; returns 0 if none matched.
+  function bit match_snoop(int unsigned slice, tsp_dn_msg_t msg, output bit victim, output string why);
+    victim = 1'b0;
+    why = "";
+    for (int i = 0; i < exp_snoops[slice].size(); i++) begin
+      if (exp_snoops[slice][i].line == msg.line && exp_snoops[slice][i].op == msg.op) begin
+        if (exp_snoops[slice][i].targets != msg.target)
+          why = $sformatf("targets %h, expected %h", msg.target, exp_snoops[slice][i].targets);
+        victim = exp_snoops[slice][i].victim;
+        exp_snoops[slice].delete(i);
+        return (why == "");
+      end
+    end
+    if (!pa_exact(line_to_pa(msg.line))) return 1'b1;
+    why = "no such snoop expected";
+    return 1'b0;
+  endfunction
+
+  // dirty data returned by a core for a snoop
+  function void snoop_data(int unsigned slice, tsp_line_t line, bit victim);
+    tsp_pa_line_t pa;
+    tsp_ref_set   set;
+    int           w;
+    pa = line_to_pa(line);
+    set = get_set(slice, line_set(line));
+    w = set.find(line);
+    if (!victim && w >= 0) begin
+      set.ways[w].dirty = 1'b1;
+      return;
+    end
+    // a victim (or a line the model already evicted) writes memory once
+    if (victims.exists(pa_key(pa)) && victims[pa_key(pa)].size() > 0) begin
+      for (int i = 0; i < victims[pa_key(pa)].size(); i++)
+        if (!victims[pa_key(pa)][i].counted) begin
+          victims[pa_key(pa)][i].counted = 1'b1;
+          exp_mem_wr[pa_key(pa)]++;
+          return;
+        end
+      return;
+    end
+    if (pa_exact(pa))
+      tsp_log::fail($sformatf("slice %0d: snoop data for line %h that the model does not hold", slice, line));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Memory side
+  // --------------------------------------------------------------------------
+  function void plan_read_error(tsp_pa_line_t pa, int unsigned count = 1);
+    rd_err_plan[pa_key(pa)] += count;
+  endfunction
+
+  // returns 0 if the read was not expected
+  function bit mem_read(tsp_pa_line_t pa);
+    u64_t k;
+    k = pa_key(pa);
+    if (exp_mem_rd.exists(k) && exp_mem_rd[k] > 0) begin
+      exp_mem_rd[k]--;
+      return 1'b1;
+    end
+    return !pa_exact(pa);
+  endfunction
+
+  function bit mem_write(tsp_pa_line_t pa);
+    u64_t k;
+    k = pa_key(pa);
+    if (victims.exists(k) && victims[k].size() > 0) void'(victims[k].pop_front());
+    if (exp_mem_wr.exists(k) && exp_mem_wr[k] > 0) begin
+      exp_mem_wr[k]--;
+      return 1'b1;
+    end
+    return !pa_exact(pa);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // End of test: every expected memory access and snoop was seen
+  // --------------------------------------------------------------------------
+  function void final_checks();
+    int missing_rd;
+    int missing_wr;
+    int missing_snp;
+    foreach (exp_mem_rd[k]) if (exp_mem_rd[k] != 0 && pa_exact(key_pa(k))) missing_rd += exp_mem_rd[k];
+    foreach (exp_mem_wr[k]) if (exp_mem_wr[k] != 0 && pa_exact(key_pa(k))) missing_wr += exp_mem_wr[k];
+    foreach (exp_snoops[s]) for (int i = 0; i < exp_snoops[s].size(); i++)
+      if (pa_exact(line_to_pa(exp_snoops[s][i].line))) missing_snp++;
+    tsp_log::check(missing_rd == 0, $sformatf("%0d expected memory reads never issued", missing_rd));
+    tsp_log::check(missing_wr == 0, $sformatf("%0d expected memory writes never issued", missing_wr));
+    tsp_log::check(missing_snp == 0, $sformatf("%0d expected snoops never sent", missing_snp));
+    if (missing_snp != 0)
+      foreach (exp_snoops[s]) for (int i = 0; i < exp_snoops[s].size(); i++)
+        tsp_log::info($sformatf("  slice %0d missing %s line %h targets %h", s, exp_snoops[s][i].op.name(),
+                               exp_snoops[s][i].line, exp_snoops[s][i].targets));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  function bit [31:0] reset_value(bit [15:0] addr, output bit mapped, output bit writable);
+    mapped = 1'b1;
+    writable = 1'b0;
+    if (addr >= 16'h0200 && addr < 16'h0200 + NUM_PARTS * 32) begin
+      writable = 1'b1;
+      return '1;
+    end
+    case (addr)
+      16'h0000: return 32'h5453_5001;
+      16'h0004: return 32'h0000_0001;       // INIT_DONE once initialization has ended
+      16'h0010, 16'h0014, 16'h0030, 16'h0060, 16'h0064, 16'h0068, 16'h0080: begin
+        writable = 1'b1;
+        return 0;
+      end
+      16'h0034, 16'h0038: begin
+        writable = 1'b1;
+        return 32'h10;
+      end
+      16'h003C: begin
+        writable = 1'b1;
+        return 32'h0001_0001;
+      end
+      16'h0018, 16'h001C, 16'h0020, 16'h0024, 16'h0040, 16'h0044, 16'h0048, 16'h0050,
+      16'h0070, 16'h0074, 16'h0084:
+        return 0;
+      16'h004C, 16'h006C, 16'h0078: begin
+        writable = 1'b1;
+        return 0;
+      end
+      default: begin
+        mapped = 1'b0;
+        return 0;
+      end
+    endcase
+  endfunction
+
+endclass

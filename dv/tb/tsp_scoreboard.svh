@@ -1,0 +1,227 @@
+// ============================================================================
+// tsp_scoreboard.svh : responses, snoops and memory against the model
+// ============================================================================
+
+typedef struct {
+  tsp_line_t     line;
+  bit            victim;
+  tsp_core_vec_t open;
+} tsp_open_snoop_t;
+
+class tsp_scoreboard;
+  tsp_ref_model    model;
+  tsp_data_checker chk;
+
+  tsp_expect_t     exp[NUM_CORES][256];
+  tsp_open_snoop_t open_snoops[NUM_SLICES][int];
+
+  // --------------------------------------------------------------------------
+  // Measurements
+  // --------------------------------------------------------------------------
+  bit              measure;
+  longint unsigned plain_hits;
+  longint unsigned plain_hit_lat_sum;
+  int unsigned     plain_hit_lat_max;
+  longint unsigned snoop_hits;
+  longint unsigned snoop_hit_lat_sum;
+  int unsigned     snoop_hit_lat_max;
+  longint unsigned miss_count;
+  longint unsigned miss_lat_sum;
+  int unsigned     late_hits;
+  longint unsigned responses;
+  longint unsigned unexpected_retries;
+
+  // --------------------------------------------------------------------------
+  // Functional coverage
+  // --------------------------------------------------------------------------
+  covergroup cg_req with function sample(int op, int kind, bit hit, bit snooped);
+    cp_op      : coverpoint op { bins ops[] = {[0:6]}; }
+    cp_kind    : coverpoint kind { bins kinds[] = {[0:4]}; }
+    cp_hit     : coverpoint hit;
+    cp_snooped : coverpoint snooped;
+    x_op_kind  : cross cp_op, cp_kind;
+    x_op_hit   : cross cp_op, cp_hit, cp_snooped;
+  endgroup
+
+  covergroup cg_dn with function sample(int op, int grant, int ntargets);
+    cp_op      : coverpoint op { bins ops[] = {[0:7]}; }
+    cp_grant   : coverpoint grant { bins g[] = {[0:3]}; }
+    cp_targets : coverpoint ntargets { bins one = {1}; bins few = {[2:4]}; bins many = {[5:16]}; }
+    x_op_grant : cross cp_op, cp_grant;
+    x_op_tgt   : cross cp_op, cp_targets;
+  endgroup
+
+  covergroup cg_srsp with function sample(bit has_data, bit victim, bit poisoned);
+    cp_data   : coverpoint has_data;
+    cp_victim : coverpoint victim;
+    cp_poison : coverpoint poisoned;
+    x_all     : cross cp_data, cp_victim;
+  endgroup
+
+  function new(tsp_ref_model model, tsp_data_checker chk);
+    this.model = model;
+    this.chk = chk;
+    cg_req = new();
+    cg_dn = new();
+    cg_srsp = new();
+  endfunction
+
+  function void reset();
+    foreach (exp[c, t]) exp[c][t].valid = 1'b0;
+    foreach (open_snoops[s]) open_snoops[s].delete();
+  endfunction
+
+  function int unsigned open_requests();
+    int unsigned n;
+    foreach (exp[c, t]) if (exp[c][t].valid) n++;
+    return n;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // REQ accepted at slice s
+  // --------------------------------------------------------------------------
+  function void req_accepted(int unsigned s, tsp_req_msg_t msg);
+    tsp_expect_t e;
+    e = model.lookup(s, msg, tsp_log::cycle);
+    if (!e.valid) return;
+    if (exp[msg.src][msg.txn_id].valid)
+      tsp_log::fail($sformatf("core %0d reused txn %0d while open", msg.src, msg.txn_id));
+    if (msg.op == REQ_TT_LOOKUP) e.pa = tsp_pa_line_t'(msg.line);
+    exp[msg.src][msg.txn_id] = e;
+    cg_req.sample(int'(msg.op), int'(e.kind), e.hit, e.snooped);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // DN accepted at slice s; first offered at cycle first
+  // --------------------------------------------------------------------------
+  function void dn_accepted(int unsigned s, tsp_dn_msg_t msg, longint first);
+    cg_dn.sample(int'(msg.op), int'(msg.grant), $countones(msg.target));
+    if (dn_is_snoop(msg.op)) snoop_sent(s, msg);
+    else response(s, msg, first);
+  endfunction
+
+  local function void snoop_sent(int unsigned s, tsp_dn_msg_t msg);
+    bit victim;
+    string why;
+    int tag;
+    tag = int'(msg.snp_tag);
+    if (msg.target == '0) tsp_log::fail($sformatf("slice %0d: %s with no target", s, msg.op.name()));
+    if (msg.op == DN_SNP_RENAME) begin
+      tsp_log::fail($sformatf("slice %0d: SnpRename for %h with no page move", s, msg.line));
+      return;
+    end
+    if (!model.match_snoop(s, msg, victim, why))
+      tsp_log::fail($sformatf("slice %0d: %s line %h targets %h: %s", s, msg.op.name(), msg.line, msg.target, why));
+    else tsp_log::passed++;
+    if (open_snoops[s].exists(tag))
+      tsp_log::fail($sformatf("slice %0d: snoop tag %h reused while %h still owes responses", s, tag, open_snoops[s][tag].open));
+    open_snoops[s][tag].line = msg.line;
+    open_snoops[s][tag].victim = victim;
+    open_snoops[s][tag].open = msg.target;
+  endfunction
+
+  local function void response(int unsigned s, tsp_dn_msg_t msg, longint first);
+    int unsigned core;
+    tsp_expect_t e;
+    bit ok;
+    string want;
+    responses++;
+    if (!$onehot(msg.target)) begin
+      tsp_log::fail($sformatf("slice %0d: %s with targets %h", s, msg.op.name(), msg.target));
+      return;
+    end
+    core = $clog2(msg.target);
+    e = exp[core][msg.txn_id];
+    if (!e.valid) begin
+      tsp_log::fail($sformatf("slice %0d: %s to core %0d txn %0d, which has no open request", s, msg.op.name(), core, msg.txn_id));
+      return;
+    end
+    if (e.slice != s) tsp_log::fail($sformatf("slice %0d answered a request sent to slice %0d", s, e.slice));
+
+    if (msg.op == DN_RETRY) begin
+      // Retry changes nothing, but the model has already applied the request.
+      unexpected_retries++;
+      tsp_log::fail($sformatf("slice %0d: Retry to core %0d %s of %h with no page move", s, core, e.op.name(), e.pa));
+      exp[core][msg.txn_id].valid = 1'b0;
+      return;
+    end
+
+    if (e.op == REQ_TT_LOOKUP) begin
+      ok = msg.op == DN_TT_RESP && msg.color == model.current_color(e.pa);
+      want = $sformatf("TtResp color %h", model.current_color(e.pa));
+    end else begin
+      case (e.kind)
+        EXP_DATA_E: begin
+          ok = msg.op == DN_DATA && msg.grant == GRANT_E;
+          want = "Data E";
+        end
+        EXP_DATA_S: begin
+          ok = msg.op == DN_DATA && msg.grant == GRANT_S;
+          want = "Data S";
+        end
+        EXP_ACK: begin
+          ok = msg.op == DN_ACK;
+          want = "Ack";
+        end
+        EXP_ERROR: begin
+          ok = msg.op == DN_ERROR;
+          want = "Error";
+        end
+        default: begin
+          if (e.op == REQ_UPGRADE) ok = msg.op == DN_ACK || (msg.op == DN_DATA && msg.grant == GRANT_E);
+          else ok = msg.op == DN_DATA && msg.grant inside {GRANT_S, GRANT_E};
+          want = "Data, or Ack for an Upgrade";
+        end
+      endcase
+    end
+    if (!ok)
+      tsp_log::fail($sformatf("slice %0d: core %0d %s of %h (%s): got %s %s, expected %s", s, core, e.op.name(),
+                              e.pa, e.hit ? "hit" : "miss", msg.op.name(), msg.grant.name(), want));
+    else tsp_log::passed++;
+
+    if (measure && msg.op == DN_DATA && e.exact) begin
+      int unsigned lat;
+      lat = int'(first - e.accept_cycle);
+      if (e.hit && !e.snooped) begin
+        plain_hits++;
+        plain_hit_lat_sum += lat;
+        if (lat > plain_hit_lat_max) plain_hit_lat_max = lat;
+        if (lat > 12) late_hits++;
+      end else if (e.hit) begin
+        snoop_hits++;
+        snoop_hit_lat_sum += lat;
+        if (lat > snoop_hit_lat_max) snoop_hit_lat_max = lat;
+      end else begin
+        miss_count++;
+        miss_lat_sum += lat;
+      end
+    end
+    exp[core][msg.txn_id].valid = 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // SRSP accepted at slice s
+  // --------------------------------------------------------------------------
+  function void srsp_accepted(int unsigned s, tsp_srsp_msg_t msg);
+    int tag;
+    tag = int'(msg.snp_tag);
+    if (!open_snoops[s].exists(tag) || !open_snoops[s][tag].open[msg.src]) begin
+      tsp_log::fail($sformatf("slice %0d: snoop response from core %0d for tag %h that it does not owe", s, msg.src, tag));
+      return;
+    end
+    cg_srsp.sample(msg.has_data, open_snoops[s][tag].victim, msg.has_data && msg.poison != '0);
+    open_snoops[s][tag].open[msg.src] = 1'b0;
+    if (msg.has_data) model.snoop_data(s, open_snoops[s][tag].line, open_snoops[s][tag].victim);
+    if (open_snoops[s][tag].open == '0) open_snoops[s].delete(tag);
+  endfunction
+
+  function void final_checks();
+    int unsigned open_rsp;
+    int unsigned open_snp;
+    open_rsp = open_requests();
+    foreach (open_snoops[s]) open_snp += open_snoops[s].num();
+    tsp_log::check(open_rsp == 0, $sformatf("%0d requests never answered", open_rsp));
+    tsp_log::check(open_snp == 0, $sformatf("%0d snoops never fully answered", open_snp));
+    model.final_checks();
+  endfunction
+endclass

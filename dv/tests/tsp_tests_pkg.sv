@@ -1,0 +1,1034 @@
+// ============================================================================
+// tsp_tests_pkg.sv : top-level tests, selected by +TEST=<name>
+// ============================================================================
+
+package tsp_tests_pkg;
+  import tsp_pkg::*;
+  import tsp_tb_pkg::*;
+
+  // ==========================================================================
+  // Base test
+  // ==========================================================================
+  class tsp_test;
+    tsp_env env;
+    bit     read_back = 1'b1;
+    bit     check_invariants = 1'b1;
+
+    function new(tsp_env env);
+      this.env = env;
+    endfunction
+
+    // line l of page tag t in local color lc of slice s
+    function tsp_pa_line_t line_at(int unsigned s, int unsigned lc, int unsigned t, int unsigned l);
+      return make_pa(t, s * COLORS_PER_SLICE + lc, l);
+    endfunction
+
+    virtual task body();
+    endtask
+
+    task run();
+      env.apply_reset();
+      env.wait_init();
+      body();
+      end_checks();
+    endtask
+
+    // drains traffic, then checks invariants, open transactions and data
+    task end_checks();
+      foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
+      env.wait_quiet();
+      if (check_invariants) invariants();
+      env.sb.final_checks();
+      if (read_back) begin
+        env.read_back_all(0);
+        env.wait_quiet();
+      end
+      tsp_log::info($sformatf("%0d data checks, %0d stores, %0d DN responses", env.chk.checked_loads,
+                              env.chk.store_count, env.sb.responses));
+    endtask
+
+    task invariants();
+      tsp_pa_line_t lines[$];
+      if (!env.bd.ready()) begin
+        tsp_log::fail($sformatf("array backdoor incomplete: %0d tag and %0d data banks found",
+                                env.bd.found_tag, env.bd.found_data));
+        return;
+      end
+      foreach (env.chk.history[k]) lines.push_back(key_pa(k));
+      env.bd.check_invariants(env.cores, lines);
+    endtask
+
+    task check_reg(bit [15:0] addr, bit [31:0] expected, string name);
+      bit [31:0] value;
+      env.apb.rd(addr, value);
+      tsp_log::check(value == expected, $sformatf("%s reads %h, expected %h", name, value, expected));
+    endtask
+  endclass
+
+  // ==========================================================================
+  // smoke: register reset values, one miss and one hit per slice
+  // ==========================================================================
+  class test_smoke extends tsp_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task body();
+      bit [31:0] value;
+      bit slverr;
+      check_reg(16'h0000, 32'h5453_5001, "ID");
+      check_reg(16'h0004, 32'h0000_0001, "STATUS");
+      check_reg(16'h0034, 32'h10, "TOKEN_RATE");
+      check_reg(16'h0038, 32'h10, "TOKEN_DEPTH");
+      check_reg(16'h003C, 32'h0001_0001, "ADV_WEIGHTS");
+      check_reg(16'h0018, 0, "CE_COUNT");
+      check_reg(16'h0050, 0, "FAULT_COUNT");
+      check_reg(16'h0200 + 16'(7 * 32 + 12), 32'hFFFF_FFFF, "PART_MASK[7] word 3");
+      env.apb.read(16'h0ffc, value, slverr);
+      tsp_log::check(slverr, "unmapped APB read completed without PSLVERR");
+      env.apb.write(16'h0000, 32'h1234, slverr);
+      tsp_log::check(slverr, "write to ID completed without PSLVERR");
+      check_reg(16'h0000, 32'h5453_5001, "ID after a refused write");
+
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        tsp_pa_line_t pa;
+        int unsigned c;
+        c = s;
+        pa = line_at(s, s % COLORS_PER_SLICE, 3, s);
+        env.core_op(c, CORE_LOAD, pa);
+        env.core_op(c, CORE_EVICT, pa);
+        env.core_op(c, CORE_LOAD, pa);
+        env.core_op(c, CORE_STORE, pa, 2);
+        env.wait_core(c);
+        env.core_op((c + 5) % NUM_CORES, CORE_LOAD, pa);
+        env.wait_core((c + 5) % NUM_CORES);
+      end
+      env.wait_quiet();
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        bit [31:0] hits;
+        bit [31:0] misses;
+        env.mon_read(s, 0, s % COLORS_PER_SLICE, 1'b0, hits);
+        env.mon_read(s, 1, s % COLORS_PER_SLICE, 1'b0, misses);
+        tsp_log::check(hits == env.model.hits[s][s % COLORS_PER_SLICE] &&
+                       misses == env.model.misses[s][s % COLORS_PER_SLICE],
+                       $sformatf("slice %0d: hit and miss counters %0d %0d, expected %0d %0d", s, hits, misses,
+                                 env.model.hits[s][s % COLORS_PER_SLICE], env.model.misses[s][s % COLORS_PER_SLICE]));
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // rand_coherence: 16 cores on shared lines, with backpressure
+  // ==========================================================================
+  class test_rand_coherence extends tsp_test;
+    int unsigned cycles = 12000;
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task body();
+      tsp_pa_line_t pool[$];
+      void'($value$plusargs("CYCLES=%d", cycles));
+      // 18 pages on one set pair per slice, so that sets overflow their 16 ways
+      for (int s = 0; s < NUM_SLICES; s++)
+        for (int t = 1; t <= 18; t++)
+          for (int l = 0; l < 2; l++) pool.push_back(line_at(s, s % 2, t, l * 9));
+      env.mesh.hop_latency = 2;
+      env.mesh.jitter = 3;
+      env.mesh.req_bp_pct = 20;
+      env.mesh.dn_bp_pct = 20;
+      env.mem.jitter = 20;
+      env.mem.ar_bp_pct = 10;
+      env.mem.aw_bp_pct = 10;
+      env.mem.w_bp_pct = 10;
+      foreach (env.cores[c]) begin
+        env.cores[c].pool = pool;
+        env.cores[c].random_on = 1'b1;
+        env.cores[c].rate_pct = 30;
+        env.cores[c].store_pct = 45;
+        env.cores[c].capacity = 24;
+        env.cores[c].evict_permille = 20;
+        env.cores[c].max_outstanding = 8;
+      end
+      env.wait_cycles(cycles);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // hit_rate: lookups per cycle and first-data latency of plain hits
+  // ==========================================================================
+  class test_hit_rate extends tsp_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task body();
+      tsp_pa_line_t pool[$];
+      int unsigned window = 3000;
+      real worst;
+      longint base[NUM_SLICES];
+      longint offered[NUM_SLICES];
+      env.mesh.hop_latency = 1;
+      env.mem.jitter = 0;
+      for (int s = 0; s < NUM_SLICES; s++)
+        for (int lc = 0; lc < 4; lc++)
+          for (int l = 0; l < 16; l++) pool.push_back(line_at(s, lc, 1, l * 4));
+
+      // every line shared by cores 0 and 1, so that later reads need no snoop
+      env.cores[0].capacity = 4096;
+      env.cores[1].capacity = 4096;
+      foreach (pool[i]) env.core_op(0, CORE_LOAD, pool[i]);
+      env.wait_core(0, 100000);
+      foreach (pool[i]) env.core_op(1, CORE_LOAD, pool[i]);
+      env.wait_core(1, 100000);
+
+      for (int c = 2; c < NUM_CORES; c++) begin
+        env.cores[c].pool = pool;
+        env.cores[c].store_pct = 0;
+        env.cores[c].rate_pct = 100;
+        env.cores[c].drop_after_load = 1'b1;
+        env.cores[c].max_outstanding = 48;
+        env.cores[c].capacity = 4096;
+        env.cores[c].random_on = 1'b1;
+      end
+      env.wait_cycles(2000);
+
+      env.sb.measure = 1'b1;
+      foreach (base[s]) begin
+        base[s] = env.mesh.req_accepted[s];
+        offered[s] = env.mesh.req_offered[s];
+      end
+      env.wait_cycles(window);
+      env.sb.measure = 1'b0;
+      worst = 2.0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        real rate;
+        real busy;
+        rate = real'(env.mesh.req_accepted[s] - base[s]) / window;
+        busy = real'(env.mesh.req_offered[s] - offered[s]) / window;
+        tsp_log::info($sformatf("slice %0d: %0.3f lookups per cycle, request offered in %0.3f of cycles", s, rate, busy));
+        if (rate < worst) worst = rate;
+      end
+      foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
+      env.wait_quiet();
+      tsp_log::info($sformatf("MEASURED plain read hits: %0d, lowest slice rate %0.3f lookups per cycle",
+                              env.sb.plain_hits, worst));
+      if (env.sb.plain_hits > 0)
+        tsp_log::info($sformatf("MEASURED plain read hit first data: average %0.2f, max %0d cycles after REQ acceptance",
+                                real'(env.sb.plain_hit_lat_sum) / env.sb.plain_hits, env.sb.plain_hit_lat_max));
+      tsp_log::check(env.sb.plain_hits > window, "too few plain hits measured");
+      tsp_log::check(worst >= 0.9, $sformatf("a slice sustained only %0.3f lookups per cycle (target 0.9)", worst));
+      tsp_log::check(env.sb.plain_hit_lat_max <= 12,
+                     $sformatf("%0d plain hits gave first data later than 12 cycles (max %0d)", env.sb.late_hits,
+                               env.sb.plain_hit_lat_max));
+
+      // hits that must snoop an owner, measured separately
+      env.sb.measure = 1'b1;
+      for (int i = 0; i < 64; i++) begin
+        tsp_pa_line_t pa;
+        int unsigned owner;
+        int unsigned reader;
+        pa = line_at(i % NUM_SLICES, 5, 2, i / NUM_SLICES);
+        owner = $urandom_range(NUM_CORES - 1);
+        reader = (owner + 1 + $urandom_range(NUM_CORES - 2)) % NUM_CORES;
+        env.core_op(owner, CORE_LOAD, pa);
+        env.wait_core(owner);
+        if (i % 2 == 1) begin
+          env.core_op(owner, CORE_STORE, pa, 1);
+          env.wait_core(owner);
+        end
+        env.core_op(reader, CORE_LOAD, pa);
+        env.wait_core(reader);
+      end
+      env.sb.measure = 1'b0;
+      if (env.sb.snoop_hits > 0)
+        tsp_log::info($sformatf("MEASURED snooping read hits: %0d, first data average %0.2f, max %0d cycles (hop latency %0d)",
+                                env.sb.snoop_hits, real'(env.sb.snoop_hit_lat_sum) / env.sb.snoop_hits,
+                                env.sb.snoop_hit_lat_max, env.mesh.hop_latency));
+      tsp_log::check(env.sb.snoop_hits == 64, $sformatf("%0d snooping hits measured, expected 64", env.sb.snoop_hits));
+    endtask
+  endclass
+
+  // ==========================================================================
+  // part_viol: Error, fault record, no allocation, mask change with dirty data
+  // ==========================================================================
+  class test_part_viol extends tsp_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task body();
+      bit [NUM_COLORS-1:0] mask;
+      bit [31:0] value;
+      tsp_pa_line_t denied;
+      tsp_pa_line_t dirty;
+      int unsigned errors_before;
+
+      // partition 3 may use the colors of slices 0 to 7 only
+      mask = '0;
+      mask[127:0] = '1;
+      env.set_part_mask(3, mask);
+      env.cores[3].part = 3;
+      denied = line_at(12, 4, 7, 9);
+      errors_before = env.cores[3].errors.size();
+      env.core_op(3, CORE_LOAD, denied);
+      env.core_op(3, CORE_STORE, line_at(13, 1, 7, 2), 4);
+      env.core_op(3, CORE_LOAD, line_at(2, 1, 7, 2));
+      env.wait_core(3);
+      tsp_log::check(env.cores[3].errors.size() - errors_before == 2,
+                     $sformatf("core 3 saw %0d errors, expected 2", env.cores[3].errors.size() - errors_before));
+      check_reg(16'h0020, 2, "VIOL_COUNT");
+      env.apb.rd(16'h0010, value);
+      tsp_log::check(value[2], "IRQ_STATUS.VIOL not set");
+      tsp_log::check(env.vif.irq == 1'b0, "irq_o set with every cause masked");
+      env.apb_write(16'h0014, 32'h4);
+      env.wait_cycles(2);
+      tsp_log::check(env.vif.irq == 1'b1, "irq_o low with VIOL pending and enabled");
+      env.apb_write(16'h0010, 32'h4);
+      env.apb.rd(16'h0010, value);
+      tsp_log::check(!value[2], "IRQ_STATUS.VIOL not cleared by writing one");
+      env.wait_cycles(2);
+      tsp_log::check(env.vif.irq == 1'b0, "irq_o still set after the cause was cleared");
+      env.apb_write(16'h0014, 32'h0);
+      env.check_fault_log();
+
+      // no allocation: a permitted core then misses on the denied line
+      env.core_op(8, CORE_LOAD, denied);
+      env.wait_core(8);
+
+      // a mask cleared while a line is dirty in an L1 loses no data
+      dirty = line_at(1, 3, 9, 5);
+      env.cores[4].part = 4;
+      env.core_op(4, CORE_STORE, dirty, 6);
+      env.wait_core(4);
+      mask = '1;
+      mask[1 * COLORS_PER_SLICE + 3] = 1'b0;
+      env.set_part_mask(4, mask);
+      env.core_op(4, CORE_EVICT, dirty);
+      env.wait_core(4);
+      env.core_op(4, CORE_LOAD, dirty);
+      env.wait_core(4);
+      tsp_log::check(env.cores[4].errors.size() == 1, "core 4's load of a denied color was not refused");
+      env.core_op(9, CORE_LOAD, dirty);
+      env.wait_core(9);
+      env.check_fault_log();
+      env.set_part_mask(3, '1);
+      env.set_part_mask(4, '1);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // dma: I/O reads and writes coherent with L1 copies, partial writes,
+  // same-ID order and refused bursts
+  // ==========================================================================
+  class test_dma extends tsp_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    function tsp_dma_burst burst(bit write, int unsigned id, tsp_pa_line_t pa, int unsigned beats,
+                                 bit partial, int unsigned part = 0);
+      tsp_dma_burst b;
+      b = new();
+      b.write = write;
+      b.id = 8'(id);
+      b.addr = {pa, 6'd0};
+      b.len = 8'(beats - 1);
+      b.part = 4'(part);
+      if (write)
+        for (int i = 0; i < beats; i++) begin
+          tsp_line_data_t d;
+          tsp_byte_mask_t m;
+          for (int w = 0; w < WORDS_PER_LINE; w++) d[w*WORD_BITS +: WORD_BITS] = env.chk.next_value(16);
+          m = partial ? {$urandom, $urandom} : '1;
+          b.data.push_back(d);
+          b.strb.push_back(m);
+        end
+      return b;
+    endfunction
+
+    task expect_resp(tsp_dma_burst b, logic [1:0] resp, string what);
+      foreach (b.resp[i])
+        tsp_log::check(b.resp[i] == resp, $sformatf("%s: beat %0d response %0d, expected %0d", what, i, b.resp[i], resp));
+      tsp_log::check(b.done, $sformatf("%s: burst not completed", what));
+    endtask
+
+    virtual task body();
+      tsp_pa_line_t lines[$];
+      tsp_dma_burst b;
+      tsp_dma_burst same[$];
+      bit [NUM_COLORS-1:0] mask;
+
+      // copies in S, E and M in the cores
+      for (int i = 0; i < 48; i++) begin
+        tsp_pa_line_t pa;
+        pa = line_at(i % NUM_SLICES, 6, 4 + i / NUM_SLICES, i);
+        lines.push_back(pa);
+        case (i % 4)
+          0: env.core_op(i % NUM_CORES, CORE_LOAD, pa);
+          1: env.core_op(i % NUM_CORES, CORE_STORE, pa, i % 8);
+          2: begin
+            env.core_op(i % NUM_CORES, CORE_LOAD, pa);
+            env.core_op((i + 3) % NUM_CORES, CORE_LOAD, pa);
+          end
+          default: ;
+        endcase
+      end
+      env.wait_quiet();
+
+      // full and partial writes, and reads of M lines
+      foreach (lines[i]) begin
+        env.dma.push(burst(1'b1, i % 8, lines[i], 1, i % 3 == 1));
+        if (i % 2 == 0) env.dma.push(burst(1'b0, i % 8, lines[(i + 1) % lines.size()], 1, 1'b0));
+      end
+      env.wait_dma();
+      env.wait_quiet();
+
+      // cores read what the I/O wrote
+      foreach (lines[i]) env.core_op((i + 7) % NUM_CORES, i % 2 ? CORE_STORE : CORE_LOAD, lines[i], 3);
+      env.wait_quiet();
+
+      // multi-beat bursts within a page, and same-ID writes to one line
+      env.dma.push(burst(1'b1, 9, line_at(3, 2, 11, 8), 8, 1'b1));
+      env.dma.push(burst(1'b0, 9, line_at(3, 2, 11, 8), 8, 1'b0));
+      for (int i = 0; i < 4; i++) begin
+        b = burst(1'b1, 5, line_at(6, 9, 12, 1), 1, 1'b1);
+        same.push_back(b);
+        env.dma.push(b);
+      end
+      env.dma.push(burst(1'b0, 5, line_at(6, 9, 12, 1), 1, 1'b0));
+      env.wait_dma();
+      foreach (same[i]) expect_resp(same[i], 2'b00, "same-ID write");
+
+      // refused bursts: size, burst type, page crossing, partition, memory error
+      b = burst(1'b0, 1, line_at(4, 0, 13, 0), 2, 1'b0);
+      b.size = 3'd5;
+      env.dma.push(b);
+      env.model.add_fault(FAULT_IO_BURST, FAULT_SRC_IO, 0, 0, '0, 1'b0);
+      env.model.exp_faults[$].check_line = 1'b0;
+      env.wait_dma();
+      expect_resp(b, 2'b10, "AxSIZE 5 read");
+      b = burst(1'b1, 1, line_at(4, 0, 13, 0), 2, 1'b0);
+      b.burst = 2'b10;
+      env.dma.push(b);
+      env.model.add_fault(FAULT_IO_BURST, FAULT_SRC_IO, 0, 0, '0, 1'b0);
+      env.model.exp_faults[$].check_line = 1'b0;
+      env.wait_dma();
+      expect_resp(b, 2'b10, "WRAP write");
+      b = burst(1'b0, 2, line_at(4, 0, 13, 62), 4, 1'b0);
+      env.dma.push(b);
+      env.model.add_fault(FAULT_IO_BURST, FAULT_SRC_IO, 0, 0, '0, 1'b0);
+      env.model.exp_faults[$].check_line = 1'b0;
+      env.wait_dma();
+      expect_resp(b, 2'b10, "page-crossing read");
+
+      mask = '1;
+      mask[5 * COLORS_PER_SLICE + 1] = 1'b0;
+      env.set_part_mask(6, mask);
+      b = burst(1'b0, 3, line_at(5, 1, 14, 4), 2, 1'b0, 6);
+      env.dma.push(b);
+      for (int i = 0; i < 2; i++) begin
+        tsp_pa_line_t pa;
+        pa = line_at(5, 1, 14, 4 + i);
+        env.model.add_fault(FAULT_PART_VIOL, 5, 0, 6, pa_to_line(pa, pa_color(pa)), 1'b0);
+      end
+      env.wait_dma();
+      expect_resp(b, 2'b10, "denied read");
+      foreach (b.rdata[i]) tsp_log::check(b.rdata[i] == '0, "denied read beat returned data");
+      b = burst(1'b1, 3, line_at(5, 1, 14, 4), 1, 1'b0, 6);
+      env.dma.push(b);
+      begin
+        tsp_pa_line_t pa;
+        pa = line_at(5, 1, 14, 4);
+        env.model.add_fault(FAULT_PART_VIOL, 5, 0, 6, pa_to_line(pa, pa_color(pa)), 1'b0);
+      end
+      env.wait_dma();
+      expect_resp(b, 2'b10, "denied write");
+      env.set_part_mask(6, '1);
+
+      begin
+        tsp_pa_line_t pa;
+        pa = line_at(7, 3, 15, 2);
+        env.mem.rd_err[pa_key(pa)] = 1;
+        env.model.add_fault(FAULT_MEM_RD_ERR, 7, 0, 0, pa_to_line(pa, pa_color(pa)), 1'b0);
+        b = burst(1'b0, 4, pa, 1, 1'b0);
+        env.dma.push(b);
+        env.wait_dma();
+        expect_resp(b, 2'b10, "read with a memory error");
+      end
+      env.wait_quiet();
+      env.check_fault_log();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // ecc: single and double errors placed in the tag and data arrays
+  // ==========================================================================
+  class test_ecc extends tsp_test;
+    localparam int unsigned S = 2;
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    // the line resident in the cache and in no L1
+    task make_resident(int unsigned c, tsp_pa_line_t pa);
+      env.core_op(c, CORE_LOAD, pa);
+      env.core_op(c, CORE_EVICT, pa);
+      env.wait_core(c);
+      env.wait_quiet();
+    endtask
+
+    function int data_row(tsp_pa_line_t pa);
+      tsp_version_t v;
+      int row;
+      v = env.chk.current(pa);
+      row = env.bd.find_data_row(env.model.name_of(pa), v.data, v.poison);
+      tsp_log::check(row >= 0, $sformatf("data row of PA line %h not found in the array", pa));
+      return row;
+    endfunction
+
+    task dma_read(tsp_pa_line_t pa, output tsp_dma_burst b);
+      b = new();
+      b.write = 1'b0;
+      b.id = 8'h11;
+      b.addr = {pa, 6'd0};
+      b.len = 0;
+      env.dma.push(b);
+      env.wait_dma();
+    endtask
+
+    task dma_write_bytes(tsp_pa_line_t pa, tsp_byte_mask_t strb);
+      tsp_dma_burst b;
+      tsp_line_data_t d;
+      b = new();
+      b.write = 1'b1;
+      b.id = 8'h12;
+      b.addr = {pa, 6'd0};
+      b.len = 0;
+      for (int w = 0; w < WORDS_PER_LINE; w++) d[w*WORD_BITS +: WORD_BITS] = env.chk.next_value(17);
+      b.data.push_back(d);
+      b.strb.push_back(strb);
+      env.dma.push(b);
+      env.wait_dma();
+    endtask
+
+    virtual task body();
+      tsp_pa_line_t pa;
+      tsp_pa_line_t poisoned;
+      tsp_dma_burst b;
+      bit [31:0] value;
+      bit [31:0] ce_before;
+      int row;
+      int way;
+
+      if (!env.bd.ready()) begin
+        tsp_log::fail($sformatf("array backdoor incomplete: %0d tag and %0d data banks", env.bd.found_tag, env.bd.found_data));
+        return;
+      end
+
+      // corrected data error
+      pa = line_at(S, 0, 20, 1);
+      make_resident(2, pa);
+      row = data_row(pa);
+      env.bd.flip_data(env.model.name_of(pa), row, 2, 5);
+      env.model.add_fault(FAULT_DATA_CE, S, 2, 0, env.model.name_of(pa), 1'b0);
+      env.core_op(2, CORE_LOAD, pa);
+      env.wait_core(2);
+      check_reg(16'h0018, 1, "CE_COUNT after one data error");
+      env.apb.rd(16'h0010, value);
+      tsp_log::check(value[6], "IRQ_STATUS.CE not set");
+
+      // uncorrectable data word, then poison through writeback, memory and refill
+      poisoned = line_at(S, 0, 21, 1);
+      make_resident(3, poisoned);
+      row = data_row(poisoned);
+      env.bd.flip_data(env.model.name_of(poisoned), row, 5, 3, 9);
+      env.chk.poison_word(poisoned, 5);
+      env.model.add_fault(FAULT_DATA_UE, S, 3, 0, env.model.name_of(poisoned), 1'b0);
+      env.core_op(3, CORE_LOAD, poisoned);
+      env.core_op(3, CORE_STORE, poisoned, 1);
+      env.core_op(3, CORE_EVICT, poisoned);
+      env.wait_core(3);
+      env.wait_quiet();
+      check_reg(16'h001C, 1, "UE_COUNT after one uncorrectable word");
+      env.apb.rd(16'h0010, value);
+      tsp_log::check(value[0], "IRQ_STATUS.UE not set");
+      for (int t = 30; t < 48; t++) make_resident(4, line_at(S, 0, t, 1));
+      env.wait_quiet();
+      begin
+        tsp_poison_t mp;
+        void'(env.mem.peek(poisoned, mp));
+        tsp_log::check(mp == 8'h20, $sformatf("memory holds poison %b for the written-back line, expected word 5", mp));
+      end
+      env.core_op(5, CORE_LOAD, poisoned);
+      env.core_op(5, CORE_EVICT, poisoned);
+      env.wait_core(5);
+      env.wait_quiet();
+
+      // a partial I/O write keeps the word poisoned; a full-word write clears it
+      dma_write_bytes(poisoned, 64'h0000_0F00_0000_0000);
+      dma_read(poisoned, b);
+      tsp_log::check(b.resp[0] == 2'b10 && b.ruser[0] == 8'h20,
+                     $sformatf("read after a partial write of the poisoned word: resp %0d poison %b", b.resp[0], b.ruser[0]));
+      dma_write_bytes(poisoned, 64'h0000_FF00_0000_0000);
+      dma_read(poisoned, b);
+      tsp_log::check(b.resp[0] == 2'b00 && b.ruser[0] == 8'h00,
+                     $sformatf("read after a full write of the poisoned word: resp %0d poison %b", b.resp[0], b.ruser[0]));
+      env.check_fault_log(1'b1, 8'h10);
+
+      // corrected tag error
+      pa = line_at(S, 1, 22, 3);
+      make_resident(6, pa);
+      way = env.bd.find_way(env.model.name_of(pa));
+      tsp_log::check(way >= 0, "way of a resident line not found in the tag array");
+      if (way >= 0) env.bd.flip_tag(env.model.name_of(pa), way, 40);
+      env.model.add_fault(FAULT_TAG_CE, S, 6, 0, env.model.name_of(pa), 1'b0);
+      env.model.exp_faults[$].check_line = 1'b0;
+      env.core_op(6, CORE_LOAD, pa);
+      env.core_op(6, CORE_EVICT, pa);
+      env.wait_core(6);
+      env.wait_quiet();
+
+      // uncorrectable tag error: the way is lost and the request refused
+      pa = line_at(S, 2, 23, 3);
+      make_resident(7, pa);
+      way = env.bd.find_way(env.model.name_of(pa));
+      if (way >= 0) env.bd.flip_tag(env.model.name_of(pa), way, 40, 45);
+      env.model.tag_ue_plan[u64_t'(S) * NUM_SETS + u64_t'(line_set(env.model.name_of(pa)))] = 1'b1;
+      env.core_op(7, CORE_LOAD, pa);
+      env.wait_core(7);
+      tsp_log::check(env.cores[7].errors.size() == 1, "request meeting an uncorrectable tag error was not refused");
+      env.apb.rd(16'h0010, value);
+      tsp_log::check(value[1], "IRQ_STATUS.FATAL not set");
+      env.core_op(7, CORE_LOAD, pa);
+      env.core_op(7, CORE_EVICT, pa);
+      env.wait_core(7);
+      env.wait_quiet();
+      env.check_fault_log();
+
+      // a stuck bit logs at most half the log; a later uncorrectable word still gets in
+      env.apb.rd(16'h0018, ce_before);
+      pa = line_at(S, 3, 24, 5);
+      make_resident(8, pa);
+      row = data_row(pa);
+      env.bd.flip_data(env.model.name_of(pa), row, 0, 7);
+      for (int i = 0; i < 20; i++) begin
+        dma_read(pa, b);
+        if (i < 16) env.model.add_fault(FAULT_DATA_CE, S, 0, 0, env.model.name_of(pa), 1'b0);
+      end
+      poisoned = line_at(S, 3, 25, 6);
+      make_resident(9, poisoned);
+      row = data_row(poisoned);
+      env.bd.flip_data(env.model.name_of(poisoned), row, 7, 1, 2);
+      env.chk.poison_word(poisoned, 7);
+      dma_read(poisoned, b);
+      tsp_log::check(b.resp[0] == 2'b10 && b.ruser[0] == 8'h80, "uncorrectable word not returned with SLVERR and poison");
+      env.model.add_fault(FAULT_DATA_UE, S, 0, 0, env.model.name_of(poisoned), 1'b0);
+      env.wait_quiet();
+      check_reg(16'h0050, 17, "FAULT_COUNT after 20 correctable errors and one uncorrectable");
+      check_reg(16'h0024, 4, "FAULT_LOST after 20 correctable errors");
+      env.apb.rd(16'h0018, value);
+      tsp_log::check(value - ce_before == 20, $sformatf("CE_COUNT grew by %0d, expected 20", value - ce_before));
+      env.apb.rd(16'h0010, value);
+      tsp_log::check(value[5], "IRQ_STATUS.LOST not set");
+      env.check_fault_log();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // reset_mid: reset under traffic, an access presented from the first cycle
+  // after reset and accepted in the first cycle after initialization
+  // ==========================================================================
+  class test_reset_mid extends tsp_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    task traffic(int unsigned cycles);
+      tsp_pa_line_t pool[$];
+      for (int s = 0; s < NUM_SLICES; s++)
+        for (int t = 1; t <= 6; t++) pool.push_back(line_at(s, 3, t, 7));
+      foreach (env.cores[c]) begin
+        env.cores[c].pool = pool;
+        env.cores[c].random_on = 1'b1;
+        env.cores[c].rate_pct = 40;
+        env.cores[c].store_pct = 50;
+        env.cores[c].capacity = 8;
+      end
+      env.mesh.req_bp_pct = 10;
+      env.mesh.dn_bp_pct = 10;
+      env.wait_cycles(cycles);
+    endtask
+
+    virtual task body();
+      longint accepted_before;
+      longint accepted_at;
+      longint last_busy;
+      longint first_done;
+      bit [31:0] status;
+
+      traffic(3000);
+
+      // reset in mid-traffic, with core 0's TtLookup waiting at slice 0
+      @(negedge env.vif.clk);
+      env.in_reset = 1'b1;
+      env.vif.rst_n = 1'b0;
+      env.drive_idle();
+      env.reset_state();
+      env.rebase_on_memory();
+      repeat (4) @(negedge env.vif.clk);
+      env.mesh.hop_latency = 0;
+      env.vif.rst_n = 1'b1;
+      env.in_reset = 1'b0;
+      env.core_op(0, CORE_LOAD, line_at(0, 3, 1, 7));
+      env.cores[0].tick();
+      env.mesh.collect();
+      env.mesh.req_q[0][0][0].at = 0;
+      env.mesh.drive();
+      env.reset_release_cycle = tsp_log::cycle;
+      accepted_before = env.mesh.req_accepted[0];
+
+      // STATUS is polled until INIT_DONE; the request waits until then
+      last_busy = -1;
+      first_done = -1;
+      accepted_at = -1;
+      fork
+        begin
+          while (accepted_at < 0) begin
+            @(negedge env.vif.clk);
+            if (env.mesh.req_accepted[0] != accepted_before) accepted_at = tsp_log::cycle;
+            if (tsp_log::cycle - env.reset_release_cycle > 30000) break;
+          end
+        end
+        begin
+          forever begin
+            env.apb.rd(16'h0004, status);
+            if (status[0]) begin
+              first_done = tsp_log::cycle;
+              break;
+            end
+            last_busy = tsp_log::cycle;
+            if (tsp_log::cycle - env.reset_release_cycle > 30000) break;
+          end
+        end
+      join
+      env.init_done = 1'b1;
+      env.bd.build();
+      tsp_log::info($sformatf("reset released at %0d, STATUS busy until %0d, done at %0d, request accepted at %0d",
+                              env.reset_release_cycle, last_busy, first_done, accepted_at));
+      tsp_log::check(first_done > 0, "INIT_DONE never set after the reset");
+      tsp_log::check(accepted_at > last_busy, "request accepted while STATUS showed initialization in progress");
+      tsp_log::check(accepted_at >= 0 && accepted_at <= first_done + 2,
+                     "request waiting since the first cycle after reset was not accepted when initialization ended");
+      tsp_log::check(env.early_valids == 0, $sformatf("%0d cycles with a valid raised during initialization", env.early_valids));
+      env.mesh.hop_latency = 1;
+      env.wait_core(0);
+
+      traffic(3000);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // isolation: the victim's hits and misses do not depend on aggressors on
+  // their own colors; with a shared color its occupancy counters are exact
+  // ==========================================================================
+  class test_isolation extends tsp_test;
+    localparam int unsigned S = 5;
+    int unsigned accesses = 240;
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    // the victim's sequence, the same in every run
+    function void victim_sequence(output tsp_pa_line_t seq[$]);
+      int unsigned x;
+      x = 32'h1234_5678;
+      seq.delete();
+      for (int i = 0; i < accesses; i++) begin
+        x = x * 1103515245 + 12345;
+        seq.push_back(line_at(S, (x >> 8) % 2, 1 + (x >> 12) % 22, 8 * ((x >> 20) % 2)));
+      end
+    endfunction
+
+    task setup_masks();
+      bit [NUM_COLORS-1:0] mask;
+      mask = '0;
+      mask[S * COLORS_PER_SLICE + 0] = 1'b1;
+      mask[S * COLORS_PER_SLICE + 1] = 1'b1;
+      mask[S * COLORS_PER_SLICE + 2] = 1'b1;
+      env.set_part_mask(0, mask);
+      mask = '1;
+      mask[S * COLORS_PER_SLICE + 0] = 1'b0;
+      mask[S * COLORS_PER_SLICE + 1] = 1'b0;
+      for (int p = 1; p < NUM_PARTS; p++) env.set_part_mask(p, mask);
+      foreach (env.cores[c]) env.cores[c].part = c;
+    endtask
+
+    task aggressors_on(bit shared);
+      for (int c = 1; c < NUM_CORES; c++) begin
+        tsp_pa_line_t pool[$];
+        for (int i = 0; i < 96; i++) begin
+          int unsigned lc;
+          lc = 3 + (c + i) % (COLORS_PER_SLICE - 3);
+          pool.push_back(line_at(i % 3 == 0 ? S : (c + i) % NUM_SLICES, lc, 40 + c * 8 + i / 24, i % 64));
+        end
+        if (shared && c == 1)
+          for (int t = 1; t <= 20; t++) pool.push_back(line_at(S, 2, 60 + t, 3));
+        env.cores[c].pool = pool;
+        env.cores[c].random_on = 1'b1;
+        env.cores[c].rate_pct = 60;
+        env.cores[c].store_pct = 50;
+        env.cores[c].capacity = 16;
+        env.cores[c].max_outstanding = 12;
+      end
+    endtask
+
+    task victim_run(output bit seen[$]);
+      tsp_pa_line_t seq[$];
+      victim_sequence(seq);
+      env.cores[0].max_outstanding = 1;
+      env.cores[0].drop_after_load = 1'b1;
+      env.mem.log_reads = 1'b1;
+      seen.delete();
+      foreach (seq[i]) begin
+        int unsigned mark;
+        bit miss;
+        mark = env.mem.read_log.size();
+        env.core_op(0, CORE_LOAD, seq[i]);
+        env.wait_core(0);
+        miss = 1'b0;
+        for (int j = mark; j < env.mem.read_log.size(); j++) if (env.mem.read_log[j] == seq[i]) miss = 1'b1;
+        seen.push_back(!miss);
+      end
+      env.mem.read_log.delete();
+      env.mem.log_reads = 1'b0;
+    endtask
+
+    task fresh_start();
+      foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
+      env.wait_quiet();
+      env.apply_reset();
+      env.rebase_on_memory();
+      env.wait_init();
+      setup_masks();
+    endtask
+
+    function int unsigned count_hits(bit seq[$]);
+      int unsigned n;
+      foreach (seq[i]) n += seq[i];
+      return n;
+    endfunction
+
+    virtual task body();
+      bit alone[$];
+      bit loaded[$];
+      bit model_alone[$];
+      bit model_loaded[$];
+      int unsigned differ;
+      bit [31:0] value;
+
+      setup_masks();
+      victim_run(alone);
+      model_alone = env.model.hit_log[S][0];
+
+      fresh_start();
+      aggressors_on(1'b0);
+      env.wait_cycles(500);
+      victim_run(loaded);
+      model_loaded = env.model.hit_log[S][0];
+
+      differ = 0;
+      foreach (alone[i]) if (i >= loaded.size() || alone[i] != loaded[i]) differ++;
+      tsp_log::info($sformatf("MEASURED victim alone: %0d hits of %0d; with 15 aggressors: %0d hits; %0d accesses differ",
+                              count_hits(alone), alone.size(), count_hits(loaded), differ));
+      tsp_log::check(alone.size() == accesses && loaded.size() == accesses && differ == 0,
+                     "victim hit and miss sequence changed under aggressor traffic");
+      tsp_log::check(model_alone == alone, "victim sequence alone differs from the model's replacement");
+      tsp_log::check(model_loaded == loaded, "victim sequence under load differs from the model's replacement");
+
+      // shared color: the victim and aggressor 1 both allocate in local color 2
+      fresh_start();
+      aggressors_on(1'b1);
+      begin
+        tsp_pa_line_t pool[$];
+        for (int t = 1; t <= 20; t++) pool.push_back(line_at(S, 2, 80 + t, 3));
+        env.cores[0].pool = pool;
+        env.cores[0].max_outstanding = 4;
+        env.cores[0].drop_after_load = 1'b1;
+        env.cores[0].store_pct = 30;
+        env.cores[0].rate_pct = 50;
+        env.cores[0].random_on = 1'b1;
+      end
+      env.wait_cycles(4000);
+      foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
+      env.wait_quiet();
+      env.mon_read(S, 4, 0, 1'b0, value);
+      tsp_log::check(value == env.model.occ_part[S][0], $sformatf("victim partition occupancy %0d, expected %0d", value,
+                                                               env.model.occ_part[S][0]));
+      env.mon_read(S, 4, 1, 1'b0, value);
+      tsp_log::check(value == env.model.occ_part[S][1], $sformatf("aggressor partition occupancy %0d, expected %0d", value,
+                                                               env.model.occ_part[S][1]));
+      env.mon_read(S, 3, 2, 1'b0, value);
+      tsp_log::check(value == env.model.occ_color[S][2], $sformatf("shared color occupancy %0d, expected %0d", value,
+                                                                env.model.occ_color[S][2]));
+      env.mon_read(S, 0, 2, 1'b0, value);
+      tsp_log::check(value == env.model.hits[S][2], $sformatf("shared color hits %0d, expected %0d", value, env.model.hits[S][2]));
+      env.mon_read(S, 1, 2, 1'b0, value);
+      tsp_log::check(value == env.model.misses[S][2], $sformatf("shared color misses %0d, expected %0d", value, env.model.misses[S][2]));
+      tsp_log::info($sformatf("MEASURED shared color: victim occupancy %0d, aggressor occupancy %0d (model)",
+                              env.model.occ_part[S][0], env.model.occ_part[S][1]));
+      setup_masks_open();
+    endtask
+
+    task setup_masks_open();
+      for (int p = 0; p < NUM_PARTS; p++) env.set_part_mask(p, '1);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // mem_stream: reads in flight per memory port, also with dirty victims
+  // ==========================================================================
+  class test_mem_stream extends tsp_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    task stream(bit stores, int unsigned per_core, int unsigned base_tag, int unsigned colors);
+      foreach (env.cores[c]) begin
+        for (int i = 0; i < per_core; i++) begin
+          int unsigned page;
+          page = c * per_core / 64 + i / 64;
+          env.core_op(c, stores ? CORE_STORE : CORE_LOAD,
+                      make_pa(base_tag + page, (page * 7 + c * 3) % NUM_SLICES * COLORS_PER_SLICE + (page % colors),
+                              i % 64), i % 8);
+        end
+        env.cores[c].capacity = stores ? 8 : 8192;
+        env.cores[c].max_outstanding = 40;
+      end
+      foreach (env.cores[c]) env.wait_core(c, 400000);
+      env.wait_quiet();
+    endtask
+
+    function void report(string what);
+      for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+        tsp_log::info($sformatf("MEASURED %s port %0d: %0d reads, %0d writes, max %0d reads in flight, average %0.1f",
+                                what, p, env.mem.reads[p], env.mem.writes[p], env.mem.max_in_flight[p],
+                                real'(env.mem.in_flight_sum[p]) / env.mem.stat_cycles));
+        tsp_log::check(env.mem.max_in_flight[p] >= 58,
+                       $sformatf("%s: port %0d reached only %0d reads in flight (target 58)", what, p, env.mem.max_in_flight[p]));
+      end
+    endfunction
+
+    virtual task body();
+      env.watchdog_limit = 600000;
+      env.mem.jitter = 0;
+      env.mem.clear_stats();
+      stream(1'b0, 512, 1000, COLORS_PER_SLICE);
+      report("clean stream");
+
+      // stores into one color per slice fill its sets with dirty lines, then
+      // every further miss evicts a dirty victim
+      env.mem.clear_stats();
+      stream(1'b1, 768, 3000, 1);
+      report("dirty-victim stream");
+      read_back = 1'b0;
+    endtask
+  endclass
+
+  // ==========================================================================
+  // busy_victim: a miss chooses a way whose line is being snooped for a hit
+  // ==========================================================================
+  class test_busy_victim extends tsp_test;
+    localparam int unsigned S = 6;
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task body();
+      tsp_pa_line_t lines[$];
+      longint accepted;
+      for (int t = 1; t <= 17; t++) lines.push_back(line_at(S, 0, t, 5));
+      env.cores[0].capacity = 64;
+      for (int i = 0; i < 16; i++) begin
+        env.core_op(0, CORE_LOAD, lines[i]);
+        env.core_op(0, CORE_EVICT, lines[i]);
+      end
+      for (int i = 0; i < 16; i++) begin
+        env.core_op(0, CORE_LOAD, lines[i]);
+        env.core_op(0, CORE_EVICT, lines[i]);
+      end
+      env.wait_core(0);
+      env.core_op(2, CORE_LOAD, lines[0]);
+      env.core_op(2, CORE_STORE, lines[0], 4);
+      env.core_op(3, CORE_LOAD, lines[16]);
+      env.core_op(4, CORE_LOAD, lines[1]);
+      env.wait_core(2);
+      env.wait_core(3);
+      env.wait_core(4);
+      env.wait_quiet();
+
+      // the owner's snoop is slow to arrive, and a miss to the set follows
+      env.mesh.hop_latency = 8;
+      env.mesh.dn_bp_pct = 60;
+      accepted = env.mesh.req_accepted[S];
+      env.core_op(5, CORE_STORE, lines[0], 6);
+      while (env.mesh.req_accepted[S] == accepted) env.wait_cycles(1);
+      env.core_op(7, CORE_LOAD, line_at(S, 0, 30, 5));
+      env.core_op(9, CORE_LOAD, lines[0]);
+      env.wait_quiet();
+      env.mesh.dn_bp_pct = 0;
+      env.mesh.hop_latency = 1;
+    endtask
+  endclass
+
+  // ==========================================================================
+  // mshr_full: more misses to one slice than it has MSHRs, on few sets
+  // ==========================================================================
+  class test_mshr_full extends tsp_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task body();
+      tsp_pa_line_t pool[$];
+      for (int t = 1; t <= 40; t++)
+        for (int l = 0; l < 4; l++) pool.push_back(line_at(0, 0, t, l));
+      env.mem.latency = 200;
+      env.mem.jitter = 40;
+      foreach (env.cores[c]) begin
+        env.cores[c].pool = pool;
+        env.cores[c].random_on = 1'b1;
+        env.cores[c].rate_pct = 80;
+        env.cores[c].store_pct = 40;
+        env.cores[c].capacity = 12;
+        env.cores[c].max_outstanding = 8;
+        env.cores[c].evict_permille = 30;
+      end
+      env.wait_cycles(6000);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+  function automatic tsp_test create_test(string name, tsp_env env);
+    case (name)
+      "smoke":          begin test_smoke t = new(env);          return t; end
+      "rand_coherence": begin test_rand_coherence t = new(env); return t; end
+      "hit_rate":       begin test_hit_rate t = new(env);       return t; end
+      "part_viol":      begin test_part_viol t = new(env);      return t; end
+      "dma":            begin test_dma t = new(env);            return t; end
+      "ecc":            begin test_ecc t = new(env);            return t; end
+      "reset_mid":      begin test_reset_mid t = new(env);      return t; end
+      "isolation":      begin test_isolation t = new(env);      return t; end
+      "mem_stream":     begin test_mem_stream t = new(env);     return t; end
+      "busy_victim":    begin test_busy_victim t = new(env);    return t; end
+      "mshr_full":      begin test_mshr_full t = new(env);      return t; end
+      default:          return null;
+    endcase
+  endfunction
+endpackage
