@@ -11,6 +11,8 @@ module tsp_rrip
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
     input  logic                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    // a lookup is in T3, for the checks only
+    input  logic                     valid_i,
     input  tsp_rrpv_t [NUM_WAYS-1:0] rrpv_i,
     // ways held by an active page filter entry
     input  logic      [NUM_WAYS-1:0] exclude_i,
@@ -94,9 +96,9 @@ module tsp_rrip
   // Assertions
   // ==========================================================================
 
-  `TSP_ASSERT(VictimNotExcluded_A, victim_valid_o |-> !exclude_i[victim_o])
-  `TSP_ASSERT(VictimAtEvict_A, victim_valid_o |-> rrpv_aged_o[victim_o] == RRPV_EVICT)
-  `TSP_ASSERT(VictimIsFirst_A, victim_valid_o |-> (at_top & below_victim) == '0)
-  `TSP_ASSERT(FewExcluded_A, $countones(exclude_i) <= 4)
+  `TSP_ASSERT(VictimNotExcluded_A, valid_i && victim_valid_o |-> !exclude_i[victim_o])
+  `TSP_ASSERT(VictimAtEvict_A, valid_i && victim_valid_o |-> rrpv_aged_o[victim_o] == RRPV_EVICT)
+  `TSP_ASSERT(VictimIsFirst_A, valid_i && victim_valid_o |-> (at_top & below_victim) == '0)
+  `TSP_ASSERT(FewExcluded_A, valid_i |-> $countones(exclude_i) <= 4)
 
 endmodule

@@ -214,6 +214,7 @@ module tsp_slice_pipe_tag
   tsp_rrip u_rrip (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .valid_i       (t3_valid_q),
       .rrpv_i        (rrpv_now),
       .exclude_i     (exclude_i),
       .victim_valid_o(victim_valid),
