@@ -1,0 +1,321 @@
+// ============================================================================
+// tb_egress.sv : slice egress unit test
+// ============================================================================
+
+module tb_egress;
+
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+
+  localparam int unsigned PIPE_STAGES = 6;  // T1..E, as the arbiter counts them
+  localparam int unsigned RATE_CYCLES = 4000;
+  localparam int unsigned MIXED_CYCLES = 20000;
+  localparam int unsigned STARVE_LIMIT = 200;
+  localparam int unsigned WATCHDOG_CYCLES = 100000;
+  localparam int unsigned CREDIT_W = $clog2(EGRESS_DEPTH + 1);
+
+  logic clk;
+  logic rst_n;
+  int   passed;
+  int   failed;
+  int   cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed < 30) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // ==========================================================================
+  // Device
+  // ==========================================================================
+
+  logic                          rsp_valid;
+  tsp_slice_rsp_t                rsp;
+  logic           [CREDIT_W-1:0] credit;
+  logic                          snp_valid;
+  logic                          snp_ready;
+  tsp_dn_msg_t                   snp;
+  logic                          tt_valid;
+  logic                          tt_ready;
+  tsp_tt_answer_t                tt;
+  logic                          ing_valid;
+  logic                          ing_ready;
+  tsp_slice_rsp_t                ing;
+  logic                          dn_valid;
+  logic                          dn_ready;
+  tsp_dn_msg_t                   dn;
+
+  tsp_slice_egress u_egress (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rsp_valid_i (rsp_valid),
+      .rsp_i       (rsp),
+      .rsp_credit_o(credit),
+      .snp_valid_i (snp_valid),
+      .snp_ready_o (snp_ready),
+      .snp_i       (snp),
+      .tt_valid_i  (tt_valid),
+      .tt_ready_o  (tt_ready),
+      .tt_i        (tt),
+      .ing_valid_i (ing_valid),
+      .ing_ready_o (ing_ready),
+      .ing_i       (ing),
+      .dn_valid_o  (dn_valid),
+      .dn_ready_i  (dn_ready),
+      .dn_o        (dn)
+  );
+
+  // ==========================================================================
+  // Expected messages, written from the DN field rules
+  // ==========================================================================
+
+  function automatic tsp_dn_msg_t expect_rsp(tsp_slice_rsp_t r);
+    tsp_dn_msg_t m;
+    m        = '0;
+    m.op     = r.op;
+    m.target = tsp_core_vec_t'(1) << r.core;
+    m.txn_id = r.txn_id;
+    m.grant  = r.grant;
+    m.line   = r.line;
+    m.poison = r.poison;
+    m.data   = r.data;
+    return m;
+  endfunction
+
+  function automatic tsp_dn_msg_t expect_tt(tsp_tt_answer_t a);
+    tsp_dn_msg_t m;
+    m        = '0;
+    m.op     = a.retry ? DN_RETRY : DN_TT_RESP;
+    m.target = tsp_core_vec_t'(1) << a.core;
+    m.txn_id = a.txn_id;
+    m.color  = a.retry ? '0 : a.color;
+    return m;
+  endfunction
+
+  function automatic tsp_slice_rsp_t random_rsp(bit error_only);
+    tsp_slice_rsp_t r;
+    r = '0;
+    r.op = error_only ? (($urandom_range(0, 1) == 1) ? DN_ERROR : DN_RETRY) :
+        tsp_dn_op_e'($urandom_range(0, 2));
+    r.core = tsp_core_id_t'($urandom);
+    r.txn_id = tsp_txn_id_t'($urandom);
+    r.grant = tsp_grant_e'($urandom);
+    r.line = {18'($urandom), 32'($urandom)};
+    r.poison = tsp_poison_t'($urandom);
+    for (int w = 0; w < LINE_BITS / 32; w++) r.data[w*32+:32] = $urandom;
+    return r;
+  endfunction
+
+  function automatic tsp_dn_msg_t random_snoop();
+    tsp_dn_msg_t m;
+    m = '0;
+    m.op = ($urandom_range(0, 1) == 1) ? DN_SNP_INV : DN_SNP_SHR;
+    m.target = tsp_core_vec_t'($urandom);
+    if (m.target == '0) m.target = 16'h0001;
+    m.snp_tag.owner = tsp_snp_owner_e'($urandom_range(0, 1));
+    m.snp_tag.entry = MSHR_ID_W'($urandom);
+    m.line = {18'($urandom), 32'($urandom)};
+    return m;
+  endfunction
+
+  // ==========================================================================
+  // Pipeline and writer models
+  // ==========================================================================
+
+  // in-flight responses: the cycle at which each reaches E
+  int          flight    [$];
+  tsp_dn_msg_t expected  [$];
+  int          issue_pct;
+  int          side_pct;
+  int          ready_pct;
+  int          snp_wait;
+  int          tt_wait;
+  int          ing_wait;
+  int          rsp_count;
+  int          dn_count;
+
+  bit          take_snp;
+  bit          take_tt;
+  bit          take_ing;
+  bit          take_dn;
+  tsp_dn_msg_t dn_seen;
+
+  task automatic drive_cycle();
+    // response at E for the oldest op that reaches it
+    rsp_valid = 1'b0;
+    rsp       = '0;
+    if (flight.size() != 0 && flight[0] == cycle) begin
+      void'(flight.pop_front());
+      rsp_valid = 1'b1;
+      rsp       = random_rsp(1'b0);
+      rsp_count++;
+    end
+
+    // issue at A when the credit covers every op in flight plus this one
+    check(flight.size() + (rsp_valid ? 1 : 0) <= int'(credit), $sformatf(
+          "credit %0d below %0d responses in flight", credit, flight.size() + (rsp_valid ? 1 : 0)));
+    if ($urandom_range(
+            0, 99
+        ) < issue_pct && (flight.size() + (rsp_valid ? 1 : 0) + 1 <= int'(credit))) begin
+      flight.push_back(cycle + PIPE_STAGES);
+    end
+
+    // other writers hold their message until taken
+    if (!snp_valid && $urandom_range(0, 99) < side_pct) begin
+      snp_valid = 1'b1;
+      snp       = random_snoop();
+      snp_wait  = 0;
+    end
+    if (!tt_valid && $urandom_range(0, 99) < side_pct) begin
+      tt_valid  = 1'b1;
+      tt        = '0;
+      tt.core   = tsp_core_id_t'($urandom);
+      tt.txn_id = tsp_txn_id_t'($urandom);
+      tt.retry  = ($urandom_range(0, 2) == 0);
+      tt.color  = tsp_color_t'($urandom);
+      tt_wait   = 0;
+    end
+    if (!ing_valid && $urandom_range(0, 99) < side_pct) begin
+      ing_valid = 1'b1;
+      ing       = random_rsp(1'b1);
+      ing_wait  = 0;
+    end
+
+    dn_ready = ($urandom_range(0, 99) < ready_pct);
+  endtask
+
+  // Entry order: the response of a cycle first, then the writer taken.
+  task automatic sample_cycle();
+    take_snp = snp_valid && snp_ready;
+    take_tt  = tt_valid && tt_ready;
+    take_ing = ing_valid && ing_ready;
+    take_dn  = dn_valid && dn_ready;
+    dn_seen  = dn;
+    check(int'(take_snp) + int'(take_tt) + int'(take_ing) <= 1, "one other writer per cycle");
+    if (rsp_valid) expected.push_back(expect_rsp(rsp));
+    if (take_snp) expected.push_back(snp);
+    if (take_tt) expected.push_back(expect_tt(tt));
+    if (take_ing) expected.push_back(expect_rsp(ing));
+  endtask
+
+  task automatic book_cycle();
+    if (take_dn) begin
+      check(expected.size() != 0, "DN message with nothing expected");
+      if (expected.size() != 0) begin
+        tsp_dn_msg_t e;
+        e = expected.pop_front();
+        check(dn_seen == e, $sformatf(
+              "DN message %0d out of order or wrong (op %0d, expected %0d)",
+              dn_count,
+              dn_seen.op,
+              e.op
+              ));
+      end
+      dn_count++;
+    end
+    if (take_snp) snp_valid = 1'b0;
+    else if (snp_valid) snp_wait++;
+    if (take_tt) tt_valid = 1'b0;
+    else if (tt_valid) tt_wait++;
+    if (take_ing) ing_valid = 1'b0;
+    else if (ing_valid) ing_wait++;
+    check(snp_wait < STARVE_LIMIT && tt_wait < STARVE_LIMIT && ing_wait < STARVE_LIMIT,
+          "a writer waited too long");
+  endtask
+
+  task automatic run(input int cycles);
+    repeat (cycles) begin
+      drive_cycle();
+      #1;
+      sample_cycle();
+      @(posedge clk);
+      #1;
+      cycle++;
+      book_cycle();
+    end
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+
+  initial begin
+    int start_count;
+
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    rsp_count = 0;
+    dn_count = 0;
+    snp_wait = 0;
+    tt_wait = 0;
+    ing_wait = 0;
+    rsp_valid = 0;
+    rsp = '0;
+    snp_valid = 0;
+    snp = '0;
+    tt_valid = 0;
+    tt = '0;
+    ing_valid = 0;
+    ing = '0;
+    dn_ready = 0;
+    rst_n = 0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1;
+    @(posedge clk);
+    #1;
+    check(32'(credit) == EGRESS_DEPTH, "full credit after reset");
+
+    // response rate with DN never backpressured and a pipeline that always
+    // has a responding op to issue
+    issue_pct = 100;
+    side_pct  = 0;
+    ready_pct = 100;
+    run(100);
+    start_count = dn_count;
+    run(RATE_CYCLES);
+    $display("responses per cycle without backpressure: %0d / %0d", dn_count - start_count,
+             RATE_CYCLES);
+    check((dn_count - start_count) * 10 >= RATE_CYCLES * 9, "at least 0.9 responses per cycle");
+
+    // the same with snoops and answers mixed in
+    side_pct = 3;
+    run(RATE_CYCLES);
+
+    // random mix with backpressure
+    for (int phase = 0; phase < 8; phase++) begin
+      issue_pct = $urandom_range(10, 100);
+      side_pct  = $urandom_range(5, 60);
+      ready_pct = $urandom_range(20, 100);
+      run(MIXED_CYCLES / 8);
+    end
+
+    // drain
+    issue_pct = 0;
+    side_pct  = 0;
+    ready_pct = 100;
+    run(200);
+    check(expected.size() == 0 && !dn_valid, "every message left on DN");
+    check(!snp_valid && !tt_valid && !ing_valid, "every writer was served");
+    check(32'(credit) == EGRESS_DEPTH, "full credit after the drain");
+    $display("responses %0d, DN messages %0d", rsp_count, dn_count);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_egress failed");
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG_CYCLES * 10);
+    $display("watchdog");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_egress watchdog");
+  end
+
+endmodule
