@@ -1,0 +1,130 @@
+// ============================================================================
+// tsp_fault_merge.sv : slice fault records into one FIFO
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_fault_merge
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+#(
+    parameter  int unsigned NUM_SOURCES = NUM_FAULT_SRCS,
+    parameter  int unsigned DEPTH       = 8,
+    localparam int unsigned SRC_CNT_W   = $clog2(NUM_SOURCES + 1)
+) (
+    input  logic                            clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  tsp_slice_id_t                   slice_id_i,
+    // records from the slice units, one per source and cycle
+    input  logic          [NUM_SOURCES-1:0] evt_valid_i,
+    input  tsp_fault_t    [NUM_SOURCES-1:0] evt_i,
+    // toward the fault log
+    output logic                            fault_valid_o,
+    input  logic                            fault_ready_i,
+    output tsp_fault_t                      fault_o,
+    output logic                            fault_lost_o,
+    output logic          [  SRC_CNT_W-1:0] fault_lost_count_o
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
+
+  // ==========================================================================
+  // Storage and pointers
+  // ==========================================================================
+
+  tsp_fault_t                              entry_q      [DEPTH];
+  logic       [      PTR_W-1:0]            wr_ptr_q;
+  logic       [      PTR_W-1:0]            rd_ptr_q;
+  logic       [    COUNT_W-1:0]            count_q;
+  logic       [    COUNT_W-1:0]            free_slots;
+  logic       [NUM_SOURCES-1:0]            accept;
+  logic       [NUM_SOURCES-1:0][PTR_W-1:0] slot;
+  logic       [  SRC_CNT_W-1:0]            num_valid;
+  logic       [  SRC_CNT_W-1:0]            num_accept;
+  logic                                    pop;
+  logic                                    lost_q;
+  logic       [  SRC_CNT_W-1:0]            lost_count_q;
+
+  function automatic logic [PTR_W-1:0] ptr_add(logic [PTR_W-1:0] ptr, int unsigned step);
+    int unsigned sum;
+    sum = int'(ptr) + step;
+    if (sum >= DEPTH) begin
+      sum = sum - DEPTH;
+    end
+    return PTR_W'(sum);
+  endfunction
+
+  assign free_slots = FULL_COUNT - count_q;
+  assign pop        = fault_valid_o && fault_ready_i;
+
+  // ==========================================================================
+  // Slot assignment
+  // ==========================================================================
+
+  // The k-th valid source this cycle takes the k-th free slot, so sources are
+  // never stalled and a record that finds no slot is dropped and counted.
+  always_comb begin
+    logic [SRC_CNT_W-1:0] seen;
+    seen       = '0;
+    num_accept = '0;
+    for (int i = 0; i < NUM_SOURCES; i++) begin
+      accept[i] = evt_valid_i[i] && (COUNT_W'(seen) < free_slots);
+      slot[i]   = ptr_add(wr_ptr_q, int'(seen));
+      if (evt_valid_i[i]) begin
+        seen = seen + 1'b1;
+      end
+      if (accept[i]) begin
+        num_accept = num_accept + 1'b1;
+      end
+    end
+    num_valid = seen;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NUM_SOURCES; i++) begin
+      if (accept[i]) begin
+        entry_q[slot[i]]      <= evt_i[i];
+        entry_q[slot[i]].unit <= {1'b0, slice_id_i};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      count_q      <= '0;
+      lost_q       <= 1'b0;
+      lost_count_q <= '0;
+    end else begin
+      wr_ptr_q     <= ptr_add(wr_ptr_q, int'(num_accept));
+      rd_ptr_q     <= pop ? ptr_add(rd_ptr_q, 1) : rd_ptr_q;
+      count_q      <= count_q + COUNT_W'(num_accept) - COUNT_W'(pop);
+      lost_q       <= (num_valid != num_accept);
+      lost_count_q <= num_valid - num_accept;
+    end
+  end
+
+  assign fault_valid_o      = (count_q != '0);
+  assign fault_o            = entry_q[rd_ptr_q];
+  assign fault_lost_o       = lost_q;
+  assign fault_lost_count_o = lost_count_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSERT(CountInRange_A, count_q <= FULL_COUNT)
+  `TSP_ASSERT(PointersAgree_A, (count_q == '0 || count_q == FULL_COUNT) == (wr_ptr_q == rd_ptr_q))
+  `TSP_ASSERT(DropOnlyWhenFull_A,
+              (num_valid != num_accept) |-> (COUNT_W'(num_accept) == free_slots))
+  `TSP_ASSERT(LostPulse_A, fault_lost_o == (fault_lost_count_o != '0))
+  `TSP_ASSERT_HANDSHAKE(FaultOut_A, fault_valid_o, fault_ready_i, fault_o)
+  `TSP_ASSERT_KNOWN(EvtValidKnown_A, evt_valid_i)
+  `TSP_ASSERT_KNOWN(FaultReadyKnown_A, fault_ready_i)
+
+endmodule
