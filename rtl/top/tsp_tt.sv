@@ -1,0 +1,427 @@
+// ============================================================================
+// tsp_tt.sv : page translation table
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_tt
+  import tsp_pkg::*;
+  import tsp_tt_pkg::*;
+#(
+    parameter int unsigned ANSWER_DEPTH = 4
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    output logic                                init_done_o,
+    // core lookups forwarded by the slices
+    input  logic               [NUM_SLICES-1:0] core_valid_i,
+    output logic               [NUM_SLICES-1:0] core_ready_o,
+    input  tsp_tt_lookup_t     [NUM_SLICES-1:0] core_lookup_i,
+    output logic               [NUM_SLICES-1:0] core_answer_valid_o,
+    input  logic               [NUM_SLICES-1:0] core_answer_ready_i,
+    output tsp_tt_answer_t     [NUM_SLICES-1:0] core_answer_o,
+    // I/O bridge lookups, answered in order and always accepted
+    input  logic                                io_req_valid_i,
+    output logic                                io_req_ready_o,
+    input  tsp_pa_page_t                        io_req_page_i,
+    output logic                                io_rsp_valid_o,
+    output logic                                io_rsp_moving_o,
+    output tsp_color_t                          io_rsp_color_o,
+    // TT_LOOKUP and TT_PERMIT commands, answered in order and always accepted
+    input  logic                                cmd_valid_i,
+    output logic                                cmd_ready_o,
+    input  logic                                cmd_permit_i,
+    input  tsp_pa_page_t                        cmd_page_i,
+    input  logic                                cmd_permitted_i,
+    output logic                                cmd_rsp_valid_o,
+    output logic                                cmd_rsp_present_o,
+    output tsp_color_t                          cmd_rsp_color_o,
+    // migration engine updates, answered in order and always accepted
+    input  logic                                upd_valid_i,
+    output logic                                upd_ready_o,
+    input  tsp_tt_update_t                      upd_i,
+    output logic                                upd_rsp_valid_o,
+    output tsp_tt_update_rsp_t                  upd_rsp_o
+);
+
+  localparam int unsigned CREDIT_W = $clog2(ANSWER_DEPTH + 1);
+  localparam logic [CREDIT_W-1:0] FULL_CREDIT = CREDIT_W'(ANSWER_DEPTH);
+  localparam tsp_tt_set_t LAST_SET = TT_SET_W'(TT_SETS - 1);
+
+  // ==========================================================================
+  // Initialization sweep
+  // ==========================================================================
+
+  logic        init_done_q;
+  tsp_tt_set_t init_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      init_set_q  <= '0;
+    end else if (!init_done_q) begin
+      init_set_q <= init_set_q + 1'b1;
+      if (init_set_q == LAST_SET) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // ==========================================================================
+  // Arbitration
+  // ==========================================================================
+
+  // Stage names follow the table port: R reads the row, C compares it, W
+  // answers and writes the row back.
+  logic                         r_valid_q;
+  tsp_tt_op_t                   r_op_q;
+  logic                         c_valid_q;
+  tsp_tt_op_t                   c_op_q;
+  logic                         w_write_q;
+  tsp_tt_set_t                  w_set_q;
+  tsp_tt_row_t                  w_row_q;
+
+  logic                         arb_enable;
+  logic                         issue_valid;
+  tsp_tt_op_t                   issue_op;
+  logic        [NUM_SLICES-1:0] core_credit;
+
+  // A writer in C owns the port in the next cycle, so nothing is issued to
+  // read then. A writer in R has not written yet, so its set is blocked.
+  assign arb_enable = init_done_q && !(c_valid_q && op_writes(c_op_q));
+
+  tsp_tt_arb u_arb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (arb_enable),
+      .hazard_valid_i (r_valid_q && op_writes(r_op_q)),
+      .hazard_set_i   (page_tt_set(r_op_q.page)),
+      .core_credit_i  (core_credit),
+      .core_valid_i   (core_valid_i),
+      .core_ready_o   (core_ready_o),
+      .core_lookup_i  (core_lookup_i),
+      .io_valid_i     (io_req_valid_i),
+      .io_ready_o     (io_req_ready_o),
+      .io_page_i      (io_req_page_i),
+      .cmd_valid_i    (cmd_valid_i),
+      .cmd_ready_o    (cmd_ready_o),
+      .cmd_permit_i   (cmd_permit_i),
+      .cmd_page_i     (cmd_page_i),
+      .cmd_permitted_i(cmd_permitted_i),
+      .upd_valid_i    (upd_valid_i),
+      .upd_ready_o    (upd_ready_o),
+      .upd_i          (upd_i),
+      .issue_valid_o  (issue_valid),
+      .issue_op_o     (issue_op)
+  );
+
+  // ==========================================================================
+  // Table port
+  // ==========================================================================
+
+  logic        ram_req;
+  logic        ram_we;
+  tsp_tt_set_t ram_addr;
+  tsp_tt_row_t ram_wdata;
+  tsp_tt_row_t ram_rdata;
+
+  always_comb begin
+    ram_req   = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = page_tt_set(r_op_q.page);
+    ram_wdata = w_row_q;
+    if (!init_done_q) begin
+      ram_req   = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = init_set_q;
+      ram_wdata = '0;
+    end else if (w_write_q) begin
+      ram_req  = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = w_set_q;
+    end else if (r_valid_q) begin
+      ram_req = 1'b1;
+    end
+  end
+
+  tsp_ram_1p #(
+      .DEPTH(TT_SETS),
+      .WIDTH(TT_ROW_BITS)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // ==========================================================================
+  // Pipeline registers
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      c_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= issue_valid;
+      c_valid_q <= r_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_valid) begin
+      r_op_q <= issue_op;
+    end
+    if (r_valid_q) begin
+      c_op_q <= r_op_q;
+    end
+  end
+
+  // ==========================================================================
+  // Compare
+  // ==========================================================================
+
+  tsp_tt_tag_t                 c_tag;
+  tsp_tt_set_t                 c_set;
+  tsp_color_t                  c_orig_color;
+  logic          [TT_WAYS-1:0] hit_ways;
+  logic          [TT_WAYS-1:0] free_ways;
+  logic          [TT_WAYS-1:0] victim_ways;
+  tsp_tt_way_t                 hit_way;
+  tsp_tt_way_t                 free_way;
+  tsp_tt_way_t                 victim_way;
+  logic                        hit;
+  logic                        free_found;
+  logic                        victim_found;
+  logic                        hit_moving;
+  tsp_color_t                  hit_color;
+  tsp_tt_entry_t               victim_entry;
+  tsp_color_t                  c_color;
+  logic                        c_moving;
+
+  assign c_tag        = page_tt_tag(c_op_q.page);
+  assign c_set        = page_tt_set(c_op_q.page);
+  assign c_orig_color = page_orig_color(c_op_q.page);
+
+  for (genvar w = 0; w < TT_WAYS; w++) begin : g_way
+    assign hit_ways[w]    = ram_rdata[w].valid && (ram_rdata[w].tag == c_tag);
+    assign free_ways[w]   = !ram_rdata[w].valid;
+    assign victim_ways[w] = ram_rdata[w].valid && !ram_rdata[w].moving && ram_rdata[w].permitted;
+  end
+
+  // lowest-numbered way of each kind
+  always_comb begin
+    hit_way    = '0;
+    free_way   = '0;
+    victim_way = '0;
+    for (int w = TT_WAYS - 1; w >= 0; w--) begin
+      if (hit_ways[w]) hit_way = TT_WAY_W'(w);
+      if (free_ways[w]) free_way = TT_WAY_W'(w);
+      if (victim_ways[w]) victim_way = TT_WAY_W'(w);
+    end
+  end
+
+  assign hit          = |hit_ways;
+  assign free_found   = |free_ways;
+  assign victim_found = |victim_ways;
+  assign hit_moving   = ram_rdata[hit_way].moving;
+  assign hit_color    = ram_rdata[hit_way].color;
+  assign victim_entry = ram_rdata[victim_way];
+  assign c_color      = hit ? hit_color : c_orig_color;
+  assign c_moving     = hit && hit_moving;
+
+  // ==========================================================================
+  // Commands and updates
+  // ==========================================================================
+
+  tsp_tt_row_t        new_row;
+  logic               row_write;
+  logic               cmd_present;
+  tsp_tt_update_rsp_t upd_rsp;
+
+  always_comb begin
+    new_row     = ram_rdata;
+    row_write   = 1'b0;
+    cmd_present = hit;
+    upd_rsp     = '0;
+
+    if (c_op_q.src == TT_SRC_CTRL && c_op_q.permit && hit) begin
+      new_row[hit_way].permitted = c_op_q.permitted;
+      row_write                  = 1'b1;
+    end
+
+    if (c_op_q.src == TT_SRC_ENGINE) begin
+      unique case (c_op_q.upd_op)
+        // a new entry starts at the original color, as the page has not moved
+        TT_UPD_SET_MOVING: begin
+          if (hit && !hit_moving) begin
+            new_row[hit_way].moving = 1'b1;
+            row_write               = 1'b1;
+            upd_rsp.ok              = 1'b1;
+          end else if (!hit && free_found) begin
+            new_row[free_way].valid     = 1'b1;
+            new_row[free_way].moving    = 1'b1;
+            new_row[free_way].permitted = 1'b0;
+            new_row[free_way].tag       = c_tag;
+            new_row[free_way].color     = c_orig_color;
+            row_write                   = 1'b1;
+            upd_rsp.ok                  = 1'b1;
+          end
+        end
+        TT_UPD_COMMIT: begin
+          if (hit && hit_moving) begin
+            new_row[hit_way].color = c_op_q.color;
+            row_write              = 1'b1;
+            upd_rsp.ok             = 1'b1;
+          end
+        end
+        // A page back at its original color needs no entry, so it is freed
+        // here rather than at COMMIT, which keeps it moving until now.
+        TT_UPD_CLEAR_MOVING: begin
+          if (hit && hit_moving) begin
+            new_row[hit_way].moving = 1'b0;
+            if (hit_color == c_orig_color) begin
+              new_row[hit_way] = '0;
+            end
+            row_write  = 1'b1;
+            upd_rsp.ok = 1'b1;
+          end
+        end
+        // The victim is marked moving so that no other move can take it.
+        default: begin
+          if (hit || free_found) begin
+            upd_rsp.ok = 1'b1;
+          end else if (victim_found) begin
+            new_row[victim_way].moving = 1'b1;
+            row_write                  = 1'b1;
+            upd_rsp.ok                 = 1'b1;
+            upd_rsp.victim_valid       = 1'b1;
+            upd_rsp.victim_page        = {victim_entry.tag, c_set};
+            upd_rsp.victim_color       = victim_entry.color;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Write back and answers
+  // ==========================================================================
+
+  logic       io_rsp_valid_q;
+  logic       io_rsp_moving_q;
+  tsp_color_t io_rsp_color_q;
+  logic       cmd_rsp_valid_q;
+  logic       cmd_rsp_present_q;
+  tsp_color_t cmd_rsp_color_q;
+  logic       upd_rsp_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_write_q       <= 1'b0;
+      io_rsp_valid_q  <= 1'b0;
+      cmd_rsp_valid_q <= 1'b0;
+      upd_rsp_valid_q <= 1'b0;
+    end else begin
+      w_write_q       <= c_valid_q && row_write;
+      io_rsp_valid_q  <= c_valid_q && (c_op_q.src == TT_SRC_IO);
+      cmd_rsp_valid_q <= c_valid_q && (c_op_q.src == TT_SRC_CTRL);
+      upd_rsp_valid_q <= c_valid_q && (c_op_q.src == TT_SRC_ENGINE);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_valid_q) begin
+      w_set_q           <= c_set;
+      w_row_q           <= new_row;
+      io_rsp_moving_q   <= c_moving;
+      io_rsp_color_q    <= c_color;
+      cmd_rsp_present_q <= cmd_present;
+      cmd_rsp_color_q   <= c_color;
+      upd_rsp_o         <= upd_rsp;
+    end
+  end
+
+  assign io_rsp_valid_o    = io_rsp_valid_q;
+  assign io_rsp_moving_o   = io_rsp_moving_q;
+  assign io_rsp_color_o    = io_rsp_color_q;
+  assign cmd_rsp_valid_o   = cmd_rsp_valid_q;
+  assign cmd_rsp_present_o = cmd_rsp_present_q;
+  assign cmd_rsp_color_o   = cmd_rsp_color_q;
+  assign upd_rsp_valid_o   = upd_rsp_valid_q;
+
+  // ==========================================================================
+  // Core answers
+  // ==========================================================================
+
+  // A slice is only granted while its answer FIFO has room for every lookup
+  // it has in flight, so answers never stall the pipeline.
+  tsp_tt_answer_t                                c_answer;
+  logic           [NUM_SLICES-1:0]               answer_push;
+  logic           [NUM_SLICES-1:0]               answer_pop;
+  logic           [NUM_SLICES-1:0]               answer_room;
+  logic           [NUM_SLICES-1:0][CREDIT_W-1:0] credit_q;
+
+  assign c_answer.core   = c_op_q.core;
+  assign c_answer.txn_id = c_op_q.txn_id;
+  assign c_answer.retry  = c_moving;
+  assign c_answer.color  = c_color;
+
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_answer
+    logic [CREDIT_W-1:0] count;
+
+    assign answer_push[k] = c_valid_q && (c_op_q.src == TT_SRC_CORE) &&
+        (c_op_q.slice == tsp_slice_id_t'(k));
+    assign answer_pop[k] = core_answer_valid_o[k] && core_answer_ready_i[k];
+    assign core_credit[k] = (credit_q[k] != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[k] <= FULL_CREDIT;
+      end else if (core_ready_o[k] && core_valid_i[k] && !answer_pop[k]) begin
+        credit_q[k] <= credit_q[k] - 1'b1;
+      end else if (answer_pop[k] && !(core_ready_o[k] && core_valid_i[k])) begin
+        credit_q[k] <= credit_q[k] + 1'b1;
+      end
+    end
+
+    tsp_fifo #(
+        .T    (tsp_tt_answer_t),
+        .DEPTH(ANSWER_DEPTH)
+    ) u_answer_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (answer_push[k]),
+        .in_ready_o (answer_room[k]),
+        .in_data_i  (c_answer),
+        .out_valid_o(core_answer_valid_o[k]),
+        .out_ready_i(core_answer_ready_i[k]),
+        .out_data_o (core_answer_o[k]),
+        .count_o    (count)
+    );
+
+    `TSP_ASSERT(AnswerRoom_A, answer_push[k] |-> answer_room[k])
+    `TSP_ASSERT(CreditCoversFifo_A, 32'(credit_q[k]) + 32'(count) <= ANSWER_DEPTH)
+    `TSP_ASSERT_HANDSHAKE(AnswerHandshake_A, core_answer_valid_o[k], core_answer_ready_i[k],
+                          core_answer_o[k])
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSERT_ONEHOT0(OneHit_A, c_valid_q ? hit_ways : '0)
+  `TSP_ASSERT(NoReadDuringWrite_A, w_write_q |-> !r_valid_q)
+  `TSP_ASSERT(NoIssueBeforeInit_A, !init_done_q |-> !(r_valid_q || c_valid_q || w_write_q))
+  `TSP_ASSERT(WriterOnly_A, c_valid_q && row_write |-> op_writes(c_op_q))
+  `TSP_ASSERT(
+      VictimQualifies_A,
+      c_valid_q && upd_rsp.victim_valid |-> victim_entry.valid && !victim_entry.moving && victim_entry.permitted)
+  `TSP_ASSERT(InitDoneStays_A, init_done_q |=> init_done_q)
+  `TSP_ASSERT_KNOWN(RowKnown_A, c_valid_q ? ram_rdata : '0)
+
+endmodule
