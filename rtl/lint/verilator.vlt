@@ -1,7 +1,7 @@
 `verilator_config
-// ============================================================================
-// verilator.vlt : lint waivers, each with its reason
-// ============================================================================
+/* ============================================================================
+   verilator.vlt : lint waivers, each with its reason
+   ============================================================================ */
 
 // The name field functions take a whole line name and read a slice of it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/tsp_pkg.sv"

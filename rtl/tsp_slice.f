@@ -1,0 +1,17 @@
+-f rtl/tsp_common.f
+rtl/pkg/tsp_slice_pkg.sv
+rtl/slice/tsp_tag_array.sv
+rtl/slice/tsp_data_array.sv
+rtl/slice/tsp_rrip.sv
+rtl/slice/tsp_slice_ingress.sv
+rtl/slice/tsp_slice_arb.sv
+rtl/slice/tsp_slice_pipe_tag.sv
+rtl/slice/tsp_slice_pipe_data.sv
+rtl/slice/tsp_mshr.sv
+rtl/slice/tsp_replay_q.sv
+rtl/slice/tsp_wbb.sv
+rtl/slice/tsp_snoop_eng.sv
+rtl/slice/tsp_slice_egress.sv
+rtl/slice/tsp_color_mon.sv
+rtl/slice/tsp_fault_merge.sv
+rtl/slice/tsp_slice.sv
