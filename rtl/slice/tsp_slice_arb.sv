@@ -81,6 +81,7 @@ module tsp_slice_arb
       OPK_FILL:  return !err;
       OPK_SNOOP: return has_data;
       OPK_IO_WR: return 1'b1;
+      OPK_IO_RD: return 1'b0;
       OPK_CORE:  return req_op == REQ_WRITEBACK;
       default:   return 1'b1;
     endcase

@@ -75,7 +75,6 @@ module tb_slice_smoke;
 
   assign dn_ready     = 1'b1;
   assign io_rsp_ready = 1'b1;
-  assign part_mask    = '1;
 
   tsp_slice dut (
       .clk_i             (clk),
@@ -176,6 +175,10 @@ module tb_slice_smoke;
   int             mem_reads [tsp_line_t];
   int             mem_writes[tsp_line_t];
   tsp_line_data_t last_write[tsp_line_t];
+  bit             rd_error  [tsp_line_t];
+  bit             slow_read [tsp_line_t];
+
+  int             due_index;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -183,7 +186,8 @@ module tb_slice_smoke;
       mem_wr_rsp_valid <= 1'b0;
     end else begin
       if (mem_rd_valid) begin
-        rd_queue.push_back('{mem_rd.id, mem_rd.line, cycle + MEM_LATENCY});
+        rd_queue.push_back('{mem_rd.id, mem_rd.line,
+                           cycle + (slow_read.exists(mem_rd.line) ? 400 : MEM_LATENCY)});
         if (mem_reads.exists(mem_rd.line)) mem_reads[mem_rd.line]++;
         else mem_reads[mem_rd.line] = 1;
       end
@@ -196,17 +200,21 @@ module tb_slice_smoke;
       end
 
       mem_rd_rsp_valid <= 1'b0;
-      if (rd_queue.size() > 0 && rd_queue[0].due <= cycle) begin
+      due_index = -1;
+      for (int i = rd_queue.size() - 1; i >= 0; i--) begin
+        if (rd_queue[i].due <= cycle) due_index = i;
+      end
+      if (due_index >= 0) begin
         mem_rd_rsp_valid <= 1'b1;
-        mem_rd_rsp.id <= rd_queue[0].id;
-        mem_rd_rsp.err <= 1'b0;
+        mem_rd_rsp.id <= rd_queue[due_index].id;
+        mem_rd_rsp.err <= rd_error.exists(rd_queue[due_index].line);
         mem_rd_rsp.poison <= '0;
         mem_rd_rsp.data <= mem_data.exists(
-            rd_queue[0].line
-        ) ? mem_data[rd_queue[0].line] : pattern(
-            rd_queue[0].line
+            rd_queue[due_index].line
+        ) ? mem_data[rd_queue[due_index].line] : pattern(
+            rd_queue[due_index].line
         );
-        void'(rd_queue.pop_front());
+        rd_queue.delete(due_index);
       end
 
       mem_wr_rsp_valid <= 1'b0;
@@ -245,9 +253,10 @@ module tb_slice_smoke;
   end
 
   task automatic send(input tsp_req_op_e op, input int core, input int txn, input tsp_line_t line,
-                      input tsp_line_data_t data = '0);
+                      input tsp_line_data_t data = '0, input tsp_part_t part = '0);
     tsp_req_msg_t msg;
     msg        = '0;
+    msg.part   = part;
     msg.op     = op;
     msg.src    = tsp_core_id_t'(core);
     msg.txn_id = tsp_txn_id_t'(txn);
@@ -337,12 +346,31 @@ module tb_slice_smoke;
     end
   end
 
+  tsp_fault_t faults_seen[$];
+
   always @(posedge clk) begin
     if (rst_n && fault_valid) begin
-      $display("NOTE %0d: fault record kind %0d", cycle, fault.kind);
-      check(1'b0, "no fault record expected");
+      faults_seen.push_back(fault);
     end
   end
+
+  task automatic expect_fault(input tsp_fault_e kind, input tsp_line_t line, input string what);
+    int waited;
+    waited = 0;
+    while (faults_seen.size() == 0 && waited < 50) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (faults_seen.size() == 0) begin
+      check(1'b0, $sformatf("%s: no fault record", what));
+    end else begin
+      tsp_fault_t seen;
+      seen = faults_seen.pop_front();
+      check(seen.kind == kind, $sformatf("%s: fault kind %0d", what, seen.kind));
+      check(seen.line == line, $sformatf("%s: fault line", what));
+      check(seen.unit == {1'b0, SLICE}, $sformatf("%s: fault unit", what));
+    end
+  endtask
 
   // ==========================================================================
   // Expectations
@@ -388,19 +416,26 @@ module tb_slice_smoke;
   task automatic expect_snoop(input tsp_dn_op_e op, input tsp_core_vec_t targets,
                               input tsp_line_t line, input string what);
     int waited;
+    int found;
     waited = 0;
-    while (snp_seen.size() == 0 && waited < TIMEOUT) begin
-      @(posedge clk);
-      waited++;
+    found  = -1;
+    while (found < 0 && waited < TIMEOUT) begin
+      for (int i = snp_seen.size() - 1; i >= 0; i--) begin
+        if (snp_seen[i].msg.line == line) found = i;
+      end
+      if (found < 0) begin
+        @(posedge clk);
+        waited++;
+      end
     end
-    if (snp_seen.size() == 0) begin
+    if (found < 0) begin
       check(1'b0, $sformatf("%s: no snoop", what));
     end else begin
       dn_seen_t seen;
-      seen = snp_seen.pop_front();
+      seen = snp_seen[found];
+      snp_seen.delete(found);
       check(seen.msg.op == op, $sformatf("%s: snoop op %0d", what, seen.msg.op));
       check(seen.msg.target == targets, $sformatf("%s: targets %h", what, seen.msg.target));
-      check(seen.msg.line == line, $sformatf("%s: snoop line", what));
     end
   endtask
 
@@ -441,6 +476,20 @@ module tb_slice_smoke;
   end
 
   // ==========================================================================
+  // Reached paths (read from inside the slice, never used as expected values)
+  // ==========================================================================
+
+  int waits_on_mshr;
+  int waits_on_set;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.rq_enq_valid && !dut.rq_enq_op.replay) begin
+      if (dut.rq_enq_dep.kind == DEP_MSHR) waits_on_mshr++;
+      if (dut.rq_enq_dep.kind == DEP_NONE) waits_on_set++;
+    end
+  end
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 
@@ -448,6 +497,11 @@ module tb_slice_smoke;
     tsp_line_t      line_a;
     tsp_line_t      line_b     [18];
     tsp_line_t      line_c;
+    tsp_line_t      line_e1;
+    tsp_line_t      line_e2;
+    tsp_line_t      line_f;
+    tsp_line_t      line_g;
+    tsp_line_t      line_d     [17];
     tsp_line_data_t data_core2;
     tsp_line_data_t data_core3;
     tsp_line_data_t data_b1;
@@ -459,7 +513,10 @@ module tb_slice_smoke;
     int             hit_lines;
     tsp_set_t       set_a;
 
+    part_mask          = '1;
     passed             = 0;
+    waits_on_mshr      = 0;
+    waits_on_set       = 0;
     failed             = 0;
     cycle              = 0;
     counting           = 1'b0;
@@ -588,6 +645,95 @@ module tb_slice_smoke;
     expect_rsp(10, txn, DN_DATA, GRANT_E, merged, "core read of the I/O line", latency);
     txn++;
 
+    // full-line I/O write to a line a core holds dirty: SnpInv, then the write
+    line_e1 = make_line(tsp_tag_t'(36'h3_0000_0100), tsp_set_t'(10'h301));
+    send(REQ_RD_UNIQUE, 11, txn, line_e1);
+    expect_rsp(11, txn, DN_DATA, GRANT_E, pattern(line_e1), "owner for I/O write", latency);
+    txn++;
+    dirty_data[core_line_key(11, line_e1)] = store_value(11);
+    io                                     = '0;
+    io.write                               = 1'b1;
+    io.tag                                 = 6'd5;
+    io.line                                = line_e1;
+    io.strb                                = '1;
+    io.data                                = store_value(55);
+    io_queue.push_back(io);
+    expect_snoop(DN_SNP_INV, NUM_CORES'(1) << 11, line_e1, "I/O write snoop");
+    expect_io(6'd5, IO_RSP_OKAY, 1'b0, '0, "full I/O write over a dirty owner");
+    send(REQ_RD_SHARED, 12, txn, line_e1);
+    expect_rsp(12, txn, DN_DATA, GRANT_E, store_value(55), "read after I/O write", latency);
+    txn++;
+
+    // I/O read of a line with a dirty owner: SnpShr, data kept, owner left in S
+    line_e2 = make_line(tsp_tag_t'(36'h3_0000_0200), tsp_set_t'(10'h302));
+    send(REQ_RD_SHARED, 13, txn, line_e2);
+    expect_rsp(13, txn, DN_DATA, GRANT_E, pattern(line_e2), "owner for I/O read", latency);
+    txn++;
+    dirty_data[core_line_key(13, line_e2)] = store_value(13);
+    io                                     = '0;
+    io.tag                                 = 6'd6;
+    io.line                                = line_e2;
+    io_queue.push_back(io);
+    expect_snoop(DN_SNP_SHR, NUM_CORES'(1) << 13, line_e2, "I/O read snoop");
+    expect_io(6'd6, IO_RSP_OKAY, 1'b1, store_value(13), "I/O read of a dirty line");
+    send(REQ_RD_SHARED, 14, txn, line_e2);
+    expect_rsp(14, txn, DN_DATA, GRANT_S, store_value(13), "read beside the old owner", latency);
+    txn++;
+
+    // memory read error: Error, a record, no allocation; a retry reads again
+    line_f           = make_line(tsp_tag_t'(36'h3_0000_0300), tsp_set_t'(10'h303));
+    rd_error[line_f] = 1'b1;
+    send(REQ_RD_SHARED, 1, txn, line_f);
+    expect_rsp(1, txn, DN_ERROR, GRANT_I, '0, "memory read error", latency);
+    expect_fault(FAULT_MEM_RD_ERR, line_f, "memory read error");
+    txn++;
+    rd_error.delete(line_f);
+    send(REQ_RD_SHARED, 1, txn, line_f);
+    expect_rsp(1, txn, DN_DATA, GRANT_E, pattern(line_f), "read after the error", latency);
+    check(mem_reads[line_f] == 2, "line not allocated after the error");
+    txn++;
+
+    // partition violation: Error, a record, no lookup
+    line_g = make_line(tsp_tag_t'(36'h3_0000_0400), tsp_set_t'(10'h304));
+    part_mask[3][line_color(line_g)] = 1'b0;
+    send(REQ_RD_SHARED, 2, txn, line_g, '0, tsp_part_t'(3));
+    expect_rsp(2, txn, DN_ERROR, GRANT_I, '0, "partition violation", latency);
+    expect_fault(FAULT_PART_VIOL, line_g, "partition violation");
+    check(!mem_reads.exists(line_g), "violation reads no memory");
+    txn++;
+    // a WriteBack of the same partition is never checked
+    send(REQ_WRITEBACK, 2, txn, line_g, store_value(1), tsp_part_t'(3));
+    expect_rsp(2, txn, DN_ACK, GRANT_I, '0, "unchecked writeback", latency);
+    txn++;
+    part_mask = '1;
+
+    // a full set of fills in flight: the 17th miss ages every way to 3 and
+    // picks way 0, which is still busy, so it waits; a hit to the set behind
+    // it waits too, and both finish once the fills are in
+    for (int i = 0; i < 16; i++) begin
+      line_d[i] = make_line(tsp_tag_t'(36'h6_0000_0000 + 36'(i)), tsp_set_t'(10'h3A0));
+      slow_read[line_d[i]] = 1'b1;
+      send(REQ_RD_SHARED, 15, (txn + i) % 256, line_d[i]);
+    end
+    line_d[16] = make_line(tsp_tag_t'(36'h6_0000_0010), tsp_set_t'(10'h3A0));
+    send(REQ_RD_SHARED, 14, txn, line_d[16]);
+    send(REQ_RD_SHARED, 13, txn, line_d[5]);
+    for (int i = 0; i < 16; i++) begin
+      expect_rsp(15, (txn + i) % 256, DN_DATA, GRANT_E, pattern(line_d[i]), $sformatf(
+                 "busy set fill %0d", i), latency);
+    end
+    expect_rsp(14, txn, DN_DATA, GRANT_E, pattern(line_d[16]), "miss behind a busy victim",
+               latency);
+    expect_snoop(DN_SNP_INV, NUM_CORES'(1) << 15, line_d[0], "busy victim back-invalidated");
+    expect_snoop(DN_SNP_SHR, NUM_CORES'(1) << 15, line_d[5], "hit behind the waiting miss");
+    expect_rsp(13, txn, DN_DATA, GRANT_S, pattern(line_d[5]), "hit behind the waiting miss",
+               latency);
+    for (int i = 0; i <= 16; i++) begin
+      check(mem_reads[line_d[i]] == 1, $sformatf("busy set line %0d read once", i));
+    end
+    txn = (txn + 16) % 256;
+    idle(40);
+
     // hit throughput: 64 lines shared by cores 0 and 1, then read by the others
     hit_lines = 64;
     for (int i = 0; i < hit_lines; i++) begin
@@ -642,6 +788,10 @@ module tb_slice_smoke;
     idle(20);
     check(rsp_seen.size() == 0, "no unexpected response");
     check(io_seen.size() == 0, "no unexpected I/O response");
+    check(faults_seen.size() == 0, "no unexpected fault record");
+    $display("replay waits: %0d on an MSHR, %0d behind an older request of the set", waits_on_mshr,
+             waits_on_set);
+    check(waits_on_mshr > 0 && waits_on_set > 0, "replay paths reached");
     $display("slice_smoke: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("slice_smoke failed");
     $finish;
