@@ -383,6 +383,33 @@ module tb_color_mon;
     cycle_step(1'b1, e, 1'b1, '0, 1'b0);
     read_all("saturated snapshot");
 
+    // reset in the middle of traffic, then an event in the first cycle after it
+    for (int i = 0; i < 50; i++) begin
+      e = random_event(1'b1);
+      cycle_step(1'b1, e, 1'b0, tsp_set_t'($urandom_range(0, 63)), 1'b1);
+    end
+    rst_n = 1'b0;
+    evt_valid = 1'b1;
+    snapshot = 1'b1;
+    epoch_set_valid = 1'b1;
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    model = new(EPOCH_CNT_W, OCC_CNT_W);
+    model_small = new(SMALL_EPOCH_W, SMALL_OCC_W);
+    foreach (epoch_flop[s]) epoch_flop[s] = 0;
+    epoch_set_last = '0;
+    e = '0;
+    e.color = 4'd1;
+    e.miss = 1'b1;
+    e.alloc = 1'b1;
+    e.alloc_color = 4'd1;
+    e.alloc_part = 4'd1;
+    cycle_step(1'b1, e, 1'b0, tsp_set_t'(5), 1'b1);
+    cycle_step(1'b0, '0, 1'b0, tsp_set_t'(0), 1'b0);
+    check(epoch_flop[0] == 1, "model: flop 0 set in the first cycle after reset");
+    read_all("after a reset in traffic");
+
     check(snapshots_with_event > 0, "random traffic reached a snapshot with an event");
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -8,6 +8,7 @@ module tb_wbb_snoop;
   import tsp_slice_pkg::*;
 
   localparam int unsigned TRAFFIC_CYCLES = 20000;
+  localparam int unsigned RESET_CYCLE = 7000;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
 
   logic clk;
@@ -235,12 +236,12 @@ module tb_wbb_snoop;
     return e;
   endfunction
 
-  entry_t       entries         [ NUM_WBB];
-  snoop_t       wbb_snoops      [ NUM_WBB];
-  snoop_t       mshr_snoops     [NUM_MSHR];
-  pending_rsp_t core_rsps       [       $];
-  pending_wr_t  mem_rsps        [       $];
-  tsp_fault_t   faults_expected [       $];
+  entry_t       entries             [ NUM_WBB];
+  snoop_t       wbb_snoops          [ NUM_WBB];
+  snoop_t       mshr_snoops         [NUM_MSHR];
+  pending_rsp_t core_rsps           [       $];
+  pending_wr_t  mem_rsps            [       $];
+  tsp_fault_t   faults_expected     [       $];
   int           allocs_total;
   int           retires_total;
   int           writes_total;
@@ -250,6 +251,8 @@ module tb_wbb_snoop;
   int           precedence_seen;
   int           immediate_seen;
   int           err_seen;
+  int           resets_done;
+  int           allocs_before_reset;
   int unsigned  line_counter;
 
   // requests the testbench holds until they are taken
@@ -630,6 +633,44 @@ module tb_wbb_snoop;
     check(srsp_ready == init_done, "SRSP ready follows initialization");
   endtask
 
+  // Reset in the middle of traffic: the environment forgets everything in
+  // flight, and the first cycle after reset already offers new work.
+  task automatic mid_traffic_reset();
+    alloc_valid = 1'b0;
+    data_valid = 1'b0;
+    mshr_snp_valid = 1'b0;
+    srsp_valid = 1'b0;
+    mem_wr_rsp_valid = 1'b0;
+    snp_ready = 1'b0;
+    mem_wr_ready = 1'b0;
+    init_done = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    foreach (entries[i]) entries[i] = empty_entry();
+    foreach (wbb_snoops[i]) wbb_snoops[i] = empty_snoop();
+    foreach (mshr_snoops[i]) mshr_snoops[i] = empty_snoop();
+    core_rsps.delete();
+    mem_rsps.delete();
+    faults_expected.delete();
+    mshr_pending = 1'b0;
+    mem_stall = 0;
+    allocs_before_reset = allocs_total;
+    allocs_total = 0;
+    retires_total = 0;
+    mshr_total = 0;
+    mshr_done_total = 0;
+    took_alloc = 0;
+    took_mshr = 0;
+    took_snp = 0;
+    took_mem_wr = 0;
+    check(!mshr_done_valid && !retire_valid && !fault_valid && !mem_wr_valid && !snp_valid,
+          "no output valid in reset");
+    rst_n = 1'b1;
+    init_done = 1'b1;
+    resets_done++;
+  endtask
+
   // ==========================================================================
   // Test sequence
   // ==========================================================================
@@ -654,6 +695,8 @@ module tb_wbb_snoop;
     precedence_seen = 0;
     immediate_seen = 0;
     err_seen = 0;
+    resets_done = 0;
+    allocs_before_reset = 0;
     mshr_pending = 1'b0;
     mem_stall = 0;
     traffic_on = 1'b0;
@@ -696,7 +739,8 @@ module tb_wbb_snoop;
       @(posedge clk);
       #1;
       cycle++;
-      book_transfers();
+      if (cycle == RESET_CYCLE) mid_traffic_reset();
+      else book_transfers();
       observe_outputs();
       if (cycle >= TRAFFIC_CYCLES) traffic_on = 1'b0;
       if (!traffic_on && all_quiet()) break;
@@ -721,8 +765,10 @@ module tb_wbb_snoop;
     check(precedence_seen > 0, "snoop data arrived before late victim data at least once");
     check(immediate_seen > 0, "a victim with nothing to do was retired");
     check(err_seen > 0, "a write error was returned");
-    $display("allocations %0d, retirements %0d, memory writes %0d, MSHR snoops %0d done %0d",
-             allocs_total, retires_total, writes_total, mshr_total, mshr_done_total);
+    check(resets_done == 1 && allocs_before_reset > 0, "reset came in the middle of traffic");
+    $display(
+        "after the reset: allocations %0d, retirements %0d, MSHR snoops %0d done %0d; memory writes %0d in all",
+        allocs_total, retires_total, mshr_total, mshr_done_total, writes_total);
     check(allocs_total == retires_total && mshr_total == mshr_done_total, "totals agree");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_wbb_snoop failed");
