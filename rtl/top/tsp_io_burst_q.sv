@@ -1,0 +1,176 @@
+// ============================================================================
+// tsp_io_burst_q.sv : I/O burst table with page lookup state
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_io_burst_q
+  import tsp_pkg::*;
+  import tsp_io_pkg::*;
+(
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // accepted burst
+    input  logic          alloc_i,
+    input  tsp_io_burst_t alloc_burst_i,
+    output logic          full_o,
+
+    // page lookup
+    output logic              lookup_want_o,
+    output tsp_io_burst_idx_t lookup_idx_o,
+    output tsp_pa_page_t      lookup_page_o,
+    input  logic              lookup_take_i,
+    input  logic              answer_valid_i,
+    input  tsp_io_burst_idx_t answer_idx_i,
+    input  logic              answer_moving_i,
+    input  tsp_color_t        answer_color_i,
+
+    // split head
+    output logic          split_valid_o,
+    output tsp_io_burst_t split_burst_o,
+    output tsp_color_t    split_color_o,
+    input  logic          split_pop_i,
+
+    // response head
+    output logic          resp_valid_o,
+    output tsp_io_burst_t resp_burst_o,
+    output logic          resp_split_done_o,
+    input  logic          resp_pop_i
+);
+
+  localparam int unsigned DEPTH = IO_BURST_DEPTH;
+  localparam int unsigned PTR_W = IO_BURST_IDX_W + 1;
+  localparam int unsigned GAP_W = $clog2(IO_RETRY_GAP + 1);
+  localparam logic [GAP_W-1:0] GAP_START = GAP_W'(IO_RETRY_GAP);
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  tsp_io_burst_t                 burst_q   [DEPTH];
+  tsp_color_t                    color_q   [DEPTH];
+  tsp_io_lookup_e    [DEPTH-1:0] lookup_q;
+  logic              [DEPTH-1:0] moved_q;
+  logic              [PTR_W-1:0] tail_q;
+  logic              [PTR_W-1:0] split_q;
+  logic              [PTR_W-1:0] resp_q;
+  logic              [GAP_W-1:0] gap_q;
+
+  tsp_io_burst_idx_t             tail_idx;
+  tsp_io_burst_idx_t             split_idx;
+  tsp_io_burst_idx_t             resp_idx;
+  logic                          unsplit;
+  logic                          occupied;
+
+  assign tail_idx  = tail_q[IO_BURST_IDX_W-1:0];
+  assign split_idx = split_q[IO_BURST_IDX_W-1:0];
+  assign resp_idx  = resp_q[IO_BURST_IDX_W-1:0];
+  assign unsplit   = (split_q != tail_q);
+  assign occupied  = (resp_q != tail_q);
+  assign full_o    = (tail_q == {~resp_q[PTR_W-1], resp_idx});
+
+  // ==========================================================================
+  // Lookup choice
+  // ==========================================================================
+
+  // oldest unsplit entry that needs a lookup; a page seen moving waits out the gap
+  always_comb begin
+    tsp_io_burst_idx_t idx;
+    lookup_want_o = 1'b0;
+    lookup_idx_o  = '0;
+    for (int k = DEPTH - 1; k >= 0; k--) begin
+      idx = split_idx + tsp_io_burst_idx_t'(k);
+      if ((PTR_W'(k) < PTR_W'(tail_q - split_q)) && (lookup_q[idx] == LOOKUP_NEED) &&
+          (!moved_q[idx] || (gap_q == '0))) begin
+        lookup_want_o = 1'b1;
+        lookup_idx_o  = idx;
+      end
+    end
+  end
+
+  assign lookup_page_o     = burst_q[lookup_idx_o].page;
+
+  // ==========================================================================
+  // Heads
+  // ==========================================================================
+
+  assign split_valid_o     = unsplit && (lookup_q[split_idx] == LOOKUP_READY);
+  assign split_burst_o     = burst_q[split_idx];
+  assign split_color_o     = color_q[split_idx];
+
+  assign resp_valid_o      = occupied && (lookup_q[resp_idx] == LOOKUP_READY);
+  assign resp_burst_o      = burst_q[resp_idx];
+  assign resp_split_done_o = (resp_q != split_q);
+
+  // ==========================================================================
+  // Pointers and lookup state
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q   <= '0;
+      split_q  <= '0;
+      resp_q   <= '0;
+      gap_q    <= '0;
+      lookup_q <= '{default: LOOKUP_NEED};
+      moved_q  <= '0;
+    end else begin
+      if (alloc_i) begin
+        tail_q             <= tail_q + 1'b1;
+        lookup_q[tail_idx] <= alloc_burst_i.bad ? LOOKUP_READY : LOOKUP_NEED;
+        moved_q[tail_idx]  <= 1'b0;
+      end
+      if (split_pop_i) begin
+        split_q <= split_q + 1'b1;
+      end
+      if (resp_pop_i) begin
+        resp_q <= resp_q + 1'b1;
+      end
+      if (lookup_take_i) begin
+        lookup_q[lookup_idx_o] <= LOOKUP_PENDING;
+      end
+      if (answer_valid_i) begin
+        lookup_q[answer_idx_i] <= answer_moving_i ? LOOKUP_NEED : LOOKUP_READY;
+        moved_q[answer_idx_i]  <= answer_moving_i;
+      end
+      if (answer_valid_i && answer_moving_i) begin
+        gap_q <= GAP_START;
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Payload
+  // ==========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      burst_q[tail_idx] <= alloc_burst_i;
+    end
+    if (answer_valid_i && !answer_moving_i) begin
+      color_q[answer_idx_i] <= answer_color_i;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSERT(NoAllocWhenFull_A, alloc_i |-> !full_o)
+  `TSP_ASSERT(SplitPopValid_A, split_pop_i |-> split_valid_o)
+  `TSP_ASSERT(RespPopValid_A, resp_pop_i |-> resp_valid_o)
+  `TSP_ASSERT(SplitBehindTail_A, PTR_W'(tail_q - split_q) <= PTR_W'(DEPTH))
+  `TSP_ASSERT(RespBehindSplit_A, PTR_W'(split_q - resp_q) <= PTR_W'(tail_q - resp_q))
+  `TSP_ASSERT(TakeWanted_A, lookup_take_i |-> lookup_want_o)
+  `TSP_ASSERT(AnswerPending_A, answer_valid_i |-> (lookup_q[answer_idx_i] == LOOKUP_PENDING))
+  `TSP_ASSERT(NoTakeOfAnswered_A,
+              (lookup_take_i && answer_valid_i) |-> (lookup_idx_o != answer_idx_i))
+  `TSP_ASSERT_KNOWN(AllocKnown_A, alloc_i)
+  `TSP_ASSERT_KNOWN(AnswerKnown_A, answer_valid_i)
+
+endmodule
