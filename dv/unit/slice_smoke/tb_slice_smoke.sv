@@ -476,6 +476,66 @@ module tb_slice_smoke;
   end
 
   // ==========================================================================
+  // RAM backdoor for error injection
+  // ==========================================================================
+
+  task automatic flip_tag_bit(input tsp_line_t line, input int way, input int bit_index);
+    int row;
+    int position;
+    row      = int'(set_row(line_set(line)));
+    position = way * TAG_CODE_W + bit_index;
+    case (line_bank(
+        line
+    ))
+      2'd0: dut.u_tag_array.u_bank[0].u_ram.mem_q[row][position] ^= 1'b1;
+      2'd1: dut.u_tag_array.u_bank[1].u_ram.mem_q[row][position] ^= 1'b1;
+      2'd2: dut.u_tag_array.u_bank[2].u_ram.mem_q[row][position] ^= 1'b1;
+      default: dut.u_tag_array.u_bank[3].u_ram.mem_q[row][position] ^= 1'b1;
+    endcase
+  endtask
+
+  task automatic flip_data_bit(input tsp_line_t line, input int way, input int bit_index);
+    int row;
+    row = int'(set_row(line_set(line))) * NUM_WAYS + way;
+    case (line_bank(
+        line
+    ))
+      2'd0: dut.u_data_array.u_bank[0].u_ram.mem_q[row][bit_index] ^= 1'b1;
+      2'd1: dut.u_data_array.u_bank[1].u_ram.mem_q[row][bit_index] ^= 1'b1;
+      2'd2: dut.u_data_array.u_bank[2].u_ram.mem_q[row][bit_index] ^= 1'b1;
+      default: dut.u_data_array.u_bank[3].u_ram.mem_q[row][bit_index] ^= 1'b1;
+    endcase
+  endtask
+
+  task automatic expect_poison(input int core, input int txn, input tsp_poison_t poison,
+                               input string what);
+    int waited;
+    int found;
+    waited = 0;
+    found  = -1;
+    while (found < 0 && waited < TIMEOUT) begin
+      for (int i = 0; i < rsp_seen.size(); i++) begin
+        if (rsp_seen[i].msg.target == (NUM_CORES'(1) << core) &&
+            rsp_seen[i].msg.txn_id == tsp_txn_id_t'(txn)) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    if (found < 0) begin
+      check(1'b0, $sformatf("%s: no response", what));
+    end else begin
+      check(rsp_seen[found].msg.op == DN_DATA, $sformatf("%s: not Data", what));
+      check(rsp_seen[found].msg.poison == poison, $sformatf(
+            "%s: poison %b", what, rsp_seen[found].msg.poison));
+      rsp_seen.delete(found);
+    end
+  endtask
+
+  // ==========================================================================
   // Reached paths (read from inside the slice, never used as expected values)
   // ==========================================================================
 
@@ -501,6 +561,7 @@ module tb_slice_smoke;
     tsp_line_t      line_e2;
     tsp_line_t      line_f;
     tsp_line_t      line_g;
+    tsp_line_t      line_h;
     tsp_line_t      line_d     [17];
     tsp_line_data_t data_core2;
     tsp_line_data_t data_core3;
@@ -733,6 +794,42 @@ module tb_slice_smoke;
     end
     txn = (txn + 16) % 256;
     idle(40);
+
+    // ECC: a corrected tag bit is scrubbed, a corrected data bit is fixed on
+    // the way out, two bad bits in a data word come back as poison
+    line_h = make_line(tsp_tag_t'(36'h3_0000_0500), tsp_set_t'(10'h305));
+    send(REQ_RD_SHARED, 1, txn, line_h);
+    expect_rsp(1, txn, DN_DATA, GRANT_E, pattern(line_h), "ECC line fill", latency);
+    txn++;
+    send(REQ_EVICT, 1, txn, line_h);
+    expect_rsp(1, txn, DN_ACK, GRANT_I, '0, "ECC line evict", latency);
+    txn++;
+    idle(10);
+    flip_tag_bit(line_h, 0, 3);
+    send(REQ_RD_SHARED, 2, txn, line_h);
+    expect_rsp(2, txn, DN_DATA, GRANT_E, pattern(line_h), "read through a tag CE", latency);
+    expect_fault(FAULT_TAG_CE, line_h, "tag CE");
+    txn++;
+    send(REQ_EVICT, 2, txn, line_h);
+    expect_rsp(2, txn, DN_ACK, GRANT_I, '0, "evict after the scrub", latency);
+    check(faults_seen.size() == 0, "tag CE scrubbed by the row write");
+    txn++;
+    idle(10);
+    flip_data_bit(line_h, 0, 70);
+    send(REQ_RD_SHARED, 3, txn, line_h);
+    expect_rsp(3, txn, DN_DATA, GRANT_E, pattern(line_h), "read through a data CE", latency);
+    expect_fault(FAULT_DATA_CE, line_h, "data CE");
+    txn++;
+    send(REQ_EVICT, 3, txn, line_h);
+    expect_rsp(3, txn, DN_ACK, GRANT_I, '0, "evict after the data CE", latency);
+    txn++;
+    idle(10);
+    flip_data_bit(line_h, 0, 2 * DATA_CODE_W + 4);
+    flip_data_bit(line_h, 0, 2 * DATA_CODE_W + 9);
+    send(REQ_RD_SHARED, 4, txn, line_h);
+    expect_poison(4, txn, tsp_poison_t'(8'b0000_0100), "read through a data UE");
+    expect_fault(FAULT_DATA_UE, line_h, "data UE");
+    txn++;
 
     // hit throughput: 64 lines shared by cores 0 and 1, then read by the others
     hit_lines = 64;
