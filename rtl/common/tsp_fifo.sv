@@ -43,7 +43,6 @@ module tsp_fifo #(
   assign out_valid_o = !empty;
   assign push        = in_valid_i && in_ready_o;
   assign pop         = out_valid_o && out_ready_i;
-  assign out_data_o  = entry_q[rd_ptr_q];
   assign count_o     = count_q;
 
   // ==========================================================================
@@ -77,6 +76,16 @@ module tsp_fifo #(
   always_ff @(posedge clk_i) begin
     if (push) begin
       entry_q[wr_ptr_q] <= in_data_i;
+    end
+  end
+
+  // An AND-OR select reads no missing entry when DEPTH is not a power of two.
+  always_comb begin
+    out_data_o = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (rd_ptr_q == PTR_W'(i)) begin
+        out_data_o = entry_q[i];
+      end
     end
   end
 

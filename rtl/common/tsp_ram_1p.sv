@@ -227,7 +227,16 @@ module tsp_ram_1p #(
       end
     end
 
-    assign rdata_pad = row_rdata[row_sel_q];
+    // an AND-OR select, so a row count that is not a power of two reads no
+    // missing entry
+    always_comb begin
+      rdata_pad = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        if (row_sel_q == SEL_W'(r)) begin
+          rdata_pad = row_rdata[r];
+        end
+      end
+    end
 
     /* verilator lint_off UNUSEDSIGNAL */  // padding bits of the last column
     logic [PAD_W-1:0] rdata_unused;

@@ -1,0 +1,287 @@
+// ============================================================================
+// tsp_data_array.sv : banked data RAM with write queues and SECDED
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_data_array
+  import tsp_pkg::*;
+#(
+    parameter  int unsigned WQ_DEPTH   = 2,
+    localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1)
+) (
+    input  logic                                                clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                                                rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    output logic                                                init_done_o,
+    // read in D1, corrected line registered for E
+    input  logic                                                rd_valid_i,
+    input  tsp_set_t                                            rd_set_i,
+    input  tsp_way_t                                            rd_way_i,
+    output logic                                                rd_valid_o,
+    output tsp_line_data_t                                      rd_data_o,
+    // per word: uncorrectable, stored poison included
+    output tsp_poison_t                                         rd_poison_o,
+    output logic           [WORDS_PER_LINE-1:0]                 rd_ce_o,
+    // full-line write into the bank queue
+    input  logic                                                wr_valid_i,
+    input  tsp_set_t                                            wr_set_i,
+    input  tsp_way_t                                            wr_way_i,
+    input  tsp_line_data_t                                      wr_data_i,
+    input  tsp_poison_t                                         wr_poison_i,
+    // queue state for the hazard and credit checks
+    output logic           [     NUM_BANKS-1:0][WQ_COUNT_W-1:0] wq_count_o,
+    output logic           [     NUM_BANKS-1:0][  WQ_DEPTH-1:0] wq_valid_o,
+    output tsp_set_t       [     NUM_BANKS-1:0][  WQ_DEPTH-1:0] wq_set_o
+);
+
+  // A bank row holds one line, at {set row, way}.
+  localparam int unsigned BANK_DEPTH = ROWS_PER_BANK * NUM_WAYS;
+  localparam int unsigned INDEX_W = ROW_W + WAY_W;
+  localparam int unsigned PTR_W = (WQ_DEPTH > 1) ? $clog2(WQ_DEPTH) : 1;
+  localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(WQ_DEPTH - 1);
+  localparam logic [WQ_COUNT_W-1:0] FULL_COUNT = WQ_COUNT_W'(WQ_DEPTH);
+  localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(BANK_DEPTH - 1);
+
+  typedef logic [DATA_ROW_BITS-1:0] ram_word_t;
+  typedef logic [INDEX_W-1:0] bank_index_t;
+
+  tsp_bank_t   rd_bank;
+  tsp_bank_t   wr_bank;
+  tsp_row_t    rd_row;
+  bank_index_t rd_index;
+  bank_index_t wr_index;
+
+  assign rd_bank  = rd_set_i[BANK_W-1:0];
+  assign wr_bank  = wr_set_i[BANK_W-1:0];
+  assign rd_row   = set_row(rd_set_i);
+  assign rd_index = {rd_row, rd_way_i};
+  assign wr_index = {set_row(wr_set_i), wr_way_i};
+
+  // ==========================================================================
+  // Initialization sweep
+  // ==========================================================================
+
+  // Lines are cleared in all banks at once. An all-zero word is the code of
+  // zero data without poison.
+  logic        init_active_q;
+  bank_index_t init_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_active_q <= 1'b1;
+      init_index_q  <= '0;
+    end else if (init_active_q) begin
+      init_index_q <= init_index_q + 1'b1;
+      if (init_index_q == LAST_INDEX) begin
+        init_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !init_active_q;
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+
+  ram_word_t bank_rdata[NUM_BANKS];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : u_bank
+
+    // write queue
+    logic                            rd_hit;
+    logic                            wr_hit;
+    logic                            drain;
+    logic           [  WQ_DEPTH-1:0] slot_valid_q;
+    bank_index_t                     slot_index_q [WQ_DEPTH];
+    tsp_line_data_t                  slot_data_q  [WQ_DEPTH];
+    tsp_poison_t                     slot_poison_q[WQ_DEPTH];
+    logic           [     PTR_W-1:0] head_q;
+    logic           [     PTR_W-1:0] tail_q;
+    logic           [WQ_COUNT_W-1:0] count_q;
+
+    assign rd_hit = rd_valid_i && (rd_bank == BANK_W'(b));
+    assign wr_hit = wr_valid_i && (wr_bank == BANK_W'(b));
+    assign drain  = !init_active_q && !rd_hit && (count_q != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_valid_q <= '0;
+        head_q       <= '0;
+        tail_q       <= '0;
+        count_q      <= '0;
+      end else begin
+        if (wr_hit) begin
+          slot_valid_q[tail_q] <= 1'b1;
+          tail_q               <= (tail_q == LAST_SLOT) ? '0 : tail_q + 1'b1;
+        end
+        if (drain) begin
+          slot_valid_q[head_q] <= 1'b0;
+          head_q               <= (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
+        end
+        if (wr_hit && !drain) begin
+          count_q <= count_q + 1'b1;
+        end else if (drain && !wr_hit) begin
+          count_q <= count_q - 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wr_hit) begin
+        slot_index_q[tail_q]  <= wr_index;
+        slot_data_q[tail_q]   <= wr_data_i;
+        slot_poison_q[tail_q] <= wr_poison_i;
+      end
+    end
+
+    assign wq_count_o[b] = count_q;
+    assign wq_valid_o[b] = slot_valid_q;
+    for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_slot_set
+      assign wq_set_o[b][e] = {slot_index_q[e][INDEX_W-1:WAY_W], BANK_W'(b)};
+    end
+
+    // encode at the queue head
+    tsp_line_data_t head_data;
+    tsp_poison_t    head_poison;
+    ram_word_t      head_code;
+
+    assign head_data   = slot_data_q[head_q];
+    assign head_poison = slot_poison_q[head_q];
+
+    for (genvar w = 0; w < WORDS_PER_LINE; w++) begin : g_enc
+      tsp_secded_enc #(
+          .DATA_W(WORD_BITS)
+      ) u_enc (
+          .data_i  (head_data[w*WORD_BITS+:WORD_BITS]),
+          .poison_i(head_poison[w]),
+          .code_o  (head_code[w*DATA_CODE_W+:DATA_CODE_W])
+      );
+    end
+
+    // the sweep first, then a read, then the queue head
+    logic        ram_req;
+    logic        ram_we;
+    bank_index_t ram_addr;
+    ram_word_t   ram_wdata;
+
+    assign ram_req   = init_active_q || rd_hit || drain;
+    assign ram_we    = init_active_q || !rd_hit;
+    assign ram_addr  = init_active_q ? init_index_q : (rd_hit ? rd_index : slot_index_q[head_q]);
+    assign ram_wdata = init_active_q ? '0 : head_code;
+
+    tsp_ram_1p #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(DATA_ROW_BITS)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req),
+        .we_i   (ram_we),
+        .addr_i (ram_addr),
+        .wdata_i(ram_wdata),
+        .rdata_o(bank_rdata[b])
+    );
+
+    // ========================================================================
+    // Queue assertions
+    // ========================================================================
+
+    logic queued_same_set;
+    always_comb begin
+      queued_same_set = 1'b0;
+      for (int e = 0; e < WQ_DEPTH; e++) begin
+        queued_same_set |= slot_valid_q[e] && (slot_index_q[e][INDEX_W-1:WAY_W] == rd_row);
+      end
+    end
+
+    `TSP_ASSERT(NoReadWhenQueueFull_A, rd_hit |-> (count_q != FULL_COUNT))
+    `TSP_ASSERT(NoWriteWhenQueueFull_A, wr_hit |-> (count_q != FULL_COUNT))
+    `TSP_ASSERT(NoReadOfQueuedSet_A, rd_hit |-> !queued_same_set)
+    `TSP_ASSERT(CountMatchesSlots_A, 32'(count_q) == $countones(slot_valid_q))
+    if ((1 << WQ_COUNT_W) != WQ_DEPTH + 1) begin : g_count_range
+      `TSP_ASSERT(CountInRange_A, count_q <= FULL_COUNT)
+    end
+
+  end
+
+  // ==========================================================================
+  // Read pipeline
+  // ==========================================================================
+
+  // first cycle: the RAM read
+  logic      rd_valid_q;
+  tsp_bank_t rd_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_bank_q  <= '0;
+    end else begin
+      rd_valid_q <= rd_valid_i;
+      if (rd_valid_i) begin
+        rd_bank_q <= rd_bank;
+      end
+    end
+  end
+
+  // second cycle: correct every word
+  ram_word_t                           read_code;
+  tsp_line_data_t                      read_data;
+  logic           [WORDS_PER_LINE-1:0] read_ce;
+  logic           [WORDS_PER_LINE-1:0] read_ue;
+
+  assign read_code = bank_rdata[rd_bank_q];
+
+  for (genvar w = 0; w < WORDS_PER_LINE; w++) begin : g_dec
+    tsp_secded_dec #(
+        .DATA_W(WORD_BITS)
+    ) u_dec (
+        .code_i(read_code[w*DATA_CODE_W+:DATA_CODE_W]),
+        .data_o(read_data[w*WORD_BITS+:WORD_BITS]),
+        .ce_o  (read_ce[w]),
+        .ue_o  (read_ue[w])
+    );
+  end
+
+  logic                                rd_out_valid_q;
+  tsp_line_data_t                      rd_data_q;
+  logic           [WORDS_PER_LINE-1:0] rd_ce_q;
+  tsp_poison_t                         rd_poison_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_out_valid_q <= 1'b0;
+      rd_ce_q        <= '0;
+      rd_poison_q    <= '0;
+    end else begin
+      rd_out_valid_q <= rd_valid_q;
+      rd_ce_q        <= rd_valid_q ? read_ce : '0;
+      rd_poison_q    <= rd_valid_q ? read_ue : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_q) begin
+      rd_data_q <= read_data;
+    end
+  end
+
+  assign rd_valid_o  = rd_out_valid_q;
+  assign rd_data_o   = rd_data_q;
+  assign rd_ce_o     = rd_ce_q;
+  assign rd_poison_o = rd_poison_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSERT(NoReadBeforeInit_A, rd_valid_i |-> init_done_o)
+  `TSP_ASSERT_KNOWN(RdValidKnown_A, rd_valid_i)
+  `TSP_ASSERT_KNOWN(WrValidKnown_A, wr_valid_i)
+  `TSP_ASSERT(RdAddrKnown_A, rd_valid_i |-> !$isunknown({rd_set_i, rd_way_i}))
+  `TSP_ASSERT(WrAddrKnown_A, wr_valid_i |-> !$isunknown({wr_set_i, wr_way_i, wr_poison_i}))
+  `TSP_ASSERT(ReadFlagsKnown_A, rd_valid_o |-> !$isunknown({rd_ce_o, rd_poison_o}))
+
+endmodule

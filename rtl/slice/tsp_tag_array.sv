@@ -1,0 +1,273 @@
+// ============================================================================
+// tsp_tag_array.sv : banked tag RAM with write queues and SECDED
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_tag_array
+  import tsp_pkg::*;
+#(
+    parameter  int unsigned WQ_DEPTH   = 2,
+    localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1)
+) (
+    input  logic                                         clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    output logic                                         init_done_o,
+    // read in T1, corrected row registered for T3
+    input  logic                                         rd_valid_i,
+    input  tsp_set_t                                     rd_set_i,
+    output logic                                         rd_valid_o,
+    output tsp_tag_row_t                                 rd_row_o,
+    output logic         [ NUM_WAYS-1:0]                 rd_ce_o,
+    output logic         [ NUM_WAYS-1:0]                 rd_ue_o,
+    // full-row write into the bank queue
+    input  logic                                         wr_valid_i,
+    input  tsp_set_t                                     wr_set_i,
+    input  tsp_tag_row_t                                 wr_row_i,
+    // queue state for the hazard and credit checks
+    output logic         [NUM_BANKS-1:0][WQ_COUNT_W-1:0] wq_count_o,
+    output logic         [NUM_BANKS-1:0][  WQ_DEPTH-1:0] wq_valid_o,
+    output tsp_set_t     [NUM_BANKS-1:0][  WQ_DEPTH-1:0] wq_set_o
+);
+
+  localparam int unsigned PTR_W = (WQ_DEPTH > 1) ? $clog2(WQ_DEPTH) : 1;
+  localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(WQ_DEPTH - 1);
+  localparam logic [WQ_COUNT_W-1:0] FULL_COUNT = WQ_COUNT_W'(WQ_DEPTH);
+  localparam tsp_row_t LAST_ROW = ROW_W'(ROWS_PER_BANK - 1);
+
+  typedef logic [TAG_ROW_BITS-1:0] ram_word_t;
+
+  tsp_bank_t rd_bank;
+  tsp_bank_t wr_bank;
+  tsp_row_t  rd_row;
+  tsp_row_t  wr_row;
+
+  assign rd_bank = rd_set_i[BANK_W-1:0];
+  assign wr_bank = wr_set_i[BANK_W-1:0];
+  assign rd_row  = set_row(rd_set_i);
+  assign wr_row  = set_row(wr_set_i);
+
+  // ==========================================================================
+  // Initialization sweep
+  // ==========================================================================
+
+  // Rows are cleared in all banks at once. An all-zero word is the code of an
+  // all-zero entry, which is invalid.
+  logic     init_active_q;
+  tsp_row_t init_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_active_q <= 1'b1;
+      init_row_q    <= '0;
+    end else if (init_active_q) begin
+      init_row_q <= init_row_q + 1'b1;
+      if (init_row_q == LAST_ROW) begin
+        init_active_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !init_active_q;
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+
+  ram_word_t bank_rdata[NUM_BANKS];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : u_bank
+
+    // write queue
+    logic                          rd_hit;
+    logic                          wr_hit;
+    logic                          drain;
+    logic         [  WQ_DEPTH-1:0] slot_valid_q;
+    tsp_row_t                      slot_row_q   [WQ_DEPTH];
+    tsp_tag_row_t                  slot_entry_q [WQ_DEPTH];
+    logic         [     PTR_W-1:0] head_q;
+    logic         [     PTR_W-1:0] tail_q;
+    logic         [WQ_COUNT_W-1:0] count_q;
+
+    assign rd_hit = rd_valid_i && (rd_bank == BANK_W'(b));
+    assign wr_hit = wr_valid_i && (wr_bank == BANK_W'(b));
+    assign drain  = !init_active_q && !rd_hit && (count_q != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_valid_q <= '0;
+        head_q       <= '0;
+        tail_q       <= '0;
+        count_q      <= '0;
+      end else begin
+        if (wr_hit) begin
+          slot_valid_q[tail_q] <= 1'b1;
+          tail_q               <= (tail_q == LAST_SLOT) ? '0 : tail_q + 1'b1;
+        end
+        if (drain) begin
+          slot_valid_q[head_q] <= 1'b0;
+          head_q               <= (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
+        end
+        if (wr_hit && !drain) begin
+          count_q <= count_q + 1'b1;
+        end else if (drain && !wr_hit) begin
+          count_q <= count_q - 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wr_hit) begin
+        slot_row_q[tail_q]   <= wr_row;
+        slot_entry_q[tail_q] <= wr_row_i;
+      end
+    end
+
+    assign wq_count_o[b] = count_q;
+    assign wq_valid_o[b] = slot_valid_q;
+    for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_slot_set
+      assign wq_set_o[b][e] = {slot_row_q[e], BANK_W'(b)};
+    end
+
+    // encode at the queue head
+    tsp_tag_row_t head_entry;
+    ram_word_t    head_code;
+
+    assign head_entry = slot_entry_q[head_q];
+
+    for (genvar w = 0; w < NUM_WAYS; w++) begin : g_enc
+      tsp_secded_enc #(
+          .DATA_W(TAG_ENTRY_W)
+      ) u_enc (
+          .data_i  (head_entry[w]),
+          .poison_i(1'b0),
+          .code_o  (head_code[w*TAG_CODE_W+:TAG_CODE_W])
+      );
+    end
+
+    // the sweep first, then a read, then the queue head
+    logic      ram_req;
+    logic      ram_we;
+    tsp_row_t  ram_addr;
+    ram_word_t ram_wdata;
+
+    assign ram_req   = init_active_q || rd_hit || drain;
+    assign ram_we    = init_active_q || !rd_hit;
+    assign ram_addr  = init_active_q ? init_row_q : (rd_hit ? rd_row : slot_row_q[head_q]);
+    assign ram_wdata = init_active_q ? '0 : head_code;
+
+    tsp_ram_1p #(
+        .DEPTH(ROWS_PER_BANK),
+        .WIDTH(TAG_ROW_BITS)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req),
+        .we_i   (ram_we),
+        .addr_i (ram_addr),
+        .wdata_i(ram_wdata),
+        .rdata_o(bank_rdata[b])
+    );
+
+    // ========================================================================
+    // Queue assertions
+    // ========================================================================
+
+    logic queued_same_set;
+    always_comb begin
+      queued_same_set = 1'b0;
+      for (int e = 0; e < WQ_DEPTH; e++) begin
+        queued_same_set |= slot_valid_q[e] && (slot_row_q[e] == rd_row);
+      end
+    end
+
+    `TSP_ASSERT(NoReadWhenQueueFull_A, rd_hit |-> (count_q != FULL_COUNT))
+    `TSP_ASSERT(NoWriteWhenQueueFull_A, wr_hit |-> (count_q != FULL_COUNT))
+    `TSP_ASSERT(NoReadOfQueuedSet_A, rd_hit |-> !queued_same_set)
+    `TSP_ASSERT(CountMatchesSlots_A, 32'(count_q) == $countones(slot_valid_q))
+    if ((1 << WQ_COUNT_W) != WQ_DEPTH + 1) begin : g_count_range
+      `TSP_ASSERT(CountInRange_A, count_q <= FULL_COUNT)
+    end
+
+  end
+
+  // ==========================================================================
+  // Read pipeline
+  // ==========================================================================
+
+  // first cycle: the RAM read
+  logic      rd_valid_q;
+  tsp_bank_t rd_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_bank_q  <= '0;
+    end else begin
+      rd_valid_q <= rd_valid_i;
+      if (rd_valid_i) begin
+        rd_bank_q <= rd_bank;
+      end
+    end
+  end
+
+  // second cycle: correct every way
+  ram_word_t                   read_code;
+  tsp_tag_row_t                read_row;
+  logic         [NUM_WAYS-1:0] read_ce;
+  logic         [NUM_WAYS-1:0] read_ue;
+
+  assign read_code = bank_rdata[rd_bank_q];
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dec
+    tsp_secded_dec #(
+        .DATA_W(TAG_ENTRY_W)
+    ) u_dec (
+        .code_i(read_code[w*TAG_CODE_W+:TAG_CODE_W]),
+        .data_o(read_row[w]),
+        .ce_o  (read_ce[w]),
+        .ue_o  (read_ue[w])
+    );
+  end
+
+  logic                        rd_out_valid_q;
+  tsp_tag_row_t                rd_row_q;
+  logic         [NUM_WAYS-1:0] rd_ce_q;
+  logic         [NUM_WAYS-1:0] rd_ue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_out_valid_q <= 1'b0;
+      rd_ce_q        <= '0;
+      rd_ue_q        <= '0;
+    end else begin
+      rd_out_valid_q <= rd_valid_q;
+      rd_ce_q        <= rd_valid_q ? read_ce : '0;
+      rd_ue_q        <= rd_valid_q ? read_ue : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_q) begin
+      rd_row_q <= read_row;
+    end
+  end
+
+  assign rd_valid_o = rd_out_valid_q;
+  assign rd_row_o   = rd_row_q;
+  assign rd_ce_o    = rd_ce_q;
+  assign rd_ue_o    = rd_ue_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSERT(NoReadBeforeInit_A, rd_valid_i |-> init_done_o)
+  `TSP_ASSERT_KNOWN(RdValidKnown_A, rd_valid_i)
+  `TSP_ASSERT_KNOWN(WrValidKnown_A, wr_valid_i)
+  `TSP_ASSERT(RdSetKnown_A, rd_valid_i |-> !$isunknown(rd_set_i))
+  `TSP_ASSERT(WrSetKnown_A, wr_valid_i |-> !$isunknown(wr_set_i))
+  `TSP_ASSERT(ReadDataKnown_A, rd_valid_o |-> !$isunknown({rd_ce_o, rd_ue_o}))
+
+endmodule
