@@ -191,29 +191,23 @@ module tsp_color_mon
   logic [APB_DATA_W-1:0] rd_data_d;
   logic [APB_DATA_W-1:0] rd_data_q;
 
+  epoch_cnt_t hits_sel;
+  epoch_cnt_t misses_sel;
+  epoch_cnt_t usage_sel;
+
+  assign hits_sel = rd_addr_i.snapshot ? snap_hits_q[rd_addr_i.index] : hits_q[rd_addr_i.index];
+  assign misses_sel = rd_addr_i.snapshot ? snap_misses_q[rd_addr_i.index] :
+      misses_q[rd_addr_i.index];
+  assign usage_sel = rd_addr_i.snapshot ? snap_usage_q[rd_addr_i.index] : usage_q[rd_addr_i.index];
+
   always_comb begin
-    rd_data_d = '0;
     unique case (rd_addr_i.kind)
-      MON_HITS: begin
-        rd_data_d = APB_DATA_W'(rd_addr_i.snapshot ? snap_hits_q[rd_addr_i.index] : hits_q[rd_addr_i.index]);
-      end
-      MON_MISSES: begin
-        rd_data_d = APB_DATA_W'(rd_addr_i.snapshot ? snap_misses_q[rd_addr_i.index] :
-            misses_q[rd_addr_i.index]);
-      end
-      MON_USAGE: begin
-        rd_data_d = APB_DATA_W'(rd_addr_i.snapshot ? snap_usage_q[rd_addr_i.index] :
-            usage_q[rd_addr_i.index]);
-      end
-      MON_OCC_COLOR: begin
-        rd_data_d = APB_DATA_W'(occ_color_q[rd_addr_i.index]);
-      end
-      MON_OCC_PART: begin
-        rd_data_d = APB_DATA_W'(occ_part_q[tsp_part_t'(rd_addr_i.index)]);
-      end
-      default: begin
-        rd_data_d = '0;
-      end
+      MON_HITS:      rd_data_d = APB_DATA_W'(hits_sel);
+      MON_MISSES:    rd_data_d = APB_DATA_W'(misses_sel);
+      MON_USAGE:     rd_data_d = APB_DATA_W'(usage_sel);
+      MON_OCC_COLOR: rd_data_d = APB_DATA_W'(occ_color_q[rd_addr_i.index]);
+      MON_OCC_PART:  rd_data_d = APB_DATA_W'(occ_part_q[tsp_part_t'(rd_addr_i.index)]);
+      default:       rd_data_d = '0;
     endcase
   end
 
@@ -233,12 +227,16 @@ module tsp_color_mon
 
   `TSP_ASSERT(HitOrMiss_A, evt_valid_i |-> !(evt_i.hit && evt_i.miss))
   `TSP_ASSERT(FirstTouchIsHit_A, (evt_valid_i && evt_i.first_touch) |-> evt_i.hit)
-  `TSP_ASSERT(
-      NoColorUnderflow_A,
-      (evt_valid_q && evt_q.evict && !(evt_q.alloc && evt_q.alloc_color == evt_q.evict_color)) |-> (occ_color_q[evt_q.evict_color] != '0))
-  `TSP_ASSERT(
-      NoPartUnderflow_A,
-      (evt_valid_q && evt_q.evict && !(evt_q.alloc && evt_q.alloc_part == evt_q.evict_part)) |-> (occ_part_q[evt_q.evict_part] != '0))
+  logic color_down_only;
+  logic part_down_only;
+
+  assign color_down_only = evt_valid_q && evt_q.evict &&
+      !(evt_q.alloc && evt_q.alloc_color == evt_q.evict_color);
+  assign part_down_only = evt_valid_q && evt_q.evict &&
+      !(evt_q.alloc && evt_q.alloc_part == evt_q.evict_part);
+
+  `TSP_ASSERT(NoColorUnderflow_A, color_down_only |-> (occ_color_q[evt_q.evict_color] != '0))
+  `TSP_ASSERT(NoPartUnderflow_A, part_down_only |-> (occ_part_q[evt_q.evict_part] != '0))
   `TSP_ASSERT(SnapshotClearsEpoch_A, snapshot_i |=> (epoch_valid_q == '0))
   `TSP_ASSERT(SnapshotClearsCounters_A, snapshot_q |=> (hits_q == '0 && misses_q == '0))
   `TSP_ASSERT_KNOWN(EvtValidKnown_A, evt_valid_i)

@@ -509,7 +509,8 @@ module tb_wbb_snoop;
         snoop_t m;
         m = empty_snoop();
         m.op = ($urandom_range(0, 1) == 1) ? DN_SNP_INV : DN_SNP_SHR;
-        m.targets = tsp_core_vec_t'($urandom) & tsp_core_vec_t'($urandom) & tsp_core_vec_t'($urandom);
+        m.targets = tsp_core_vec_t'($urandom) & tsp_core_vec_t'($urandom);
+        m.targets = m.targets & tsp_core_vec_t'($urandom);
         if ($urandom_range(0, 9) == 0) m.targets = '1;
         if (m.targets == '0) m.targets[$urandom_range(0, NUM_CORES-1)] = 1'b1;
         m.line = new_line();
@@ -766,9 +767,9 @@ module tb_wbb_snoop;
     check(immediate_seen > 0, "a victim with nothing to do was retired");
     check(err_seen > 0, "a write error was returned");
     check(resets_done == 1 && allocs_before_reset > 0, "reset came in the middle of traffic");
-    $display(
-        "after the reset: allocations %0d, retirements %0d, MSHR snoops %0d done %0d; memory writes %0d in all",
-        allocs_total, retires_total, mshr_total, mshr_done_total, writes_total);
+    $display("after the reset: allocations %0d, retirements %0d, MSHR snoops %0d done %0d; %s %0d",
+             allocs_total, retires_total, mshr_total, mshr_done_total, "memory writes in all",
+             writes_total);
     check(allocs_total == retires_total && mshr_total == mshr_done_total, "totals agree");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_wbb_snoop failed");
