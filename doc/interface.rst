@@ -483,12 +483,14 @@ The completion queue holds 8 entries, and a command is not started while it is f
 ======  ================  ===================================================  ==================================
 Opcode  Command           Arguments                                            Result (``CPL1``)
 ======  ================  ===================================================  ==================================
-1       ``MIGRATE``       ARG0 PA page [35:0], ARG1 [7:0] destination color    0
-2       ``TT_LOOKUP``     ARG0 PA page [35:0]                                  [8] entry present, [7:0] color
-3       ``ADVISE``        ARG0 PA page or core, ARG1..2 candidate mask words   [31:16] cost, [7:0] color
+1       ``MIGRATE``       page, ARG1 [7:0] destination color                   0
+2       ``TT_LOOKUP``     page                                                 [8] entry present, [7:0] color
+3       ``ADVISE``        defined with the placement advisor (not built)       [31:16] cost, [7:0] color
 4       ``SNAPSHOT``      none                                                 0
-5       ``TT_PERMIT``     ARG0 PA page [35:0], ARG1 [0] return permitted       0
+5       ``TT_PERMIT``     page, ARG1 [0] return permitted                      0
 ======  ================  ===================================================  ==================================
+
+A page argument is a 36-bit PA page number (PA[47:12]), held in ``ARG0`` (bits [31:0]) and ``ARG2[3:0]`` (bits [35:32]).
 
 The completion status codes are given below.
 
