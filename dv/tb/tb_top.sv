@@ -118,6 +118,9 @@ module tb_top;
     tsp_env  env;
     tsp_test test;
     string   name;
+    // a falling reset edge before the first clock edge, whatever the start state
+    tb_if.rst_n = 1'b1;
+    #1;
     tb_if.rst_n = 1'b0;
     env = new(tb_if);
     env.drive_idle();

@@ -41,6 +41,8 @@ class tsp_backdoor;
   endfunction
 
   function void build();
+    found_tag = 0;
+    found_data = 0;
     foreach (ram_registry[path]) begin
       int unsigned s;
       int unsigned b;

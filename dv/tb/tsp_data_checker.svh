@@ -198,6 +198,20 @@ class tsp_data_checker;
         return 1'b1;
       end
     end
+    // a DMA write that took effect before anyone read the line
+    if (pending.exists(k)) begin
+      tsp_version_t c;
+      c = history[k][$];
+      for (int i = 0; i < pending[k].size(); i++) begin
+        c.data = merge_bytes(c.data, pending[k][i].data, pending[k][i].strb);
+        c.poison = merge_poison(c.poison, pending[k][i].strb);
+        if (line_equal(data, poison, c.data, c.poison)) begin
+          for (int j = 0; j <= i; j++) commit_one(pa);
+          mem_version[k] = versions[k];
+          return 1'b1;
+        end
+      end
+    end
     why = describe(data, poison, history[k][$]);
     return 1'b0;
   endfunction

@@ -59,6 +59,7 @@ class tsp_dma_agent;
   tsp_poison_t            r_user;
 
   longint unsigned slverr_beats;
+  bit              w_valid_q;
 
   function new(virtual tsp_tb_if vif, tsp_ref_model model, tsp_data_checker chk);
     this.vif = vif;
@@ -74,6 +75,7 @@ class tsp_dma_agent;
     r_wait.delete();
     w_beat = 0;
     r_beat = 0;
+    w_valid_q = 1'b0;
   endfunction
 
   function bit idle();
@@ -181,7 +183,9 @@ class tsp_dma_agent;
       vif.s_awburst = aw_todo[0].burst;
       vif.s_awuser = aw_todo[0].part;
     end
-    vif.s_wvalid = w_todo.size() > 0 && !(bp_pct != 0 && $urandom_range(99) < bp_pct);
+    // W valid, once raised, stays up until the beat is taken
+    if (!(w_valid_q && !w_fire)) w_valid_q = w_todo.size() > 0 && !(bp_pct != 0 && $urandom_range(99) < bp_pct);
+    vif.s_wvalid = w_valid_q;
     if (w_todo.size() > 0) begin
       vif.s_wdata = w_todo[0].data[w_beat];
       vif.s_wstrb = w_todo[0].strb[w_beat];
@@ -201,6 +205,7 @@ class tsp_dma_agent;
   endfunction
 
   function void drive_idle();
+    w_valid_q = 1'b0;
     vif.s_awvalid = 1'b0;
     vif.s_wvalid = 1'b0;
     vif.s_arvalid = 1'b0;

@@ -68,7 +68,7 @@ class tsp_env;
       mesh.sample();
       mem.sample();
       dma.sample();
-      if (!in_reset && !init_done) begin
+      if (!in_reset && first_req_ready < 0) begin
         if (vif.mesh_dn_valid != '0 || vif.m_arvalid != '0 || vif.m_awvalid != '0 || vif.m_wvalid != '0 ||
             vif.s_rvalid || vif.s_bvalid) early_valids++;
       end

@@ -114,7 +114,8 @@ class tsp_mesh;
         dn_msg[s] = vif.mesh_dn[s];
         if (!dn_waiting[s]) begin
           dn_waiting[s] = 1'b1;
-          dn_first[s] = tsp_log::cycle;
+          // in the numbering of the falling edge that processes this clock edge
+          dn_first[s] = tsp_log::cycle + 1;
         end
       end
       if (dn_fire[s]) dn_waiting[s] = 1'b0;

@@ -45,6 +45,7 @@ typedef struct {
   tsp_pa_line_t pa;
   bit           counted;
   bit           snooped;
+  bit           snoop_done;
 } tsp_victim_rec_t;
 
 // ============================================================================
@@ -184,7 +185,8 @@ class tsp_ref_model;
       s.victim = 1'b1;
       exp_snoops[slice].push_back(s);
     end
-    victims[pa_key(pa)].push_back(rec);
+    rec.snoop_done = 1'b0;
+    if (rec.counted || rec.snooped) victims[pa_key(pa)].push_back(rec);
     if (occ_color[slice][line_local_color(way.line)] > 0) occ_color[slice][line_local_color(way.line)]--;
     if (occ_part[slice][way.part] > 0) occ_part[slice][way.part]--;
     way.valid = 1'b0;
@@ -414,18 +416,38 @@ class tsp_ref_model;
       set.ways[w].dirty = 1'b1;
       return;
     end
-    // a victim (or a line the model already evicted) writes memory once
+    // a victim, or a line the model has already evicted, writes memory once
     if (victims.exists(pa_key(pa)) && victims[pa_key(pa)].size() > 0) begin
-      for (int i = 0; i < victims[pa_key(pa)].size(); i++)
-        if (!victims[pa_key(pa)][i].counted) begin
-          victims[pa_key(pa)][i].counted = 1'b1;
-          exp_mem_wr[pa_key(pa)]++;
-          return;
-        end
+      int i;
+      i = -1;
+      if (victim) begin
+        for (int j = 0; j < victims[pa_key(pa)].size(); j++)
+          if (victims[pa_key(pa)][j].snooped && !victims[pa_key(pa)][j].snoop_done) begin
+            i = j;
+            break;
+          end
+      end else i = victims[pa_key(pa)].size() - 1;
+      if (i >= 0 && !victims[pa_key(pa)][i].counted) begin
+        victims[pa_key(pa)][i].counted = 1'b1;
+        exp_mem_wr[pa_key(pa)]++;
+      end
       return;
     end
     if (pa_exact(pa))
       tsp_log::fail($sformatf("slice %0d: snoop data for line %h that the model does not hold", slice, line));
+  endfunction
+
+  // every core answered a victim's back-invalidation
+  function void victim_snoop_done(tsp_line_t line);
+    u64_t k;
+    k = pa_key(line_to_pa(line));
+    if (!victims.exists(k)) return;
+    for (int j = 0; j < victims[k].size(); j++)
+      if (victims[k][j].snooped && !victims[k][j].snoop_done) begin
+        victims[k][j].snoop_done = 1'b1;
+        if (!victims[k][j].counted) victims[k].delete(j);
+        return;
+      end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -449,7 +471,12 @@ class tsp_ref_model;
   function bit mem_write(tsp_pa_line_t pa);
     u64_t k;
     k = pa_key(pa);
-    if (victims.exists(k) && victims[k].size() > 0) void'(victims[k].pop_front());
+    if (victims.exists(k))
+      for (int j = 0; j < victims[k].size(); j++)
+        if (victims[k][j].counted) begin
+          victims[k].delete(j);
+          break;
+        end
     if (exp_mem_wr.exists(k) && exp_mem_wr[k] > 0) begin
       exp_mem_wr[k]--;
       return 1'b1;

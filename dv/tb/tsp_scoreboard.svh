@@ -212,7 +212,10 @@ class tsp_scoreboard;
     cg_srsp.sample(msg.has_data, open_snoops[s][tag].victim, msg.has_data && msg.poison != '0);
     open_snoops[s][tag].open[msg.src] = 1'b0;
     if (msg.has_data) model.snoop_data(s, open_snoops[s][tag].line, open_snoops[s][tag].victim);
-    if (open_snoops[s][tag].open == '0) open_snoops[s].delete(tag);
+    if (open_snoops[s][tag].open == '0) begin
+      if (open_snoops[s][tag].victim) model.victim_snoop_done(open_snoops[s][tag].line);
+      open_snoops[s].delete(tag);
+    end
   endfunction
 
   function void final_checks();

@@ -151,7 +151,14 @@ package tsp_tests_pkg;
         env.cores[c].evict_permille = 20;
         env.cores[c].max_outstanding = 8;
       end
-      env.wait_cycles(cycles);
+      // traffic in four parts, with the invariants checked at each quiet point
+      for (int part = 0; part < 4; part++) begin
+        foreach (env.cores[c]) env.cores[c].random_on = 1'b1;
+        env.wait_cycles(cycles / 4);
+        foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
+        env.wait_quiet();
+        if (part < 3) invariants();
+      end
     endtask
   endclass
 
@@ -188,7 +195,7 @@ package tsp_tests_pkg;
         env.cores[c].store_pct = 0;
         env.cores[c].rate_pct = 100;
         env.cores[c].drop_after_load = 1'b1;
-        env.cores[c].max_outstanding = 48;
+        env.cores[c].max_outstanding = 64;
         env.cores[c].capacity = 4096;
         env.cores[c].random_on = 1'b1;
       end
@@ -223,7 +230,28 @@ package tsp_tests_pkg;
                      $sformatf("%0d plain hits gave first data later than 12 cycles (max %0d)", env.sb.late_hits,
                                env.sb.plain_hit_lat_max));
 
+      // single plain hits on an idle cache
+      env.sb.plain_hits = 0;
+      env.sb.plain_hit_lat_sum = 0;
+      env.sb.plain_hit_lat_max = 0;
+      env.sb.late_hits = 0;
+      env.sb.measure = 1'b1;
+      for (int i = 0; i < 32; i++) begin
+        env.core_op(2 + i % 14, CORE_LOAD, pool[i * 31 % pool.size()]);
+        env.wait_core(2 + i % 14);
+        env.wait_quiet();
+      end
+      env.sb.measure = 1'b0;
+      if (env.sb.plain_hits > 0)
+        tsp_log::info($sformatf("MEASURED unloaded plain read hit first data: %0d hits, average %0.2f, max %0d cycles",
+                                env.sb.plain_hits, real'(env.sb.plain_hit_lat_sum) / env.sb.plain_hits,
+                                env.sb.plain_hit_lat_max));
+      tsp_log::check(env.sb.plain_hits == 32, $sformatf("%0d unloaded plain hits measured, expected 32", env.sb.plain_hits));
+      tsp_log::check(env.sb.plain_hit_lat_max <= 12,
+                     $sformatf("unloaded plain hit first data after %0d cycles (target 12)", env.sb.plain_hit_lat_max));
+
       // hits that must snoop an owner, measured separately
+      foreach (env.cores[c]) env.cores[c].drop_after_load = 1'b0;
       env.sb.measure = 1'b1;
       for (int i = 0; i < 64; i++) begin
         tsp_pa_line_t pa;
@@ -555,7 +583,7 @@ package tsp_tests_pkg;
       check_reg(16'h001C, 1, "UE_COUNT after one uncorrectable word");
       env.apb.rd(16'h0010, value);
       tsp_log::check(value[0], "IRQ_STATUS.UE not set");
-      for (int t = 30; t < 48; t++) make_resident(4, line_at(S, 0, t, 1));
+      for (int t = 30; t < 120 && !env.mem.mem.exists(pa_key(poisoned)); t++) make_resident(4, line_at(S, 0, t, 1));
       env.wait_quiet();
       begin
         tsp_poison_t mp;
@@ -923,16 +951,19 @@ package tsp_tests_pkg;
     endfunction
 
     virtual task body();
+      int unsigned per_core = 384;
       env.watchdog_limit = 600000;
       env.mem.jitter = 0;
+      void'($value$plusargs("PER_CORE=%d", per_core));
       env.mem.clear_stats();
-      stream(1'b0, 512, 1000, COLORS_PER_SLICE);
+      stream(1'b0, per_core, 1000, COLORS_PER_SLICE);
       report("clean stream");
 
-      // stores into one color per slice fill its sets with dirty lines, then
-      // every further miss evicts a dirty victim
+      // stores into one color per slice fill its 64 sets with dirty lines,
+      // then every further miss there evicts a dirty victim
+      stream(1'b1, 1024, 3000, 1);
       env.mem.clear_stats();
-      stream(1'b1, 768, 3000, 1);
+      stream(1'b1, per_core, 5000, 1);
       report("dirty-victim stream");
       read_back = 1'b0;
     endtask
