@@ -69,6 +69,6 @@ while IFS= read -r entry || [ -n "$entry" ]; do
 done < "$list"
 
 echo "$passed $failed $known" > "$logdir/summary"
-echo "$(basename "$(dirname "$list")"): $passed passed, $failed failed"
-[ "$known" -eq 0 ] || echo "$(basename "$(dirname "$list")"): $known known issues ran and failed as listed"
+echo "$(basename "$logdir"): $passed passed, $failed failed"
+[ "$known" -eq 0 ] || echo "$(basename "$logdir"): $known known issues ran and failed as listed"
 [ "$failed" -eq 0 ]
