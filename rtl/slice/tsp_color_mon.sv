@@ -96,8 +96,19 @@ module tsp_color_mon
   epoch_cnt_t [COLORS_PER_SLICE-1:0] snap_misses_q;
   epoch_cnt_t [COLORS_PER_SLICE-1:0] snap_usage_q;
 
+  // Two half-width increments keep the carry chain short at the slow corner.
+  localparam int unsigned EPOCH_LOW_W = EPOCH_W / 2;
+
   function automatic epoch_cnt_t epoch_step(epoch_cnt_t count, logic inc);
-    return (inc && (count != EPOCH_MAX)) ? count + 1'b1 : count;
+    epoch_cnt_t next;
+    next = count;
+    if (inc && (count != EPOCH_MAX)) begin
+      next[EPOCH_LOW_W-1:0] = count[EPOCH_LOW_W-1:0] + 1'b1;
+      if (&count[EPOCH_LOW_W-1:0]) begin
+        next[EPOCH_W-1:EPOCH_LOW_W] = count[EPOCH_W-1:EPOCH_LOW_W] + 1'b1;
+      end
+    end
+    return next;
   endfunction
 
   for (genvar c = 0; c < COLORS_PER_SLICE; c++) begin : g_color

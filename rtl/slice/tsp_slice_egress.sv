@@ -158,10 +158,11 @@ module tsp_slice_egress
   // FIFO
   // ==========================================================================
 
-  tsp_dn_msg_t entry_q  [DEPTH];
-  ptr_t        wr_ptr_q;
-  ptr_t        rd_ptr_q;
-  ptr_t        side_ptr;
+  // held in registers, two writes per cycle
+  tsp_dn_msg_t [DEPTH-1:0] entry_q;
+  ptr_t                    wr_ptr_q;
+  ptr_t                    rd_ptr_q;
+  ptr_t                    side_ptr;
 
   assign pop      = dn_valid_o && dn_ready_i;
   assign side_ptr = rsp_valid_i ? ptr_next(wr_ptr_q) : wr_ptr_q;

@@ -160,22 +160,28 @@ module tsp_snoop_eng
   ack_cnt_t   [NUM_ENTRIES-1:0] ack_cnt_q;
   logic       [NUM_ENTRIES-1:0] data_held_q;
   entry_idx_t                   req_idx;
+  entry_idx_t                   send_idx;
+  logic                         send;
   entry_idx_t                   rsp_idx;
   logic                         rsp_known;
   logic                         rsp_last;
   logic                         rsp_data_held;
 
   assign req_idx = tag_index(req_sel.tag);
+  assign send_idx = tag_index(fifo_out.tag);
+  assign send = snp_valid_o && snp_ready_i;
   assign rsp_idx = tag_index(rsp_q.snp_tag);
   assign rsp_known = rsp_valid_q && (rsp_q.snp_tag.owner inside {SNP_OWNER_MSHR, SNP_OWNER_WBB});
   assign rsp_last = rsp_known && (ack_cnt_q[rsp_idx] == ack_cnt_t'(1));
   assign rsp_data_held = data_held_q[rsp_idx];
 
+  // A count is loaded when its snoop leaves for DN, which is before any
+  // response can come back, and keeps the popcount off the intake path.
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
     logic load;
     logic ack;
 
-    assign load = req_take && (req_idx == entry_idx_t'(e));
+    assign load = send && (send_idx == entry_idx_t'(e));
     assign ack  = rsp_known && (rsp_idx == entry_idx_t'(e)) && (ack_cnt_q[e] != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -183,7 +189,7 @@ module tsp_snoop_eng
         ack_cnt_q[e]   <= '0;
         data_held_q[e] <= 1'b0;
       end else if (load) begin
-        ack_cnt_q[e]   <= popcount(req_sel.targets);
+        ack_cnt_q[e]   <= popcount(fifo_out.targets);
         data_held_q[e] <= 1'b0;
       end else if (ack) begin
         ack_cnt_q[e] <= ack_cnt_q[e] - 1'b1;
@@ -296,7 +302,8 @@ module tsp_snoop_eng
   `TSP_ASSERT(RequestOwner_A,
               req_take |-> (req_sel.tag.owner == (req_grant_idx ? SNP_OWNER_WBB : SNP_OWNER_MSHR)))
   `TSP_ASSERT(NoRspBeforeInit_A, srsp_valid_i |-> init_done_i)
-  `TSP_ASSERT(NoRequestAndLast_A, !(req_take && rsp_last && req_idx == rsp_idx))
+  `TSP_ASSERT(NoSendAndLast_A, !(send && rsp_last && send_idx == rsp_idx))
+  `TSP_ASSERT(SendForIdle_A, send |-> (ack_cnt_q[send_idx] == '0))
   `TSP_ASSERT(FifoCountInRange_A, 32'(fifo_count) <= SNP_FIFO_DEPTH)
   `TSP_ASSERT_HANDSHAKE(MshrSnp_A, mshr_snp_valid_i, mshr_snp_ready_o, mshr_snp_i)
   `TSP_ASSERT_HANDSHAKE(WbbSnp_A, wbb_snp_valid_i, wbb_snp_ready_o, wbb_snp_i)

@@ -76,7 +76,6 @@ module tsp_wbb
   logic           [NUM_WBB-1:0] llc_dirty_q;
   logic           [NUM_WBB-1:0] snp_dirty_q;
   tsp_line_t      [NUM_WBB-1:0] line_q;
-  tsp_core_vec_t  [NUM_WBB-1:0] targets_q;
   tsp_part_t      [NUM_WBB-1:0] part_q;
   tsp_line_data_t [NUM_WBB-1:0] data_q;
   tsp_poison_t    [NUM_WBB-1:0] poison_q;
@@ -172,9 +171,8 @@ module tsp_wbb
     // Snoop data replaces the LLC copy, and a later LLC copy never replaces it.
     always_ff @(posedge clk_i) begin
       if (alloc_here) begin
-        line_q[e]    <= alloc_i.line;
-        targets_q[e] <= alloc_targets;
-        part_q[e]    <= alloc_i.part;
+        line_q[e] <= alloc_i.line;
+        part_q[e] <= alloc_i.part;
       end
       if (done_here && snp_done_i.has_data) begin
         data_q[e]   <= snp_done_i.data;
@@ -241,34 +239,35 @@ module tsp_wbb
   // Back-invalidation
   // ==========================================================================
 
-  // Entries queue their snoop in allocation order.
-  logic                                snp_fifo_in_ready;
-  tsp_wbb_id_t                         snp_id;
-  logic        [$clog2(NUM_WBB+1)-1:0] snp_fifo_count;
+  // Entries queue their snoop in allocation order, with the whole request
+  // held in the queue so that the DN path sees one multiplexer.
+  tsp_snp_req_t                         alloc_snp;
+  logic                                 snp_fifo_in_ready;
+  logic         [$clog2(NUM_WBB+1)-1:0] snp_fifo_count;
+
+  always_comb begin
+    alloc_snp           = '0;
+    alloc_snp.tag.owner = SNP_OWNER_WBB;
+    alloc_snp.tag.entry = free_id_o;
+    alloc_snp.op        = DN_SNP_INV;
+    alloc_snp.targets   = alloc_targets;
+    alloc_snp.line      = alloc_i.line;
+  end
 
   tsp_fifo #(
-      .T    (tsp_wbb_id_t),
+      .T    (tsp_snp_req_t),
       .DEPTH(NUM_WBB)
   ) u_snp_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (alloc_take && (alloc_targets != '0)),
       .in_ready_o (snp_fifo_in_ready),
-      .in_data_i  (free_id_o),
+      .in_data_i  (alloc_snp),
       .out_valid_o(snp_valid_o),
       .out_ready_i(snp_ready_i),
-      .out_data_o (snp_id),
+      .out_data_o (snp_o),
       .count_o    (snp_fifo_count)
   );
-
-  always_comb begin
-    snp_o           = '0;
-    snp_o.tag.owner = SNP_OWNER_WBB;
-    snp_o.tag.entry = snp_id;
-    snp_o.op        = DN_SNP_INV;
-    snp_o.targets   = targets_q[snp_id];
-    snp_o.line      = line_q[snp_id];
-  end
 
   // ==========================================================================
   // Memory write
