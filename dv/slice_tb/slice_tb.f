@@ -1,0 +1,5 @@
+-f rtl/tsp_slice.f
++incdir+dv/tb
++incdir+dv/slice_tb
+dv/slice_tb/tb_slice_pkg.sv
+dv/slice_tb/tb_slice.sv
