@@ -28,7 +28,8 @@ module tsp_fifo #(
   localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
 
-  T                   entry_q  [DEPTH];
+  // Packed, so synthesis keeps it as flops with per-entry enables, never as a memory.
+  T     [  DEPTH-1:0] entry_q;
   logic [  PTR_W-1:0] wr_ptr_q;
   logic [  PTR_W-1:0] rd_ptr_q;
   logic [COUNT_W-1:0] count_q;
@@ -74,8 +75,10 @@ module tsp_fifo #(
   // ==========================================================================
 
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      entry_q[wr_ptr_q] <= in_data_i;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (push && wr_ptr_q == PTR_W'(i)) begin
+        entry_q[i] <= in_data_i;
+      end
     end
   end
 
