@@ -67,6 +67,8 @@ module tsp_fault_log
       .grant_idx_o(grant_idx)
   );
 
+  `TSP_ASSERT(GrantInRange_A, |src_valid_i |-> grant_idx < SRC_W'(NUM_SOURCES))
+
   // every record is taken, logged or counted as lost
   assign src_ready_o = grant;
 
@@ -80,9 +82,15 @@ module tsp_fault_log
     end
   end
 
+  // AND-OR select on the one-hot grant, so no index can reach past the last source
   always_ff @(posedge clk_i) begin
     if (|src_valid_i) begin
-      rec_q <= src_i[grant_idx];
+      rec_q <= '0;
+      for (int i = 0; i < NUM_SOURCES; i++) begin
+        if (grant[i]) begin
+          rec_q <= src_i[i];
+        end
+      end
     end
   end
 
