@@ -129,8 +129,8 @@ module tb_egress;
   // ==========================================================================
 
   // in-flight responses: the cycle at which each reaches E
-  int          flight    [$];
-  tsp_dn_msg_t expected  [$];
+  int          flight      [$];
+  tsp_dn_msg_t expected    [$];
   int          issue_pct;
   int          side_pct;
   int          ready_pct;
@@ -139,6 +139,7 @@ module tb_egress;
   int          ing_wait;
   int          rsp_count;
   int          dn_count;
+  int          resets_done;
 
   bit          take_snp;
   bit          take_tt;
@@ -241,6 +242,29 @@ module tb_egress;
     end
   endtask
 
+  // Reset with messages queued and ops in flight: everything is forgotten, and
+  // the first cycle after reset already carries traffic.
+  task automatic mid_traffic_reset();
+    check(expected.size() != 0 || flight.size() != 0, "reset came with traffic queued");
+    rsp_valid = 1'b0;
+    snp_valid = 1'b0;
+    tt_valid  = 1'b0;
+    ing_valid = 1'b0;
+    rst_n     = 1'b0;
+    #1;
+    check(!dn_valid, "DN idle in reset");
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    expected.delete();
+    flight.delete();
+    snp_wait = 0;
+    tt_wait  = 0;
+    ing_wait = 0;
+    check(32'(credit) == EGRESS_DEPTH, "full credit after a reset in traffic");
+    resets_done++;
+  endtask
+
   // ==========================================================================
   // Test sequence
   // ==========================================================================
@@ -253,6 +277,7 @@ module tb_egress;
     cycle = 0;
     rsp_count = 0;
     dn_count = 0;
+    resets_done = 0;
     snp_wait = 0;
     tt_wait = 0;
     ing_wait = 0;
@@ -295,6 +320,7 @@ module tb_egress;
       side_pct  = $urandom_range(5, 60);
       ready_pct = $urandom_range(20, 100);
       run(MIXED_CYCLES / 8);
+      if (phase == 3) mid_traffic_reset();
     end
 
     // drain
@@ -305,6 +331,7 @@ module tb_egress;
     check(expected.size() == 0 && !dn_valid, "every message left on DN");
     check(!snp_valid && !tt_valid && !ing_valid, "every writer was served");
     check(32'(credit) == EGRESS_DEPTH, "full credit after the drain");
+    check(resets_done == 1, "one reset in traffic");
     $display("responses %0d, DN messages %0d", rsp_count, dn_count);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_egress failed");

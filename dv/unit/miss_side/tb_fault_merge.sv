@@ -65,6 +65,7 @@ module tb_fault_merge;
   int         dropped_total;
   int         logged_total;
   int         full_drops;
+  int         resets_done;
 
   function automatic tsp_fault_t random_record();
     tsp_fault_t f;
@@ -89,6 +90,7 @@ module tb_fault_merge;
     dropped_total = 0;
     logged_total = 0;
     full_drops = 0;
+    resets_done = 0;
     evt_valid = '0;
     evt = '0;
     fault_ready = 1'b0;
@@ -108,6 +110,20 @@ module tb_fault_merge;
       if (c % 1000 == 0) begin
         pop_pct = $urandom_range(0, 100);
         evt_pct = $urandom_range(2, 50);
+      end
+
+      // reset with records held, then traffic in the first cycle after it
+      if (resets_done == 0 && c >= NUM_CYCLES / 2 && expected.size() != 0) begin
+        evt_valid = '0;
+        rst_n = 1'b0;
+        #1;
+        check(!fault_valid && !lost, "outputs idle in reset");
+        repeat (2) @(posedge clk);
+        #1;
+        rst_n = 1'b1;
+        expected.delete();
+        lost_expected = 0;
+        resets_done++;
       end
       if (c >= NUM_CYCLES - 200) evt_pct = 0;
 
@@ -163,6 +179,7 @@ module tb_fault_merge;
     #1;
     check(expected.size() == 0 && !fault_valid, "every record delivered");
     check(full_drops > 0, "records were dropped at least once");
+    check(resets_done == 1, "one reset in traffic");
     $display("logged %0d, dropped %0d", logged_total, dropped_total);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fault_merge failed");
