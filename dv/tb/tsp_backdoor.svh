@@ -57,6 +57,17 @@ class tsp_backdoor;
     end
   endfunction
 
+  // lists what the probes registered, when the arrays were not all found
+  function void describe();
+    int n;
+    tsp_log::info($sformatf("%0d RAM probes registered; tag rows %0d bits, data rows %0d bits",
+                            ram_registry.num(), TAG_ROW_BITS, DATA_ROW_BITS));
+    foreach (ram_registry[path]) begin
+      if (n++ >= 8) break;
+      tsp_log::info($sformatf("  %s: %0d x %0d", path, ram_registry[path].depth(), ram_registry[path].width()));
+    end
+  endfunction
+
   function bit ready();
     return found_tag == NUM_SLICES * NUM_BANKS && found_data == NUM_SLICES * NUM_BANKS;
   endfunction

@@ -30,6 +30,10 @@ class tsp_scoreboard;
   int unsigned     late_hits;
   longint unsigned responses;
   longint unsigned unexpected_retries;
+  longint unsigned snoops_seen;
+  longint unsigned victim_snoops;
+  longint unsigned exact_responses;
+  longint unsigned snoop_data;
 
   // --------------------------------------------------------------------------
   // Functional coverage
@@ -115,6 +119,8 @@ class tsp_scoreboard;
     else tsp_log::passed++;
     if (open_snoops[s].exists(tag))
       tsp_log::fail($sformatf("slice %0d: snoop tag %h reused while %h still owes responses", s, tag, open_snoops[s][tag].open));
+    snoops_seen++;
+    if (victim) victim_snoops++;
     open_snoops[s][tag].line = msg.line;
     open_snoops[s][tag].victim = victim;
     open_snoops[s][tag].open = msg.target;
@@ -178,6 +184,7 @@ class tsp_scoreboard;
       tsp_log::fail($sformatf("slice %0d: core %0d %s of %h (%s): got %s %s, expected %s", s, core, e.op.name(),
                               e.pa, e.hit ? "hit" : "miss", msg.op.name(), msg.grant.name(), want));
     else tsp_log::passed++;
+    if (e.exact) exact_responses++;
 
     if (measure && msg.op == DN_DATA && e.exact) begin
       int unsigned lat;
@@ -211,6 +218,7 @@ class tsp_scoreboard;
     end
     cg_srsp.sample(msg.has_data, open_snoops[s][tag].victim, msg.has_data && msg.poison != '0);
     open_snoops[s][tag].open[msg.src] = 1'b0;
+    if (msg.has_data) snoop_data++;
     if (msg.has_data) model.snoop_data(s, open_snoops[s][tag].line, open_snoops[s][tag].victim);
     if (open_snoops[s][tag].open == '0) begin
       if (open_snoops[s][tag].victim) model.victim_snoop_done(open_snoops[s][tag].line);

@@ -2,13 +2,18 @@
 // tsp_tb_ram_probe.sv : backdoor into each RAM wrapper's contents
 // ============================================================================
 
-module tsp_tb_ram_probe;
+// Parameterized by the wrapper's shape, so that every shape gets its own
+// class and the upward reference resolves in every instance.
+module tsp_tb_ram_probe #(
+  parameter int unsigned WIDTH = 1,
+  parameter int unsigned DEPTH = 1
+);
   class access extends tsp_tb_pkg::tsp_ram_access;
     virtual function int unsigned width();
-      return $bits(tsp_ram_1p.mem_q[0]);
+      return WIDTH;
     endfunction
     virtual function int unsigned depth();
-      return $size(tsp_ram_1p.mem_q);
+      return DEPTH;
     endfunction
     virtual function tsp_tb_pkg::tsp_ram_word_t peek(int unsigned row);
       return tsp_tb_pkg::tsp_ram_word_t'(tsp_ram_1p.mem_q[row]);
@@ -27,4 +32,7 @@ module tsp_tb_ram_probe;
   end
 endmodule
 
-bind tsp_ram_1p tsp_tb_ram_probe u_tb_probe ();
+bind tsp_ram_1p tsp_tb_ram_probe #(
+  .WIDTH(WIDTH),
+  .DEPTH(DEPTH)
+) u_tb_probe ();

@@ -43,8 +43,10 @@ package tsp_tests_pkg;
         env.read_back_all(0);
         env.wait_quiet();
       end
-      tsp_log::info($sformatf("%0d data checks, %0d stores, %0d DN responses", env.chk.checked_loads,
-                              env.chk.store_count, env.sb.responses));
+      tsp_log::info($sformatf("%0d data checks, %0d stores, %0d DN responses (%0d checked exactly against the model)",
+                              env.chk.checked_loads, env.chk.store_count, env.sb.responses, env.sb.exact_responses));
+      tsp_log::info($sformatf("%0d snoops (%0d back-invalidations), %0d snoop responses with data",
+                              env.sb.snoops_seen, env.sb.victim_snoops, env.sb.snoop_data));
     endtask
 
     task invariants();
@@ -52,6 +54,7 @@ package tsp_tests_pkg;
       if (!env.bd.ready()) begin
         tsp_log::fail($sformatf("array backdoor incomplete: %0d tag and %0d data banks found",
                                 env.bd.found_tag, env.bd.found_data));
+        env.bd.describe();
         return;
       end
       foreach (env.chk.history[k]) lines.push_back(key_pa(k));
@@ -1044,6 +1047,62 @@ package tsp_tests_pkg;
   endclass
 
   // ==========================================================================
+  // mem_err: memory read and write error responses
+  // ==========================================================================
+  class test_mem_err extends tsp_test;
+    localparam int unsigned S = 9;
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task body();
+      tsp_pa_line_t pa;
+      tsp_pa_line_t dirty;
+      bit [31:0] value;
+
+      // read error: Error to the core, a record, no allocation
+      pa = line_at(S, 4, 50, 12);
+      env.model.plan_read_error(pa);
+      env.mem.rd_err[pa_key(pa)] = 1;
+      env.core_op(1, CORE_LOAD, pa);
+      env.wait_core(1);
+      tsp_log::check(env.cores[1].errors.size() == 1, "memory read error not answered with Error");
+      env.apb.rd(16'h0010, value);
+      tsp_log::check(value[3], "IRQ_STATUS.MEM_ERR not set by a read error");
+      env.core_op(1, CORE_LOAD, pa);
+      env.core_op(1, CORE_STORE, pa, 0);
+      env.wait_core(1);
+
+      // write error: a dirty victim whose memory write fails
+      dirty = line_at(S, 5, 51, 13);
+      env.core_op(2, CORE_STORE, dirty, 3);
+      env.core_op(2, CORE_EVICT, dirty);
+      env.wait_core(2);
+      env.wait_quiet();
+      env.mem.wr_err[pa_key(dirty)] = 1;
+      env.model.add_fault(FAULT_MEM_WR_ERR, S, 0, 0, env.model.name_of(dirty), 1'b0);
+      for (int t = 60; t < 140 && env.mem.wr_err[pa_key(dirty)] != 0; t++) begin
+        env.core_op(3, CORE_LOAD, line_at(S, 5, t, 13));
+        env.core_op(3, CORE_EVICT, line_at(S, 5, t, 13));
+        env.wait_core(3);
+      end
+      env.wait_quiet();
+      tsp_log::check(env.mem.wr_err[pa_key(dirty)] == 0, "the dirty line was never written back");
+      // the failed write lost the line's data, so memory holds its value now
+      begin
+        tsp_poison_t poison;
+        tsp_line_data_t data;
+        data = env.mem.peek(dirty, poison);
+        env.chk.set_current(dirty, data, poison);
+      end
+      env.apb.rd(16'h0010, value);
+      tsp_log::check(value[3], "IRQ_STATUS.MEM_ERR not set");
+      env.check_fault_log();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function automatic tsp_test create_test(string name, tsp_env env);
@@ -1059,6 +1118,7 @@ package tsp_tests_pkg;
       "mem_stream":     begin test_mem_stream t = new(env);     return t; end
       "busy_victim":    begin test_busy_victim t = new(env);    return t; end
       "mshr_full":      begin test_mshr_full t = new(env);      return t; end
+      "mem_err":        begin test_mem_err t = new(env);        return t; end
       default:          return null;
     endcase
   endfunction
