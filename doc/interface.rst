@@ -225,7 +225,7 @@ Replacement is SRRIP with a 2-bit RRPV per way.
 A filled line is inserted at 2, a hit promotes to 0, and the victim is the lowest-numbered way at 3, after aging every way of the set by one until a way reaches 3.
 The choice ignores whether a way is busy, and it treats an invalid way like a valid one, with the RRPV that the way holds.
 Initialization leaves every way invalid at RRPV 0.
-A way that is invalidated, by a fill that ends in a memory error or by an uncorrectable tag error, is set to RRPV 3 in the same pass, so it is the next victim of its set unless an older way also holds 3.
+A way that is invalidated, by a fill that ends in a memory error or by an uncorrectable tag error, is set to RRPV 3 in the same pass, so it is the next victim of its set unless a lower-numbered way also holds 3.
 If the chosen way is busy, or the requested line still has a writeback entry, the request waits, and every later request to the same set waits behind it.
 A request is classified as a hit when its tag matches a valid way (busy or not) at its first lookup, otherwise as a miss.
 Replacement state and the hit and miss counters are updated at the first lookup only.
