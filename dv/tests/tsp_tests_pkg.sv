@@ -1103,6 +1103,106 @@ package tsp_tests_pkg;
   endclass
 
   // ==========================================================================
+  // rand_hot: many cores fighting over few lines, long mesh, heavy backpressure
+  // ==========================================================================
+  class test_rand_hot extends tsp_test;
+    int unsigned cycles = 12000;
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task body();
+      tsp_pa_line_t pool[$];
+      void'($value$plusargs("CYCLES=%d", cycles));
+      for (int s = 0; s < NUM_SLICES; s++)
+        for (int t = 1; t <= 2; t++) pool.push_back(line_at(s, 7, t, 33));
+      env.mesh.hop_latency = 3;
+      env.mesh.jitter = 4;
+      env.mesh.req_bp_pct = 30;
+      env.mesh.dn_bp_pct = 30;
+      env.mem.jitter = 30;
+      foreach (env.cores[c]) begin
+        env.cores[c].pool = pool;
+        env.cores[c].rate_pct = 50;
+        env.cores[c].store_pct = 60;
+        env.cores[c].capacity = 4;
+        env.cores[c].evict_permille = 50;
+        env.cores[c].max_outstanding = 6;
+      end
+      for (int part = 0; part < 3; part++) begin
+        foreach (env.cores[c]) env.cores[c].random_on = 1'b1;
+        env.wait_cycles(cycles / 3);
+        foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
+        env.wait_quiet();
+        invariants();
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // rand_dma: I/O reads and writes among core traffic on the same lines
+  // ==========================================================================
+  class test_rand_dma extends tsp_test;
+    int unsigned cycles = 12000;
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task body();
+      tsp_pa_line_t pool[$];
+      longint stop;
+      void'($value$plusargs("CYCLES=%d", cycles));
+      for (int s = 0; s < NUM_SLICES; s++)
+        for (int t = 1; t <= 4; t++)
+          for (int l = 0; l < 4; l++) pool.push_back(line_at(s, 8, t, l));
+      env.mesh.hop_latency = 2;
+      env.mesh.req_bp_pct = 15;
+      env.mesh.dn_bp_pct = 15;
+      env.dma.bp_pct = 20;
+      foreach (env.cores[c]) begin
+        env.cores[c].pool = pool;
+        env.cores[c].rate_pct = 25;
+        env.cores[c].store_pct = 50;
+        env.cores[c].capacity = 16;
+        env.cores[c].evict_permille = 10;
+        env.cores[c].max_outstanding = 6;
+        env.cores[c].random_on = 1'b1;
+      end
+      stop = tsp_log::cycle + cycles;
+      while (tsp_log::cycle < stop) begin
+        tsp_dma_burst b;
+        tsp_pa_line_t first;
+        int unsigned beats;
+        first = pool[$urandom_range(pool.size() - 1)];
+        beats = 1 + $urandom_range(3 - first[1:0] < 3 ? 3 - first[1:0] : 0);
+        b = new();
+        b.write = $urandom_range(1);
+        // writes share one ID, so they take effect in issue order
+        b.id = b.write ? 8'h20 : 8'(8'h30 + $urandom_range(3));
+        b.addr = {first, 6'd0};
+        b.len = 8'(beats - 1);
+        b.part = 4'($urandom_range(NUM_PARTS - 1));
+        if (b.write)
+          for (int i = 0; i < beats; i++) begin
+            tsp_line_data_t d;
+            for (int w = 0; w < WORDS_PER_LINE; w++) d[w*WORD_BITS +: WORD_BITS] = env.chk.next_value(18);
+            b.data.push_back(d);
+            b.strb.push_back($urandom_range(1) ? '1 : tsp_byte_mask_t'({$urandom, $urandom}));
+          end
+        env.dma.push(b);
+        while (!env.dma.idle() && env.dma.aw_todo.size() + env.dma.ar_todo.size() + env.dma.b_wait.size() +
+               env.dma.r_wait.size() > 4)
+          env.wait_cycles(1);
+        env.wait_cycles($urandom_range(20));
+      end
+      foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
+      env.wait_quiet();
+    endtask
+  endclass
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function automatic tsp_test create_test(string name, tsp_env env);
@@ -1119,6 +1219,8 @@ package tsp_tests_pkg;
       "busy_victim":    begin test_busy_victim t = new(env);    return t; end
       "mshr_full":      begin test_mshr_full t = new(env);      return t; end
       "mem_err":        begin test_mem_err t = new(env);        return t; end
+      "rand_hot":       begin test_rand_hot t = new(env);       return t; end
+      "rand_dma":       begin test_rand_dma t = new(env);       return t; end
       default:          return null;
     endcase
   endfunction
