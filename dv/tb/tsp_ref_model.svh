@@ -30,9 +30,9 @@ class tsp_ref_set;
     return -1;
   endfunction
 
-  // SRRIP victim: an invalid way first, else the lowest way at 3 after aging
+  // SRRIP victim: the lowest way at 3 after aging; an invalid way takes part
+  // with the RRPV it holds (0 after initialization, 3 after an invalidation)
   function int victim();
-    foreach (ways[w]) if (!ways[w].valid) return w;
     forever begin
       foreach (ways[w]) if (ways[w].rrpv == RRPV_EVICT) return w;
       foreach (ways[w]) ways[w].rrpv++;
@@ -245,6 +245,7 @@ class tsp_ref_model;
         if (occ_color[slice][lcolor] > 0) occ_color[slice][lcolor]--;
         if (occ_part[slice][set.ways[w].part] > 0) occ_part[slice][set.ways[w].part]--;
         set.ways[w].valid = 1'b0;
+        set.ways[w].rrpv = RRPV_EVICT;
       end
       add_fault(FAULT_TAG_UE, slice, src, req.part, req.line, 1'b0);
       exp_faults[$].check_line = 1'b0;
@@ -341,6 +342,7 @@ class tsp_ref_model;
       e.kind = EXP_ERROR;
       add_fault(FAULT_MEM_RD_ERR, slice, src, req.part, req.line, 1'b0);
       way.valid = 1'b0;
+      way.rrpv = RRPV_EVICT;
       return e;
     end
     exp_mem_rd[pa_key(e.pa)]++;
