@@ -8,6 +8,7 @@ VERILATOR ?= verilator
 SLANG    ?= slang
 
 include tools/tools.mk
+include tools/synth.mk
 -include model/model.mk
 
 RTL_INC  := -Irtl/include
