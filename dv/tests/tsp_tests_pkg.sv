@@ -61,6 +61,29 @@ package tsp_tests_pkg;
       env.bd.check_invariants(env.cores, lines);
     endtask
 
+    // hit, miss and occupancy counters of some colors, and every partition's occupancy
+    task check_counters(int unsigned slice, int unsigned local_colors[$]);
+      bit [31:0] value;
+      foreach (local_colors[i]) begin
+        int unsigned lc;
+        lc = local_colors[i];
+        env.mon_read(slice, 0, lc, 1'b0, value);
+        tsp_log::check(value == env.model.hits[slice][lc],
+                       $sformatf("slice %0d color %0d: %0d hits counted, model %0d", slice, lc, value, env.model.hits[slice][lc]));
+        env.mon_read(slice, 1, lc, 1'b0, value);
+        tsp_log::check(value == env.model.misses[slice][lc],
+                       $sformatf("slice %0d color %0d: %0d misses counted, model %0d", slice, lc, value, env.model.misses[slice][lc]));
+        env.mon_read(slice, 3, lc, 1'b0, value);
+        tsp_log::check(value == env.model.occ_color[slice][lc],
+                       $sformatf("slice %0d color %0d: occupancy %0d, model %0d", slice, lc, value, env.model.occ_color[slice][lc]));
+      end
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        env.mon_read(slice, 4, p, 1'b0, value);
+        tsp_log::check(value == env.model.occ_part[slice][p],
+                       $sformatf("slice %0d partition %0d: occupancy %0d, model %0d", slice, p, value, env.model.occ_part[slice][p]));
+      end
+    endtask
+
     task check_reg(bit [15:0] addr, bit [31:0] expected, string name);
       bit [31:0] value;
       env.apb.rd(addr, value);
@@ -161,6 +184,11 @@ package tsp_tests_pkg;
         foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
         env.wait_quiet();
         if (part < 3) invariants();
+      end
+      for (int sl = 0; sl < NUM_SLICES; sl++) begin
+        int unsigned colors[$];
+        colors.push_back(sl % 2);
+        check_counters(sl, colors);
       end
     endtask
   endclass
@@ -1203,6 +1231,108 @@ package tsp_tests_pkg;
   endclass
 
   // ==========================================================================
+  // regs_cmd: command queue, completions, snapshot and interrupts
+  // ==========================================================================
+  class test_regs_cmd extends tsp_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    task push_cmd(int unsigned opcode, int unsigned tag, bit [31:0] arg0, bit [31:0] arg1, bit [31:0] arg2,
+                  output bit refused);
+      env.apb.wr(16'h0060, arg0);
+      env.apb.wr(16'h0064, arg1);
+      env.apb.wr(16'h0068, arg2);
+      env.apb.write(16'h006C, {16'd0, 8'(tag), 4'd0, 4'(opcode)}, refused);
+    endtask
+
+    task expect_cpl(int unsigned opcode, int unsigned tag, int unsigned status, bit [31:0] result, bit check_result);
+      bit [31:0] cpl0;
+      bit [31:0] cpl1;
+      longint start;
+      start = tsp_log::cycle;
+      do begin
+        env.apb.rd(16'h0070, cpl0);
+      end while (!cpl0[31] && tsp_log::cycle - start < 2000);
+      env.apb.rd(16'h0074, cpl1);
+      tsp_log::check(cpl0[31] && cpl0[11:8] == opcode && cpl0[7:0] == tag && cpl0[19:16] == status,
+                     $sformatf("completion %h, expected opcode %0d tag %0d status %0d", cpl0, opcode, tag, status));
+      if (check_result)
+        tsp_log::check(cpl1 == result, $sformatf("opcode %0d result %h, expected %h", opcode, cpl1, result));
+      env.apb.wr(16'h0078, 32'h1);
+    endtask
+
+    virtual task body();
+      bit refused;
+      bit [31:0] value;
+      tsp_pa_line_t pa;
+      int unsigned colors[$];
+
+      // commands of the present build
+      pa = line_at(3, 9, 77, 0);
+      push_cmd(2, 8'h21, 32'(pa_page(pa)), 0, 32'(pa_page(pa) >> 32), refused);
+      tsp_log::check(!refused, "TT_LOOKUP push refused");
+      expect_cpl(2, 8'h21, 0, {23'd0, 1'b0, pa_color(pa)}, 1'b1);
+      push_cmd(1, 8'h22, 32'(pa_page(pa)), 32'h55, 32'(pa_page(pa) >> 32), refused);
+      expect_cpl(1, 8'h22, 5, 0, 1'b0);
+      push_cmd(3, 8'h23, 0, 0, 0, refused);
+      expect_cpl(3, 8'h23, 5, 0, 1'b0);
+      push_cmd(5, 8'h24, 32'(pa_page(pa)), 1, 32'(pa_page(pa) >> 32), refused);
+      expect_cpl(5, 8'h24, 1, 0, 1'b0);
+      push_cmd(9, 8'h25, 0, 0, 0, refused);
+      expect_cpl(9, 8'h25, 3, 0, 1'b0);
+      env.apb.rd(16'h0010, value);
+      tsp_log::check(value[4], "IRQ_STATUS.CPL not set");
+      env.apb.wr(16'h0010, 32'h10);
+
+      // eight completions fill their queue, eight more commands wait, the next push is refused
+      for (int i = 0; i < 16; i++) begin
+        push_cmd(2, i, 32'(pa_page(pa)), 0, 0, refused);
+        tsp_log::check(!refused, $sformatf("push %0d refused with room in the queues", i));
+        env.wait_cycles(20);
+      end
+      push_cmd(2, 8'h99, 32'(pa_page(pa)), 0, 0, refused);
+      tsp_log::check(refused, "push to a full command queue was not refused");
+      env.apb.rd(16'h0004, value);
+      tsp_log::check(value[1] && value[2], $sformatf("STATUS %h: CMD_FULL and CPL_VALID expected", value));
+      for (int i = 0; i < 16; i++) expect_cpl(2, i, 0, 0, 1'b0);
+      env.apb.rd(16'h0070, value);
+      tsp_log::check(!value[31], "completion queue not empty after every completion was popped");
+
+      // counters, then a snapshot copies and clears them
+      for (int i = 0; i < 24; i++) begin
+        env.core_op(i % NUM_CORES, CORE_LOAD, line_at(4, 6, 1 + i % 6, i % 3));
+        env.wait_core(i % NUM_CORES);
+      end
+      env.wait_quiet();
+      colors.push_back(6);
+      check_counters(4, colors);
+      push_cmd(4, 8'h40, 0, 0, 0, refused);
+      expect_cpl(4, 8'h40, 0, 0, 1'b1);
+      env.mon_read(4, 0, 6, 1'b1, value);
+      tsp_log::check(value == env.model.hits[4][6], $sformatf("snapshot hits %0d, expected %0d", value, env.model.hits[4][6]));
+      env.mon_read(4, 1, 6, 1'b1, value);
+      tsp_log::check(value == env.model.misses[4][6], $sformatf("snapshot misses %0d, expected %0d", value, env.model.misses[4][6]));
+      env.mon_read(4, 0, 6, 1'b0, value);
+      tsp_log::check(value == 0, $sformatf("epoch hits %0d after a snapshot", value));
+      env.mon_read(4, 1, 6, 1'b0, value);
+      tsp_log::check(value == 0, $sformatf("epoch misses %0d after a snapshot", value));
+      env.mon_read(4, 3, 6, 1'b0, value);
+      tsp_log::check(value == env.model.occ_color[4][6], "occupancy changed by a snapshot");
+
+      // registers: read-write values, read-only writes refused
+      env.apb.wr(16'h0030, 32'h0);
+      env.apb.wr(16'h0034, 32'h24);
+      check_reg(16'h0034, 32'h24, "TOKEN_RATE");
+      env.apb.write(16'h0018, 32'h5, refused);
+      tsp_log::check(refused, "write to CE_COUNT not refused");
+      check_reg(16'h0018, 0, "CE_COUNT after a refused write");
+      env.apb.read(16'h0300 + 16'h100, value, refused);
+      tsp_log::check(refused, "read past the mask table not refused");
+    endtask
+  endclass
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function automatic tsp_test create_test(string name, tsp_env env);
@@ -1221,6 +1351,7 @@ package tsp_tests_pkg;
       "mem_err":        begin test_mem_err t = new(env);        return t; end
       "rand_hot":       begin test_rand_hot t = new(env);       return t; end
       "rand_dma":       begin test_rand_dma t = new(env);       return t; end
+      "regs_cmd":       begin test_regs_cmd t = new(env);       return t; end
       default:          return null;
     endcase
   endfunction
