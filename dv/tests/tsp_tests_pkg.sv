@@ -1333,6 +1333,53 @@ package tsp_tests_pkg;
   endclass
 
   // ==========================================================================
+  // epoch: automatic snapshots under traffic lose and double no count
+  // ==========================================================================
+  class test_epoch extends tsp_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task body();
+      tsp_pa_line_t pool[$];
+      longint start;
+      for (int s = 0; s < NUM_SLICES; s++)
+        for (int t = 1; t <= 24; t++) pool.push_back(line_at(s, 10, t, t % 4));
+      foreach (env.cores[c]) begin
+        env.cores[c].pool = pool;
+        env.cores[c].rate_pct = 60;
+        env.cores[c].store_pct = 30;
+        env.cores[c].capacity = 6;
+        env.cores[c].drop_after_load = 1'b1;
+        env.cores[c].max_outstanding = 8;
+      end
+      // one automatic snapshot falls in the middle of the traffic
+      env.apb.wr(16'h0030, 32'd3000);
+      start = tsp_log::cycle;
+      foreach (env.cores[c]) env.cores[c].random_on = 1'b1;
+      env.wait_cycles(4200);
+      foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
+      env.wait_quiet();
+      tsp_log::check(tsp_log::cycle - start < 5800, "traffic did not drain before the second snapshot");
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        bit [31:0] epoch;
+        bit [31:0] snap;
+        env.mon_read(s, 0, 10, 1'b0, epoch);
+        env.mon_read(s, 0, 10, 1'b1, snap);
+        tsp_log::check(epoch + snap == env.model.hits[s][10] && snap != 0 && epoch != 0,
+                       $sformatf("slice %0d hits: epoch %0d + snapshot %0d, expected %0d in all", s, epoch, snap,
+                                 env.model.hits[s][10]));
+        env.mon_read(s, 1, 10, 1'b0, epoch);
+        env.mon_read(s, 1, 10, 1'b1, snap);
+        tsp_log::check(epoch + snap == env.model.misses[s][10],
+                       $sformatf("slice %0d misses: epoch %0d + snapshot %0d, expected %0d in all", s, epoch, snap,
+                                 env.model.misses[s][10]));
+      end
+      env.apb.wr(16'h0030, 32'd0);
+    endtask
+  endclass
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function automatic tsp_test create_test(string name, tsp_env env);
@@ -1352,6 +1399,7 @@ package tsp_tests_pkg;
       "rand_hot":       begin test_rand_hot t = new(env);       return t; end
       "rand_dma":       begin test_rand_dma t = new(env);       return t; end
       "regs_cmd":       begin test_regs_cmd t = new(env);       return t; end
+      "epoch":          begin test_epoch t = new(env);          return t; end
       default:          return null;
     endcase
   endfunction
