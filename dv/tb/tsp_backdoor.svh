@@ -4,19 +4,31 @@
 
 typedef logic [2047:0] tsp_ram_word_t;
 
-virtual class tsp_ram_access;
-  pure virtual function int unsigned width();
-  pure virtual function int unsigned depth();
-  pure virtual function tsp_ram_word_t peek(int unsigned row);
-  pure virtual function void poke(int unsigned row, tsp_ram_word_t value);
-endclass
+typedef struct {
+  int unsigned width;
+  int unsigned depth;
+} tsp_ram_shape_t;
 
-// filled by the probe bound into every RAM wrapper
-tsp_ram_access ram_registry[string];
+typedef struct {
+  string         path;
+  bit            write;
+  int unsigned   row;
+  tsp_ram_word_t value;
+} tsp_ram_req_t;
+
+// filled by the probe bound into every RAM wrapper, which serves ram_req
+tsp_ram_shape_t ram_registry[string];
+tsp_ram_req_t   ram_req;
+tsp_ram_word_t  ram_rsp;
+event           ram_go;
+event           ram_done;
 
 class tsp_backdoor;
-  tsp_ram_access tag_ram[NUM_SLICES][NUM_BANKS];
-  tsp_ram_access data_ram[NUM_SLICES][NUM_BANKS];
+  string         tag_ram[NUM_SLICES][NUM_BANKS];
+  string         data_ram[NUM_SLICES][NUM_BANKS];
+  int unsigned   data_depth;
+  tsp_ram_word_t row_cache[u64_t];
+  bit            use_cache;
   int unsigned   found_tag;
   int unsigned   found_data;
 
@@ -47,11 +59,12 @@ class tsp_backdoor;
       int unsigned s;
       int unsigned b;
       if (!parse(path, s, b) || s >= NUM_SLICES || b >= NUM_BANKS) continue;
-      if (ram_registry[path].width() == TAG_ROW_BITS && ram_registry[path].depth() == ROWS_PER_BANK) begin
-        tag_ram[s][b] = ram_registry[path];
+      if (ram_registry[path].width == TAG_ROW_BITS && ram_registry[path].depth == ROWS_PER_BANK) begin
+        tag_ram[s][b] = path;
         found_tag++;
-      end else if (ram_registry[path].width() == DATA_ROW_BITS) begin
-        data_ram[s][b] = ram_registry[path];
+      end else if (ram_registry[path].width == DATA_ROW_BITS) begin
+        data_ram[s][b] = path;
+        data_depth = ram_registry[path].depth;
         found_data++;
       end
     end
@@ -64,7 +77,7 @@ class tsp_backdoor;
                             ram_registry.num(), TAG_ROW_BITS, DATA_ROW_BITS));
     foreach (ram_registry[path]) begin
       if (n++ >= 8) break;
-      tsp_log::info($sformatf("  %s: %0d x %0d", path, ram_registry[path].depth(), ram_registry[path].width()));
+      tsp_log::info($sformatf("  %s: %0d x %0d", path, ram_registry[path].depth, ram_registry[path].width));
     end
   endfunction
 
@@ -73,75 +86,115 @@ class tsp_backdoor;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Row access through the probes
+  // --------------------------------------------------------------------------
+  task automatic access(string path, bit write, int unsigned row, tsp_ram_word_t value,
+                        output tsp_ram_word_t result);
+    ram_req.path = path;
+    ram_req.write = write;
+    ram_req.row = row;
+    ram_req.value = value;
+    ->ram_go;
+    @(ram_done);
+    result = ram_rsp;
+  endtask
+
+  task automatic peek(string path, int unsigned row, output tsp_ram_word_t result);
+    access(path, 1'b0, row, '0, result);
+  endtask
+
+  task automatic poke(string path, int unsigned row, tsp_ram_word_t value);
+    tsp_ram_word_t unused;
+    access(path, 1'b1, row, value, unused);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Tag rows
   // --------------------------------------------------------------------------
-  function tsp_tag_entry_t tag_entry(int unsigned slice, tsp_set_t set, int unsigned way);
+  task automatic tag_row(int unsigned slice, tsp_set_t set, output tsp_ram_word_t row);
+    u64_t key;
+    key = u64_t'(slice) * NUM_SETS + u64_t'(set);
+    if (use_cache && row_cache.exists(key)) begin
+      row = row_cache[key];
+      return;
+    end
+    peek(tag_ram[slice][line_bank(tsp_line_t'(set))], set_row(set), row);
+    if (use_cache) row_cache[key] = row;
+  endtask
+
+  task automatic tag_entry(int unsigned slice, tsp_set_t set, int unsigned way, output tsp_tag_entry_t entry);
     tsp_ram_word_t row;
-    row = tag_ram[slice][line_bank(tsp_line_t'(set))].peek(set_row(set));
-    return tsp_tag_entry_t'(row[way*TAG_CODE_W +: TAG_ENTRY_W]);
-  endfunction
+    tag_row(slice, set, row);
+    entry = tsp_tag_entry_t'(row[way*TAG_CODE_W +: TAG_ENTRY_W]);
+  endtask
 
   // way holding the line, -1 if none
-  function int find_way(tsp_line_t line);
+  task automatic find_way(tsp_line_t line, output int way);
     tsp_ram_word_t row;
-    tsp_set_t set;
-    set = line_set(line);
-    row = tag_ram[line_slice(line)][line_bank(line)].peek(set_row(set));
+    tag_row(line_slice(line), line_set(line), row);
+    way = -1;
     for (int w = 0; w < NUM_WAYS; w++) begin
       tsp_tag_entry_t e;
       e = tsp_tag_entry_t'(row[w*TAG_CODE_W +: TAG_ENTRY_W]);
-      if (e.valid && e.tag == line_tag(line)) return w;
+      if (e.valid && e.tag == line_tag(line)) begin
+        way = w;
+        break;
+      end
     end
-    return -1;
-  endfunction
+  endtask
 
   // flips bits of one way's code word (entry and check bits)
-  function void flip_tag(tsp_line_t line, int unsigned way, int unsigned bit_a, int bit_b = -1);
-    tsp_ram_access ram;
+  task automatic flip_tag(tsp_line_t line, int unsigned way, int unsigned bit_a, int bit_b = -1);
     tsp_ram_word_t row;
     tsp_set_t set;
+    string path;
     set = line_set(line);
-    ram = tag_ram[line_slice(line)][line_bank(line)];
-    row = ram.peek(set_row(set));
+    path = tag_ram[line_slice(line)][line_bank(line)];
+    peek(path, set_row(set), row);
     row[way*TAG_CODE_W + bit_a] = ~row[way*TAG_CODE_W + bit_a];
     if (bit_b >= 0) row[way*TAG_CODE_W + bit_b] = ~row[way*TAG_CODE_W + bit_b];
-    ram.poke(set_row(set), row);
-  endfunction
+    poke(path, set_row(set), row);
+  endtask
 
   // --------------------------------------------------------------------------
   // Data rows: the row of a line is found by its contents
   // --------------------------------------------------------------------------
-  function int find_data_row(tsp_line_t line, tsp_line_data_t data, tsp_poison_t poison);
-    tsp_ram_access ram;
-    ram = data_ram[line_slice(line)][line_bank(line)];
-    for (int unsigned r = 0; r < ram.depth(); r++) begin
+  task automatic find_data_row(tsp_line_t line, tsp_line_data_t data, tsp_poison_t poison, output int found);
+    string path;
+    path = data_ram[line_slice(line)][line_bank(line)];
+    found = -1;
+    for (int unsigned r = 0; r < data_depth; r++) begin
       tsp_ram_word_t row;
       bit match;
-      row = ram.peek(r);
+      peek(path, r, row);
       match = 1'b1;
       for (int w = 0; w < WORDS_PER_LINE && match; w++)
         if (!poison[w] && row[w*DATA_CODE_W +: WORD_BITS] !== data[w*WORD_BITS +: WORD_BITS]) match = 1'b0;
-      if (match) return int'(r);
+      if (match) begin
+        found = int'(r);
+        break;
+      end
     end
-    return -1;
-  endfunction
+  endtask
 
-  function void flip_data(tsp_line_t line, int unsigned row_index, int unsigned word, int unsigned bit_a,
-                          int bit_b = -1);
-    tsp_ram_access ram;
+  task automatic flip_data(tsp_line_t line, int unsigned row_index, int unsigned word, int unsigned bit_a,
+                           int bit_b = -1);
     tsp_ram_word_t row;
-    ram = data_ram[line_slice(line)][line_bank(line)];
-    row = ram.peek(row_index);
+    string path;
+    path = data_ram[line_slice(line)][line_bank(line)];
+    peek(path, row_index, row);
     row[word*DATA_CODE_W + bit_a] = ~row[word*DATA_CODE_W + bit_a];
     if (bit_b >= 0) row[word*DATA_CODE_W + bit_b] = ~row[word*DATA_CODE_W + bit_b];
-    ram.poke(row_index, row);
-  endfunction
+    poke(path, row_index, row);
+  endtask
 
   // --------------------------------------------------------------------------
   // Invariant: each physical line under at most one name in one set, and the
   // directory's sharers a superset of the L1 copies
   // --------------------------------------------------------------------------
-  function void check_invariants(tsp_l1_agent cores[NUM_CORES], tsp_pa_line_t lines[$]);
+  task automatic check_invariants(tsp_l1_agent cores[NUM_CORES], tsp_pa_line_t lines[$]);
+    row_cache.delete();
+    use_cache = 1'b1;
     foreach (lines[i]) begin
       int copies;
       tsp_core_vec_t holders;
@@ -149,15 +202,15 @@ class tsp_backdoor;
       copies = 0;
       holders = '0;
       sharers = '0;
-      for (int c = 0; c < NUM_COLORS; c += 1) begin
+      for (int c = 0; c < NUM_COLORS; c++) begin
         tsp_line_t name;
         int w;
         name = pa_to_line(lines[i], tsp_color_t'(c));
-        w = find_way(name);
+        find_way(name, w);
         if (w >= 0) begin
           tsp_tag_entry_t e;
           copies++;
-          e = tag_entry(line_slice(name), line_set(name), w);
+          tag_entry(line_slice(name), line_set(name), w, e);
           sharers = e.sharers;
           if (e.owner_valid) sharers[e.owner] = 1'b1;
         end
@@ -168,5 +221,7 @@ class tsp_backdoor;
       tsp_log::check((holders & ~sharers) == '0,
                      $sformatf("PA line %h held by cores %h, directory sharers %h", lines[i], holders, sharers));
     end
-  endfunction
+    use_cache = 1'b0;
+    row_cache.delete();
+  endtask
 endclass

@@ -2,33 +2,28 @@
 // tsp_tb_ram_probe.sv : backdoor into each RAM wrapper's contents
 // ============================================================================
 
-// Parameterized by the wrapper's shape, so that every shape gets its own
-// class and the upward reference resolves in every instance.
+// Requests are served by module-level code, because a class declared here
+// would reach one wrapper instance only in some simulators.
 module tsp_tb_ram_probe #(
   parameter int unsigned WIDTH = 1,
   parameter int unsigned DEPTH = 1
 );
-  class access extends tsp_tb_pkg::tsp_ram_access;
-    virtual function int unsigned width();
-      return WIDTH;
-    endfunction
-    virtual function int unsigned depth();
-      return DEPTH;
-    endfunction
-    virtual function tsp_tb_pkg::tsp_ram_word_t peek(int unsigned row);
-      return tsp_tb_pkg::tsp_ram_word_t'(tsp_ram_1p.mem_q[row]);
-    endfunction
-    virtual function void poke(int unsigned row, tsp_tb_pkg::tsp_ram_word_t value);
-      tsp_ram_1p.mem_q[row] = value;
-    endfunction
-  endclass
+  string path;
 
   initial begin
-    access handle;
-    string path;
-    handle = new();
+    tsp_tb_pkg::tsp_ram_shape_t shape;
     path = $sformatf("%m");
-    tsp_tb_pkg::ram_registry[path] = handle;
+    shape.width = WIDTH;
+    shape.depth = DEPTH;
+    tsp_tb_pkg::ram_registry[path] = shape;
+  end
+
+  always @(tsp_tb_pkg::ram_go) begin
+    if (tsp_tb_pkg::ram_req.path == path) begin
+      if (tsp_tb_pkg::ram_req.write) tsp_ram_1p.mem_q[tsp_tb_pkg::ram_req.row] = tsp_tb_pkg::ram_req.value;
+      tsp_tb_pkg::ram_rsp = tsp_tb_pkg::tsp_ram_word_t'(tsp_ram_1p.mem_q[tsp_tb_pkg::ram_req.row]);
+      ->tsp_tb_pkg::ram_done;
+    end
   end
 endmodule
 

@@ -539,14 +539,12 @@ package tsp_tests_pkg;
       env.wait_quiet();
     endtask
 
-    function int data_row(tsp_pa_line_t pa);
+    task data_row(tsp_pa_line_t pa, output int row);
       tsp_version_t v;
-      int row;
       v = env.chk.current(pa);
-      row = env.bd.find_data_row(env.model.name_of(pa), v.data, v.poison);
+      env.bd.find_data_row(env.model.name_of(pa), v.data, v.poison, row);
       tsp_log::check(row >= 0, $sformatf("data row of PA line %h not found in the array", pa));
-      return row;
-    endfunction
+    endtask
 
     task dma_read(tsp_pa_line_t pa, output tsp_dma_burst b);
       b = new();
@@ -590,8 +588,8 @@ package tsp_tests_pkg;
       // corrected data error
       pa = line_at(S, 0, 20, 1);
       make_resident(2, pa);
-      row = data_row(pa);
-      env.bd.flip_data(env.model.name_of(pa), row, 2, 5);
+      data_row(pa, row);
+      if (row >= 0) env.bd.flip_data(env.model.name_of(pa), row, 2, 5);
       env.model.add_fault(FAULT_DATA_CE, S, 2, 0, env.model.name_of(pa), 1'b0);
       env.core_op(2, CORE_LOAD, pa);
       env.wait_core(2);
@@ -602,8 +600,8 @@ package tsp_tests_pkg;
       // uncorrectable data word, then poison through writeback, memory and refill
       poisoned = line_at(S, 0, 21, 1);
       make_resident(3, poisoned);
-      row = data_row(poisoned);
-      env.bd.flip_data(env.model.name_of(poisoned), row, 5, 3, 9);
+      data_row(poisoned, row);
+      if (row >= 0) env.bd.flip_data(env.model.name_of(poisoned), row, 5, 3, 9);
       env.chk.poison_word(poisoned, 5);
       env.model.add_fault(FAULT_DATA_UE, S, 3, 0, env.model.name_of(poisoned), 1'b0);
       env.core_op(3, CORE_LOAD, poisoned);
@@ -640,7 +638,7 @@ package tsp_tests_pkg;
       // corrected tag error
       pa = line_at(S, 1, 22, 3);
       make_resident(6, pa);
-      way = env.bd.find_way(env.model.name_of(pa));
+      env.bd.find_way(env.model.name_of(pa), way);
       tsp_log::check(way >= 0, "way of a resident line not found in the tag array");
       if (way >= 0) env.bd.flip_tag(env.model.name_of(pa), way, 40);
       env.model.add_fault(FAULT_TAG_CE, S, 6, 0, env.model.name_of(pa), 1'b0);
@@ -653,7 +651,7 @@ package tsp_tests_pkg;
       // uncorrectable tag error: the way is lost and the request refused
       pa = line_at(S, 2, 23, 3);
       make_resident(7, pa);
-      way = env.bd.find_way(env.model.name_of(pa));
+      env.bd.find_way(env.model.name_of(pa), way);
       if (way >= 0) env.bd.flip_tag(env.model.name_of(pa), way, 40, 45);
       env.model.tag_ue_plan[u64_t'(S) * NUM_SETS + u64_t'(line_set(env.model.name_of(pa)))] = 1'b1;
       env.core_op(7, CORE_LOAD, pa);
@@ -671,16 +669,16 @@ package tsp_tests_pkg;
       env.apb.rd(16'h0018, ce_before);
       pa = line_at(S, 3, 24, 5);
       make_resident(8, pa);
-      row = data_row(pa);
-      env.bd.flip_data(env.model.name_of(pa), row, 0, 7);
+      data_row(pa, row);
+      if (row >= 0) env.bd.flip_data(env.model.name_of(pa), row, 0, 7);
       for (int i = 0; i < 20; i++) begin
         dma_read(pa, b);
         if (i < 16) env.model.add_fault(FAULT_DATA_CE, S, 0, 0, env.model.name_of(pa), 1'b0);
       end
       poisoned = line_at(S, 3, 25, 6);
       make_resident(9, poisoned);
-      row = data_row(poisoned);
-      env.bd.flip_data(env.model.name_of(poisoned), row, 7, 1, 2);
+      data_row(poisoned, row);
+      if (row >= 0) env.bd.flip_data(env.model.name_of(poisoned), row, 7, 1, 2);
       env.chk.poison_word(poisoned, 7);
       dma_read(poisoned, b);
       tsp_log::check(b.resp[0] == 2'b10 && b.ruser[0] == 8'h80, "uncorrectable word not returned with SLVERR and poison");
