@@ -155,10 +155,12 @@ module tb_slice;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "miss_hit";
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 400000;
+    trace = $test$plusargs("TRACE");
     slice_id = tsp_slice_id_t'($urandom_range(NUM_SLICES - 1));
     $display("test %s, slice %0d, %0d sets", test_name, slice_id, NUM_SETS);
 
     env_reset_state();
+    if ($test$plusargs("NO_MODEL")) use_model = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -183,6 +185,8 @@ module tb_slice;
       "reset_traffic":     test_reset_traffic();
       "tt_lookup":         test_tt_lookup();
       "random":            test_random();
+      "random_stress":     test_random_stress();
+      "random_rd_err":     test_random_stress(5);
       "measure":           test_measure();
       default: begin
         fail($sformatf("unknown test %s", test_name));

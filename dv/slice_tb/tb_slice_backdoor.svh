@@ -115,3 +115,33 @@
     if (bit_b >= 0) row[word*DATA_CODE_W+bit_b] = ~row[word*DATA_CODE_W+bit_b];
     data_ram_put(bank, row_index, row);
   endfunction
+
+  // ==========================================================================
+  // Directory against the L1 copies, at a quiet point
+  // ==========================================================================
+
+  // sharers are a superset of the L1 copies and the owner is exact
+  function automatic void check_directory(tsp_line_t line);
+    tag_ram_row_t   row;
+    tsp_tag_entry_t entry;
+    int             way = tag_find_way(line);
+    tsp_core_vec_t  copies = '0;
+    int             writer = -1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      l1_state_e state = l1_get(c, line);
+      if (state != L1_I) copies[c] = 1'b1;
+      if (state == L1_E || state == L1_M) writer = c;
+    end
+    if (way < 0) begin
+      check(copies == '0, $sformatf("line %h held by cores %h but not in the directory", line, copies));
+      return;
+    end
+    row   = tag_ram_get(line_bank(line), int'(set_row(line_set(line))));
+    entry = tsp_tag_entry_t'(row[way*TAG_CODE_W+:TAG_ENTRY_W]);
+    check((entry.sharers & copies) == copies,
+          $sformatf("line %h: directory sharers %h miss L1 copies %h", line, entry.sharers, copies));
+    check(entry.owner_valid == (writer >= 0) && (writer < 0 || entry.owner == tsp_core_id_t'(writer)),
+          $sformatf("line %h: directory owner %0b/%0d, L1 writer %0d", line, entry.owner_valid,
+                    entry.owner, writer));
+    check(!entry.busy, $sformatf("line %h: way still busy at a quiet point", line));
+  endfunction

@@ -8,6 +8,7 @@
 
   int     n_pass;
   int     n_fail;
+  bit     trace;
   int     watchdog_limit;
   bit     quiet;
 
@@ -36,6 +37,7 @@
   typedef struct {
     tsp_line_t line;
     bit        victim;
+    int        pending;
   } snoop_info_t;
 
   snoop_info_t snoop_info[tsp_snp_tag_t];
@@ -462,6 +464,10 @@
           model_sync();
           model_exp[key] = model.lookup(slice_id, req_msg, cyc);
         end
+        if (trace) $display("[%0d] REQ core %0d txn %0d %s line %h set %h%s", cyc, req_msg.src,
+                            req_msg.txn_id, req_msg.op.name(), req_msg.line, line_set(req_msg.line),
+                            use_model && txns.exists(key) ?
+                            $sformatf(" model %s hit %0b", model_exp[key].kind.name(), model_exp[key].hit) : "");
         last_progress = cyc;
         if (req_fifo.size() != 0) void'(req_fifo.pop_front());
       end
@@ -493,7 +499,7 @@
       model_checks++;
       check(model.match_snoop(slice_id, msg, victim, why),
             $sformatf("%s line %h targets %h: %s", msg.op.name(), msg.line, msg.target, why));
-      snoop_info[msg.snp_tag] = '{msg.line, victim};
+      snoop_info[msg.snp_tag] = '{msg.line, victim, $countones(msg.target)};
     end
     if (msg.op == DN_SNP_SHR) begin
       check($onehot(msg.target), $sformatf("SnpShr with targets %h", msg.target));
@@ -649,6 +655,8 @@
       if (dn_valid && !dn_was_stalled) dn_first_cyc = cyc;
       if (dn_valid && dn_ready) begin
         last_progress = cyc;
+        if (trace) $display("[%0d] DN %s target %h txn %0d grant %s line %h", cyc, dn_msg.op.name(),
+                            dn_msg.target, dn_msg.txn_id, dn_msg.grant.name(), dn_msg.line);
         if (dn_is_snoop(dn_msg.op)) on_snoop(dn_msg);
         else on_response(dn_msg);
       end
@@ -672,9 +680,19 @@
       if (srsp_valid) check(srsp_ready, "SRSP not accepted after initialization");
       if (srsp_valid && srsp_ready) begin
         last_progress = cyc;
-        if (use_model && srsp_msg.has_data && snoop_info.exists(srsp_msg.snp_tag)) begin
-          model.snoop_data(slice_id, snoop_info[srsp_msg.snp_tag].line,
-                           snoop_info[srsp_msg.snp_tag].victim);
+        if (use_model && snoop_info.exists(srsp_msg.snp_tag)) begin
+          if (srsp_msg.has_data) begin
+            model.snoop_data(slice_id, snoop_info[srsp_msg.snp_tag].line,
+                             snoop_info[srsp_msg.snp_tag].victim);
+          end
+          // the last answer to a back-invalidation retires the model's victim record
+          snoop_info[srsp_msg.snp_tag].pending--;
+          if (snoop_info[srsp_msg.snp_tag].pending == 0) begin
+            if (snoop_info[srsp_msg.snp_tag].victim) begin
+              model.victim_snoop_done(snoop_info[srsp_msg.snp_tag].line);
+            end
+            snoop_info.delete(srsp_msg.snp_tag);
+          end
         end
         if (srsp_q[srsp_msg.src].size() != 0) void'(srsp_q[srsp_msg.src].pop_front());
       end
@@ -723,6 +741,8 @@
               $sformatf("memory read of line %h of another slice", mem_rd.line));
         rd_id_busy[mem_rd.id] = 1'b1;
         mem_rd_log.push_back(mem_rd.line);
+        if (trace) $display("[%0d] MEM RD line %h%s", cyc, mem_rd.line,
+                            rd_err_once.exists(pa) ? " (error)" : "");
         if (use_model) begin
           model_checks++;
           check(model.mem_read(pa), $sformatf("memory read of line %h not expected by the model",
@@ -742,6 +762,7 @@
         check(!wr_id_busy[mem_wr.id], $sformatf("memory write reuses busy id %0d", mem_wr.id));
         if (chk_mem_wr_data) check_line_data("memory write", mem_wr.line, mem_wr.data, mem_wr.poison);
         wr_id_busy[mem_wr.id] = 1'b1;
+        if (trace) $display("[%0d] MEM WR line %h", cyc, mem_wr.line);
         if (use_model) begin
           model_checks++;
           check(model.mem_write(pa), $sformatf("memory write of line %h not expected by the model",
@@ -1080,6 +1101,11 @@
     if (use_model) begin
       tb_slice_pkg::tsp_log::cycle = cyc;
       model.final_checks();
+      foreach (model.exp_mem_wr[k]) begin
+        if (model.exp_mem_wr[k] != 0)
+          $display("reference model: %0d memory writes still expected for PA line %h",
+                   model.exp_mem_wr[k], k);
+      end
       n_pass += tb_slice_pkg::tsp_log::passed;
       n_fail += tb_slice_pkg::tsp_log::failed;
       $display("reference model: %0d comparisons at the ports, %0d end checks failed", model_checks,

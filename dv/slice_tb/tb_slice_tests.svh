@@ -946,6 +946,9 @@
   tsp_line_t pool[$];
   bit        traffic_on;
   int        traffic_epoch;
+  int        max_out = 3;
+  int        rd_err_pct;
+  int        rd_err_planned;
 
   function automatic void build_pool();
     tsp_set_t crowded = random_set();
@@ -963,7 +966,7 @@
       int        r;
       if (!traffic_on || epoch != traffic_epoch) return;
       repeat ($urandom_range(4)) @(posedge clk);
-      while (core_out[core] >= 3 && traffic_on && epoch == traffic_epoch) @(posedge clk);
+      while (core_out[core] >= max_out && traffic_on && epoch == traffic_epoch) @(posedge clk);
       if (!traffic_on || epoch != traffic_epoch) return;
       tries = 0;
       do begin
@@ -972,6 +975,12 @@
       end while (core_pending(core, line) && tries < 20);
       if (core_pending(core, line)) continue;
       r = $urandom_range(99);
+      // memory read error planned for this line's next miss
+      if (rd_err_pct != 0 && $urandom_range(999) < rd_err_pct && !rd_err_once.exists(pa_of(line))) begin
+        rd_err_once[pa_of(line)] = 1'b1;
+        model.plan_read_error(pa_of(line));
+        rd_err_planned++;
+      end
       case (l1_get(core, line))
         L1_I: begin
           if (r < 5) send_free(core, REQ_TT_LOOKUP, line);
@@ -1056,9 +1065,69 @@
     run_random(ops);
     wait_traffic_done(watchdog_limit);
     traffic_on = 1'b0;
+    repeat (100) @(posedge clk);
+    foreach (pool[i]) check_directory(pool[i]);
     drain_and_read_back();
     $display("random: %0d stores, %0d errors, %0d retries", store_count, error_count, retry_count);
     check(error_count == 0, "Error responses in random traffic");
+  endtask
+
+  // two crowded sets, deep queues, long and varied memory latency, read errors
+  task automatic test_random_stress(int error_rate = 0);
+    int       ops;
+    tsp_set_t crowded[2];
+    int       rd_errors;
+    if (!$value$plusargs("OPS=%d", ops)) ops = 400;
+    quiet          = 1'b1;
+    dn_bp_pct      = 50;
+    req_gap_pct    = 10;
+    mem_rd_bp_pct  = 40;
+    mem_wr_bp_pct  = 40;
+    mem_lat_min    = 10;
+    mem_lat_max    = 200;
+    tt_bp_pct      = 40;
+    fault_bp_pct   = 30;
+    srsp_delay_max = 30;
+    max_out        = 8;
+    rd_err_pct     = error_rate;
+    crowded[0] = random_set();
+    crowded[1] = crowded[0] ^ tsp_set_t'(1);
+    pool.delete();
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < NUM_WAYS + 8; i++) pool.push_back(make_line(crowded[s], 4000 + 40 * s + i));
+    end
+    for (int i = 0; i < 8; i++) pool.push_back(make_line(pick_set(i + 30), 4100 + i));
+    run_random(ops);
+    wait_traffic_done(watchdog_limit);
+    traffic_on = 1'b0;
+    rd_err_pct = 0;
+    repeat (300) @(posedge clk);
+    foreach (pool[i]) check_directory(pool[i]);
+    // reads still planned to fail are spent before the read back
+    foreach (pool[i]) begin
+      if (rd_err_once.exists(pa_of(pool[i]))) begin
+        tsp_dn_msg_t rsp;
+        int          core = 15;
+        if (l1_get(core, pool[i]) == L1_I && !core_pending(core, pool[i])) begin
+          do_req(core, REQ_RD_SHARED, pool[i], rsp);
+          if (rsp.op == DN_DATA && l1_get(core, pool[i]) == L1_E) do_req(core, REQ_EVICT, pool[i], rsp);
+          else core_drop_shared(core, pool[i]);
+        end
+      end
+    end
+    drain_and_read_back();
+    rd_errors = 0;
+    for (int i = fault_q.size() - 1; i >= 0; i--) begin
+      if (fault_q[i].rec.kind == FAULT_MEM_RD_ERR) begin
+        rd_errors++;
+        fault_q.delete(i);
+      end
+    end
+    $display("random_stress: %0d stores, %0d read errors planned, %0d records, %0d Error responses, %0d retries",
+             store_count, rd_err_planned, rd_errors, error_count, retry_count);
+    check(rd_errors == rd_err_planned - rd_err_once.size(),
+          $sformatf("%0d MEM_RD_ERR records for %0d failed reads", rd_errors,
+                    rd_err_planned - rd_err_once.size()));
   endtask
 
   // ==========================================================================
@@ -1093,10 +1162,12 @@
       @(posedge clk);
       while (init_done !== 1'b1) @(posedge clk);
       first_cycle = cyc;
+      while (txns[txn_key(round, id)].accept_cyc < 0) @(posedge clk);
+      check(txns[txn_key(round, id)].accept_cyc == first_cycle,
+            $sformatf("request waiting through initialization accepted in cycle %0d, first cycle %0d",
+                      txns[txn_key(round, id)].accept_cyc, first_cycle));
       wait_rsp(round, id, rsp);
       expect_rsp(rsp, DN_DATA, GRANT_E, "request in the first cycle after initialization");
-      note($sformatf("first request accepted in cycle %0d, initialization ended in cycle %0d",
-                     first_cycle, first_cycle));
     end
     run_random(60);
     wait_traffic_done(watchdog_limit);
@@ -1206,5 +1277,28 @@
     check(rate >= 0.9, $sformatf("%.3f lookups per cycle, target 0.9", rate));
     check(mem_rd_log.size() == Lines, $sformatf("%0d memory reads, expected %0d", mem_rd_log.size(),
                                                 Lines));
+    wait_idle();
+
+    // read hits that must snoop an owner, reported only (the core answers in one cycle)
+    srsp_delay_max = 1;
+    lat_sum = 0;
+    lat_max = 0;
+    for (int i = 0; i < 16; i++) begin
+      tsp_line_t   line = lines[i * 11 % Lines];
+      tsp_txn_id_t id;
+      for (int c = 0; c < NUM_CORES; c++) core_drop_shared(c, line);
+      do_req(0, REQ_RD_UNIQUE, line, rsp);
+      repeat (10) @(posedge clk);
+      id = send_req(1, REQ_RD_SHARED, line);
+      while (!txns[txn_key(1, id)].done) @(posedge clk);
+      lat_sum += txns[txn_key(1, id)].dn_cyc - txns[txn_key(1, id)].accept_cyc;
+      if (txns[txn_key(1, id)].dn_cyc - txns[txn_key(1, id)].accept_cyc > lat_max)
+        lat_max = txns[txn_key(1, id)].dn_cyc - txns[txn_key(1, id)].accept_cyc;
+      wait_rsp(1, id, rsp);
+      check(rsp.op == DN_DATA && rsp.grant == GRANT_S, "snooping read hit granted S");
+      repeat (10) @(posedge clk);
+    end
+    $display("measure: snooping read hit, first-data latency mean %.2f max %0d cycles (no target)",
+             real'(lat_sum) / 16.0, lat_max);
     wait_idle();
   endtask
