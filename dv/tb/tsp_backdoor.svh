@@ -34,7 +34,7 @@ class tsp_backdoor;
 
   // first bracketed index after the design instance, and the bank index
   local function bit parse(string path, output int unsigned slice, output int unsigned bank);
-    int open_at;
+    bit banked;
     int n;
     string digits;
     slice = 0;
@@ -45,11 +45,14 @@ class tsp_backdoor;
         digits = "";
         for (int j = i + 1; j < path.len() && path[j] != "]"; j++) digits = {digits, string'(path[j])};
         if (n == 0) slice = digits.atoi();
-        if (i >= 6 && path.substr(i - 6, i - 1) == "u_bank") bank = digits.atoi();
+        if (i >= 6 && path.substr(i - 6, i - 1) == "u_bank") begin
+          bank = digits.atoi();
+          banked = 1'b1;
+        end
         n++;
       end
     end
-    return n >= 2;
+    return n >= 2 && banked;
   endfunction
 
   function void build();

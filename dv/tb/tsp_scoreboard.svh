@@ -34,6 +34,8 @@ class tsp_scoreboard;
   longint unsigned victim_snoops;
   longint unsigned exact_responses;
   longint unsigned snoop_data;
+  longint unsigned upgrade_as_unique;
+  longint unsigned stale_writebacks;
 
   // --------------------------------------------------------------------------
   // Functional coverage
@@ -185,6 +187,7 @@ class tsp_scoreboard;
                               e.pa, e.hit ? "hit" : "miss", msg.op.name(), msg.grant.name(), want));
     else tsp_log::passed++;
     if (e.exact) exact_responses++;
+    if (e.op == REQ_UPGRADE && msg.op == DN_DATA) upgrade_as_unique++;
 
     if (measure && msg.op == DN_DATA && e.exact) begin
       int unsigned lat;

@@ -45,8 +45,8 @@ package tsp_tests_pkg;
       end
       tsp_log::info($sformatf("%0d data checks, %0d stores, %0d DN responses (%0d checked exactly against the model)",
                               env.chk.checked_loads, env.chk.store_count, env.sb.responses, env.sb.exact_responses));
-      tsp_log::info($sformatf("%0d snoops (%0d back-invalidations), %0d snoop responses with data",
-                              env.sb.snoops_seen, env.sb.victim_snoops, env.sb.snoop_data));
+      tsp_log::info($sformatf("%0d snoops (%0d back-invalidations), %0d snoop responses with data, %0d Upgrades served as RdUnique",
+                              env.sb.snoops_seen, env.sb.victim_snoops, env.sb.snoop_data, env.sb.upgrade_as_unique));
     endtask
 
     task invariants();
