@@ -46,6 +46,50 @@ package tsp_io_pkg;
     logic                   bad;
   } tsp_io_burst_t;
 
+  // ==========================================================================
+  // Burst checks
+  // ==========================================================================
+
+  function automatic logic burst_bad(logic [PAGE_OFFSET_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
+                                     logic [AXI_SIZE_W-1:0] size, logic [AXI_BURST_W-1:0] burst);
+    logic [AXI_LEN_W:0] end_line;
+    end_line = (AXI_LEN_W + 1)'(addr[PAGE_OFFSET_W-1:LINE_OFFSET_W]) + (AXI_LEN_W + 1)'(len);
+    return (size != AXI_SIZE_LINE) || (burst != AXI_BURST_INCR) ||
+           (addr[LINE_OFFSET_W-1:0] != '0) || (end_line >= (AXI_LEN_W + 1)'(LINES_PER_PAGE));
+  endfunction
+
+  function automatic tsp_io_burst_t make_burst(logic [IO_AXI_ID_W-1:0] id, tsp_pa_line_t addr,
+                                               logic [AXI_LEN_W-1:0] len,
+                                               logic [IO_AXI_USER_W-1:0] user, logic bad);
+    tsp_io_burst_t burst;
+    burst.id    = id;
+    burst.page  = addr[PA_LINE_W-1:LINE_IN_PAGE_W];
+    burst.first = addr[LINE_IN_PAGE_W-1:0];
+    burst.len   = len;
+    burst.part  = tsp_part_t'(user);
+    burst.bad   = bad;
+    return burst;
+  endfunction
+
+  function automatic tsp_fault_t burst_fault(tsp_pa_line_t addr, logic [IO_AXI_USER_W-1:0] user);
+    tsp_fault_t rec;
+    rec.kind    = FAULT_IO_BURST;
+    rec.unit    = (SLICE_W + 1)'(FAULT_SRC_IO);
+    rec.from_io = 1'b1;
+    rec.core    = '0;
+    rec.part    = tsp_part_t'(user);
+    rec.line    = pa_to_line(addr, addr[COLOR_LSB-LINE_OFFSET_W+:COLOR_W]);
+    return rec;
+  endfunction
+
+  // a good burst stays in its page, so the line index never wraps
+  function automatic tsp_pa_line_t beat_pa(tsp_pa_page_t page, tsp_io_line_idx_t first,
+                                           tsp_io_line_idx_t beat);
+    tsp_io_line_idx_t line;
+    line = first + beat;
+    return {page, line};
+  endfunction
+
   typedef enum logic [1:0] {
     LOOKUP_NEED    = 2'd0,
     LOOKUP_PENDING = 2'd1,

@@ -1,0 +1,367 @@
+// ============================================================================
+// tsp_io_rd_path.sv : I/O read bursts, line request slots and R channel
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_io_rd_path
+  import tsp_pkg::*;
+  import tsp_io_pkg::*;
+(
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic init_done_i,
+
+    // AR channel
+    input  logic                        s_axi_arvalid_i,
+    output logic                        s_axi_arready_o,
+    input  logic    [  IO_AXI_ID_W-1:0] s_axi_arid_i,
+    input  tsp_pa_t                     s_axi_araddr_i,
+    input  logic    [    AXI_LEN_W-1:0] s_axi_arlen_i,
+    input  logic    [   AXI_SIZE_W-1:0] s_axi_arsize_i,
+    input  logic    [  AXI_BURST_W-1:0] s_axi_arburst_i,
+    input  logic    [IO_AXI_USER_W-1:0] s_axi_aruser_i,
+
+    // unsupported burst record
+    output logic       fault_valid_o,
+    input  logic       fault_take_i,
+    output tsp_fault_t fault_o,
+
+    // page lookup
+    output logic              lookup_want_o,
+    output tsp_io_burst_idx_t lookup_idx_o,
+    output tsp_pa_page_t      lookup_page_o,
+    input  logic              lookup_take_i,
+    input  logic              answer_valid_i,
+    input  tsp_io_burst_idx_t answer_idx_i,
+    input  logic              answer_moving_i,
+    input  tsp_color_t        answer_color_i,
+
+    // same-line check
+    output tsp_pa_line_t                   cand_pa_o,
+    input  logic                           line_busy_i,
+    output tsp_io_slot_e [IO_RD_SLOTS-1:0] slot_state_o,
+    output tsp_line_t    [IO_RD_SLOTS-1:0] slot_name_o,
+
+    // line request
+    output logic         out_valid_o,
+    output tsp_io_slot_t out_slot_o,
+    output tsp_line_t    out_name_o,
+    output tsp_part_t    out_part_o,
+    input  logic         out_fire_i,
+
+    // slice responses to read slots
+    input logic           rsp_valid_i,
+    input tsp_io_slot_t   rsp_slot_i,
+    input logic           rsp_retry_i,
+    input logic           rsp_err_i,
+    input tsp_poison_t    rsp_poison_i,
+    input tsp_line_data_t rsp_data_i,
+
+    // R channel
+    output logic                          s_axi_rvalid_o,
+    input  logic                          s_axi_rready_i,
+    output logic        [IO_AXI_ID_W-1:0] s_axi_rid_o,
+    output logic        [ AXI_DATA_W-1:0] s_axi_rdata_o,
+    output logic        [ AXI_RESP_W-1:0] s_axi_rresp_o,
+    output logic                          s_axi_rlast_o,
+    output tsp_poison_t                   s_axi_ruser_o
+);
+
+  localparam int unsigned SLOT_PTR_W = IO_SLOT_W + 1;
+  localparam logic [SLOT_PTR_W-1:0] SLOTS_CNT = SLOT_PTR_W'(IO_RD_SLOTS);
+
+  // ==========================================================================
+  // Address acceptance
+  // ==========================================================================
+
+  logic          addr_bad;
+  logic          addr_fire;
+  logic          full;
+  logic          hold_valid_q;
+  tsp_fault_t    hold_q;
+  tsp_io_burst_t alloc_burst;
+
+  assign addr_bad = burst_bad(
+      s_axi_araddr_i[PAGE_OFFSET_W-1:0], s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i
+  );
+  assign s_axi_arready_o = init_done_i && !full && !hold_valid_q;
+  assign addr_fire = s_axi_arvalid_i && s_axi_arready_o;
+  assign alloc_burst = make_burst(
+      s_axi_arid_i, s_axi_araddr_i[PA_W-1:LINE_OFFSET_W], s_axi_arlen_i, s_axi_aruser_i, addr_bad
+  );
+
+  // record of a bad burst, held until the fault port takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else begin
+      if (addr_fire && addr_bad) begin
+        hold_valid_q <= 1'b1;
+      end else if (fault_take_i) begin
+        hold_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (addr_fire && addr_bad) begin
+      hold_q <= burst_fault(s_axi_araddr_i[PA_W-1:LINE_OFFSET_W], s_axi_aruser_i);
+    end
+  end
+
+  assign fault_valid_o = hold_valid_q;
+  assign fault_o       = hold_q;
+
+  // ==========================================================================
+  // Burst table
+  // ==========================================================================
+
+  logic          head_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the split side does not need the ID
+  tsp_io_burst_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tsp_color_t    head_color;
+  logic          split_pop;
+  logic          resp_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the response side needs only id, len and bad
+  tsp_io_burst_t resp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          resp_split_done;
+  logic          resp_pop;
+
+  tsp_io_burst_q u_bursts (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_i          (addr_fire),
+      .alloc_burst_i    (alloc_burst),
+      .full_o           (full),
+      .lookup_want_o    (lookup_want_o),
+      .lookup_idx_o     (lookup_idx_o),
+      .lookup_page_o    (lookup_page_o),
+      .lookup_take_i    (lookup_take_i),
+      .answer_valid_i   (answer_valid_i),
+      .answer_idx_i     (answer_idx_i),
+      .answer_moving_i  (answer_moving_i),
+      .answer_color_i   (answer_color_i),
+      .split_valid_o    (head_valid),
+      .split_burst_o    (head),
+      .split_color_o    (head_color),
+      .split_pop_i      (split_pop),
+      .resp_valid_o     (resp_valid),
+      .resp_burst_o     (resp),
+      .resp_split_done_o(resp_split_done),
+      .resp_pop_i       (resp_pop)
+  );
+
+  // ==========================================================================
+  // Line request slots
+  // ==========================================================================
+
+  tsp_io_slot_e   [IO_RD_SLOTS-1:0] state_q;
+  tsp_line_t      [IO_RD_SLOTS-1:0] name_q;
+  tsp_part_t      [IO_RD_SLOTS-1:0] part_q;
+  logic           [IO_RD_SLOTS-1:0] err_q;
+  tsp_poison_t    [IO_RD_SLOTS-1:0] poison_q;
+  // A response and an R beat can meet in one cycle, which a one-port RAM
+  // cannot serve, so the line buffer is packed and built as flops.
+  tsp_line_data_t [IO_RD_SLOTS-1:0] data_q;
+  logic           [ SLOT_PTR_W-1:0] alloc_q;
+  logic           [ SLOT_PTR_W-1:0] retire_q;
+
+  tsp_io_slot_t                     alloc_slot;
+  tsp_io_slot_t                     retire_slot;
+  logic                             slot_free;
+
+  assign alloc_slot   = alloc_q[IO_SLOT_W-1:0];
+  assign retire_slot  = retire_q[IO_SLOT_W-1:0];
+  assign slot_free    = (SLOT_PTR_W'(alloc_q - retire_q) < SLOTS_CNT);
+  assign slot_state_o = state_q;
+  assign slot_name_o  = name_q;
+
+  // ==========================================================================
+  // Line candidate
+  // ==========================================================================
+
+  logic         [AXI_LEN_W-1:0] beat_q;
+  tsp_pa_line_t                 cand_pa;
+  logic                         cand_last;
+  logic                         cand_valid;
+
+  assign cand_pa    = beat_pa(head.page, head.first, beat_q[LINE_IN_PAGE_W-1:0]);
+  assign cand_last  = (beat_q == head.len);
+  assign cand_valid = head_valid && !head.bad;
+  assign cand_pa_o  = cand_pa;
+
+  // ==========================================================================
+  // Resend choice
+  // ==========================================================================
+
+  logic         resend_any;
+  tsp_io_slot_t resend_slot;
+
+  always_comb begin
+    resend_any  = 1'b0;
+    resend_slot = '0;
+    for (int i = IO_RD_SLOTS - 1; i >= 0; i--) begin
+      if (state_q[i] == SLOT_RESEND) begin
+        resend_any  = 1'b1;
+        resend_slot = tsp_io_slot_t'(i);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output stage
+  // ==========================================================================
+
+  logic         out_valid_q;
+  tsp_io_slot_t out_slot_q;
+  logic         out_free;
+  logic         load_resend;
+  logic         load_new;
+
+  assign out_free    = !out_valid_q || out_fire_i;
+  assign load_resend = out_free && resend_any;
+  assign load_new    = out_free && !resend_any && cand_valid && slot_free && !line_busy_i;
+  assign split_pop   = (head_valid && head.bad) || (load_new && cand_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_slot_q  <= '0;
+      beat_q      <= '0;
+    end else begin
+      if (load_resend) begin
+        out_valid_q <= 1'b1;
+        out_slot_q  <= resend_slot;
+      end else if (load_new) begin
+        out_valid_q <= 1'b1;
+        out_slot_q  <= alloc_slot;
+      end else if (out_fire_i) begin
+        out_valid_q <= 1'b0;
+      end
+      if (load_new) begin
+        beat_q <= cand_last ? '0 : beat_q + 1'b1;
+      end
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_slot_o  = out_slot_q;
+  assign out_name_o  = name_q[out_slot_q];
+  assign out_part_o  = part_q[out_slot_q];
+
+  // ==========================================================================
+  // R channel
+  // ==========================================================================
+
+  logic [AXI_LEN_W-1:0] r_beat_q;
+  logic                 r_last;
+  logic                 r_ready_beat;
+  logic                 r_load;
+  logic                 r_retire;
+  logic                 rvalid_q;
+
+  assign r_last = (r_beat_q == resp.len);
+  assign r_ready_beat = resp.bad ? resp_split_done : (state_q[retire_slot] == SLOT_DONE);
+  assign r_load = resp_valid && r_ready_beat && (!rvalid_q || s_axi_rready_i);
+  assign r_retire = r_load && !resp.bad;
+  assign resp_pop = r_load && r_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rvalid_q <= 1'b0;
+      r_beat_q <= '0;
+    end else begin
+      if (r_load) begin
+        rvalid_q <= 1'b1;
+        r_beat_q <= r_last ? '0 : r_beat_q + 1'b1;
+      end else if (s_axi_rready_i) begin
+        rvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_load) begin
+      s_axi_rid_o   <= resp.id;
+      s_axi_rlast_o <= r_last;
+      if (resp.bad) begin
+        s_axi_rdata_o <= '0;
+        s_axi_ruser_o <= '0;
+        s_axi_rresp_o <= AXI_RESP_SLVERR;
+      end else begin
+        s_axi_rdata_o <= data_q[retire_slot];
+        s_axi_ruser_o <= poison_q[retire_slot];
+        s_axi_rresp_o <= (err_q[retire_slot] || (|poison_q[retire_slot])) ?
+            AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end
+    end
+  end
+
+  assign s_axi_rvalid_o = rvalid_q;
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= '{default: SLOT_FREE};
+      err_q    <= '0;
+      alloc_q  <= '0;
+      retire_q <= '0;
+    end else begin
+      if (load_new) begin
+        state_q[alloc_slot] <= SLOT_SENT;
+        alloc_q             <= alloc_q + 1'b1;
+      end
+      if (load_resend) begin
+        state_q[resend_slot] <= SLOT_SENT;
+      end
+      if (r_retire) begin
+        state_q[retire_slot] <= SLOT_FREE;
+        retire_q             <= retire_q + 1'b1;
+      end
+      if (rsp_valid_i) begin
+        state_q[rsp_slot_i] <= rsp_retry_i ? SLOT_RESEND : SLOT_DONE;
+        err_q[rsp_slot_i]   <= rsp_err_i && !rsp_retry_i;
+      end
+    end
+  end
+
+  // denied or failed reads return zero data
+  always_ff @(posedge clk_i) begin
+    if (load_new) begin
+      name_q[alloc_slot] <= pa_to_line(cand_pa, head_color);
+      part_q[alloc_slot] <= head.part;
+    end
+    if (rsp_valid_i && !rsp_retry_i) begin
+      poison_q[rsp_slot_i] <= rsp_err_i ? '0 : rsp_poison_i;
+      data_q[rsp_slot_i]   <= rsp_err_i ? '0 : rsp_data_i;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSUME(
+      ArHandshake_M,
+      (s_axi_arvalid_i && !s_axi_arready_o) |=> (s_axi_arvalid_i && $stable
+      ({s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i, s_axi_aruser_i}
+          )))
+  `TSP_ASSERT(FaultTakeHeld_A, fault_take_i |-> fault_valid_o)
+
+  `TSP_ASSERT_HANDSHAKE(OutHandshake_A, out_valid_o, out_fire_i, {
+                        out_slot_o, out_name_o, out_part_o})
+  `TSP_ASSERT(RdSlotsInRange_A, SLOT_PTR_W'(alloc_q - retire_q) <= SLOTS_CNT)
+  `TSP_ASSERT(RdAllocFree_A, load_new |-> (state_q[alloc_slot] == SLOT_FREE))
+  `TSP_ASSERT(RdRspWhileSent_A, rsp_valid_i |-> (state_q[rsp_slot_i] == SLOT_SENT))
+  `TSP_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
+
+endmodule

@@ -1,0 +1,423 @@
+// ============================================================================
+// tsp_io_wr_path.sv : I/O write bursts, line request slots and B channel
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_io_wr_path
+  import tsp_pkg::*;
+  import tsp_io_pkg::*;
+(
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic init_done_i,
+
+    // AW channel
+    input  logic                        s_axi_awvalid_i,
+    output logic                        s_axi_awready_o,
+    input  logic    [  IO_AXI_ID_W-1:0] s_axi_awid_i,
+    input  tsp_pa_t                     s_axi_awaddr_i,
+    input  logic    [    AXI_LEN_W-1:0] s_axi_awlen_i,
+    input  logic    [   AXI_SIZE_W-1:0] s_axi_awsize_i,
+    input  logic    [  AXI_BURST_W-1:0] s_axi_awburst_i,
+    input  logic    [IO_AXI_USER_W-1:0] s_axi_awuser_i,
+
+    // unsupported burst record
+    output logic       fault_valid_o,
+    input  logic       fault_take_i,
+    output tsp_fault_t fault_o,
+
+    // page lookup
+    output logic              lookup_want_o,
+    output tsp_io_burst_idx_t lookup_idx_o,
+    output tsp_pa_page_t      lookup_page_o,
+    input  logic              lookup_take_i,
+    input  logic              answer_valid_i,
+    input  tsp_io_burst_idx_t answer_idx_i,
+    input  logic              answer_moving_i,
+    input  tsp_color_t        answer_color_i,
+
+    // same-line check
+    output tsp_pa_line_t                   cand_pa_o,
+    input  logic                           line_busy_i,
+    output logic                           load_new_o,
+    output tsp_io_slot_e [IO_WR_SLOTS-1:0] slot_state_o,
+    output tsp_line_t    [IO_WR_SLOTS-1:0] slot_name_o,
+
+    // W channel
+    input  logic                  s_axi_wvalid_i,
+    output logic                  s_axi_wready_o,
+    input  logic [AXI_DATA_W-1:0] s_axi_wdata_i,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb_i,
+    input  logic                  s_axi_wlast_i,
+
+    // line request
+    output logic           out_valid_o,
+    output tsp_io_slot_t   out_slot_o,
+    output tsp_line_t      out_name_o,
+    output tsp_part_t      out_part_o,
+    output tsp_byte_mask_t out_strb_o,
+    output tsp_line_data_t out_data_o,
+    input  logic           out_fire_i,
+
+    // slice responses to write slots
+    input logic         rsp_valid_i,
+    input tsp_io_slot_t rsp_slot_i,
+    input logic         rsp_retry_i,
+    input logic         rsp_err_i,
+
+    // B channel
+    output logic                   s_axi_bvalid_o,
+    input  logic                   s_axi_bready_i,
+    output logic [IO_AXI_ID_W-1:0] s_axi_bid_o,
+    output logic [ AXI_RESP_W-1:0] s_axi_bresp_o
+);
+
+  localparam int unsigned SLOT_PTR_W = IO_SLOT_W + 1;
+  localparam logic [SLOT_PTR_W-1:0] SLOTS_CNT = SLOT_PTR_W'(IO_WR_SLOTS);
+
+  // ==========================================================================
+  // Address acceptance
+  // ==========================================================================
+
+  logic          addr_bad;
+  logic          addr_fire;
+  logic          full;
+  logic          hold_valid_q;
+  tsp_fault_t    hold_q;
+  tsp_io_burst_t alloc_burst;
+
+  assign addr_bad = burst_bad(
+      s_axi_awaddr_i[PAGE_OFFSET_W-1:0], s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i
+  );
+  assign s_axi_awready_o = init_done_i && !full && !hold_valid_q;
+  assign addr_fire = s_axi_awvalid_i && s_axi_awready_o;
+  assign alloc_burst = make_burst(
+      s_axi_awid_i, s_axi_awaddr_i[PA_W-1:LINE_OFFSET_W], s_axi_awlen_i, s_axi_awuser_i, addr_bad
+  );
+
+  // record of a bad burst, held until the fault port takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else begin
+      if (addr_fire && addr_bad) begin
+        hold_valid_q <= 1'b1;
+      end else if (fault_take_i) begin
+        hold_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (addr_fire && addr_bad) begin
+      hold_q <= burst_fault(s_axi_awaddr_i[PA_W-1:LINE_OFFSET_W], s_axi_awuser_i);
+    end
+  end
+
+  assign fault_valid_o = hold_valid_q;
+  assign fault_o       = hold_q;
+
+  // ==========================================================================
+  // Burst table
+  // ==========================================================================
+
+  logic          head_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the split side does not need the ID
+  tsp_io_burst_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tsp_color_t    head_color;
+  logic          split_pop;
+  logic          resp_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the response side needs only id, len and bad
+  tsp_io_burst_t resp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          resp_split_done;
+  logic          resp_pop;
+
+  tsp_io_burst_q u_bursts (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_i          (addr_fire),
+      .alloc_burst_i    (alloc_burst),
+      .full_o           (full),
+      .lookup_want_o    (lookup_want_o),
+      .lookup_idx_o     (lookup_idx_o),
+      .lookup_page_o    (lookup_page_o),
+      .lookup_take_i    (lookup_take_i),
+      .answer_valid_i   (answer_valid_i),
+      .answer_idx_i     (answer_idx_i),
+      .answer_moving_i  (answer_moving_i),
+      .answer_color_i   (answer_color_i),
+      .split_valid_o    (head_valid),
+      .split_burst_o    (head),
+      .split_color_o    (head_color),
+      .split_pop_i      (split_pop),
+      .resp_valid_o     (resp_valid),
+      .resp_burst_o     (resp),
+      .resp_split_done_o(resp_split_done),
+      .resp_pop_i       (resp_pop)
+  );
+
+  // ==========================================================================
+  // Line request slots
+  // ==========================================================================
+
+  tsp_io_slot_e   [IO_WR_SLOTS-1:0] state_q;
+  tsp_line_t      [IO_WR_SLOTS-1:0] name_q;
+  tsp_part_t      [IO_WR_SLOTS-1:0] part_q;
+  logic           [IO_WR_SLOTS-1:0] err_q;
+  tsp_byte_mask_t [IO_WR_SLOTS-1:0] strb_q;
+  logic           [ SLOT_PTR_W-1:0] alloc_q;
+  logic           [ SLOT_PTR_W-1:0] retire_q;
+
+  tsp_io_slot_t                     alloc_slot;
+  tsp_io_slot_t                     retire_slot;
+  logic                             slot_free;
+
+  assign alloc_slot   = alloc_q[IO_SLOT_W-1:0];
+  assign retire_slot  = retire_q[IO_SLOT_W-1:0];
+  assign slot_free    = (SLOT_PTR_W'(alloc_q - retire_q) < SLOTS_CNT);
+  assign slot_state_o = state_q;
+  assign slot_name_o  = name_q;
+
+  // ==========================================================================
+  // Line candidate
+  // ==========================================================================
+
+  logic         [AXI_LEN_W-1:0] beat_q;
+  tsp_pa_line_t                 cand_pa;
+  logic                         cand_last;
+
+  assign cand_pa   = beat_pa(head.page, head.first, beat_q[LINE_IN_PAGE_W-1:0]);
+  assign cand_last = (beat_q == head.len);
+  assign cand_pa_o = cand_pa;
+
+  // ==========================================================================
+  // Resend choice
+  // ==========================================================================
+
+  logic         resend_any;
+  tsp_io_slot_t resend_slot;
+
+  always_comb begin
+    resend_any  = 1'b0;
+    resend_slot = '0;
+    for (int i = IO_WR_SLOTS - 1; i >= 0; i--) begin
+      if (state_q[i] == SLOT_RESEND) begin
+        resend_any  = 1'b1;
+        resend_slot = tsp_io_slot_t'(i);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output stage
+  // ==========================================================================
+
+  logic         out_valid_q;
+  tsp_io_slot_t out_slot_q;
+  logic         out_free;
+  logic         load_resend;
+  logic         load_new;
+  logic         w_fire;
+
+  assign out_free = !out_valid_q || out_fire_i;
+
+  // a W beat becomes a line request
+  assign s_axi_wready_o = head_valid &&
+                          (head.bad || (out_free && !resend_any && slot_free && !line_busy_i));
+  assign w_fire = s_axi_wvalid_i && s_axi_wready_o;
+  assign load_resend = out_free && resend_any;
+  assign load_new = w_fire && !head.bad;
+  assign split_pop = w_fire && cand_last;
+  assign load_new_o = load_new;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_slot_q  <= '0;
+      beat_q      <= '0;
+    end else begin
+      if (load_resend) begin
+        out_valid_q <= 1'b1;
+        out_slot_q  <= resend_slot;
+      end else if (load_new) begin
+        out_valid_q <= 1'b1;
+        out_slot_q  <= alloc_slot;
+      end else if (out_fire_i) begin
+        out_valid_q <= 1'b0;
+      end
+      if (w_fire) begin
+        beat_q <= cand_last ? '0 : beat_q + 1'b1;
+      end
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_slot_o  = out_slot_q;
+  assign out_name_o  = name_q[out_slot_q];
+  assign out_part_o  = part_q[out_slot_q];
+  assign out_strb_o  = strb_q[out_slot_q];
+
+  // ==========================================================================
+  // Write data
+  // ==========================================================================
+
+  // A new beat's data goes out from the bypass register while the RAM takes
+  // its write. Only a resend reads the RAM. A resend and a new beat never load
+  // in one cycle, and the RAM output holds until the next read, which waits
+  // for the port to free, so one port serves both.
+  logic           ram_req;
+  logic           ram_we;
+  tsp_io_slot_t   ram_addr;
+  tsp_line_data_t ram_rdata;
+  tsp_line_data_t out_data_q;
+  logic           out_resend_q;
+
+  assign ram_req  = load_new || load_resend;
+  assign ram_we   = load_new;
+  assign ram_addr = load_new ? alloc_slot : resend_slot;
+
+  tsp_ram_1p #(
+      .DEPTH(IO_WR_SLOTS),
+      .WIDTH(LINE_BITS)
+  ) u_data_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(s_axi_wdata_i),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_resend_q <= 1'b0;
+    end else begin
+      if (load_resend) begin
+        out_resend_q <= 1'b1;
+      end else if (load_new) begin
+        out_resend_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_new) begin
+      out_data_q <= s_axi_wdata_i;
+    end
+  end
+
+  assign out_data_o = out_resend_q ? ram_rdata : out_data_q;
+
+  // ==========================================================================
+  // B channel
+  // ==========================================================================
+
+  logic [AXI_LEN_W-1:0] b_beat_q;
+  logic                 b_err_q;
+  logic                 b_last;
+  logic                 b_out_free;
+  logic                 b_retire;
+  logic                 b_load;
+  logic                 bvalid_q;
+
+  assign b_last = (b_beat_q == resp.len);
+  assign b_out_free = !bvalid_q || s_axi_bready_i;
+  assign b_retire = resp_valid && !resp.bad && (state_q[retire_slot] == SLOT_DONE) &&
+                    (!b_last || b_out_free);
+  assign b_load = (b_retire && b_last) || (resp_valid && resp.bad && resp_split_done && b_out_free);
+  assign resp_pop = b_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bvalid_q <= 1'b0;
+      b_beat_q <= '0;
+      b_err_q  <= 1'b0;
+    end else begin
+      if (b_load) begin
+        bvalid_q <= 1'b1;
+      end else if (s_axi_bready_i) begin
+        bvalid_q <= 1'b0;
+      end
+      if (b_retire) begin
+        b_beat_q <= b_last ? '0 : b_beat_q + 1'b1;
+        b_err_q  <= b_last ? 1'b0 : (b_err_q || err_q[retire_slot]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_load) begin
+      s_axi_bid_o <= resp.id;
+      s_axi_bresp_o <= (resp.bad || b_err_q || err_q[retire_slot]) ?
+          AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    end
+  end
+
+  assign s_axi_bvalid_o = bvalid_q;
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= '{default: SLOT_FREE};
+      err_q    <= '0;
+      alloc_q  <= '0;
+      retire_q <= '0;
+    end else begin
+      if (load_new) begin
+        state_q[alloc_slot] <= SLOT_SENT;
+        alloc_q             <= alloc_q + 1'b1;
+      end
+      if (load_resend) begin
+        state_q[resend_slot] <= SLOT_SENT;
+      end
+      if (b_retire) begin
+        state_q[retire_slot] <= SLOT_FREE;
+        retire_q             <= retire_q + 1'b1;
+      end
+      if (rsp_valid_i) begin
+        state_q[rsp_slot_i] <= rsp_retry_i ? SLOT_RESEND : SLOT_DONE;
+        err_q[rsp_slot_i]   <= rsp_err_i && !rsp_retry_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_new) begin
+      name_q[alloc_slot] <= pa_to_line(cand_pa, head_color);
+      part_q[alloc_slot] <= head.part;
+      strb_q[alloc_slot] <= s_axi_wstrb_i;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSUME(
+      AwHandshake_M,
+      (s_axi_awvalid_i && !s_axi_awready_o) |=> (s_axi_awvalid_i && $stable
+      ({s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i, s_axi_awuser_i}
+          )))
+  `TSP_ASSERT(FaultTakeHeld_A, fault_take_i |-> fault_valid_o)
+
+  `TSP_ASSUME(WHandshake_M, (s_axi_wvalid_i && !s_axi_wready_o) |=> (s_axi_wvalid_i && $stable
+                            ({s_axi_wdata_i, s_axi_wstrb_i, s_axi_wlast_i})))
+  `TSP_ASSERT_HANDSHAKE(OutHandshake_A, out_valid_o, out_fire_i, {
+                        out_slot_o, out_name_o, out_part_o, out_strb_o, out_data_o})
+  `TSP_ASSERT(WrSlotsInRange_A, SLOT_PTR_W'(alloc_q - retire_q) <= SLOTS_CNT)
+  `TSP_ASSERT(WrAllocFree_A, load_new |-> (state_q[alloc_slot] == SLOT_FREE))
+  `TSP_ASSERT(WrRspWhileSent_A, rsp_valid_i |-> (state_q[rsp_slot_i] == SLOT_SENT))
+  `TSP_ASSERT(WlastMatches_A, (w_fire && head_valid) |-> (s_axi_wlast_i == cand_last))
+  `TSP_ASSERT(DataRamOnePort_A, !(load_new && load_resend))
+  `TSP_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
+
+endmodule
