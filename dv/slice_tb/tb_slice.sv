@@ -174,6 +174,7 @@ module tb_slice;
       "busy_victim":       test_busy_victim();
       "mshr_full":         test_mshr_full();
       "dirty_victim":      test_dirty_victim();
+      "wb_read_order":     test_wb_read_order();
       "io_partial_write":  test_io_partial_write();
       "wb_stream":         test_wb_stream();
       "victim_latency":    test_victim_latency();

@@ -485,6 +485,51 @@
   endtask
 
   // ==========================================================================
+  // Directed: a read of a line waits for its writeback's response
+  // ==========================================================================
+
+  task automatic test_wb_read_order();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      tsp_set_t    set = pick_set(b + 12);
+      tsp_line_t   lines[NUM_WAYS];
+      tsp_txn_id_t miss_id;
+      tsp_txn_id_t back_id;
+      tsp_dn_msg_t rsp;
+      int          wr_mark;
+      int          rd_mark;
+      longint      wr_done;
+
+      mem_lat_min = 40;
+      mem_lat_max = 60;
+      fill_dirty_set(set, 1400 + 32 * b, lines);
+
+      // the miss evicts way 0; the old line is asked for again at once
+      mem_lat_min = 300;
+      mem_lat_max = 320;
+      wr_mark = mem_wr_log.size();
+      rd_mark = mem_rd_log.size();
+      miss_id = send_req(1, REQ_RD_SHARED, make_line(set, 1420 + 32 * b));
+      while (writes_of(lines[0], wr_mark) == 0) @(posedge clk);
+      back_id = send_req(2, REQ_RD_SHARED, lines[0]);
+      wr_done = -1;
+      while (!txns[txn_key(2, back_id)].done) begin
+        @(posedge clk);
+        if (wr_done < 0 && !wr_pending.exists(pa_of(lines[0]))) wr_done = cyc;
+        if (reads_of(lines[0], rd_mark) != 0) begin
+          check(wr_done >= 0, "read of a line issued before its writeback's response");
+          break;
+        end
+      end
+      wait_rsp(2, back_id, rsp);
+      expect_rsp(rsp, DN_DATA, GRANT_E, "read of a line being written back");
+      wait_rsp(1, miss_id, rsp);
+      expect_rsp(rsp, DN_DATA, GRANT_E, "miss with dirty victim");
+      check(reads_of(lines[0], rd_mark) == 1, "line read once after its writeback");
+    end
+    wait_idle();
+  endtask
+
+  // ==========================================================================
   // Directed: partial I/O writes (read-modify-write) and I/O reads
   // ==========================================================================
 
