@@ -1,0 +1,23 @@
+[tasks]
+sets_full
+
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -I. --top tsp_slice_arb_props tsp_pkg.sv tsp_slice_pkg.sv tsp_fifo.sv tsp_rr_arb.sv tsp_slice_arb.sv tsp_slice_arb_props.sv
+prep -top tsp_slice_arb_props
+select -assert-count 2 t:$check r:FLAVOR=assert %i n:*Help* %d
+
+[files]
+rtl/include/tsp_assert.svh
+rtl/pkg/tsp_pkg.sv
+rtl/pkg/tsp_slice_pkg.sv
+rtl/common/tsp_fifo.sv
+rtl/common/tsp_rr_arb.sv
+rtl/slice/tsp_slice_arb.sv
+formal/tsp_slice_arb/tsp_slice_arb_props.sv

@@ -1,0 +1,159 @@
+// ============================================================================
+// tsp_slice_arb_props.sv : set busy rule of the slice arbiter
+// ============================================================================
+
+module tsp_slice_arb_props
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+(
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               cmp_valid_i,
+    input  tsp_slice_op_t                                      cmp_op_i,
+    input  logic                                               rq_valid_i,
+    input  tsp_slice_op_t                                      rq_op_i,
+    input  logic                                               in_valid_i,
+    input  tsp_slice_op_t                                      in_op_i,
+    input  logic                                               mig_valid_i,
+    input  tsp_slice_op_t                                      mig_op_i,
+    input  logic          [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0]   tag_wq_valid_i,
+    input  tsp_set_t      [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0]   tag_wq_set_i,
+    input  logic          [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0]   data_wq_valid_i,
+    input  tsp_set_t      [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0]   data_wq_set_i,
+    // seen by the testbench
+    output logic                                               issue_valid_o,
+    output tsp_slice_op_t                                      issue_op_o
+);
+
+  localparam int unsigned NUM_STAGES = 6;  // T1 T2 T3 D1 D2 E
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+
+  // Credits are left wide open: this proof is about sets only.
+  logic                                           cmp_ready;
+  logic                                           rq_ready;
+  logic                                           in_ready;
+  logic                                           mig_ready;
+  logic [$clog2(IO_RSP_FIFO_DEPTH+1)-1:0]         io_inflight;
+  logic [NUM_BANKS-1:0][ TAG_WQ_CNT_W-1:0]        tag_wq_count;
+  logic [NUM_BANKS-1:0][DATA_WQ_CNT_W-1:0]        data_wq_count;
+
+  assign tag_wq_count  = '0;
+  assign data_wq_count = '0;
+
+  tsp_slice_arb u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_i    (1'b1),
+      .cmp_valid_i    (cmp_valid_i),
+      .cmp_ready_o    (cmp_ready),
+      .cmp_op_i       (cmp_op_i),
+      .rq_valid_i     (rq_valid_i),
+      .rq_ready_o     (rq_ready),
+      .rq_op_i        (rq_op_i),
+      .in_valid_i     (in_valid_i),
+      .in_ready_o     (in_ready),
+      .in_op_i        (in_op_i),
+      .mig_valid_i    (mig_valid_i),
+      .mig_ready_o    (mig_ready),
+      .mig_op_i       (mig_op_i),
+      .tag_wq_count_i (tag_wq_count),
+      .tag_wq_valid_i (tag_wq_valid_i),
+      .tag_wq_set_i   (tag_wq_set_i),
+      .data_wq_count_i(data_wq_count),
+      .data_wq_valid_i(data_wq_valid_i),
+      .data_wq_set_i  (data_wq_set_i),
+      .egress_credit_i('1),
+      .io_rsp_free_i  ('1),
+      .mshr_free_i    ('1),
+      .wbb_free_i     ('1),
+      .replay_free_i  ('1),
+      .issue_valid_o  (issue_valid_o),
+      .issue_op_o     (issue_op_o),
+      .io_inflight_o  (io_inflight)
+  );
+
+  // ==========================================================================
+  // Sets in flight, rebuilt from the issue port
+  // ==========================================================================
+
+  logic     [NUM_STAGES-1:0] stage_valid_q;
+  tsp_set_t [NUM_STAGES-1:0] stage_set_q;
+  tsp_set_t                  issue_set;
+  logic                      set_in_flight;
+  logic                      set_queued;
+
+  assign issue_set = line_set(issue_op_o.line);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      stage_set_q   <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[NUM_STAGES-2:0], issue_valid_o};
+      stage_set_q   <= {stage_set_q[NUM_STAGES-2:0], issue_set};
+    end
+  end
+
+  always_comb begin
+    set_in_flight = 1'b0;
+    set_queued    = 1'b0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      set_in_flight |= stage_valid_q[s] && stage_set_q[s] == issue_set;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
+        set_queued |= tag_wq_valid_i[b][e] && tag_wq_set_i[b][e] == issue_set;
+      end
+      for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
+        set_queued |= data_wq_valid_i[b][e] && data_wq_set_i[b][e] == issue_set;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  AsmResetFirst: assume property (@(posedge clk_i) started_q || !rst_ni);
+
+  // ==========================================================================
+  // Properties, one-expression form for the proofs
+  // ==========================================================================
+
+  // no op issues to a set with an older op in T1..E or a queued write
+  NoIssueInFlight: assert property (@(posedge clk_i) !rst_ni || !issue_valid_o || !set_in_flight);
+  NoIssueQueued: assert property (@(posedge clk_i) !rst_ni || !issue_valid_o || !set_queued);
+`ifdef FORMAL
+  for (genvar s = 0; s < NUM_STAGES; s++) begin : g_help
+    HelpStage:
+    assert property (@(posedge clk_i) !rst_ni ||
+                     (u_dut.flight_q[s].valid == stage_valid_q[s] &&
+                      (!stage_valid_q[s] || u_dut.flight_q[s].set == stage_set_q[s])));
+  end
+`endif
+
+  // ==========================================================================
+  // Properties, concurrent form for simulation
+  // ==========================================================================
+
+`ifndef FORMAL
+  int unsigned fail_count[2];
+
+  NoIssueInFlight_A:
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_o |-> !set_in_flight)
+  else fail_count[0]++;
+  NoIssueQueued_A:
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_o |-> !set_queued)
+  else fail_count[1]++;
+`endif
+
+endmodule
