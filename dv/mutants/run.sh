@@ -3,6 +3,7 @@
 # run.sh : apply each mutant to a copy and run the test that should catch it
 # ============================================================================
 # usage: run.sh UNIT [UNIT ...]    runs the rows of those units
+# These are deliberate test bugs, applied only to copies under the build folder.
 # A mutant is killed when its test fails, by a check, an assertion or the
 # test's cycle watchdog. A build error or a wall-clock time-out is no kill.
 set -u
@@ -11,35 +12,40 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 work=${BUILD:-build}/mutants
-limit=${MUTANT_TIMEOUT:-600}
+limit=${MUTANT_TIMEOUT:-900}
+parallel=${MUTANT_JOBS:-4}
 units=" $* "
 
 [ -f "$table" ] || { echo "no mutant table"; exit 1; }
+rm -rf "$work"
 mkdir -p "$work"
 
-killed=0
-survived=0
-waived=0
-broken=0
+bench_top() {
+  awk -v b="$1" '$0 ~ "call bench,"b"," {split($0, f, ","); print f[4]}' dv/benches.mk
+}
 
-while IFS=$'\t' read -r id unit kind file line old new test; do
-  [ "$id" = id ] && continue
-  [[ $units == *" $unit "* ]] || continue
-
-  copy="$work/$id"
-  rm -rf "$copy"
+# one mutant: copy, apply, build, run; the verdict goes to $work/$id.result
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy="$work/$id"
+  local bench=${test%%:*}
+  local name=${test#*:}
+  local top
+  top=$(bench_top "$bench")
   mkdir -p "$copy"
   cp -r rtl dv Makefile tools "$copy"/
-  [ -d model ] && cp -r model "$copy"/
 
-  # the line must still hold the drawn text
-  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^[[:space:]]+//; s/[[:space:]]+$//')
-  if [ "$current" != "$old" ]; then
-    echo "$id: line $file:$line changed since the draw"
-    broken=$((broken + 1))
-    continue
+  # the drawn text must still stand, at its line or at exactly one other line
+  local at
+  at=$(awk -v n="$line" -v t="$old" '{ s = $0; gsub(/^[ \t]+|[ \t]+$/, "", s) }
+                                     s == t { hits[++k] = NR }
+                                     END { for (i = 1; i <= k; i++) if (hits[i] == n) { print n; exit }
+                                           if (k == 1) print hits[1] }' "$copy/$file")
+  if [ -z "$at" ]; then
+    echo "gone $file:$line no longer holds the drawn text" > "$work/$id.result"
+    return
   fi
-  python3 - "$copy/$file" "$line" "$old" "$new" <<'EOF'
+  python3 - "$copy/$file" "$at" "$old" "$new" <<'EOF'
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
@@ -47,40 +53,58 @@ lines[number - 1] = lines[number - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 EOF
 
-  bench=${test%%:*}
-  name=${test#*:}
-  if ! make -C "$copy" --no-print-directory BUILD=build "build/vl/$bench/V$(awk -v b="$bench" \
-      '$0 ~ "call bench,"b"," {split($0, f, ","); print f[4]}' dv/benches.mk)" > "$copy/build.log" 2>&1; then
-    echo "$id: does not build"
-    broken=$((broken + 1))
-    continue
+  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 "build/vl/$bench/V$top" \
+      > "$copy/build.log" 2>&1; then
+    echo "broken does not build" > "$work/$id.result"
+    return
   fi
-  top=$(awk -v b="$bench" '$0 ~ "call bench,"b"," {split($0, f, ","); print f[4]}' dv/benches.mk)
   timeout "$limit" "$copy/build/vl/$bench/V$top" +TEST="$name" +verilator+seed+1 \
     +verilator+rand+reset+2 > "$copy/run.log" 2>&1
-  rc=$?
+  local rc=$?
   if [ "$rc" -eq 124 ]; then
-    echo "$id: wall-clock time-out, not a kill"
-    result=survived
+    echo "survived wall-clock time-out, not a kill" > "$work/$id.result"
   elif [ "$rc" -ne 0 ] || grep -Eq '[0-9]+ passed, [1-9][0-9]* failed' "$copy/run.log"; then
-    result=killed
+    echo "killed by $test" > "$work/$id.result"
+    rm -rf "$copy/build"
   else
-    result=survived
+    echo "survived $test ($file:$at: $old -> $new)" > "$work/$id.result"
   fi
+}
 
-  if [ "$result" = killed ]; then
-    echo "$id killed by $test"
-    killed=$((killed + 1))
-  elif [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
-    echo "$id survived, waived: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
-    waived=$((waived + 1))
-  else
-    echo "$id SURVIVED $test ($file:$line: $old -> $new)"
-    survived=$((survived + 1))
-  fi
+ids=()
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  [ "$id" = id ] && continue
+  [[ $units == *" $unit "* ]] || continue
+  ids+=("$id")
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" &
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n
+  done
 done < "$table"
+wait
 
-echo "mutants: $killed passed, $survived failed"
+killed=0
+survived=0
+waived=0
+broken=0
+for id in "${ids[@]}"; do
+  result=$(cat "$work/$id.result" 2>/dev/null || echo "survived no result")
+  case "$result" in
+    killed*) killed=$((killed + 1)) ;;
+    gone*|broken*) broken=$((broken + 1)) ;;
+    *)
+      if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
+        result="waived: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
+        waived=$((waived + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
+  esac
+  echo "$id $result"
+done
+
 echo "mutants waived: $waived, not built or line gone: $broken"
+echo "mutants: $killed passed, $survived failed"
 [ "$waived" -le 2 ] || { echo "more than two waivers"; exit 1; }
 [ "$survived" -eq 0 ]
