@@ -1,0 +1,286 @@
+=====================================
+Transept-LLC Formal Property Proofs
+=====================================
+
+.. sectnum::
+
+Method
+======
+
+The units whose correctness rests on order, ownership or counting are proved with SymbiYosys at small sizes.
+Each unit has a property wrapper, ``formal/<unit>/<unit>_props.sv``, which instantiates the unit, drives its
+inputs from free variables and rebuilds the unit's expected state from its ports alone.
+The rebuilt state is a small reference model written from the interface rules (slots held, entries open,
+messages ahead of a tracked one), never from the unit's internals.
+Assumptions restrict the inputs to the interface rules: valid holds until ready with a stable payload, a
+response answers a request that was made, a slot is reused only after it was released.
+The first cycle of every trace is a reset, and later resets are allowed at any cycle.
+
+Properties are written twice in each wrapper.
+The proof form is an immediate or one-expression clocked ``assert property``, which is what the proof front end
+reads.
+The simulation form is a concurrent SVA with implication and ``disable iff``, counted by an action block.
+A random testbench beside each wrapper, ``<unit>_props_tb.sv``, runs the simulation form in the team simulator
+at the full package sizes, two seeds each, with resets in mid-traffic.
+It reports one line per property and fails a property that fired an error or whose trigger never occurred,
+and it ends with ``N passed, M failed``.
+The unit's own assertions run in the same simulation.
+
+Proofs that run by k-induction carry helper assertions (named ``Help*``) that tie the reference model to the
+unit's registers.
+They are proved together with the properties, so a wrong helper fails the proof.
+The front end silently drops an assertion that it cannot read, so every proof script counts the property
+assertions after elaboration and stops with an error if one is missing.
+
+The slot counts of the MSHRs, the writeback buffer and the replay queue are package constants.
+``make formal`` therefore derives copies of ``tsp_pkg`` and ``tsp_slice_pkg`` under the build folder with
+``NUM_MSHR``, ``NUM_WBB`` and ``NUM_REPLAY`` set to 4, and the proofs of those units read the copies.
+The make step fails if a constant is not found in the package.
+
+Running
+=======
+
+``make formal`` runs every task of every ``formal/*/*_props.sby`` file and every testbench.
+It prints one line per proof with its result, mode, depth and run time, one line per simulation run, and a
+closing ``N passed, M failed``.
+A proof passes only if SymbiYosys ends with PASS.
+A failed, erroneous, timed-out or undecided proof counts as failed, and so does a task that did not run.
+The file lists, tops and commands are given below.
+
+========================================  ==================================================================
+Item                                      Value
+========================================  ==================================================================
+Include                                   ``formal/formal.mk`` (needs ``team_sim_cmd`` from ``tools/tools.mk``)
+Proof runner                              ``formal/run_proof.sh SBY TASK PREFIX``
+Proof work folders                        ``build/formal/<unit>_props_<task>``
+Testbench file lists                      ``formal/<unit>/<unit>_props_tb.f``, top ``<unit>_props_tb``
+Random start state                        the unit module (``--two-state-module <unit>``)
+Parallel proofs                           ``FORMAL_JOBS`` (default: number of cores)
+Seeds                                     ``FORMAL_SEEDS`` (default: 1 2)
+========================================  ==================================================================
+
+Proofs
+======
+
+The times below were measured by ``make formal`` on an 8-core machine with all proofs running in parallel,
+3 minutes 27 seconds in all, so each proof shared the machine with the others.
+
+Slice egress FIFO
+-----------------
+
+The wrapper models the pipeline as a shift register of ``PIPE_STAGES`` stages that issues an op only while one
+more response fits the credit, which is the arbiter's rule, and lets the op respond or not at its last stage.
+``RSP_RESERVE`` is ``PIPE_STAGES + 2``, the same margin as the full configuration (6 stages, 8 reserved).
+One message, chosen freely as it enters, is tracked together with the number of messages ahead of it.
+The properties are listed below.
+
+=================  ==================================================================================
+Property           Meaning
+=================  ==================================================================================
+NoOverflow         the messages accepted never exceed ``DEPTH``
+CreditCovered      every response in flight has a free slot
+ValidWhenHeld      DN is valid exactly while a message is held
+InOrder            the tracked message is at the head when the messages ahead of it have left, with its
+                   op, target and the fields of its kind (transaction ID, grant, poison and data for
+                   responses, the color of a TT answer, the whole message for snoops)
+StillHeld          the tracked message stays inside until it leaves
+Snp/Tt/IngProgress with DN always ready, a side writer waits at most 12 cycles
+=================  ==================================================================================
+
+The tasks are given below.
+
+==============  ===============================  ========================================  ========
+Task            Size                             Mode and depth                            Time
+==============  ===============================  ========================================  ========
+order_d4        DEPTH 4, 1 stage, reserve 3      prove, k-induction, depth 3               154 s
+order_d6        DEPTH 6, 2 stages, reserve 4     prove, k-induction, depth 3               187 s
+progress_d4     DEPTH 4, 1 stage, reserve 3      prove, abc pdr, unbounded                  87 s
+==============  ===============================  ========================================  ========
+
+The bound is tight at this size: a wait of 12 cycles is reached.
+Left out: the full size (16 entries, 6 stages), which runs only in the testbench; progress while DN stalls;
+the bound at any size other than DEPTH 4.
+
+Replay queue
+------------
+
+The wrapper keeps, for every slot, whether it holds a request, whether the request is in the pipeline,
+whether its dependency has retired, its set, its error flag and which slots entered before it.
+The pipeline may finish an issued request or make it wait again at any later cycle, and a request that waits
+again keeps its line.
+The properties are listed below.
+
+==============  =====================================================================================
+Property        Meaning
+==============  =====================================================================================
+FreeSlotIsFree  a new request never takes a slot that holds one, so no request is lost
+FreeCountExact  the free count equals the number of empty slots
+IssueOnlyReady  only a woken request with no older request of its set held issues, and only once per wait
+ValidWhenReady  the output is valid exactly while such a request exists
+OldestFirst     no younger request issues while an older one is ready
+ContentKept     the issued op is the op that was queued, with the fetch error of its MSHR
+SetCheck        the set check hits exactly when a held request has the set
+==============  =====================================================================================
+
+The task is given below.
+
+==============  ===============================  ========================================  ========
+Task            Size                             Mode and depth                            Time
+==============  ===============================  ========================================  ========
+slots_n4        4 slots                          prove, k-induction, depth 3                94 s
+==============  ===============================  ========================================  ========
+
+IssueOnlyReady and ValidWhenReady together mean that a woken request is passed only by older requests.
+Left out: a bound in cycles, because an older request may wait and wake again without limit, and the
+arbiter decides when the queue is served; 16 slots, which run only in the testbench.
+
+Snoop engine
+------------
+
+Every MSHR and writeback entry is an owner that snoops again only after its previous completion.
+Each core that received a snoop answers it once, and at most one answer carries data.
+The properties are listed below.
+
+================  ===================================================================================
+Property          Meaning
+================  ===================================================================================
+SendOnce          a snoop leaves once, for an open entry, with the requested op, targets and line
+DoneAfterLastAck  a completion comes exactly two cycles after the last acknowledgement, and never
+                  otherwise
+DoneEntry         the completion names the entry whose last acknowledgement came in
+DoneOneOwner      the MSHR and writeback completions never come in one cycle
+DoneHasData       the completion has data exactly when an acknowledgement of the snoop had data
+================  ===================================================================================
+
+The task is given below.
+
+==============  ===============================  ========================================  ========
+Task            Size                             Mode and depth                            Time
+==============  ===============================  ========================================  ========
+acks_e8         4 MSHRs, 4 writeback entries     prove, k-induction, depth 3                96 s
+==============  ===============================  ========================================  ========
+
+Left out: the value of the returned data (only its presence is proved), and 16 target cores are kept, so the
+count width is that of the full design.
+
+Writeback buffer
+----------------
+
+The pipeline allocates a victim in T3 only if its line missed the T2 lookup one cycle earlier, and two
+allocations of one line never come in adjacent cycles, which the set busy rule ensures.
+Victim data, snoop completions and write responses come once each, for an entry that waits for them.
+The properties are listed below.
+
+===============  ======================================================================================
+Property         Meaning
+===============  ======================================================================================
+AllocFree        a new entry takes a free slot, at the earliest in the cycle its retirement is announced
+LookupFinds      the lookup hits every entry of the line that can still change memory
+LookupExact      a hit names a held entry of that line
+SnoopOnce        the back-invalidation leaves once per entry, with its targets and line
+WriteOnce        one memory write per dirty entry, after its snoops and its victim data
+RetireSettled    an entry retires once, after its snoops, its data and, if dirty, its write response
+OneEntryPerLine  no two entries of one line can change memory at the same time
+===============  ======================================================================================
+
+The task is given below.
+
+==============  ===============================  ========================================  ========
+Task            Size                             Mode and depth                            Time
+==============  ===============================  ========================================  ========
+lines_n4        4 entries                        prove, k-induction, depth 3                63 s
+==============  ===============================  ========================================  ========
+
+Left out: the written data and poison, the write error record and progress.
+The unit's own allocation assertion (``AllocUniqueLine_A``) counts entries that wait for their retire slot,
+which the lookup does not report.
+A bounded run of depth 14 reaches a second allocation of a line whose old entry still waits to retire, where
+that assertion fires, so the testbench keeps to the stricter rule; this is a known issue of the unit.
+
+Round-robin arbiter
+-------------------
+
+A requester keeps its request until it is taken, and a grant is taken only while one is given.
+The properties are listed below.
+
+==================  ===================================================================================
+Property            Meaning
+==================  ===================================================================================
+GrantOneHot         at most one grant
+GrantRequested      only requesters are granted
+GrantWhenRequested  a request gets a grant
+GrantIndex          the index names the granted requester
+Fair                a waiting requester is passed by at most N - 1 taken grants
+==================  ===================================================================================
+
+The tasks are given below.
+
+==============  ===============================  ========================================  ========
+Task            Size                             Mode and depth                            Time
+==============  ===============================  ========================================  ========
+fair_n3         N 3                              prove, abc pdr, unbounded                   6 s
+fair_n4         N 4                              prove, abc pdr, unbounded                   5 s
+==============  ===============================  ========================================  ========
+
+The bound is tight: a bound of N - 2 fails with a counterexample.
+Left out: fairness when a requester drops its request before it is taken.
+
+FIFO
+----
+
+One entry, chosen freely as it enters, is tracked with the number of entries ahead of it.
+The properties are listed below.
+
+=============  ==========================================================================================
+Property       Meaning
+=============  ==========================================================================================
+CountExact     the count equals entries pushed minus entries popped
+ReadyWhenRoom  the input is ready exactly while the FIFO is not full
+ValidWhenHeld  the output is valid exactly while an entry is held
+InOrder        the tracked entry is at the head, with its data, when the entries ahead of it have left
+StillHeld      the tracked entry stays inside until it leaves
+=============  ==========================================================================================
+
+The tasks are given below.
+
+==============  ===============================  ========================================  ========
+Task            Size                             Mode and depth                            Time
+==============  ===============================  ========================================  ========
+order_d2        DEPTH 2, 8-bit data              prove, abc pdr, unbounded                   6 s
+order_d3        DEPTH 3, 8-bit data              prove, abc pdr, unbounded                  10 s
+order_d4        DEPTH 4, 8-bit data              prove, abc pdr, unbounded                  26 s
+==============  ===============================  ========================================  ========
+
+Left out: data wider than 8 bits, which every bit of the storage handles alike.
+
+Slice arbiter set busy rule
+---------------------------
+
+The wrapper rebuilds the sets in T1..E from the issue port and takes the write queue contents as free inputs.
+Credits are left fully open, so only the set check limits issue.
+The properties are listed below.
+
+===============  ======================================================================================
+Property         Meaning
+===============  ======================================================================================
+NoIssueInFlight  no op issues to a set with an older op in T1..E
+NoIssueQueued    no op issues to a set with a tag or data write in a bank queue
+===============  ======================================================================================
+
+The task is given below.
+
+==============  ===============================  ========================================  ========
+Task            Size                             Mode and depth                            Time
+==============  ===============================  ========================================  ========
+sets_full       full package sizes               prove, k-induction, depth 2                33 s
+==============  ===============================  ========================================  ========
+
+Left out: the credit checks, the class order and which op is issued.
+
+Not proved
+==========
+
+The MSHRs, the pipeline stages, the arrays, the translation table, the memory master and the migration
+protocol have no property proofs here.
+Progress of the replay queue and of the writeback buffer is not proved, and no proof covers a unit at its
+full size except the slice arbiter's set rule.
