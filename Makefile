@@ -9,6 +9,7 @@ SLANG    ?= slang
 
 include tools/tools.mk
 include tools/synth.mk
+include formal/formal.mk
 -include model/model.mk
 
 RTL_INC  := -Irtl/include
