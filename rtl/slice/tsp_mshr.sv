@@ -61,8 +61,8 @@ module tsp_mshr
   logic            [NUM_MSHR-1:0] in_pipe_q;
   tsp_mshr_alloc_t [NUM_MSHR-1:0] entry_q;
   logic            [ MSHR_ID_W:0] free_count_q;
-  tsp_line_data_t                 data_q       [NUM_MSHR];
-  tsp_poison_t                    poison_q     [NUM_MSHR];
+  tsp_line_data_t  [NUM_MSHR-1:0] data_q;
+  tsp_poison_t     [NUM_MSHR-1:0] poison_q;
 
   // ==========================================================================
   // Free entry
@@ -275,15 +275,27 @@ module tsp_mshr
     end
   end
 
-  // fill buffer, not reset
-  always_ff @(posedge clk_i) begin
-    if (mem_rd_rsp_valid_i) begin
-      data_q[mem_rd_rsp_i.id]   <= mem_rd_rsp_i.data;
-      poison_q[mem_rd_rsp_i.id] <= mem_rd_rsp_i.poison;
+  // Fill buffer, not reset. It is kept in flops with a write enable per entry;
+  // a memory response and a snoop's data never name the same entry in one cycle.
+  logic [NUM_MSHR-1:0] fill_we;
+  logic [NUM_MSHR-1:0] snp_we;
+
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      fill_we[i] = mem_rd_rsp_valid_i && mem_rd_rsp_i.id == tsp_mshr_id_t'(i);
+      snp_we[i]  = snp_done_valid_i && snp_done_i.has_data && snp_done_i.id == tsp_mshr_id_t'(i);
     end
-    if (snp_done_valid_i && snp_done_i.has_data) begin
-      data_q[snp_done_i.id]   <= snp_done_i.data;
-      poison_q[snp_done_i.id] <= snp_done_i.poison;
+  end
+
+  for (genvar i = 0; i < NUM_MSHR; i++) begin : g_fill
+    always_ff @(posedge clk_i) begin
+      if (snp_we[i]) begin
+        data_q[i]   <= snp_done_i.data;
+        poison_q[i] <= snp_done_i.poison;
+      end else if (fill_we[i]) begin
+        data_q[i]   <= mem_rd_rsp_i.data;
+        poison_q[i] <= mem_rd_rsp_i.poison;
+      end
     end
   end
 
@@ -318,6 +330,7 @@ module tsp_mshr
   `TSP_ASSERT(NoAllocRetireSameEntry_A,
               alloc_valid_i && retire_valid_i |-> free_id_o != retire_id_i)
   `TSP_ASSERT(CmpReadyWithValid_A, cmp_ready_i |-> cmp_valid_o)
+  `TSP_ASSERT(OneFillWritePerEntry_A, (fill_we & snp_we) == '0)
   `TSP_ASSERT_HANDSHAKE(MemRd_A, mem_rd_valid_o, mem_rd_ready_i, mem_rd_o)
   `TSP_ASSERT_HANDSHAKE(Snoop_A, snp_valid_o, snp_ready_i, snp_o)
 

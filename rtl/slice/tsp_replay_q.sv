@@ -52,7 +52,7 @@ module tsp_replay_q
   logic           [NUM_REPLAY-1:0][NUM_REPLAY-1:0] older_q;
   logic           [NUM_REPLAY-1:0][NUM_REPLAY-1:0] older_same_q;
   logic           [ REPLAY_ID_W:0]                 free_count_q;
-  tsp_slice_op_t                                   op_q         [NUM_REPLAY];
+  tsp_slice_op_t  [NUM_REPLAY-1:0]                 op_q;
 
   logic                                            enq_new;
   logic                                            enq_again;
@@ -218,10 +218,12 @@ module tsp_replay_q
     end
   end
 
-  // payloads are not reset
-  always_ff @(posedge clk_i) begin
-    if (enq_valid_i) begin
-      op_q[enq_slot] <= enq_op_i;
+  // payloads are not reset; flops with a write enable per slot
+  for (genvar i = 0; i < NUM_REPLAY; i++) begin : g_payload
+    always_ff @(posedge clk_i) begin
+      if (enq_valid_i && enq_slot == tsp_replay_id_t'(i)) begin
+        op_q[i] <= enq_op_i;
+      end
     end
   end
 
