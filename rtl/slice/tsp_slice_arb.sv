@@ -212,15 +212,16 @@ module tsp_slice_arb
   assign use_replay = rq_valid_i;
   assign req_op = use_replay ? rq_op_i : in_op_i;
 
-  assign cmp_ok = init_done_i && cmp_valid_i && can_issue(
-      cmp_op_i.kind, cmp_op_i.dest, line_set(cmp_op_i.line), cmp_op_i.replay
-  );
-  assign req_ok = init_done_i && (rq_valid_i || in_valid_i) && can_issue(
-      req_op.kind, req_op.dest, line_set(req_op.line), req_op.replay
-  );
-  assign mig_ok = init_done_i && mig_valid_i && can_issue(
-      mig_op_i.kind, mig_op_i.dest, line_set(mig_op_i.line), mig_op_i.replay
-  );
+  // can_issue reads the flight and credit state directly, so its calls sit in
+  // a process that is sensitive to those reads.
+  always_comb begin
+    cmp_ok = init_done_i && cmp_valid_i &&
+        can_issue(cmp_op_i.kind, cmp_op_i.dest, line_set(cmp_op_i.line), cmp_op_i.replay);
+    req_ok = init_done_i && (rq_valid_i || in_valid_i) &&
+        can_issue(req_op.kind, req_op.dest, line_set(req_op.line), req_op.replay);
+    mig_ok = init_done_i && mig_valid_i &&
+        can_issue(mig_op_i.kind, mig_op_i.dest, line_set(mig_op_i.line), mig_op_i.replay);
+  end
 
   // ==========================================================================
   // Class round robin
