@@ -604,12 +604,29 @@ module tsp_slice
       .rd_data_o        (mon_rd_data_o)
   );
 
+  // Fault records are registered on their way to the merge, which keeps the
+  // merge's slot logic off the paths of the units that raise them.
+  logic       [NUM_FAULT_SRCS-1:0] fault_src_valid_q;
+  tsp_fault_t [NUM_FAULT_SRCS-1:0] fault_src_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_src_valid_q <= '0;
+    end else begin
+      fault_src_valid_q <= fault_src_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fault_src_q <= fault_src;
+  end
+
   tsp_fault_merge u_fault_merge (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .slice_id_i        (slice_id_i),
-      .evt_valid_i       (fault_src_valid),
-      .evt_i             (fault_src),
+      .evt_valid_i       (fault_src_valid_q),
+      .evt_i             (fault_src_q),
       .fault_valid_o     (fault_valid_o),
       .fault_ready_i     (fault_ready_i),
       .fault_o           (fault_o),
