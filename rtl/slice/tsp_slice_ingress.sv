@@ -77,11 +77,31 @@ module tsp_slice_ingress
   ) && !part_mask_i[req_i.part][line_color(
       req_i.line
   )];
-  assign io_in.msg = io_req_i;
-  assign io_in.denied = !part_mask_i[io_req_i.part][line_color(io_req_i.line)];
-
   assign req_ready_o = init_done_i && req_fifo_ready;
-  assign io_req_ready_o = init_done_i && io_fifo_ready;
+
+  // I/O requests are registered before the partition check, because they
+  // arrive late from the bridge and the mask read is a 4,096-to-1 choice.
+  logic        io_stage_valid_q;
+  tsp_io_req_t io_stage_q;
+
+  assign io_req_ready_o = init_done_i && (!io_stage_valid_q || io_fifo_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_stage_valid_q <= 1'b0;
+    end else if (io_req_ready_o) begin
+      io_stage_valid_q <= io_req_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (io_req_valid_i && io_req_ready_o) begin
+      io_stage_q <= io_req_i;
+    end
+  end
+
+  assign io_in.msg = io_stage_q;
+  assign io_in.denied = !part_mask_i[io_stage_q.part][line_color(io_stage_q.line)];
 
   tsp_fifo #(
       .T    (req_entry_t),
@@ -106,7 +126,7 @@ module tsp_slice_ingress
   ) u_io_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (io_req_valid_i && init_done_i),
+      .in_valid_i (io_stage_valid_q),
       .in_ready_o (io_fifo_ready),
       .in_data_i  (io_in),
       .out_valid_o(io_head_valid),
