@@ -52,12 +52,67 @@ module tsp_slice_arb
   localparam int unsigned LAST_TAG_STAGE = 2;  // T3
   localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
   localparam int unsigned STAGE_CNT_W = $clog2(NUM_STAGES + 1);
+  localparam int unsigned CAND_STAGE_DEPTH = 2;
 
   typedef enum logic [1:0] {
     CLASS_CMP = 2'd0,
     CLASS_REQ = 2'd1,
     CLASS_MIG = 2'd2
   } class_e;
+
+  // ==========================================================================
+  // Candidate stages
+  // ==========================================================================
+
+  // Completions and replays are picked from 32 and 16 entries. Each pick
+  // enters a two-entry stage first, so that the issue choice starts from flops
+  // and the stage takes one pick per cycle. A pick may change while it waits,
+  // so it is offered to a stage only when the stage has room.
+  logic          cmp_room;
+  logic          rq_room;
+  logic          cmp_valid;
+  logic          cmp_ready;
+  tsp_slice_op_t cmp_op;
+  logic          rq_valid;
+  logic          rq_ready;
+  tsp_slice_op_t rq_op;
+
+  tsp_fifo #(
+      .T    (tsp_slice_op_t),
+      .DEPTH(CAND_STAGE_DEPTH)
+  ) u_cmp_stage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cmp_ready_o),
+      .in_ready_o (cmp_room),
+      .in_data_i  (cmp_op_i),
+      .out_valid_o(cmp_valid),
+      .out_ready_i(cmp_ready),
+      .out_data_o (cmp_op),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  tsp_fifo #(
+      .T    (tsp_slice_op_t),
+      .DEPTH(CAND_STAGE_DEPTH)
+  ) u_rq_stage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rq_ready_o),
+      .in_ready_o (rq_room),
+      .in_data_i  (rq_op_i),
+      .out_valid_o(rq_valid),
+      .out_ready_i(rq_ready),
+      .out_data_o (rq_op),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign cmp_ready_o = cmp_valid_i && cmp_room;
+  assign rq_ready_o  = rq_valid_i && rq_room;
 
   // ==========================================================================
   // In-flight ops, T1..E
@@ -209,15 +264,15 @@ module tsp_slice_arb
   tsp_slice_op_t req_op;
 
   // a waiting replay always goes ahead of new requests
-  assign use_replay = rq_valid_i;
-  assign req_op = use_replay ? rq_op_i : in_op_i;
+  assign use_replay = rq_valid;
+  assign req_op = use_replay ? rq_op : in_op_i;
 
   // can_issue reads the flight and credit state directly, so its calls sit in
   // a process that is sensitive to those reads.
   always_comb begin
-    cmp_ok = init_done_i && cmp_valid_i &&
-        can_issue(cmp_op_i.kind, cmp_op_i.dest, line_set(cmp_op_i.line), cmp_op_i.replay);
-    req_ok = init_done_i && (rq_valid_i || in_valid_i) &&
+    cmp_ok = init_done_i && cmp_valid &&
+        can_issue(cmp_op.kind, cmp_op.dest, line_set(cmp_op.line), cmp_op.replay);
+    req_ok = init_done_i && (rq_valid || in_valid_i) &&
         can_issue(req_op.kind, req_op.dest, line_set(req_op.line), req_op.replay);
     mig_ok = init_done_i && mig_valid_i &&
         can_issue(mig_op_i.kind, mig_op_i.dest, line_set(mig_op_i.line), mig_op_i.replay);
@@ -242,14 +297,14 @@ module tsp_slice_arb
   );
 
   assign issue_valid_o = |class_grant;
-  assign cmp_ready_o   = class_grant[CLASS_CMP];
-  assign rq_ready_o    = class_grant[CLASS_REQ] && use_replay;
+  assign cmp_ready     = class_grant[CLASS_CMP];
+  assign rq_ready      = class_grant[CLASS_REQ] && use_replay;
   assign in_ready_o    = class_grant[CLASS_REQ] && !use_replay;
   assign mig_ready_o   = class_grant[CLASS_MIG];
 
   always_comb begin
     case (class_e'(class_idx))
-      CLASS_CMP: issue_op_o = cmp_op_i;
+      CLASS_CMP: issue_op_o = cmp_op;
       CLASS_REQ: issue_op_o = req_op;
       default:   issue_op_o = mig_op_i;
     endcase
@@ -268,8 +323,8 @@ module tsp_slice_arb
   `TSP_ASSERT(IoNeverOver_A, io_held <= io_rsp_free_i)
   `TSP_ASSERT(MshrNeverOver_A, req_held <= mshr_free_i)
   `TSP_ASSERT(ReplayNeverOver_A, new_held <= replay_free_i)
-  `TSP_ASSERT(CmpReadyWithValid_A, cmp_ready_o |-> cmp_valid_i)
-  `TSP_ASSERT(ReplayReadyWithValid_A, rq_ready_o |-> rq_valid_i)
+  `TSP_ASSERT(CmpReadyWithValid_A, cmp_ready |-> cmp_valid)
+  `TSP_ASSERT(ReplayReadyWithValid_A, rq_ready |-> rq_valid)
   `TSP_ASSERT(InReadyWithValid_A, in_ready_o |-> in_valid_i)
   `TSP_ASSERT(MigReadyWithValid_A, mig_ready_o |-> mig_valid_i)
   `TSP_ASSERT_ONEHOT0(OneClass_A, class_grant)
