@@ -627,13 +627,41 @@ module tsp_slice_pipe_tag
     rq_enq_op_o.counted = op.counted || count_now;
   end
 
-  assign mshr_retire_id_o        = op.mshr_id;
+  assign mshr_retire_id_o = op.mshr_id;
+
+  // A hit that changes nothing in its way skips the row write. Read hits of
+  // lines that already list the reader would otherwise fill the bank's write
+  // queue, which drains only in cycles without a read of that bank. The check
+  // looks at the hit way's fields, not at the whole row, to stay off the
+  // uncorrectable-flag path into the write queue.
+  logic hit_same;
+  logic dir_same;
+
+  always_comb begin
+    unique case (op.kind)
+      OPK_IO_RD: dir_same = 1'b1;
+      OPK_IO_WR: dir_same = hit_entry.dirty;
+      default: begin
+        if (op.req_op == REQ_RD_SHARED && others != '0) begin
+          dir_same = !hit_entry.owner_valid && is_sharer;
+        end else begin
+          dir_same = hit_entry.owner_valid && hit_entry.owner == op.src &&
+              hit_entry.sharers == src_bit;
+        end
+      end
+    endcase
+  end
+
+  always_comb begin
+    hit_same = epoch_valid_q && !ce_any && !ue_any && lookup_kind && action == ACT_DONE;
+    hit_same &= hit_entry.rrpv == RRPV_HIT && hit_entry.touched && dir_same;
+  end
 
   // ==========================================================================
   // T3 outputs
   // ==========================================================================
 
-  assign tag_wr_valid_o          = row_wr;
+  assign tag_wr_valid_o          = row_wr && !hit_same;
   assign tag_wr_set_o            = set;
   assign tag_wr_row_o            = row_d;
 
@@ -719,6 +747,7 @@ module tsp_slice_pipe_tag
       CompletionWayBusy_A,
       t3_valid_q && op.kind inside {OPK_FILL, OPK_SNOOP} && !tag_ue_i[op.way] |-> clean_row[op.way].valid && clean_row[op.way].busy)
   `TSP_ASSERT(HitNotInWbb_A, t3_valid_q && is_req && hit |-> !wbb_hit_q)
+  `TSP_ASSERT(SkippedWriteSameRow_A, row_wr && hit_same |-> row_d == tag_row_i)
 
   // owner-valid means the owner's sharer bit is set and it is the only sharer
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dir_check
