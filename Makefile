@@ -19,7 +19,7 @@ VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(RTL_INC
             -j $(JOBS) --build-jobs $(JOBS) -CFLAGS -O1 --x-assign unique --x-initial unique
 VL_RUN   := +verilator+rand+reset+2 +verilator+seed+@SEED@ +TEST=@TEST@
 
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test mutants clean
 
 all: lint elab test
 
@@ -85,6 +85,16 @@ test:
 	         if (missing) print missing " test runs did not start (build failed)"; \
 	         print "known issues: " k; print "test: " p " passed, " f " failed" }'; \
 	exit $$status
+
+# ============================================================================
+# Mutants (deliberate test bugs, applied to copies only)
+# ============================================================================
+
+# units whose own tests pass, so that their share of the table runs
+MUTANT_UNITS ?= common secded arrays wbb_snoop color_mon egress fault_merge mem_master tt io_bridge ctrl slice
+
+mutants:
+	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

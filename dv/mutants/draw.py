@@ -36,9 +36,9 @@ OPERATORS = [
     ("bit-or-and", r"(?<=\w) \| (?=[\w(~])", " & "),
 ]
 
-CONTROL_WORDS = re.compile(
-    r"valid|ready|state|busy|count|credit|grant|hit|full|empty|ack|pend|"
-    r"owner|sharer|retire|alloc|stall|hazard|init|replay|req", re.I)
+DATA_WORDS = re.compile(
+    r"data|poison|strb|addr|line|tag|color|name|rrpv|sharer|owner|part|"
+    r"syndrome|check|word|payload|page|row_d|entry_d|rec", re.I)
 SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodule|"
                   r"input|output|logic\s|\)|\(|assert|cover|assume|end|begin|else\s*$)")
 
@@ -66,9 +66,12 @@ def candidates(path):
             continue
         if not text.strip() or SKIP.match(text):
             continue
+        # loop bounds and reset branches give faults that only break the build or the reset
+        if re.search(r"\bfor\s*\(|rst_n", text):
+            continue
         if not any(re.search(op[1], text) for op in OPERATORS):
             continue
-        kind = "control" if CONTROL_WORDS.search(text) else "data"
+        kind = "data" if DATA_WORDS.search(text) else "control"
         rows.append((number, text, kind))
     return rows
 
@@ -97,24 +100,28 @@ def main():
                     pool.append((file, number, text, kind))
         units.append((name, test, pool))
 
-    total = sum(len(pool) for _, _, pool in units)
-    if total == 0:
-        sys.exit("no candidate lines")
-
     rows = []
-    for name, test, pool in units:
-        share = max(1, round(args.count * len(pool) / total))
-        for kind in ("control", "data"):
-            want = (share + (kind == "control")) // 2
+    for kind, want in (("control", args.count - args.count // 2), ("data", args.count // 2)):
+        sizes = [sum(1 for *_, k in pool if k == kind) for _, _, pool in units]
+        total = sum(sizes)
+        if total == 0:
+            sys.exit(f"no {kind} candidate lines")
+        # largest remainder, so the shares add up to exactly the count wanted
+        exact = [want * size / total for size in sizes]
+        shares = [int(x) for x in exact]
+        order = sorted(range(len(units)), key=lambda i: exact[i] - shares[i], reverse=True)
+        for i in order[:want - sum(shares)]:
+            shares[i] += 1
+        for (name, test, pool), share in zip(units, shares):
             keys = [f"{f}:{n}" for f, n, _, k in pool if k == kind]
-            for key in shuf(keys, args.seed)[:want]:
+            for key in shuf(keys, args.seed)[:share]:
                 file, number = key.rsplit(":", 1)
                 text = next(t for f, n, t, _ in pool if f == file and n == int(number))
                 ops = [op for op in OPERATORS if re.search(op[1], text)]
                 start = int(shuf([str(i) for i in range(len(ops))], args.seed + int(number))[0])
                 op = ops[start]
-                new = re.sub(op[1], op[2], text, count=1)
-                rows.append([name, kind, file, number, text.strip(), new.strip(), test])
+                new_text = re.sub(op[1], op[2], text, count=1)
+                rows.append([name, kind, file, number, text.strip(), new_text.strip(), test])
 
     with TABLE.open("a") as table:
         if not existing:
