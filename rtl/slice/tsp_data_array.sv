@@ -42,7 +42,6 @@ module tsp_data_array
   localparam int unsigned PTR_W = (WQ_DEPTH > 1) ? $clog2(WQ_DEPTH) : 1;
   localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(WQ_DEPTH - 1);
   localparam logic [WQ_COUNT_W-1:0] FULL_COUNT = WQ_COUNT_W'(WQ_DEPTH);
-  localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(BANK_DEPTH - 1);
 
   typedef logic [DATA_ROW_BITS-1:0] ram_word_t;
   typedef logic [INDEX_W-1:0] bank_index_t;
@@ -60,27 +59,22 @@ module tsp_data_array
   assign wr_index = {set_row(wr_set_i), wr_way_i};
 
   // ==========================================================================
-  // Initialization sweep
+  // Initialization
   // ==========================================================================
 
-  // Lines are cleared in all banks at once. An all-zero word is the code of
-  // zero data without poison.
-  logic        init_active_q;
-  bank_index_t init_index_q;
+  // Data rows are not cleared. A row is read only for a valid line, whose
+  // fill or write has always reached the row first.
+  logic init_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_active_q <= 1'b1;
-      init_index_q  <= '0;
-    end else if (init_active_q) begin
-      init_index_q <= init_index_q + 1'b1;
-      if (init_index_q == LAST_INDEX) begin
-        init_active_q <= 1'b0;
-      end
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= 1'b1;
     end
   end
 
-  assign init_done_o = !init_active_q;
+  assign init_done_o = init_done_q;
 
   // ==========================================================================
   // Banks
@@ -95,16 +89,16 @@ module tsp_data_array
     logic                            wr_hit;
     logic                            drain;
     logic           [  WQ_DEPTH-1:0] slot_valid_q;
-    bank_index_t                     slot_index_q [WQ_DEPTH];
-    tsp_line_data_t                  slot_data_q  [WQ_DEPTH];
-    tsp_poison_t                     slot_poison_q[WQ_DEPTH];
+    bank_index_t    [  WQ_DEPTH-1:0] slot_index_q;
+    tsp_line_data_t [  WQ_DEPTH-1:0] slot_data_q;
+    tsp_poison_t    [  WQ_DEPTH-1:0] slot_poison_q;
     logic           [     PTR_W-1:0] head_q;
     logic           [     PTR_W-1:0] tail_q;
     logic           [WQ_COUNT_W-1:0] count_q;
 
     assign rd_hit = rd_valid_i && (rd_bank == BANK_W'(b));
     assign wr_hit = wr_valid_i && (wr_bank == BANK_W'(b));
-    assign drain  = !init_active_q && !rd_hit && (count_q != '0);
+    assign drain  = !rd_hit && (count_q != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -129,19 +123,22 @@ module tsp_data_array
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (wr_hit) begin
-        slot_index_q[tail_q]  <= wr_index;
-        slot_data_q[tail_q]   <= wr_data_i;
-        slot_poison_q[tail_q] <= wr_poison_i;
+    // The slot written does not depend on the read, so a read decides only
+    // the head pointer and the macro inputs.
+    for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_slot
+      always_ff @(posedge clk_i) begin
+        if (wr_hit && (tail_q == PTR_W'(e))) begin
+          slot_index_q[e]  <= wr_index;
+          slot_data_q[e]   <= wr_data_i;
+          slot_poison_q[e] <= wr_poison_i;
+        end
       end
+
+      assign wq_set_o[b][e] = {slot_index_q[e][INDEX_W-1:WAY_W], BANK_W'(b)};
     end
 
     assign wq_count_o[b] = count_q;
     assign wq_valid_o[b] = slot_valid_q;
-    for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_slot_set
-      assign wq_set_o[b][e] = {slot_index_q[e][INDEX_W-1:WAY_W], BANK_W'(b)};
-    end
 
     // encode at the queue head
     tsp_line_data_t head_data;
@@ -161,16 +158,16 @@ module tsp_data_array
       );
     end
 
-    // the sweep first, then a read, then the queue head
+    // a read first, then the queue head
     logic        ram_req;
     logic        ram_we;
     bank_index_t ram_addr;
     ram_word_t   ram_wdata;
 
-    assign ram_req   = init_active_q || rd_hit || drain;
-    assign ram_we    = init_active_q || !rd_hit;
-    assign ram_addr  = init_active_q ? init_index_q : (rd_hit ? rd_index : slot_index_q[head_q]);
-    assign ram_wdata = init_active_q ? '0 : head_code;
+    assign ram_req   = rd_hit || drain;
+    assign ram_we    = drain;
+    assign ram_addr  = rd_hit ? rd_index : slot_index_q[head_q];
+    assign ram_wdata = head_code;
 
     tsp_ram_1p #(
         .DEPTH(BANK_DEPTH),
@@ -204,6 +201,22 @@ module tsp_data_array
       `TSP_ASSERT(CountInRange_A, count_q <= FULL_COUNT)
     end
 
+`ifndef SYNTHESIS
+    // Rows written since reset. A read of any other row returns whatever the
+    // macro powered up with, so it is an error.
+    logic [BANK_DEPTH-1:0] written_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        written_q <= '0;
+      end else if (ram_req && ram_we) begin
+        written_q[ram_addr] <= 1'b1;
+      end
+    end
+
+    `TSP_ASSERT(NoReadOfUnwrittenRow_A, rd_hit |-> written_q[rd_index])
+`endif
+
   end
 
   // ==========================================================================
@@ -211,17 +224,17 @@ module tsp_data_array
   // ==========================================================================
 
   // first cycle: the RAM read
-  logic      rd_valid_q;
-  tsp_bank_t rd_bank_q;
+  logic                 rd_valid_q;
+  logic [NUM_BANKS-1:0] rd_bank_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-      rd_bank_q  <= '0;
+      rd_valid_q    <= 1'b0;
+      rd_bank_hit_q <= '0;
     end else begin
       rd_valid_q <= rd_valid_i;
-      if (rd_valid_i) begin
-        rd_bank_q <= rd_bank;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        rd_bank_hit_q[b] <= rd_valid_i && (rd_bank == BANK_W'(b));
       end
     end
   end
@@ -232,7 +245,14 @@ module tsp_data_array
   logic           [WORDS_PER_LINE-1:0] read_ce;
   logic           [WORDS_PER_LINE-1:0] read_ue;
 
-  assign read_code = bank_rdata[rd_bank_q];
+  // One flop per bank steers the bank's read word, so no decode sits
+  // between the select register and its wide fan-out.
+  always_comb begin
+    read_code = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      read_code |= bank_rdata[b] & {$bits(ram_word_t) {rd_bank_hit_q[b]}};
+    end
+  end
 
   for (genvar w = 0; w < WORDS_PER_LINE; w++) begin : g_dec
     tsp_secded_dec #(
@@ -279,6 +299,7 @@ module tsp_data_array
 
   `TSP_ASSERT(NoReadBeforeInit_A, rd_valid_i |-> init_done_o)
   `TSP_ASSERT_KNOWN(RdValidKnown_A, rd_valid_i)
+  `TSP_ASSERT_ONEHOT0(ReadBankOneHot_A, rd_bank_hit_q)
   `TSP_ASSERT_KNOWN(WrValidKnown_A, wr_valid_i)
   `TSP_ASSERT(RdAddrKnown_A, rd_valid_i |-> !$isunknown({rd_set_i, rd_way_i}))
   `TSP_ASSERT(WrAddrKnown_A, wr_valid_i |-> !$isunknown({wr_set_i, wr_way_i, wr_poison_i}))

@@ -53,24 +53,31 @@ module tsp_tag_array
   // Initialization sweep
   // ==========================================================================
 
-  // Rows are cleared in all banks at once. An all-zero word is the code of an
-  // all-zero entry, which is invalid.
+  // The sweep pushes one all-zero row per cycle into every bank queue, which
+  // drains it in the next cycle. An all-zero word is the code of an all-zero
+  // entry, which is invalid. Going through the queue keeps the sweep off the
+  // macro pins, which see only the read address and the queue head.
   logic     init_active_q;
+  logic     init_done_q;
   tsp_row_t init_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_active_q <= 1'b1;
+      init_done_q   <= 1'b0;
       init_row_q    <= '0;
-    end else if (init_active_q) begin
-      init_row_q <= init_row_q + 1'b1;
-      if (init_row_q == LAST_ROW) begin
-        init_active_q <= 1'b0;
+    end else begin
+      init_done_q <= !init_active_q;
+      if (init_active_q) begin
+        init_row_q <= init_row_q + 1'b1;
+        if (init_row_q == LAST_ROW) begin
+          init_active_q <= 1'b0;
+        end
       end
     end
   end
 
-  assign init_done_o = !init_active_q;
+  assign init_done_o = init_done_q;
 
   // ==========================================================================
   // Banks
@@ -83,17 +90,23 @@ module tsp_tag_array
     // write queue
     logic                          rd_hit;
     logic                          wr_hit;
+    logic                          push;
     logic                          drain;
+    tsp_row_t                      push_row;
+    tsp_tag_row_t                  push_entry;
     logic         [  WQ_DEPTH-1:0] slot_valid_q;
-    tsp_row_t                      slot_row_q   [WQ_DEPTH];
-    tsp_tag_row_t                  slot_entry_q [WQ_DEPTH];
+    tsp_row_t     [  WQ_DEPTH-1:0] slot_row_q;
+    tsp_tag_row_t [  WQ_DEPTH-1:0] slot_entry_q;
     logic         [     PTR_W-1:0] head_q;
     logic         [     PTR_W-1:0] tail_q;
     logic         [WQ_COUNT_W-1:0] count_q;
 
-    assign rd_hit = rd_valid_i && (rd_bank == BANK_W'(b));
-    assign wr_hit = wr_valid_i && (wr_bank == BANK_W'(b));
-    assign drain  = !init_active_q && !rd_hit && (count_q != '0);
+    assign rd_hit     = rd_valid_i && (rd_bank == BANK_W'(b));
+    assign wr_hit     = wr_valid_i && (wr_bank == BANK_W'(b));
+    assign push       = wr_hit || init_active_q;
+    assign push_row   = init_active_q ? init_row_q : wr_row;
+    assign push_entry = init_active_q ? '0 : wr_row_i;
+    assign drain      = !rd_hit && (count_q != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -102,7 +115,7 @@ module tsp_tag_array
         tail_q       <= '0;
         count_q      <= '0;
       end else begin
-        if (wr_hit) begin
+        if (push) begin
           slot_valid_q[tail_q] <= 1'b1;
           tail_q               <= (tail_q == LAST_SLOT) ? '0 : tail_q + 1'b1;
         end
@@ -110,26 +123,29 @@ module tsp_tag_array
           slot_valid_q[head_q] <= 1'b0;
           head_q               <= (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
         end
-        if (wr_hit && !drain) begin
+        if (push && !drain) begin
           count_q <= count_q + 1'b1;
-        end else if (drain && !wr_hit) begin
+        end else if (drain && !push) begin
           count_q <= count_q - 1'b1;
         end
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (wr_hit) begin
-        slot_row_q[tail_q]   <= wr_row;
-        slot_entry_q[tail_q] <= wr_row_i;
+    // The slot written does not depend on the read, so a read decides only
+    // the head pointer and the macro inputs.
+    for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_slot
+      always_ff @(posedge clk_i) begin
+        if (push && (tail_q == PTR_W'(e))) begin
+          slot_row_q[e]   <= push_row;
+          slot_entry_q[e] <= push_entry;
+        end
       end
+
+      assign wq_set_o[b][e] = {slot_row_q[e], BANK_W'(b)};
     end
 
     assign wq_count_o[b] = count_q;
     assign wq_valid_o[b] = slot_valid_q;
-    for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_slot_set
-      assign wq_set_o[b][e] = {slot_row_q[e], BANK_W'(b)};
-    end
 
     // encode at the queue head
     tsp_tag_row_t head_entry;
@@ -147,16 +163,16 @@ module tsp_tag_array
       );
     end
 
-    // the sweep first, then a read, then the queue head
+    // a read first, then the queue head
     logic      ram_req;
     logic      ram_we;
     tsp_row_t  ram_addr;
     ram_word_t ram_wdata;
 
-    assign ram_req   = init_active_q || rd_hit || drain;
-    assign ram_we    = init_active_q || !rd_hit;
-    assign ram_addr  = init_active_q ? init_row_q : (rd_hit ? rd_row : slot_row_q[head_q]);
-    assign ram_wdata = init_active_q ? '0 : head_code;
+    assign ram_req   = rd_hit || drain;
+    assign ram_we    = drain;
+    assign ram_addr  = rd_hit ? rd_row : slot_row_q[head_q];
+    assign ram_wdata = head_code;
 
     tsp_ram_1p #(
         .DEPTH(ROWS_PER_BANK),
@@ -197,17 +213,17 @@ module tsp_tag_array
   // ==========================================================================
 
   // first cycle: the RAM read
-  logic      rd_valid_q;
-  tsp_bank_t rd_bank_q;
+  logic                 rd_valid_q;
+  logic [NUM_BANKS-1:0] rd_bank_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-      rd_bank_q  <= '0;
+      rd_valid_q    <= 1'b0;
+      rd_bank_hit_q <= '0;
     end else begin
       rd_valid_q <= rd_valid_i;
-      if (rd_valid_i) begin
-        rd_bank_q <= rd_bank;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        rd_bank_hit_q[b] <= rd_valid_i && (rd_bank == BANK_W'(b));
       end
     end
   end
@@ -218,7 +234,14 @@ module tsp_tag_array
   logic         [NUM_WAYS-1:0] read_ce;
   logic         [NUM_WAYS-1:0] read_ue;
 
-  assign read_code = bank_rdata[rd_bank_q];
+  // One flop per bank steers the bank's read word, so no decode sits
+  // between the select register and its wide fan-out.
+  always_comb begin
+    read_code = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      read_code |= bank_rdata[b] & {$bits(ram_word_t) {rd_bank_hit_q[b]}};
+    end
+  end
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dec
     tsp_secded_dec #(
@@ -264,7 +287,9 @@ module tsp_tag_array
   // ==========================================================================
 
   `TSP_ASSERT(NoReadBeforeInit_A, rd_valid_i |-> init_done_o)
+  `TSP_ASSERT(NoWriteBeforeInit_A, wr_valid_i |-> init_done_o)
   `TSP_ASSERT_KNOWN(RdValidKnown_A, rd_valid_i)
+  `TSP_ASSERT_ONEHOT0(ReadBankOneHot_A, rd_bank_hit_q)
   `TSP_ASSERT_KNOWN(WrValidKnown_A, wr_valid_i)
   `TSP_ASSERT(RdSetKnown_A, rd_valid_i |-> !$isunknown(rd_set_i))
   `TSP_ASSERT(WrSetKnown_A, wr_valid_i |-> !$isunknown(wr_set_i))

@@ -22,6 +22,7 @@ module tb_arrays;
   int   passed;
   int   failed;
   int   cycle;
+  int   data_reads;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -39,6 +40,7 @@ module tb_arrays;
   // ==========================================================================
 
   logic                                                rd_valid;
+  logic                                                data_rd;
   tsp_set_t                                            rd_set;
   tsp_way_t                                            rd_way;
   logic                                                wr_valid;
@@ -92,7 +94,7 @@ module tb_arrays;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .init_done_o(data_init_done),
-      .rd_valid_i (rd_valid),
+      .rd_valid_i (data_rd),
       .rd_set_i   (rd_set),
       .rd_way_i   (rd_way),
       .rd_valid_o (data_rd_valid),
@@ -158,19 +160,24 @@ module tb_arrays;
   // Reference model
   // ==========================================================================
 
-  tsp_tag_row_t                        tag_model   [ NUM_SETS];
-  logic           [      NUM_WAYS-1:0] tag_err_ce  [ NUM_SETS];
-  logic           [      NUM_WAYS-1:0] tag_err_ue  [ NUM_SETS];
-  tsp_line_data_t                      data_model  [ NUM_SETS] [NUM_WAYS];
-  tsp_poison_t                         poison_model[ NUM_SETS] [NUM_WAYS];
-  logic           [WORDS_PER_LINE-1:0] data_err_ce [ NUM_SETS] [NUM_WAYS];
-  logic           [WORDS_PER_LINE-1:0] data_err_ue [ NUM_SETS] [NUM_WAYS];
+  tsp_tag_row_t                        tag_model       [ NUM_SETS];
+  logic           [      NUM_WAYS-1:0] tag_err_ce      [ NUM_SETS];
+  logic           [      NUM_WAYS-1:0] tag_err_ue      [ NUM_SETS];
+  tsp_line_data_t                      data_model      [ NUM_SETS] [NUM_WAYS];
+  tsp_poison_t                         poison_model    [ NUM_SETS] [NUM_WAYS];
+  logic           [WORDS_PER_LINE-1:0] data_err_ce     [ NUM_SETS] [NUM_WAYS];
+  logic           [WORDS_PER_LINE-1:0] data_err_ue     [ NUM_SETS] [NUM_WAYS];
+  // data rows are not cleared at reset, so only written lines are read
+  bit                                  data_written    [ NUM_SETS] [NUM_WAYS];
 
   // sets waiting in each bank queue, oldest first
-  tsp_set_t                            queue_model [NUM_BANKS] [       $];
+  tsp_set_t                            queue_model     [NUM_BANKS] [       $];
+  // the data queue drains separately, when its bank has no data read
+  tsp_set_t                            data_queue_model[NUM_BANKS] [       $];
 
   typedef struct {
     bit                        valid;
+    bit                        data_valid;
     tsp_tag_row_t              row;
     logic [NUM_WAYS-1:0]       tag_ce;
     logic [NUM_WAYS-1:0]       tag_ue;
@@ -199,19 +206,27 @@ module tb_arrays;
     foreach (queue_model[set[BANK_W-1:0]][i]) begin
       if (queue_model[set[BANK_W-1:0]][i] == set) return 1'b1;
     end
+    foreach (data_queue_model[set[BANK_W-1:0]][i]) begin
+      if (data_queue_model[set[BANK_W-1:0]][i] == set) return 1'b1;
+    end
     return 1'b0;
+  endfunction
+
+  function automatic bit bank_has_room(tsp_bank_t bank);
+    return queue_model[bank].size() < WQ_DEPTH && data_queue_model[bank].size() < WQ_DEPTH;
   endfunction
 
   function automatic expect_t expected_read(tsp_set_t set, tsp_way_t way);
     expect_t item;
-    item.valid   = 1'b1;
-    item.row     = tag_model[set];
-    item.tag_ce  = tag_err_ce[set];
-    item.tag_ue  = tag_err_ue[set];
-    item.data    = data_model[set][way];
-    item.poison  = poison_model[set][way];
-    item.data_ce = data_err_ce[set][way];
-    item.data_ue = data_err_ue[set][way];
+    item.valid      = 1'b1;
+    item.data_valid = data_written[set][way];
+    item.row        = tag_model[set];
+    item.tag_ce     = tag_err_ce[set];
+    item.tag_ue     = tag_err_ue[set];
+    item.data       = data_model[set][way];
+    item.poison     = poison_model[set][way];
+    item.data_ce    = data_err_ce[set][way];
+    item.data_ue    = data_err_ue[set][way];
     return item;
   endfunction
 
@@ -221,7 +236,7 @@ module tb_arrays;
 
   task automatic check_outputs();
     check(tag_rd_valid == expect_second.valid, "tag read valid");
-    check(data_rd_valid == expect_second.valid, "data read valid");
+    check(data_rd_valid == expect_second.data_valid, "data read valid");
     if (expect_second.valid) begin
       for (int w = 0; w < NUM_WAYS; w++) begin
         if (expect_second.tag_ue[w]) begin
@@ -233,6 +248,8 @@ module tb_arrays;
                 "tag way %0d flags ce %b ue %b", w, tag_rd_ce[w], tag_rd_ue[w]));
         end
       end
+    end
+    if (expect_second.data_valid) begin
       for (int w = 0; w < WORDS_PER_LINE; w++) begin
         if (expect_second.data_ue[w]) begin
           check(data_rd_poison[w] && !data_rd_ce[w], $sformatf("data word %0d uncorrectable", w));
@@ -258,22 +275,26 @@ module tb_arrays;
   task automatic check_queues();
     for (int b = 0; b < NUM_BANKS; b++) begin
       tsp_set_t model_sets[$];
-      tsp_set_t tag_sets  [$];
-      tsp_set_t data_sets [$];
+      tsp_set_t data_model_sets[$];
+      tsp_set_t tag_sets[$];
+      tsp_set_t data_sets[$];
       model_sets = queue_model[b];
+      data_model_sets = data_queue_model[b];
       for (int e = 0; e < WQ_DEPTH; e++) begin
         if (tag_wq_valid[b][e]) tag_sets.push_back(tag_wq_set[b][e]);
         if (data_wq_valid[b][e]) data_sets.push_back(data_wq_set[b][e]);
       end
       model_sets.sort();
+      data_model_sets.sort();
       tag_sets.sort();
       data_sets.sort();
       check(int'(tag_wq_count[b]) == queue_model[b].size(), $sformatf(
             "tag queue %0d count %0d expected %0d", b, tag_wq_count[b], queue_model[b].size()));
-      check(int'(data_wq_count[b]) == queue_model[b].size(), $sformatf(
-            "data queue %0d count %0d expected %0d", b, data_wq_count[b], queue_model[b].size()));
+      check(int'(data_wq_count[b]) == data_queue_model[b].size(), $sformatf(
+            "data queue %0d count %0d expected %0d", b, data_wq_count[b], data_queue_model[b].size()
+            ));
       check(tag_sets == model_sets, $sformatf("tag queue %0d sets", b));
-      check(data_sets == model_sets, $sformatf("data queue %0d sets", b));
+      check(data_sets == data_model_sets, $sformatf("data queue %0d sets", b));
     end
   endtask
 
@@ -294,15 +315,16 @@ module tb_arrays;
     issued     = '{default: '0};
 
     if (do_read) begin
-      check(queue_model[read_bank].size() < WQ_DEPTH && !set_queued(read_set),
-            "testbench: illegal read chosen");
+      check(bank_has_room(read_bank) && !set_queued(read_set), "testbench: illegal read chosen");
       issued = expected_read(read_set, read_way);
     end
     if (do_write) begin
-      check(queue_model[write_bank].size() < WQ_DEPTH, "testbench: illegal write chosen");
+      check(bank_has_room(write_bank), "testbench: illegal write chosen");
     end
 
-    rd_valid  = do_read;
+    rd_valid = do_read;
+    data_rd  = issued.data_valid;
+    data_reads += int'(issued.data_valid);
     rd_set    = read_set;
     rd_way    = read_way;
     wr_valid  = do_write;
@@ -320,9 +342,13 @@ module tb_arrays;
       if (!(do_read && int'(read_bank) == b) && queue_model[b].size() != 0) begin
         void'(queue_model[b].pop_front());
       end
+      if (!(issued.data_valid && int'(read_bank) == b) && data_queue_model[b].size() != 0) begin
+        void'(data_queue_model[b].pop_front());
+      end
     end
     if (do_write) begin
       queue_model[write_bank].push_back(write_set);
+      data_queue_model[write_bank].push_back(write_set);
       tag_model[write_set]               = wr_row;
       tag_err_ce[write_set]              = '0;
       tag_err_ue[write_set]              = '0;
@@ -330,6 +356,7 @@ module tb_arrays;
       poison_model[write_set][write_way] = wr_poison;
       data_err_ce[write_set][write_way]  = '0;
       data_err_ue[write_set][write_way]  = '0;
+      data_written[write_set][write_way] = 1'b1;
     end
     expect_second = expect_first;
     expect_first  = issued;
@@ -369,7 +396,7 @@ module tb_arrays;
 
     // a poisoned word already reads as uncorrectable, so it takes no more errors
     word = $urandom_range(0, WORDS_PER_LINE - 1);
-    if (!poison_model[set][way][word] && !data_err_ce[set][way][word] &&
+    if (data_written[set][way] && !poison_model[set][way][word] && !data_err_ce[set][way][word] &&
         !data_err_ue[set][way][word]) begin
       bit_a = $urandom_range(0, DATA_CODE_W - 1);
       do bit_b = $urandom_range(0, DATA_CODE_W - 1); while (bit_b == bit_a);
@@ -393,12 +420,15 @@ module tb_arrays;
     int count_ue;
     int drained_checks;
     tsp_set_t hot[HOT_SETS];
+    data_word_t data_junk[NUM_BANKS][DATA_BANK_DEPTH];
 
     passed = 0;
     failed = 0;
     cycle = 0;
+    data_reads = 0;
     rst_n = 1'b0;
     rd_valid = 1'b0;
+    data_rd = 1'b0;
     rd_set = '0;
     rd_way = '0;
     wr_valid = 1'b0;
@@ -418,10 +448,15 @@ module tb_arrays;
         poison_model[s][w] = '0;
         data_err_ce[s][w]  = '0;
         data_err_ue[s][w]  = '0;
+        data_written[s][w] = 1'b0;
       end
     end
 
-    // RAMs start with garbage, which the sweep must clear
+    // RAMs hold garbage once reset is in, which the sweep must clear from
+    // every tag row. The first edge comes before the fill because the
+    // simulator sees no reset edge at time zero.
+    @(posedge clk);
+    @(negedge clk);
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int r = 0; r < ROWS_PER_BANK; r++) begin
         tag_word_t junk;
@@ -432,6 +467,7 @@ module tb_arrays;
         data_word_t junk;
         for (int i = 0; i < DATA_ROW_BITS; i += 32) junk[i+:32] = $urandom;
         data_put(b, data_index_t'(r), junk);
+        data_junk[b][r] = junk;
       end
     end
 
@@ -445,25 +481,32 @@ module tb_arrays;
     rst_n = 1'b1;
     tag_init_cycles = -1;
     data_init_cycles = -1;
-    for (int c = 1; c <= DATA_BANK_DEPTH + 10; c++) begin
+    for (int c = 1; c <= ROWS_PER_BANK + 10; c++) begin
       @(negedge clk);
       if (tag_init_done && tag_init_cycles < 0) tag_init_cycles = c;
       if (data_init_done && data_init_cycles < 0) data_init_cycles = c;
     end
-    check(tag_init_cycles == ROWS_PER_BANK, $sformatf(
-          "tag sweep took %0d cycles, expected %0d", tag_init_cycles, ROWS_PER_BANK));
-    check(data_init_cycles == DATA_BANK_DEPTH, $sformatf(
-          "data sweep took %0d cycles, expected %0d", data_init_cycles, DATA_BANK_DEPTH));
+    // one row per cycle through the queue, plus the drain of the last row
+    check(tag_init_cycles == ROWS_PER_BANK + 1, $sformatf(
+          "tag sweep took %0d cycles, expected %0d", tag_init_cycles, ROWS_PER_BANK + 1));
+    check(data_init_cycles == 1, $sformatf(
+          "data array ready after %0d cycles, expected 1", data_init_cycles));
     for (int b = 0; b < NUM_BANKS; b++) begin
       int dirty_rows;
-      dirty_rows = 0;
+      int changed_rows;
+      dirty_rows   = 0;
+      changed_rows = 0;
       for (int r = 0; r < ROWS_PER_BANK; r++) dirty_rows += (tag_get(b, tsp_row_t'(r)) != '0);
-      for (int r = 0; r < DATA_BANK_DEPTH; r++) dirty_rows += (data_get(b, data_index_t'(r)) != '0);
-      check(dirty_rows == 0, $sformatf("bank %0d has %0d rows not cleared", b, dirty_rows));
+      for (int r = 0; r < DATA_BANK_DEPTH; r++) begin
+        changed_rows += (data_get(b, data_index_t'(r)) != data_junk[b][r]);
+      end
+      check(dirty_rows == 0, $sformatf("tag bank %0d has %0d rows not cleared", b, dirty_rows));
+      check(changed_rows == 0, $sformatf(
+            "data bank %0d has %0d rows written at reset", b, changed_rows));
     end
     check_queues();
 
-    // every set reads back empty and clean
+    // every set reads back empty and clean, with no data read
     for (int s = 0; s < NUM_SETS; s++) begin
       step(1'b1, tsp_set_t'(s), tsp_way_t'($urandom), 1'b0, '0, '0);
     end
@@ -472,6 +515,11 @@ module tb_arrays;
     // Queue drain while another bank is read in every cycle
     // ------------------------------------------------------------------------
 
+    // lines of bank 1 that the next reads find written
+    for (int k = 8; k <= 40; k++) begin
+      step(1'b0, '0, '0, 1'b1, tsp_set_t'(1 + 4 * k), '0);
+      step(1'b0, '0, '0, 1'b0, '0, '0);
+    end
     repeat (4) step(1'b0, '0, '0, 1'b0, '0, '0);
     // a queued write waits while its own bank is read
     step(1'b0, '0, '0, 1'b1, tsp_set_t'(1 + 4 * 7), '0);
@@ -517,9 +565,9 @@ module tb_arrays;
           hot[$urandom_range(0, HOT_SETS-1)];
       read_way = tsp_way_t'($urandom_range(0, 3));
       write_way = tsp_way_t'($urandom_range(0, 3));
-      do_read = ($urandom_range(0, 9) < 7) && queue_model[read_set[BANK_W-1:0]].size() < WQ_DEPTH &&
+      do_read = ($urandom_range(0, 9) < 7) && bank_has_room(read_set[BANK_W-1:0]) &&
           !set_queued(read_set);
-      do_write = ($urandom_range(0, 9) < 5) && queue_model[write_set[BANK_W-1:0]].size() < WQ_DEPTH;
+      do_write = ($urandom_range(0, 9) < 5) && bank_has_room(write_set[BANK_W-1:0]);
 
       if ($urandom_range(0, 19) == 0) begin
         tsp_set_t target;
@@ -540,7 +588,9 @@ module tb_arrays;
 
     check(count_ce > 100 && count_ue > 50, $sformatf(
           "too few injected errors: %0d single, %0d double", count_ce, count_ue));
+    check(data_reads > NUM_RANDOM_CYCLES / 4, $sformatf("too few data reads: %0d", data_reads));
     $display("injected %0d single and %0d double errors", count_ce, count_ue);
+    $display("%0d data reads", data_reads);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_arrays failed");
     $finish;
