@@ -29,6 +29,7 @@ class tsp_backdoor;
   int unsigned   data_depth;
   tsp_ram_word_t row_cache[u64_t];
   bit            use_cache;
+  longint unsigned accesses;
   int unsigned   found_tag;
   int unsigned   found_data;
 
@@ -100,6 +101,9 @@ class tsp_backdoor;
     ->ram_go;
     @(ram_done);
     result = ram_rsp;
+    // let time pass now and then, so that long scans do not pile up in one step
+    accesses++;
+    if (accesses % 64 == 0) #1;
   endtask
 
   task automatic peek(string path, int unsigned row, output tsp_ram_word_t result);

@@ -437,6 +437,7 @@ package tsp_tests_pkg;
       env.wait_quiet();
 
       // full and partial writes, and reads of M lines
+      tsp_log::info("phase: full and partial writes, and reads of M lines");
       foreach (lines[i]) begin
         env.dma.push(burst(1'b1, i % 8, lines[i], 1, i % 3 == 1));
         if (i % 2 == 0) env.dma.push(burst(1'b0, i % 8, lines[(i + 1) % lines.size()], 1, 1'b0));
@@ -445,10 +446,12 @@ package tsp_tests_pkg;
       env.wait_quiet();
 
       // cores read what the I/O wrote
+      tsp_log::info("phase: cores read what the I/O wrote");
       foreach (lines[i]) env.core_op((i + 7) % NUM_CORES, i % 2 ? CORE_STORE : CORE_LOAD, lines[i], 3);
       env.wait_quiet();
 
       // multi-beat bursts within a page, and same-ID writes to one line
+      tsp_log::info("phase: multi-beat bursts within a page, and same-ID writes to one line");
       env.dma.push(burst(1'b1, 9, line_at(3, 2, 11, 8), 8, 1'b1));
       env.dma.push(burst(1'b0, 9, line_at(3, 2, 11, 8), 8, 1'b0));
       for (int i = 0; i < 4; i++) begin
@@ -461,6 +464,7 @@ package tsp_tests_pkg;
       foreach (same[i]) expect_resp(same[i], 2'b00, "same-ID write");
 
       // refused bursts: size, burst type, page crossing, partition, memory error
+      tsp_log::info("phase: refused bursts: size, burst type, page crossing, partition, memory error");
       b = burst(1'b0, 1, line_at(4, 0, 13, 0), 2, 1'b0);
       b.size = 3'd5;
       env.dma.push(b);
@@ -470,11 +474,13 @@ package tsp_tests_pkg;
       expect_resp(b, 2'b10, "AxSIZE 5 read");
       b = burst(1'b1, 1, line_at(4, 0, 13, 0), 2, 1'b0);
       b.burst = 2'b10;
+      tsp_log::info("phase: WRAP write");
       env.dma.push(b);
       env.model.add_fault(FAULT_IO_BURST, FAULT_SRC_IO, 0, 0, '0, 1'b0);
       env.model.exp_faults[$].check_line = 1'b0;
       env.wait_dma();
       expect_resp(b, 2'b10, "WRAP write");
+      tsp_log::info("phase: page-crossing read");
       b = burst(1'b0, 2, line_at(4, 0, 13, 62), 4, 1'b0);
       env.dma.push(b);
       env.model.add_fault(FAULT_IO_BURST, FAULT_SRC_IO, 0, 0, '0, 1'b0);
@@ -485,6 +491,7 @@ package tsp_tests_pkg;
       mask = '1;
       mask[5 * COLORS_PER_SLICE + 1] = 1'b0;
       env.set_part_mask(6, mask);
+      tsp_log::info("phase: denied read");
       b = burst(1'b0, 3, line_at(5, 1, 14, 4), 2, 1'b0, 6);
       env.dma.push(b);
       for (int i = 0; i < 2; i++) begin
