@@ -18,6 +18,7 @@ module tsp_rrip
     input  logic      [NUM_WAYS-1:0] exclude_i,
     output logic                     victim_valid_o,
     output tsp_way_t                 victim_o,
+    output logic      [NUM_WAYS-1:0] victim_onehot_o,
     // every way aged until a candidate reaches RRPV_EVICT
     output tsp_rrpv_t [NUM_WAYS-1:0] rrpv_aged_o
 );
@@ -81,7 +82,8 @@ module tsp_rrip
 
   assign victim_valid_o = |candidate;
 
-  // candidates at the top level, and ways below the victim, for the checks
+  // candidates at the top level, and ways below the victim, for the checks;
+  // the first way at the top level is also given as a one-hot vector
   logic [NUM_WAYS-1:0] at_top;
   logic [NUM_WAYS-1:0] below_victim;
 
@@ -92,6 +94,15 @@ module tsp_rrip
     end
   end
 
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      victim_onehot_o[w] = at_top[w] && !seen;
+      seen |= at_top[w];
+    end
+  end
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -99,6 +110,8 @@ module tsp_rrip
   `TSP_ASSERT(VictimNotExcluded_A, valid_i && victim_valid_o |-> !exclude_i[victim_o])
   `TSP_ASSERT(VictimAtEvict_A, valid_i && victim_valid_o |-> rrpv_aged_o[victim_o] == RRPV_EVICT)
   `TSP_ASSERT(VictimIsFirst_A, valid_i && victim_valid_o |-> (at_top & below_victim) == '0)
+  `TSP_ASSERT(VictimOneHot_A,
+              valid_i && victim_valid_o |-> victim_onehot_o == (NUM_WAYS'(1) << victim_o))
   `TSP_ASSERT(FewExcluded_A, valid_i |-> $countones(exclude_i) <= 4)
 
 endmodule

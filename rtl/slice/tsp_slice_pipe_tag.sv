@@ -187,8 +187,16 @@ module tsp_slice_pipe_tag
     end
   end
 
+  // The hit and victim entries are taken with their one-hot selects, which
+  // keeps the way encoders off the T3 decision.
+  always_comb begin
+    hit_entry = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      hit_entry |= match[w] ? clean_row[w] : '0;
+    end
+  end
+
   assign hit         = |match;
-  assign hit_entry   = clean_row[hit_way];
   assign others      = hit_entry.sharers & ~src_bit;
   assign owner_other = hit_entry.owner_valid && hit_entry.owner != op.src;
   assign is_sharer   = hit_entry.sharers[op.src];
@@ -199,6 +207,9 @@ module tsp_slice_pipe_tag
 
   logic                          victim_valid;
   tsp_way_t                      victim;
+  logic           [NUM_WAYS-1:0] victim_onehot;
+  tsp_mshr_id_t                  hit_owner_id;
+  tsp_mshr_id_t                  victim_owner_id;
   tsp_rrpv_t      [NUM_WAYS-1:0] rrpv_now;
   tsp_rrpv_t      [NUM_WAYS-1:0] rrpv_aged;
   /* verilator lint_off UNUSEDSIGNAL */  // RRPV and touched of the victim are not needed
@@ -212,17 +223,27 @@ module tsp_slice_pipe_tag
   end
 
   tsp_rrip u_rrip (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .valid_i       (t3_valid_q),
-      .rrpv_i        (rrpv_now),
-      .exclude_i     (exclude_i),
-      .victim_valid_o(victim_valid),
-      .victim_o      (victim),
-      .rrpv_aged_o   (rrpv_aged)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (t3_valid_q),
+      .rrpv_i         (rrpv_now),
+      .exclude_i      (exclude_i),
+      .victim_valid_o (victim_valid),
+      .victim_o       (victim),
+      .victim_onehot_o(victim_onehot),
+      .rrpv_aged_o    (rrpv_aged)
   );
 
-  assign victim_entry = clean_row[victim];
+  always_comb begin
+    victim_entry    = '0;
+    hit_owner_id    = '0;
+    victim_owner_id = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      victim_entry |= victim_onehot[w] ? clean_row[w] : '0;
+      hit_owner_id |= match[w] ? owner_id_q[w] : '0;
+      victim_owner_id |= victim_onehot[w] ? owner_id_q[w] : '0;
+    end
+  end
 
   // ==========================================================================
   // Directory decision
@@ -288,7 +309,7 @@ module tsp_slice_pipe_tag
         if (hit && hit_entry.busy) begin
           action   = ACT_WAIT;
           dep.kind = DEP_MSHR;
-          dep.id   = owner_id_q[hit_way];
+          dep.id   = hit_owner_id;
         end else if (!hit && ue_any) begin
           action = ACT_ERROR;
         end else begin
@@ -359,7 +380,7 @@ module tsp_slice_pipe_tag
             end else if (victim_entry.valid && victim_entry.busy) begin
               action   = ACT_WAIT;
               dep.kind = DEP_MSHR;
-              dep.id   = owner_id_q[victim];
+              dep.id   = victim_owner_id;
             end else begin
               action = ACT_ALLOC;
             end
