@@ -153,7 +153,9 @@ module tb_slice;
     int unsigned seed;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "miss_hit";
+    // the seed comes from +SEED, else from the Verilator run-time seed
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    else if ($value$plusargs("verilator+seed+%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 400000;
     trace = $test$plusargs("TRACE");
     slice_id = tsp_slice_id_t'($urandom_range(NUM_SLICES - 1));
