@@ -188,12 +188,17 @@ module tsp_slice_pipe_tag
   end
 
   // The hit and victim entries are taken with their one-hot selects, which
-  // keeps the way encoders off the T3 decision.
+  // keeps the way encoders off the T3 decision. Both are read from the row as
+  // it came from the array: a matching way is never uncorrectable, and a
+  // lookup that finds an uncorrectable way never allocates, so the victim
+  // matters only for rows without one. This keeps the uncorrectable flags out
+  // of the victim choice.
   always_comb begin
     hit_entry = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      hit_entry |= match[w] ? clean_row[w] : '0;
+      hit_entry |= match[w] ? tag_row_i[w] : '0;
     end
+    hit_entry.touched &= epoch_valid_q;
   end
 
   assign hit         = |match;
@@ -218,7 +223,7 @@ module tsp_slice_pipe_tag
 
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
-      rrpv_now[w] = clean_row[w].rrpv;
+      rrpv_now[w] = tag_row_i[w].rrpv;
     end
   end
 
@@ -239,7 +244,7 @@ module tsp_slice_pipe_tag
     hit_owner_id    = '0;
     victim_owner_id = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      victim_entry |= victim_onehot[w] ? clean_row[w] : '0;
+      victim_entry |= victim_onehot[w] ? tag_row_i[w] : '0;
       hit_owner_id |= match[w] ? owner_id_q[w] : '0;
       victim_owner_id |= victim_onehot[w] ? owner_id_q[w] : '0;
     end
@@ -768,6 +773,7 @@ module tsp_slice_pipe_tag
       CompletionWayBusy_A,
       t3_valid_q && op.kind inside {OPK_FILL, OPK_SNOOP} && !tag_ue_i[op.way] |-> clean_row[op.way].valid && clean_row[op.way].busy)
   `TSP_ASSERT(HitNotInWbb_A, t3_valid_q && is_req && hit |-> !wbb_hit_q)
+  `TSP_ASSERT(AllocRowClean_A, t3_valid_q && action == ACT_ALLOC |-> !ue_any)
   `TSP_ASSERT(SkippedWriteSameRow_A, row_wr && hit_same |-> row_d == tag_row_i)
 
   // owner-valid means the owner's sharer bit is set and it is the only sharer
