@@ -8,13 +8,10 @@ TEAM_PNR      := laypnr
 TEAM_EQUIV    := eqcheck
 
 # team simulator: compile and run one test; @TEST@ and @SEED@ are filled per run
-# $(1) file list, $(2) top, $(3) module that starts from random two-state values
-team_sim_cmd = $(TEAM_SIM) sim --cache $(BUILD)/team-sim-cache -f $(1) --top $(2) \
+# $(1) file list, $(2) top, $(3) module that starts from random two-state values,
+# $(4) name of the compile cache, one per bench so that benches can run side by side
+team_sim_cmd = $(TEAM_SIM) sim --cache $(BUILD)/team-sim-cache/$(or $(4),shared) -f $(1) --top $(2) \
   --seed @SEED@ --two-state=random:@SEED@ --two-state-module $(3) +TEST=@TEST@
-
-# team simulator, plain four-state start (for tests that check X after reset)
-team_sim_cmd_x = $(TEAM_SIM) sim --cache $(BUILD)/team-sim-cache -f $(1) --top $(2) \
-  --seed @SEED@ +TEST=@TEST@
 
 # elaboration check: no latch, loop, undriven or multiply driven net
 # $(1) top, $(2) file list
