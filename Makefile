@@ -16,7 +16,8 @@ RTL_INC  := -Irtl/include
 LINT_CFG := rtl/lint/verilator.vlt
 
 VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) \
-            -j $(JOBS) --build-jobs $(JOBS) -CFLAGS -O1 --x-assign unique --x-initial unique
+            -j $(JOBS) --build-jobs $(JOBS) --x-assign unique --x-initial unique
+VL_OPT   := -CFLAGS -O1
 VL_RUN   := +verilator+rand+reset+2 +verilator+seed+@SEED@ +TEST=@TEST@
 
 .PHONY: all lint elab test mutants clean
@@ -51,11 +52,13 @@ elab:
 # Tests
 # ============================================================================
 
-# One bench: $(1) name, $(2) file list, $(3) top module, $(4) test list, $(5) design module
+# One bench: $(1) name, $(2) file list, $(3) top module, $(4) test list, $(5) design module,
+# $(6) compiler flags in place of VL_OPT
 define bench
 $(BUILD)/vl/$(1)/V$(3): $(2) $$(shell cat $(2) 2>/dev/null | grep -v '^[+-]')
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(VL_FLAGS) -f $(2) --top-module $(3) -Mdir $$(@D) -o V$(3) > $$(@D)/build.log 2>&1 \
+	$(VERILATOR) $(VL_FLAGS) $(if $(6),$(6),$(VL_OPT)) -f $(2) --top-module $(3) -Mdir $$(@D) -o V$(3) \
+	  > $$(@D)/build.log 2>&1 \
 	  || { tail -n 40 $$(@D)/build.log; exit 1; }
 
 .PHONY: test-$(1)-vl test-$(1)-team
@@ -63,20 +66,20 @@ test-$(1)-vl: $(BUILD)/vl/$(1)/V$(3)
 	dv/run_tests.sh $(4) $(BUILD)/results/$(1)-vl "$(BUILD)/vl/$(1)/V$(3) $(VL_RUN)"
 
 test-$(1)-team:
-	dv/run_tests.sh $(4) $(BUILD)/results/$(1)-team "$(call team_sim_cmd,$(2),$(3),$(5))"
+	dv/run_tests.sh $(4) $(BUILD)/results/$(1)-team "$(call team_sim_cmd,$(2),$(3),$(5),$(1))"
 
 TEST_RUNS += test-$(1)-vl test-$(1)-team
 endef
 
 include dv/benches.mk
 
+TEST_JOBS ?= 4
+
 test:
 	@rm -rf $(BUILD)/results
 	@mkdir -p $(BUILD)/results
 	@status=0; \
-	for run in $(TEST_RUNS); do \
-	  $(MAKE) --no-print-directory $$run || { status=1; echo "$$run did not finish cleanly"; }; \
-	done; \
+	$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(TEST_RUNS) || status=1; \
 	expected=$(words $(TEST_RUNS)); \
 	found=$$(ls $(BUILD)/results/*/summary 2>/dev/null | wc -l); \
 	cat $(BUILD)/results/*/summary 2>/dev/null | awk -v missing=$$((expected - found)) \

@@ -15,6 +15,8 @@ $(eval $(call bench,ctrl,dv/unit/io_ctrl/ctrl.f,tb,dv/unit/default.list,tsp_ctrl
 $(eval $(call bench,mem_master,dv/unit/top_units/tb_mem_master.f,tb_mem_master,dv/unit/default.list,tsp_mem_master))
 $(eval $(call bench,tt,dv/unit/top_units/tb_tt.f,tb_tt,dv/unit/default.list,tsp_tt))
 $(eval $(call bench,slice_smoke,dv/unit/slice_smoke/tb_slice_smoke.f,tb_slice_smoke,dv/unit/default.list,tsp_slice))
-$(eval $(call bench,slice,dv/slice_tb/slice_tb.f,tb_slice,dv/slice_tb/tests.list,tsp_slice))
-$(eval $(call bench,slice_layout,dv/slice_tb/slice_tb_layout.f,tb_slice,dv/slice_tb/tests_layout.list,tsp_slice))
+# The slice testbench's test tasks compile into one very large function, which the compiler
+# takes over 20 minutes to optimize, so it is built without optimization.
+$(eval $(call bench,slice,dv/slice_tb/slice_tb.f,tb_slice,dv/slice_tb/tests.list,tsp_slice,-CFLAGS -O0))
+$(eval $(call bench,slice_layout,dv/slice_tb/slice_tb_layout.f,tb_slice,dv/slice_tb/tests_layout.list,tsp_slice,-CFLAGS -O0))
 $(eval $(call bench,top,dv/tb/tb.f,tb_top,dv/tests/tests.list,tsp_llc_top))
