@@ -1,17 +1,2 @@
--f rtl/tsp_slice.f
-rtl/pkg/tsp_tt_pkg.sv
-rtl/pkg/tsp_io_pkg.sv
-rtl/pkg/tsp_ctrl_pkg.sv
-rtl/top/tsp_mem_master.sv
-rtl/top/tsp_tt_arb.sv
-rtl/top/tsp_tt.sv
-rtl/top/tsp_io_burst_q.sv
-rtl/top/tsp_io_rd_path.sv
-rtl/top/tsp_io_wr_path.sv
-rtl/top/tsp_io_bridge.sv
-rtl/top/tsp_cmd_queue.sv
-rtl/top/tsp_fault_log.sv
-rtl/top/tsp_ctrl_regs.sv
-rtl/top/tsp_ctrl.sv
-rtl/top/tsp_llc_top.sv
+-f rtl/tsp_llc.f
 dv/unit/top_units/tb_llc_top_smoke.sv
