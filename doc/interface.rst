@@ -133,7 +133,8 @@ SRSP messages
 -------------
 
 The fields of ``tsp_srsp_msg_t`` are listed below.
-A core sends exactly one SRSP message to the snooping slice for every snoop it receives, echoing ``snp_tag``.
+A core sends exactly one SRSP message to the snooping slice for every ``SnpInv`` or ``SnpShr`` it receives, echoing ``snp_tag``.
+A ``SnpRename`` is answered by ``RenameAck`` on REQ instead, with no SRSP message.
 
 =============  ========  ===================================================================
 Field          Bits      Content
