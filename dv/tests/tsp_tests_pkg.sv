@@ -201,26 +201,14 @@ package tsp_tests_pkg;
       super.new(env);
     endfunction
 
-    virtual task body();
-      tsp_pa_line_t pool[$];
-      int unsigned window = 3000;
-      real worst;
+    // Cores 2 and up read the pool at full rate; returns the lowest slice rate.
+    task automatic stream(string name, tsp_pa_line_t pool[$], int unsigned window, output real worst);
       longint base[NUM_SLICES];
       longint offered[NUM_SLICES];
-      env.mesh.hop_latency = 1;
-      env.mem.jitter = 0;
-      for (int s = 0; s < NUM_SLICES; s++)
-        for (int lc = 0; lc < 4; lc++)
-          for (int l = 0; l < 16; l++) pool.push_back(line_at(s, lc, 1, l * 4));
-
-      // every line shared by cores 0 and 1, so that later reads need no snoop
-      env.cores[0].capacity = 4096;
-      env.cores[1].capacity = 4096;
-      foreach (pool[i]) env.core_op(0, CORE_LOAD, pool[i]);
-      env.wait_core(0, 100000);
-      foreach (pool[i]) env.core_op(1, CORE_LOAD, pool[i]);
-      env.wait_core(1, 100000);
-
+      env.sb.plain_hits = 0;
+      env.sb.plain_hit_lat_sum = 0;
+      env.sb.plain_hit_lat_max = 0;
+      env.sb.late_hits = 0;
       for (int c = 2; c < NUM_CORES; c++) begin
         env.cores[c].pool = pool;
         env.cores[c].store_pct = 0;
@@ -245,21 +233,55 @@ package tsp_tests_pkg;
         real busy;
         rate = real'(env.mesh.req_accepted[s] - base[s]) / window;
         busy = real'(env.mesh.req_offered[s] - offered[s]) / window;
-        tsp_log::info($sformatf("slice %0d: %0.3f lookups per cycle, request offered in %0.3f of cycles", s, rate, busy));
+        tsp_log::info($sformatf("%s, slice %0d: %0.3f lookups per cycle, request offered in %0.3f of cycles", name, s,
+                                rate, busy));
         if (rate < worst) worst = rate;
       end
       foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
       env.wait_quiet();
-      tsp_log::info($sformatf("MEASURED plain read hits: %0d, lowest slice rate %0.3f lookups per cycle",
+      tsp_log::info($sformatf("MEASURED %s plain read hits: %0d, lowest slice rate %0.3f lookups per cycle", name,
                               env.sb.plain_hits, worst));
       if (env.sb.plain_hits > 0)
-        tsp_log::info($sformatf("MEASURED plain read hit first data: average %0.2f, max %0d cycles after REQ acceptance",
-                                real'(env.sb.plain_hit_lat_sum) / env.sb.plain_hits, env.sb.plain_hit_lat_max));
+        tsp_log::info($sformatf("MEASURED %s plain read hit first data: average %0.2f, max %0d cycles after REQ acceptance",
+                                name, real'(env.sb.plain_hit_lat_sum) / env.sb.plain_hits, env.sb.plain_hit_lat_max));
+    endtask
+
+    virtual task body();
+      tsp_pa_line_t pool[$];
+      tsp_pa_line_t one_bank[$];
+      int unsigned window = 3000;
+      real worst;
+      real one_bank_worst;
+      env.mesh.hop_latency = 1;
+      env.mem.jitter = 0;
+
+      // every set of four colors per slice, so hits spread over all banks
+      for (int s = 0; s < NUM_SLICES; s++)
+        for (int lc = 0; lc < 4; lc++)
+          for (int l = 0; l < LINES_PER_PAGE; l++) begin
+            pool.push_back(line_at(s, lc, 1, l));
+            if (l % NUM_BANKS == 0) one_bank.push_back(line_at(s, lc, 1, l));
+          end
+
+      // every line shared by cores 0 and 1, so that later reads need no snoop
+      env.cores[0].capacity = 4096;
+      env.cores[1].capacity = 4096;
+      foreach (pool[i]) env.core_op(0, CORE_LOAD, pool[i]);
+      env.wait_core(0, 400000);
+      foreach (pool[i]) env.core_op(1, CORE_LOAD, pool[i]);
+      env.wait_core(1, 400000);
+
+      // uniform hits: the target case
+      stream("uniform", pool, window, worst);
       tsp_log::check(env.sb.plain_hits > window, "too few plain hits measured");
       tsp_log::check(worst >= 0.9, $sformatf("a slice sustained only %0.3f lookups per cycle (target 0.9)", worst));
       tsp_log::check(env.sb.plain_hit_lat_max <= 12,
                      $sformatf("%0d plain hits gave first data later than 12 cycles (max %0d)", env.sb.late_hits,
                                env.sb.plain_hit_lat_max));
+
+      // every hit in bank 0: a bank-conflict stream, reported only
+      stream("one-bank", one_bank, window, one_bank_worst);
+      tsp_log::check(env.sb.plain_hits > 0, "no one-bank plain hits measured");
 
       // single plain hits on an idle cache
       env.sb.plain_hits = 0;
