@@ -33,7 +33,7 @@ run_one() {
   local top
   top=$(bench_top "$bench")
   mkdir -p "$copy"
-  cp -r rtl dv Makefile tools "$copy"/
+  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
   # the drawn text must still stand, at its line or at exactly one other line
   local at
@@ -107,4 +107,7 @@ done
 echo "mutants waived: $waived, not built or line gone: $broken"
 echo "mutants: $killed passed, $survived failed"
 [ "$waived" -le 2 ] || { echo "more than two waivers"; exit 1; }
+# a row that does not build or whose line is gone must leave the table, so it fails the run until then
+[ "$broken" -eq 0 ] || { echo "rows that did not run must be removed from the table"; exit 1; }
+[ "$killed" -gt 0 ] || { echo "no mutant ran"; exit 1; }
 [ "$survived" -eq 0 ]
