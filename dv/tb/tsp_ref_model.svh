@@ -15,6 +15,8 @@ class tsp_ref_way;
   int unsigned   owner;
   int unsigned   rrpv;
   int unsigned   part;
+  bit            fill_err;     // holds a failing fill until its Error pass
+  longint        alloc_id;
 endclass
 
 class tsp_ref_set;
@@ -37,6 +39,23 @@ class tsp_ref_set;
       foreach (ways[w]) if (ways[w].rrpv == RRPV_EVICT) return w;
       foreach (ways[w]) ways[w].rrpv++;
     end
+  endfunction
+
+  // The victim if no aging is needed, else -1
+  function int victim_unaged();
+    foreach (ways[w]) if (ways[w].rrpv == RRPV_EVICT) return w;
+    return -1;
+  endfunction
+
+  // The victim as if every failing fill of the set had already ended
+  function int victim_after_errors();
+    foreach (ways[w]) if (ways[w].rrpv == RRPV_EVICT || ways[w].fill_err) return w;
+    return -1;
+  endfunction
+
+  function bit fill_err_pending();
+    foreach (ways[w]) if (ways[w].fill_err) return 1'b1;
+    return 1'b0;
   endfunction
 endclass
 
@@ -72,6 +91,8 @@ class tsp_ref_model;
   bit          tag_ue_plan[u64_t];      // set with an uncorrectable tag error placed by the testbench
   tsp_victim_rec_t victims[u64_t][$];
   bit          inexact_pa[u64_t];
+  longint      snoop_alloc[u64_t];      // allocation a line's open hit snoop was sent for
+  longint      alloc_count;
 
   // snoops expected at each slice's DN port
   tsp_exp_snoop_t exp_snoops[NUM_SLICES][$];
@@ -104,6 +125,8 @@ class tsp_ref_model;
     tag_ue_plan.delete();
     victims.delete();
     inexact_pa.delete();
+    snoop_alloc.delete();
+    alloc_count = 0;
     foreach (exp_snoops[s]) exp_snoops[s].delete();
     foreach (hits[s, c]) begin
       hits[s][c] = 0;
@@ -261,6 +284,8 @@ class tsp_ref_model;
         REQ_UPGRADE:   e.kind = EXP_ANY;
         default:       e.kind = EXP_ACK;
       endcase
+      // a planned read error may or may not meet this request
+      if (req_is_checked(op) && rd_err_plan.exists(pa_key(e.pa)) && rd_err_plan[pa_key(e.pa)] > 0) e.kind = EXP_ANY;
       return e;
     end
 
@@ -283,6 +308,13 @@ class tsp_ref_model;
     // RdShared, RdUnique, Upgrade
     if (op == REQ_UPGRADE && !(w >= 0 && set.ways[w].sharers[src])) op = REQ_RD_UNIQUE;
 
+    // A hit on a failing fill, or a miss whose victim depends on whether a
+    // failing fill of the set has ended, depends on memory timing.
+    if (set.fill_err_pending() && (w >= 0 ? set.ways[w].fill_err : set.victim_unaged() != set.victim_after_errors())) begin
+      leave_exact(slice, set);
+      return lookup(slice, req, cycle);
+    end
+
     if (w >= 0) begin
       e.hit = 1'b1;
       hits[slice][lcolor]++;
@@ -299,6 +331,7 @@ class tsp_ref_model;
             t = '0;
             t[way.owner] = 1'b1;
             push_snoop(slice, DN_SNP_SHR, req.line, t);
+            snoop_alloc[pa_key(e.pa)] = way.alloc_id;
             e.snooped = 1'b1;
             e.kind = EXP_DATA_S;
             way.owner_valid = 1'b0;
@@ -317,6 +350,7 @@ class tsp_ref_model;
         default: begin
           if (others != '0) begin
             push_snoop(slice, DN_SNP_INV, req.line, others);
+            snoop_alloc[pa_key(e.pa)] = way.alloc_id;
             e.snooped = 1'b1;
           end
           e.kind = (op == REQ_UPGRADE) ? EXP_ACK : EXP_DATA_E;
@@ -335,16 +369,8 @@ class tsp_ref_model;
     hit_log[slice][req.part].push_back(1'b0);
     w = set.victim();
     way = set.ways[w];
+    if (way.fill_err) end_fill(slice, way);
     if (way.valid) evict(slice, way);
-    if (rd_err_plan.exists(pa_key(e.pa)) && rd_err_plan[pa_key(e.pa)] > 0) begin
-      rd_err_plan[pa_key(e.pa)]--;
-      exp_mem_rd[pa_key(e.pa)]++;
-      e.kind = EXP_ERROR;
-      add_fault(FAULT_MEM_RD_ERR, slice, src, req.part, req.line, 1'b0);
-      way.valid = 1'b0;
-      way.rrpv = RRPV_EVICT;
-      return e;
-    end
     exp_mem_rd[pa_key(e.pa)]++;
     way.valid = 1'b1;
     way.dirty = 1'b0;
@@ -355,10 +381,49 @@ class tsp_ref_model;
     way.owner = src;
     way.rrpv = RRPV_INSERT;
     way.part = req.part;
+    way.fill_err = 1'b0;
+    way.alloc_id = ++alloc_count;
     occ_color[slice][lcolor]++;
     occ_part[slice][req.part]++;
     e.kind = EXP_DATA_E;
+
+    // a failing fill holds its way, valid and busy, until the Error pass
+    if (rd_err_plan.exists(pa_key(e.pa)) && rd_err_plan[pa_key(e.pa)] > 0) begin
+      rd_err_plan[pa_key(e.pa)]--;
+      e.kind = EXP_ERROR;
+      add_fault(FAULT_MEM_RD_ERR, slice, src, req.part, req.line, 1'b0);
+      way.sharers = '0;
+      way.owner_valid = 1'b0;
+      way.fill_err = 1'b1;
+    end
     return e;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Failing fills
+  // --------------------------------------------------------------------------
+  local function void end_fill(int unsigned slice, tsp_ref_way way);
+    if (occ_color[slice][line_local_color(way.line)] > 0) occ_color[slice][line_local_color(way.line)]--;
+    if (occ_part[slice][way.part] > 0) occ_part[slice][way.part]--;
+    way.valid = 1'b0;
+    way.fill_err = 1'b0;
+    way.rrpv = RRPV_EVICT;
+  endfunction
+
+  // The pass that sends the Error response of a failing fill frees its way.
+  function void fill_error(int unsigned slice, tsp_pa_line_t pa);
+    tsp_line_t  line;
+    tsp_ref_set set;
+    int         w;
+    line = name_of(pa);
+    set = get_set(slice, line_set(line));
+    w = set.find(line);
+    if (w >= 0 && set.ways[w].fill_err) end_fill(slice, set.ways[w]);
+  endfunction
+
+  local function void leave_exact(int unsigned slice, tsp_ref_set set);
+    set.exact = 1'b0;
+    counters_exact[slice] = 1'b0;
   endfunction
 
   local function void push_snoop(int unsigned slice, tsp_dn_op_e op, tsp_line_t line,
@@ -414,7 +479,10 @@ class tsp_ref_model;
     pa = line_to_pa(line);
     set = get_set(slice, line_set(line));
     w = set.find(line);
-    if (!victim && w >= 0) begin
+    // the data belongs to the copy the snoop was sent for, which may have been
+    // evicted, and the line allocated again, before the answer
+    if (!victim && w >= 0 &&
+        (!snoop_alloc.exists(pa_key(pa)) || snoop_alloc[pa_key(pa)] == set.ways[w].alloc_id)) begin
       set.ways[w].dirty = 1'b1;
       return;
     end

@@ -186,6 +186,7 @@ class tsp_scoreboard;
       tsp_log::fail($sformatf("slice %0d: core %0d %s of %h (%s): got %s %s, expected %s", s, core, e.op.name(),
                               e.pa, e.hit ? "hit" : "miss", msg.op.name(), msg.grant.name(), want));
     else tsp_log::passed++;
+    if (msg.op == DN_ERROR && e.kind == EXP_ERROR && !e.hit) model.fill_error(s, e.pa);
     if (e.exact) exact_responses++;
     if (e.op == REQ_UPGRADE && msg.op == DN_DATA) upgrade_as_unique++;
 
