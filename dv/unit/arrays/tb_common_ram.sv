@@ -23,6 +23,7 @@ module tb_common_ram #(
   logic [ WIDTH-1:0] model       [DEPTH];
   bit                known       [DEPTH];
   bit                pending;
+  bit                holding;
   logic [ WIDTH-1:0] expect_data;
 
   tsp_ram_1p #(
@@ -41,6 +42,7 @@ module tb_common_ram #(
     passed_o = 0;
     failed_o = 0;
     pending  = 1'b0;
+    holding  = 1'b0;
     req      = 1'b0;
     we       = 1'b0;
     addr     = '0;
@@ -60,7 +62,8 @@ module tb_common_ram #(
       if (32'(addr) >= DEPTH) addr = '0;
       for (int i = 0; i < WIDTH; i++) wdata[i] = 1'($urandom);
       #1;
-      if (pending) begin
+      // read data, and the same data held through cycles without a read
+      if (pending || holding) begin
         if (rdata === expect_data) passed_o++;
         else begin
           failed_o++;
@@ -68,13 +71,17 @@ module tb_common_ram #(
         end
       end
       @(posedge clk_i);
+      if (pending) holding = 1'b1;
       pending = 1'b0;
       if (req && we) begin
         model[addr] = wdata;
         known[addr] = 1'b1;
       end else if (req && known[addr]) begin
         pending     = 1'b1;
+        holding     = 1'b0;
         expect_data = model[addr];
+      end else if (req) begin
+        holding = 1'b0;
       end
     end
   end
