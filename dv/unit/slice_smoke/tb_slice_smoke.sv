@@ -69,6 +69,9 @@ module tb_slice_smoke;
   tsp_mig_rsp_t                                    mig_rsp;
   logic            [NUM_PARTS-1:0][NUM_COLORS-1:0] part_mask;
   logic            [         31:0]                 mon_rd_data;
+  logic                                            snapshot;
+  logic                                            mon_rd_valid;
+  tsp_mon_addr_t                                   mon_rd_addr;
   logic                                            fault_valid;
   tsp_fault_t                                      fault;
   logic                                            fault_lost;
@@ -119,9 +122,9 @@ module tb_slice_smoke;
       .mig_rsp_ready_i   (1'b1),
       .mig_rsp_o         (mig_rsp),
       .part_mask_i       (part_mask),
-      .snapshot_i        (1'b0),
-      .mon_rd_valid_i    (1'b0),
-      .mon_rd_addr_i     ('0),
+      .snapshot_i        (snapshot),
+      .mon_rd_valid_i    (mon_rd_valid),
+      .mon_rd_addr_i     (mon_rd_addr),
       .mon_rd_data_o     (mon_rd_data),
       .fault_valid_o     (fault_valid),
       .fault_ready_i     (1'b1),
@@ -460,6 +463,28 @@ module tb_slice_smoke;
     end
   endtask
 
+  task automatic pulse_snapshot();
+    @(negedge clk);
+    snapshot = 1'b1;
+    @(negedge clk);
+    snapshot = 1'b0;
+    idle(4);
+  endtask
+
+  // the read port answers one cycle after the request; the counter is idle meanwhile
+  task automatic read_mon(input tsp_mon_kind_e kind, input bit copy, input int index,
+                          output int unsigned value);
+    @(negedge clk);
+    mon_rd_valid         = 1'b1;
+    mon_rd_addr.kind     = kind;
+    mon_rd_addr.snapshot = copy;
+    mon_rd_addr.index    = LOCAL_COLOR_W'(index);
+    @(negedge clk);
+    @(negedge clk);
+    value        = mon_rd_data;
+    mon_rd_valid = 1'b0;
+  endtask
+
   task automatic idle(input int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -573,8 +598,14 @@ module tb_slice_smoke;
     int             window;
     int             hit_lines;
     tsp_set_t       set_a;
+    tsp_line_t      line_u;
+    int             color_u;
+    int unsigned    usage;
 
     part_mask          = '1;
+    snapshot           = 1'b0;
+    mon_rd_valid       = 1'b0;
+    mon_rd_addr        = '0;
     passed             = 0;
     waits_on_mshr      = 0;
     waits_on_set       = 0;
@@ -881,6 +912,35 @@ module tb_slice_smoke;
       end
     end
     check(snp_seen.size() == 0, "no snoop on shared hits");
+
+    // usage counts the lines of a color hit for the first time in an epoch
+    line_u  = make_line(tsp_tag_t'(36'h6_0000_0001), tsp_set_t'(10'h2c5));
+    color_u = int'(line_local_color(line_u));
+    send(REQ_RD_SHARED, 10, 1, line_u);
+    expect_rsp(10, 1, DN_DATA, GRANT_E, pattern(line_u), "usage miss", latency);
+    send(REQ_EVICT, 10, 2, line_u);
+    expect_rsp(10, 2, DN_ACK, GRANT_I, '0, "usage evict", latency);
+    pulse_snapshot();
+    read_mon(MON_USAGE, 1'b0, color_u, usage);
+    check(usage == 0, $sformatf("usage %0d after a snapshot, expected 0", usage));
+    send(REQ_RD_SHARED, 11, 1, line_u);
+    expect_rsp(11, 1, DN_DATA, GRANT_E, pattern(line_u), "usage first hit", latency);
+    send(REQ_RD_SHARED, 12, 1, line_u);
+    expect_snoop(DN_SNP_SHR, NUM_CORES'(1) << 11, line_u, "usage second hit snoop");
+    expect_rsp(12, 1, DN_DATA, GRANT_S, pattern(line_u), "usage second hit", latency);
+    idle(10);
+    read_mon(MON_USAGE, 1'b0, color_u, usage);
+    check(usage == 1, $sformatf("usage %0d after two hits on one line, expected 1", usage));
+    pulse_snapshot();
+    read_mon(MON_USAGE, 1'b1, color_u, usage);
+    check(usage == 1, $sformatf("usage snapshot %0d, expected 1", usage));
+    read_mon(MON_USAGE, 1'b0, color_u, usage);
+    check(usage == 0, $sformatf("usage %0d in a new epoch, expected 0", usage));
+    send(REQ_RD_SHARED, 13, 1, line_u);
+    expect_rsp(13, 1, DN_DATA, GRANT_S, pattern(line_u), "usage hit in a new epoch", latency);
+    idle(10);
+    read_mon(MON_USAGE, 1'b0, color_u, usage);
+    check(usage == 1, $sformatf("usage %0d after a hit in a new epoch, expected 1", usage));
 
     idle(20);
     check(rsp_seen.size() == 0, "no unexpected response");
