@@ -202,7 +202,7 @@ The phases are given below.
 =========  ===================================================================  =============================================
 Phase      Action                                                               Ends when
 =========  ===================================================================  =============================================
-HOLD       filter entries installed in S and D, TT entry marked moving,          no operation, queued write, MSHR, writeback
+HOLD       filters installed in S and D, TT entry marked moving,                no operation, queued write, MSHR, writeback
            requests for the page under either name held, S drains               entry or snoop of the page remains in S
 MOVE       64 line moves, one operation in S and one in D each, paced by a      every line is installed in D or was absent
            token bucket

@@ -74,18 +74,18 @@ more response fits the credit, which is the arbiter's rule, and lets the op resp
 One message, chosen freely as it enters, is tracked together with the number of messages ahead of it.
 The properties are listed below.
 
-=================  ==================================================================================
-Property           Meaning
-=================  ==================================================================================
-NoOverflow         the messages accepted never exceed ``DEPTH``
-CreditCovered      every response in flight has a free slot
-ValidWhenHeld      DN is valid exactly while a message is held
-InOrder            the tracked message is at the head when the messages ahead of it have left, with its
-                   op, target and the fields of its kind (transaction ID, grant, poison and data for
-                   responses, the color of a TT answer, the whole message for snoops)
-StillHeld          the tracked message stays inside until it leaves
-Snp/Tt/IngProgress with DN always ready, a side writer waits at most 12 cycles
-=================  ==================================================================================
+===================  ==================================================================================
+Property             Meaning
+===================  ==================================================================================
+NoOverflow           the messages accepted never exceed ``DEPTH``
+CreditCovered        every response in flight has a free slot
+ValidWhenHeld        DN is valid exactly while a message is held
+InOrder              the tracked message is at the head when the messages ahead of it have left, with its
+                     op, target and the fields of its kind (transaction ID, grant, poison and data for
+                     responses, the color of a TT answer, the whole message for snoops)
+StillHeld            the tracked message stays inside until it leaves
+Snp/Tt/IngProgress   with DN always ready, a side writer waits at most 12 cycles
+===================  ==================================================================================
 
 The tasks are given below.
 

@@ -279,7 +279,7 @@ An ``Upgrade`` whose S copy was invalidated on the way        served as ``RdUniq
 A core's requests to different lines                          may complete in any order
 I/O writes with the same AXI ID to one line                   take effect in issue order
 I/O requests with different IDs                               free order
-A request for a set with an older waiting request            waits behind it, in arrival order
+A request to a set with an older waiting request              waits behind it, in arrival order
 Fault records from several slices in one cycle                logged in a free order
 ============================================================  ======================================================
 
