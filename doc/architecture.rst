@@ -77,8 +77,10 @@ E      merge, response to DN or to the I/O bridge, data write of a read-modify-w
 =====  ======================================================================================
 
 A hit that needs no snoop reaches DN eight cycles after it is accepted on REQ, inside the 12-cycle budget.
+I/O requests are registered once more at ingress, before the partition-mask lookup, and fault records are registered before the slice's fault FIFO.
 
 The three arbitration classes take turns round-robin, so no class waits more than two grants.
+The candidates of the completion and request classes pass through two-entry stages, so that the issue decision starts from flops.
 The completion class carries memory fills and MSHR snoop completions.
 These need no new resource, so they always progress and free MSHRs.
 The request class carries replays of waiting requests ahead of new mesh and I/O requests.
@@ -99,10 +101,15 @@ A way entry holds the tag, valid, dirty, busy, the 16-bit sharer vector, owner a
 A data row holds one line as eight 64-bit words, each protected by a (72,64) SECDED code.
 The macros have no write mask, so every write rewrites a whole row.
 
-Writes enter a two-entry queue per bank and array.
+Writes enter a queue per bank and array, of four entries for tags and two for data.
+Every operation holds a tag write from its issue until T3, so two tag entries allowed only about 0.72 issues per cycle on uniform hits, and four allow one.
+A hit that changes nothing in its way writes no tag row.
 A queue drains in any cycle in which its bank is not read.
 The arbiter counts queued and in-flight writes of each bank and does not issue an operation that could overflow a queue.
 Each operation reads at most one tag row and one data row and queues at most one write of each, so a read-modify-write of one line takes a single pass.
+
+At initialization every tag row is written invalid through the write queues, four banks in parallel.
+Data rows are not written, because a data row is only read for a valid line, which was written by its fill.
 
 Errors are corrected on every read and logged.
 A correctable tag error is removed by the row rewrite.
@@ -120,6 +127,9 @@ A miss chooses its victim in T3, writes the new tag with busy set, and reads the
 A victim that is dirty or has sharers moves to the 32-entry writeback buffer.
 The writeback buffer back-invalidates the victim's L1 copies through the snoop engine, takes the newest dirty data, writes memory and frees the entry on the write response, all without another pipeline pass.
 A fill writes tag and data in one pass and answers the requester from the fill buffer.
+
+A hit that must snoop, and an I/O request that must snoop or fetch, takes an MSHR that marks the way busy and waits in the replay queue.
+When the snoop or the fetch completes, the request replays, so a snooping hit takes three pipeline passes.
 
 A request that meets a busy way, an active MSHR or a writeback entry of its line waits in the replay queue.
 It is replayed when that entry retires.
