@@ -29,8 +29,8 @@ FORMAL_PKG := $(FORMAL_DIR)/pkg/tsp_pkg.sv $(FORMAL_DIR)/pkg/tsp_slice_pkg.sv
 
 $(FORMAL_DIR)/pkg/tsp_pkg.sv: rtl/pkg/tsp_pkg.sv
 	@mkdir -p $(@D)
-	sed -E 's/^( *localparam int unsigned NUM_MSHR *= *)[0-9]+;/\14;/; \
-	        s/^( *localparam int unsigned NUM_WBB *= *)[0-9]+;/\14;/' $< > $@.tmp
+	sed -E -e 's/^( *localparam int unsigned NUM_MSHR *= *)[0-9]+;/\14;/' \
+	  -e 's/^( *localparam int unsigned NUM_WBB *= *)[0-9]+;/\14;/' $< > $@.tmp
 	@grep -Eq '^ *localparam int unsigned NUM_MSHR *= *4;' $@.tmp
 	@grep -Eq '^ *localparam int unsigned NUM_WBB *= *4;' $@.tmp
 	@mv $@.tmp $@
