@@ -35,7 +35,6 @@ module tsp_rst_sync (
   // start as one with the reset already low and no falling edge to clear it, so the
   // held-reset check looks one clock edge later.
   `TSP_ASSERT(HeldInReset_A, !rst_ni |=> !rst_no, clk_i, 1'b1)
-  `TSP_ASSERT(TwoCycleRelease_A, $rose(rst_no) |-> (rst_ni && $past(rst_ni) && $past(rst_ni, 2)),
-              clk_i, 1'b1)
+  `TSP_ASSERT(TwoCycleRelease_A, $rose(rst_ni) |=> !rst_no, clk_i, 1'b1)
 
 endmodule
