@@ -1,0 +1,457 @@
+===============
+Protocol Models
+===============
+
+The mesh coherence protocol, the page move and the slice pipeline that carries
+them are checked with two Murphi models before the protocol RTL is final. The
+message model (``model/msg.m``) follows every message between two cores, the
+I/O bridge, two slices and memory while one page moves between the slices. The
+pipeline model (``model/pipe.m``) follows one slice cycle by cycle, with its
+arbitration, set hazards, write queues, MSHRs, writeback buffer, replay queue
+and page filter. Both are checked with rumur.
+
+1 Running the models
+====================
+
+``make model`` builds each model into ``build/model/``, runs it, and fails when
+rumur or the C compiler is missing, when a model reports an error or a
+deadlock, or when a run passes the limit of 300 s. The generated C is compiled
+with ``-O2 -mcx16``. Deadlock detection is in stuttering mode, and a finished
+run toggles a flag so that its end state is not taken for a deadlock. The
+liveness property of each model is checked in the same run.
+
+The results below were measured by ``make model`` on an 8-core machine, with
+rumur 2025.02.02.
+
+=====  =========  ===========  ========  ========
+Model  States     Rules fired  Time (s)  Result
+=====  =========  ===========  ========  ========
+msg    6,103,070  25,425,490   167       no error
+pipe   2,202,358  6,125,011    147       no error
+=====  =========  ===========  ========  ========
+
+The times are the verifier's own and include the liveness pass. Compiling the
+two verifiers takes about three more minutes. ``make model-mutants`` runs the
+deliberate model bugs of section 6.
+
+2 Message model
+===============
+
+2.1 Contents
+------------
+
+The model holds the agents and structures listed below.
+
+================  ============================================================
+Part              Content
+================  ============================================================
+Cores             Core 0 at the mesh position of slice S, core 1 at that of D.
+                  An L1 line in I, S, E or M with its name and data. One miss,
+                  WriteBack or Evict entry per line, whose data is the
+                  writeback buffer. A TLB entry for the page and a TtLookup
+                  state.
+I/O bridge        Full-line writes, one in flight per line. A write is formed
+                  from the TT in the step that sends it, and carries a
+                  sequence bit.
+Slices S and D    Per line a directory entry (valid, dirty, data, sharer
+                  vector, owner), one MSHR that collects snoop responses and
+                  one writeback buffer entry for a capacity eviction with
+                  back-invalidation. A page filter, a hold buffer of one
+                  request and the set of RenameAcks received.
+Channels          One in-order FIFO per sender, receiver and channel (REQ,
+                  SRSP, DN), four messages deep. Responses and snoops of one
+                  slice share its DN channel to each agent.
+Memory and TT     One value per line. The TT holds the page's current name and
+                  its moving mark.
+Engine            One move of the page from S to D through HOLD, MOVE, COMMIT
+                  and RELEASE, which may start in any state.
+================  ============================================================
+
+Data is kept as an age per copy, 0 for the last value stored and 1 for any
+older value. A store, and an I/O write when it lands, make every other copy of
+the line older. No protocol decision depends on data, so two ages find every
+stale read that values 0 to 2 with a write counter would find, and also one
+that is three writes old.
+
+2.2 Checks
+----------
+
+Each property below is checked in every reachable state or at the step named.
+
+=================================  ===========================================
+Property                           Form
+=================================  ===========================================
+Single writer                      At most one L1 holds the line in E or M,
+                                   and no other L1 holds it at all then.
+Data value                         Every valid L1 copy holds the last value
+                                   stored in coherence order.
+Directory covers the L1s           A valid L1 copy has its sharer bit set (or
+                                   a writeback entry still snooping it), and
+                                   an E or M copy is the recorded owner.
+One name per line                  S (old name) and D (new name) never hold
+                                   the line, in the LLC or a writeback entry,
+                                   at the same time.
+Names                              No structure holds the new name before
+                                   COMMIT. From RELEASE on, no core structure
+                                   holds the old name and no request under the
+                                   old name is on its way to S.
+Answer phases                      S answers a request for the page only in
+                                   IDLE and HOLD, D only in RELEASE and later.
+I/O write order                    Two I/O writes to one line land in the
+                                   order the bridge sent them.
+Unexpected messages                Every handler asserts the state it expects
+                                   (for example Data with no request, a second
+                                   RenameAck, a snoop under a name the core
+                                   does not hold).
+Deadlock                           No reachable state without progress.
+Liveness                           From every reachable state, a state is
+                                   reachable in which the move has ended and
+                                   every request has its final response.
+=================================  ===========================================
+
+2.3 Modelling decisions
+-----------------------
+
+The following points were open before the model was written. The model fixes
+them as listed, and the specification must state them.
+
+1. A snoop that finds the line in the writeback buffer is answered with the
+   buffer's data, and the buffer keeps the data until the WriteBack is
+   acknowledged. A later snoop of the line in that time is answered with the
+   same data.
+2. The owner answers SnpShr from M (data, to S), from E (no data, to S), with
+   its WriteBack in flight (data from the buffer) or with its Evict in flight
+   (no data). A SnpShr in any other state is a protocol error, because the
+   owner is exact.
+3. A SnpInv to a core that holds nothing, or only has a request in flight, is
+   answered without data. This is a stale sharer bit.
+4. An Ack answers an Upgrade only while the core still holds the line in S.
+   A core whose S copy was invalidated while its Upgrade was in flight gets
+   Data(E) and takes it as a fill.
+5. A slice never receives RdShared, RdUnique or Upgrade from the line's
+   recorded owner. The owner must first have its WriteBack or Evict
+   acknowledged, which clears the owner.
+6. A WriteBack or Evict for a line that is no longer in the LLC is
+   acknowledged and dropped. The back-invalidation of the writeback buffer has
+   already taken the data.
+7. A slice serves one transaction per line at a time. A request for a line
+   with an open MSHR or writeback entry waits.
+8. TtLookup goes to the slice at the core's own position, so its TtResp can
+   reach the core before or after the SnpRename sent by S. SnpRename marks a
+   pending TtLookup, and its answer is then taken under the new name.
+9. The I/O bridge neither looks up the TT nor sends a retried request again
+   while the page is marked moving. Its RenameAck follows every request that
+   it sent under the old name.
+10. The filter entries in S and D and the TT's moving mark are set in one step
+    at the start of HOLD, and removed in one step once D has issued every held
+    request.
+11. In RELEASE, D holds a new-name request that arrives while the filter is
+    still active, behind the requests forwarded by S and D's own held ones.
+12. A request for the page that reaches S under the old name after RELEASE, or
+    D under the new name before COMMIT, is a protocol error. The model shows
+    that neither occurs.
+
+2.4 Left out
+------------
+
+The checked configuration leaves out the following, to keep the run within
+the limit.
+
+* I/O reads (constant ``IO_READS``). An earlier revision of the model with
+  I/O reads explored 18.25 million states with no error, but its liveness
+  pass had not finished when the run was stopped at 500 s. With reads, an I/O
+  read of an owned line sends SnpShr to the owner, which keeps an S copy while
+  the LLC takes the dirty data.
+* A page of two lines. Order between the lines of one page is not checked.
+* TLB refills by core 0. Its TtLookup goes to S, whose DN channel also carries
+  the SnpRename, so it adds no order that core 1's refills through D lack.
+* New requests after the move has ended. Requests in flight at that point
+  complete.
+* A second move, TT victim moves, moves between two colors of one slice,
+  partial I/O writes, partition checks, Error responses, ECC and poison.
+* The slice's replay queue. A request for a busy line stays at the head of
+  its REQ channel. This allows every order among senders that the set-ordered
+  replay queue allows, and makes a later message of the same sender wait. That
+  difference matters only for RenameAck, and no line of the page is busy in S
+  during COMMIT. Finding F1 (section 4) comes from the replay queue, and the
+  pipeline model covers it.
+* The pipeline timing of the slices, and the engine's line move, which takes
+  one step. Both slices hold the page during MOVE, so nothing can observe the
+  line in between.
+
+3 Pipeline model
+================
+
+3.1 Contents
+------------
+
+The slice issues at most one operation per cycle at stage A. An operation then
+passes T1 (tag read), T2, T3 (decision, tag write queued), D1 (data read), D2
+and E (response, data write queued). The model's contents are listed below.
+
+==================  ==========================================================
+Part                Content
+==================  ==========================================================
+Arrays              Two sets of two ways, both in one tag bank and one data
+                    bank. Each way holds a line, valid, dirty (dirty or
+                    shared, so its eviction needs the writeback buffer), busy
+                    and the owning MSHR.
+Write queues        Two entries per bank for tags and two for data. A queue
+                    drains one entry in a cycle in which its bank is not read.
+Classes             Completion (fills and snoop completions), request
+                    (replays ahead of the ingress FIFO) and migration (engine
+                    operations and held requests at RELEASE), round robin.
+Resources           2 MSHRs, 2 writeback buffer entries, a replay queue of 2,
+                    a hold buffer of 1, an ingress FIFO of 1.
+Lines               Set 0 holds A0 (dirty) and the page line P under its old
+                    name, B0 misses. Set 1 holds A1 (dirty) and B1, and takes
+                    P under its new name. The page moves between two colors
+                    of this slice, so the slice is both source and
+                    destination.
+Mesh                Three requests, each RdShared or RdUnique (whose hit must
+                    snoop the L1s), to P, A0, B0 or B1. A request answered
+                    with Retry is sent again.
+Environment         Memory fills, snoop completions and writeback buffer
+                    retirement happen in any cycle after they are due.
+Engine              HOLD in any cycle, MOVE once the page is drained, a
+                    move-out of P from set 0 and an install in set 1, COMMIT,
+                    RELEASE in any cycle once no old-name request waits at
+                    ingress, then the held requests issue.
+==================  ==========================================================
+
+3.2 Checks
+----------
+
+Each property below is checked in every reachable state or at the step named.
+
+==================================  ==========================================
+Property                            Form
+==================================  ==========================================
+No issue to a busy set              At most one operation per set in T1 to E.
+                                    No tag read at T1 and no data read at D1
+                                    of a row with a queued write.
+Queues                              No write enters a full queue, and no bank
+                                    is read while its queue is full.
+Credits                             An MSHR, writeback entry or replay slot
+                                    is free whenever T3 needs one.
+One copy                            No line twice in a set. P never valid
+                                    under both names, in the arrays or held by
+                                    the engine.
+No copy after the filter            P is allocated under its old name only in
+                                    IDLE and HOLD, and under its new name only
+                                    from RELEASE on.
+Busy ways                           Every busy way belongs to an active MSHR.
+Deadlock                            No reachable state without progress.
+No lost request                     From every reachable state, a state is
+                                    reachable in which every request has its
+                                    response and the move has ended.
+==================================  ==========================================
+
+3.3 Modelling decisions
+-----------------------
+
+The model fixes the following points, which the specification must state.
+
+1. A tag write is queued at T3 and a data write at E. An entry can drain from
+   the cycle after it was queued.
+2. At A, a set is busy while an operation to it is in T1 to E or a write to it
+   is queued. The tag credit counts operations in T1 and T2, the data credit
+   counts operations in T1 to D2 that will write data.
+3. A request operation issues only when a free MSHR, a free writeback buffer
+   entry and a free replay slot exist for it and for every request operation
+   in T1 and T2. An install claims a writeback buffer entry in the same way.
+   A completion operation needs only the set and the write credits.
+4. A replay keeps its replay-queue entry while it is in the pipeline. An entry
+   is woken by the retirement it waits for and may issue once it is the
+   oldest entry of its set. The request class head is the oldest woken entry,
+   else the ingress head, and a newer request never passes a head that cannot
+   issue.
+5. The filter check at A takes the issue slot and sends a request for the page
+   to the hold buffer, or answers it with Retry when the buffer is full,
+   without a pipeline pass and regardless of hazards and credits.
+6. In RELEASE the filter takes only requests from ingress. A replay of a
+   released request passes, because holding it again would undo its release.
+7. An install whose victim is busy returns to the engine, which issues it
+   again.
+8. HOLD ends only when no pipeline operation, MSHR, writeback buffer entry or
+   replay-queue entry of the page remains (finding F1).
+9. A snooping hit marks its way busy, and its completion writes the snoop
+   data and marks the line dirty.
+
+3.4 Left out
+------------
+
+The checked configuration leaves out the following.
+
+* SRRIP state. The victim is the first way not excluded by the filter, which
+  is SRRIP's choice when every way is at RRPV 3. Because P sits in way 1 and
+  misses evict way 0, victim exclusion is never exercised.
+* WriteBack requests (constant ``WRITEBACKS``). With them the model has 4.5
+  million states and does not fit the limit with its liveness pass.
+* Requests under the new name during COMMIT, TT lookups, partition checks,
+  ECC, egress backpressure, and the internals of the snoop engine and the
+  writeback buffer, which appear as single events.
+* Queue pressure. With one operation per set in flight and two sets per bank,
+  a bank is read in at most two cycles in a row, so a queue of two always
+  drains. A run with a third set in the bank did not fill a queue either.
+  The write credits and the queue part of the busy rule are therefore not
+  exercised, and the model still passes with either removed.
+
+4 Findings
+==========
+
+The models found one fault in the HOLD rule and three points that the
+specification and the tests must take into account.
+
+**F1 A replay of a page line outlives the move.** The original rule ends HOLD
+when no pipeline operation, queued write, MSHR, writeback buffer entry or snoop
+of the page remains in S. A request for the page that is already in S's replay
+queue, waiting for an MSHR or a writeback entry of another line or behind an
+older request of its set, is none of these. The move can then pass COMMIT and
+RELEASE before the request wakes. It then issues with the filter gone, misses
+and allocates the line under the old name while the cores and D use the new
+one. The filter check at issue does not help, because by then the filter is
+gone, or S has already forwarded its held requests and a request held now is
+never forwarded. The pipeline model found this with the original rule (mutant
+``pipe_drain_without_replay`` reproduces it). The fix, which the model checks,
+adds replay-queue entries of the page to the HOLD drain. An entry that wakes
+during HOLD issues into the filter and is held, so the drain always ends.
+
+**F2 The filter check at replay issue is redundant once F1 is fixed.** With
+the drain of F1, no replay of the page is left after HOLD, and the model still
+passes when replays skip the filter. Both rules are kept.
+
+**F3 The RELEASE order is not observable at these sizes.** The model still
+passes when D issues its own held requests before those forwarded by S. Decision
+2 keeps the bridge to one write per line in flight, and decision 3 keeps it
+from forming a new-name request before RELEASE ends, so two writes to one line
+are never held in S and D at once. When the bridge may send a second write to
+a line before the first has its final response, the order check fails (see
+section 6 and T12), which is why decision 2 is needed. The forwarding order is
+kept for different lines of one page, which these models do not cover.
+
+**F4 The write queues cannot fill in a small model.** See section 3.4. Queue
+overflow and a read of a full queue must be covered at full size by the
+testbench and by assertions in the arrays.
+
+5 Directed tests from counterexamples
+=====================================
+
+Each counterexample becomes a directed test below. F1 came from the original
+HOLD rule, the others from the deliberate model bugs of section 6, and each
+test shows that the rule which the bug removed holds in the design.
+
+**T1 Page request in the replay queue across a move (F1).** Stimulus: in S, a
+request to line X of set s misses and its memory read is held back by the
+memory model. A request to another line Y of set s follows it into the replay
+queue, and then a RdShared to line P0 of page P, also in set s, waits behind Y
+(set order). MIGRATE P. Keep X's memory read back until the move would
+otherwise have reached RELEASE, then return it. Expected: HOLD does not end
+while the P0 request is in S's replay queue. The request is held, forwarded
+and answered by D. S never allocates P0 under the old name, and a later read
+of P0 by another core returns the last value written.
+
+**T2 RELEASE waits for every RenameAck.** Stimulus: cores hold copies of page
+P. Back-pressure S's DN channel to one core during COMMIT so that its
+SnpRename is late. Expected: D answers no request for P and the move does not
+reach RELEASE until that core's RenameAck has reached S. No request under the
+old name reaches S afterwards.
+
+**T3 TtLookup while the page moves.** Stimulus: a core at the destination
+slice's position holds a line of P in E under the old name. Back-pressure S's
+DN channel to it so that its SnpRename is late. It drops its TLB entry and
+sends TtLookup during COMMIT. Expected: the lookup is answered with Retry until
+RELEASE has ended, and the core never stores through a TLB entry that names the
+page differently from its L1 line.
+
+**T4 TtResp after SnpRename.** Stimulus: the same core sends TtLookup just
+before MIGRATE starts. Back-pressure the destination slice's DN channel to it
+so that the TtResp (old name) arrives after the SnpRename from S. Expected: the
+core's TLB holds the new name, and every later request of the core uses the
+new name.
+
+**T5 HOLD drains S's writeback buffer.** Stimulus: a line of P is in E in a
+core and is evicted from S, so that a writeback buffer entry back-invalidates
+the core. Delay that core's SRSP. MIGRATE P and have the core read the line
+again. Expected: HOLD does not end until the writeback entry has retired, and
+the core's read is answered by D with the last value written.
+
+**T6 Stale Evict held across a move.** Stimulus: core 1 holds a line of P in E
+and evicts it while S's capacity eviction back-invalidates it. Core 0 reads the
+line. MIGRATE P with a full hold buffer, so that core 1's Evict gets Retry and
+is sent again to D under the new name, while core 0's RdShared is held in S.
+Expected: at RELEASE, core 0 gets the line in E and stays the recorded owner
+after D acknowledges core 1's stale Evict.
+
+**T7 Lost Upgrade.** Stimulus: core 0 and core 1 hold a line in S and both
+send Upgrade. Expected: the first is acknowledged after the other copy is
+invalidated. The second, from a core that is no longer a sharer, is served as
+RdUnique with Data(E) after a SnpInv of the first core, and carries the first
+core's stores.
+
+**T8 Snoop hits the writeback buffer.** Stimulus: core 1 holds a line in E,
+stores to it and evicts it. Core 0 sends RdShared while core 1's WriteBack is
+in flight. Expected: the SnpShr is answered with the writeback buffer's data,
+core 0 reads core 1's store, and the late WriteBack is acknowledged and
+dropped.
+
+**T9 Fills progress while a replay waits for an MSHR.** Stimulus: occupy every
+MSHR of a slice with misses and snooping hits whose memory reads and snoop
+responses are held back. A request for a line whose dirty eviction is in the
+writeback buffer waits in the replay queue, and that entry retires while the
+MSHRs are still full. Then return the memory data and snoop responses.
+Expected: the fills and snoop completions issue, MSHRs free, and the replay
+then issues and is answered, with no cycle watchdog.
+
+**T10 MSHR credit at issue.** Stimulus: with one MSHR left, send back to back
+two RdUnique hits that must snoop, to lines of different sets. Expected: the
+second does not issue before the first has taken its MSHR and one is free
+again. No MSHR is allocated twice, and both are answered.
+
+**T11 Set hazard.** Stimulus: send two requests to one set in consecutive
+cycles, the first a miss. Expected: the second issues only after the first's
+tag and data writes have reached the SRAM, and it sees the first's tag.
+
+**T12 Two I/O writes to one line across a move.** Stimulus: the I/O bridge
+receives two writes with one AXI ID to one line of page P, and MIGRATE P
+starts with S's hold buffer full. Expected: the bridge sends the second write
+only after the first has its final response (an Ack, not a Retry), and the
+line ends with the second write's data. The counterexample with two writes in
+flight had both answered with Retry in HOLD and the second sent again first.
+
+6 Deliberate model bugs
+=======================
+
+The rows below are deliberate test bugs. Each applies one edit to a copy of a
+model in ``build/model/mutants/`` and shows that the named check can fail.
+``make model-mutants`` runs the twelve rows with a mutant name, and fails if
+any of them survives. The error reported first can change from run to run,
+because the verifier runs several threads. The other rows were run once by
+hand and are kept to record what the models cannot see at their size. The
+hand run in which D never issues its own held requests is caught only by the
+liveness pass, because the cores keep sending and retrying requests and no
+state is stuck.
+
+==============================  ==========================================  ==================================================
+Mutant                          Edit                                        Result
+==============================  ==========================================  ==================================================
+msg_release_early               RELEASE without every RenameAck             caught: no old name after RELEASE (T2)
+msg_tt_no_retry                 TT answers TtLookup while moving            caught: TLB and L1 disagree on the name (T3)
+msg_refill_not_renamed          SnpRename leaves a pending TtLookup         caught: TLB and L1 disagree on the name (T4)
+msg_no_drain                    HOLD ends at once                           caught: source line in a transaction during MOVE
+msg_drain_ignores_wbb           HOLD ignores the writeback buffer           caught: no old name after RELEASE (T5)
+msg_stale_writeback             WriteBack or Evict from a non-owner taken   caught: directory covers the L1s (T6)
+msg_upgrade_ack_nonsharer       Upgrade from a non-sharer acknowledged      caught: owner beside a sharer (T7)
+msg_snoop_misses_wbuf           Snoop ignores the writeback buffer          caught: SnpShr to a core that holds nothing (T8)
+pipe_drain_without_replay       Original HOLD drain rule                    caught: old name allocated after HOLD drained (T1)
+pipe_fill_behind_replay         Fills wait behind a woken replay            caught: deadlock (T9)
+pipe_no_mshr_credit             No MSHR credit at issue                     caught: no MSHR despite the credit (T10)
+pipe_busy_ignores_pipe          Busy rule ignores operations in flight      caught: one op per set in flight (T11)
+msg, IO_WINDOW 2                Bridge sends a second write to a line       caught by hand: I/O write order (T12)
+msg, D's held never issued      D never issues its own held requests        caught by hand: liveness, not deadlock
+msg, D's held first             D issues its own held requests first        survived (F3)
+pipe, replay skips filter       Replays bypass the filter                   survived (F2)
+pipe, busy ignores tag queue    Busy rule ignores queued tag writes         survived (F4)
+pipe, no tag write credit       No tag write-queue credit                   survived (F4)
+pipe, no victim exclusion       Filter does not exclude victims             survived (section 3.4)
+==============================  ==========================================  ==================================================
