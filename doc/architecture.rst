@@ -213,7 +213,8 @@ The phases are given below.
 Phase      Action                                                               Ends when
 =========  ===================================================================  =============================================
 HOLD       filters installed in S and D, TT entry marked moving,                no operation, queued write, MSHR, writeback
-           requests for the page under either name held, S drains               entry or snoop of the page remains in S
+           requests for the page under either name held, S drains               entry, replay-queue entry or snoop of the
+                                                                                page remains in S
 MOVE       64 line moves, one operation in S and one in D each, paced by a      every line is installed in D or was absent
            token bucket
 COMMIT     TT updated, S sends SnpRename to all cores on its DN channel, the    S has RenameAck from all 16 cores and the
@@ -221,6 +222,10 @@ COMMIT     TT updated, S sends SnpRename to all cores on its DN channel, the    
 RELEASE    S forwards its held requests to D under the new name, then D issues  D has issued every held request
            its own held requests; filters removed, moving mark cleared
 =========  ===================================================================  =============================================
+
+HOLD waits for the page's replay-queue entries too.
+A request for the page that waits behind another line's MSHR or writeback entry, or behind an older request of its set, is not in the pipeline and holds no MSHR of its own, so without that term it could wake after RELEASE and bring the line back to S under the old name.
+The pipeline model found this case (Protocol Models, finding F1).
 
 A core's TtLookup of a moving page is answered with Retry.
 No core can therefore learn the new name before S holds every RenameAck, which is the point after which D may snoop and serve the page.
