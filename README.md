@@ -76,6 +76,8 @@ The hit figures are defined on read hits that need no snoop.
 | Reads in flight per AXI port, streaming misses | at least 58 | 59 most, 55.5 average | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 240 | `make test` (top bench, `isolation`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | +139.5 ps after synthesis | `make synth-slice` |
+| Message model, states explored without error | within 5 minutes | 6,103,070 in 167 s | `make model` |
+| Pipeline model, states explored without error | within 5 minutes | 2,202,358 in 147 s | `make model` |
 
 ## Known issues
 
@@ -87,6 +89,7 @@ The hit figures are defined on read hits that need no snoop.
 | A read hit keeps its set busy through T1 to E even when it writes no data | the architecture only needs the set busy until its tag and data writes reach the SRAM; the stricter rule costs throughput on a stream to few sets |
 | Page migration, the in-flight page filter and hold buffer, the hot-page tracker and the placement advisor are not built | specified in `doc/architecture.rst`; the migration class of each slice is arbitrated but tied off, `MIGRATE` and `ADVISE` complete with `UNSUPPORTED` |
 | Design review rows 1, 2, 5, 7, 9, 11 (warm destination), 14 have no test | they need the migration engine |
+| The Murphi models run cut-down configurations | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
 | Full-size timing is not closed | the last full-top synthesis, before the latest slice fixes, missed 2.60 ns by 555 ps at the data array's macro enables; a full-size data array alone misses by 1,883 ps on the macro chip-enable decode |
 | `make pnr`, equivalence of the netlist and the gate-level test are not run | layout has not started |
 | Line and branch coverage is not measured in CI | the coverage target is not written yet |
