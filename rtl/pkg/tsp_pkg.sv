@@ -260,6 +260,13 @@ package tsp_pkg;
     tsp_line_data_t data;
   } tsp_dn_msg_t;
 
+  function automatic tsp_core_vec_t core_onehot(tsp_core_id_t core);
+    tsp_core_vec_t vec;
+    vec       = '0;
+    vec[core] = 1'b1;
+    return vec;
+  endfunction
+
   function automatic logic req_is_checked(tsp_req_op_e op);
     return op inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE};
   endfunction

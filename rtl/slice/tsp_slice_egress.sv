@@ -53,13 +53,6 @@ module tsp_slice_egress
     return (ptr == ptr_t'(DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  function automatic tsp_core_vec_t core_onehot(tsp_core_id_t core);
-    tsp_core_vec_t vec;
-    vec       = '0;
-    vec[core] = 1'b1;
-    return vec;
-  endfunction
-
   function automatic tsp_dn_msg_t rsp_to_dn(tsp_slice_rsp_t rsp);
     tsp_dn_msg_t msg;
     msg        = '0;

@@ -59,13 +59,6 @@ module tsp_wbb
     WBB_RETIRE = 3'd4   // done, waiting for the retire slot
   } wbb_state_e;
 
-  function automatic tsp_core_vec_t core_onehot(tsp_core_id_t core);
-    tsp_core_vec_t vec;
-    vec       = '0;
-    vec[core] = 1'b1;
-    return vec;
-  endfunction
-
   // ==========================================================================
   // Entry state
   // ==========================================================================
