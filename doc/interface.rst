@@ -375,8 +375,11 @@ Each entry carries a return-permitted bit, set by software with the ``TT_PERMIT`
 When a new entry finds its set full, the victim is chosen only among valid entries that are not moving and are return-permitted, and is first moved back to its original color.
 If no entry qualifies, the ``MIGRATE`` command that needed the entry completes with status ``NO_VICTIM``.
 
-The migration engine that moves pages is not built yet.
-Until it is, every entry is invalid, every lookup answers with the original color, and ``MIGRATE`` completes with status ``UNSUPPORTED``.
+Each entry is protected by its own SECDED code and corrected on every read.
+A corrected entry logs a ``TT_CE`` record and is written back corrected with the next write of its set.
+A lookup whose set holds an entry with an uncorrectable error never guesses a name.
+A core's ``TtLookup`` is answered with ``Error``, an I/O burst gets SLVERR with no access, a command gets status ``TT_ERROR``, and each such lookup logs a ``TT_UE`` record (fatal).
+The entry stays as it is until reset.
 
 APB register file
 =================
@@ -418,9 +421,10 @@ Offset      Name                 Access  Reset        Description
 0x0020      ``VIOL_COUNT``       RO      0            partition violations, saturating
 0x0024      ``FAULT_LOST``       RO      0            fault records not logged (log full, or dropped), saturating
 0x0030      ``EPOCH_LEN``        RW      0            cycles per monitor epoch, 0 = no automatic snapshot
-0x0034      ``TOKEN_RATE``       RW      0x10         migration line moves per 256 cycles
-0x0038      ``TOKEN_DEPTH``      RW      0x10         migration token bucket depth
-0x003C      ``ADV_WEIGHTS``      RW      0x00010001   placement advisor weights, [31:16] alpha_A, [15:0] alpha_B
+0x0034      ``TOKEN_RATE``       RW      0x10         [8:0] migration line moves per 256 cycles
+0x0038      ``TOKEN_DEPTH``      RW      0x10         [6:0] migration token bucket depth in line moves
+0x003C      ``ADV_WEIGHTS``      RW      0x10001000   placement advisor weights, [31:16] alpha_A, [15:0] alpha_B,
+                                                      unsigned with 12 fraction bits
 0x0040      ``FAULT_REC0``       RO      0            oldest fault record, word 0
 0x0044      ``FAULT_REC1``       RO      0            oldest fault record, word 1: line name bits [37:6]
 0x0048      ``FAULT_REC2``       RO      0            oldest fault record, word 2: line name bits [55:38]
@@ -434,9 +438,13 @@ Offset      Name                 Access  Reset        Description
                                                       [7:0] tag
 0x0074      ``CPL1``             RO      0            oldest completion result
 0x0078      ``CPL_POP``          WO      n/a          write any value to remove the oldest completion
+0x007C      ``CPL2``             RO      0            oldest completion, second result word
 0x0080      ``MON_SEL``          RW      0            [19:16] slice, [8] snapshot copy, [6:4] counter kind,
                                                       [3:0] color or partition index
 0x0084      ``MON_DATA``         RO      0            the selected counter
+0x0088      ``TRK_SEL``          RW      0            [19:16] slice, [12:8] tracker entry, [2:0] word
+0x008C      ``TRK_DATA``         RO      0            the selected tracker word
+0x0100      ``ADV_MASK``         RW      all ones     8 words: advisor candidate colors [32w+31:32w] at 0x100 + 4w
 0x0200      ``PART_MASK``        RW      all ones     16 x 8 words: partition p, colors [32w+31:32w] at 0x200 + 32p + 4w
 ==========  ===================  ======  ===========  ==============================================================
 
@@ -458,7 +466,11 @@ Kind   Name              Cause
 5      ``MEM_RD_ERR``    memory read error response
 6      ``MEM_WR_ERR``    memory write error response
 7      ``IO_BURST``      unsupported I/O burst
+8      ``TT_CE``         corrected translation-table entry
+9      ``TT_UE``         uncorrectable translation-table entry met by a lookup (fatal)
 =====  ================  ===========================================================
+
+A translation-table record has unit 17, and its line field holds the PA page number of the lookup in name bits [47:12].
 
 ``IRQ_STATUS`` bits are set by events and cleared by writing one.
 ``irq_o`` is the OR of ``IRQ_STATUS & IRQ_MASK``.
@@ -467,12 +479,12 @@ Kind   Name              Cause
 Bit    Name            Set by
 =====  ==============  ==================================================
 0      ``UE``          an uncorrectable data error record
-1      ``FATAL``       an uncorrectable tag error record
+1      ``FATAL``       an uncorrectable tag or translation-table error record
 2      ``VIOL``        a partition violation record
 3      ``MEM_ERR``     a memory read or write error record
 4      ``CPL``         a completion entering the completion queue
 5      ``LOST``        a fault record not logged
-6      ``CE``          a correctable error record
+6      ``CE``          a correctable error record (tag, data or translation table)
 =====  ==============  ==================================================
 
 Commands
@@ -486,9 +498,11 @@ The completion queue holds 8 entries, and a command is not started while it is f
 ======  ================  ===================================================  ==================================
 Opcode  Command           Arguments                                            Result (``CPL1``)
 ======  ================  ===================================================  ==================================
-1       ``MIGRATE``       page, ARG1 [7:0] destination color                   0
-2       ``TT_LOOKUP``     page                                                 [8] entry present, [7:0] color
-3       ``ADVISE``        defined with the placement advisor (not built)       [31:16] cost, [7:0] color
+1       ``MIGRATE``       page, ARG1 [7:0] destination color                   [7:0] the color the page left
+2       ``TT_LOOKUP``     page                                                 [9] moving, [8] entry present,
+                                                                               [7:0] color
+3       ``ADVISE``        page, ARG1 [7:0] the page's current color,           [31:8] cost, [7:0] color
+                          ARG1 [8] core query, ARG1 [15:12] core
 4       ``SNAPSHOT``      none                                                 0
 5       ``TT_PERMIT``     page, ARG1 [0] return permitted                      0
 ======  ================  ===================================================  ==================================
@@ -497,18 +511,31 @@ A page argument is a 36-bit PA page number (PA[47:12]), held in ``ARG0`` (bits [
 
 The completion status codes are given below.
 
-======  ================  =======================================================
-Status  Name              Meaning
-======  ================  =======================================================
-0       ``OK``            done
-1       ``NO_ENTRY``      ``TT_PERMIT`` of a page without an entry
-2       ``BUSY_PAGE``     ``MIGRATE`` of a page that is already moving
-3       ``BAD_CMD``       unknown opcode
-4       ``NO_VICTIM``     the translation table set is full and no entry may return
-5       ``UNSUPPORTED``   the unit that serves the command is not built yet
-======  ================  =======================================================
+======  ==================  =========================================================
+Status  Name                Meaning
+======  ==================  =========================================================
+0       ``OK``              done
+1       ``NO_ENTRY``        ``TT_PERMIT`` of a page without an entry, or ``ADVISE``
+                            of a page that the tracker does not hold
+2       ``BUSY_PAGE``       ``MIGRATE`` of a page that is already moving
+3       ``BAD_CMD``         unknown opcode
+4       ``NO_VICTIM``       the translation table set is full and no entry may return
+5       ``UNSUPPORTED``     reserved
+6       ``VICTIM_MOVED``    a translation-table victim page was moved back to its
+                            original color on behalf of the ``MIGRATE`` with this tag
+7       ``NO_CANDIDATE``    ``ADVISE`` with an empty candidate mask
+8       ``BAD_ARG``         ``MIGRATE`` to the page's current color
+9       ``TT_ERROR``        the command met an uncorrectable translation-table entry
+======  ==================  =========================================================
 
-``MIGRATE`` and ``ADVISE`` currently complete with ``UNSUPPORTED``.
+``CPL2`` holds a second result word.
+For ``VICTIM_MOVED``, ``CPL1`` holds bits [31:0] of the victim's page number, ``CPL2`` [3:0] its bits [35:32] and ``CPL2`` [15:8] the color it left.
+For every other completion ``CPL2`` reads 0.
+
+``MIGRATE`` commands are handed to the migration engine in order, and each completes when its move has ended, so completions of two moves can appear in either order.
+A ``MIGRATE`` waits at the head of the command queue while all four migration contexts are busy.
+Every other command completes in command order.
+A victim move completes with ``VICTIM_MOVED`` before the ``MIGRATE`` that needed it.
 ``SNAPSHOT`` copies every slice's epoch counters to their snapshot copies and clears them, in the same cycle in all slices.
 A nonzero ``EPOCH_LEN`` does the same every ``EPOCH_LEN`` cycles.
 
@@ -521,6 +548,124 @@ Usage counts the lines of a color hit for the first time in an epoch.
 Occupancy counts valid lines.
 Every counter saturates at its maximum.
 An increment in the cycle of a snapshot is counted in the epoch that ends.
+
+Page migration
+==============
+
+A ``MIGRATE`` command moves a page from its current color to a destination color.
+The page's lines move from the slice of the old name (S) to the slice of the new name (D) with their data, dirty state, poison, sharers, owner, RRPV and partition.
+Memory is never read or written for the move, and the page keeps its PA.
+S and D may be the same slice when both colors belong to it.
+The engine runs up to four moves at once, one per context.
+
+Phases
+------
+
+Each move passes through the phases given below.
+
+=========  ===============================================================  ====================================================
+Phase      Action                                                           Ends when
+=========  ===============================================================  ====================================================
+HOLD       the translation-table entry is created or marked moving, filter  S holds no pipeline operation, queued write, MSHR,
+           entries are set in S (old name) and D (new name), requests for   writeback entry, snoop or replay-queue entry of the
+           the page are held                                                page
+MOVE       one line move per resident line, paced by the token bucket       every line is installed in D or was absent from S
+COMMIT     the entry takes the new color, S sends ``SnpRename`` to all      S has ``RenameAck`` from all 16 cores and the I/O
+           cores, the I/O bridge is told                                    port has no request for S in flight
+RELEASE    S forwards its held requests to D under the new name, then D     D has issued every held request; the moving mark is
+           issues its own held requests                                     cleared, and the entry freed if the page is back at
+                                                                            its original color
+=========  ===============================================================  ====================================================
+
+``MIGRATE`` completes with ``OK`` when RELEASE has ended.
+It completes at once with ``BUSY_PAGE`` when the page is already moving, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
+When a set is full and a victim qualifies, the victim page is first moved back to its original color in the same context, which frees its entry, and that move completes with ``VICTIM_MOVED``.
+The engine does not check partition masks.
+Software must only move a page to a color that every partition using it may access.
+
+The token bucket gains ``TOKEN_RATE`` / 256 line moves per cycle, up to ``TOKEN_DEPTH``, and each line move takes one.
+A bucket of depth 0 or a rate of 0 stops all line moves.
+The bucket is full after reset.
+
+Requests during a move
+----------------------
+
+A filter entry holds every ``RdShared``, ``RdUnique``, ``Upgrade``, ``WriteBack`` and ``Evict`` for the page under its name in that slice, from HOLD until the slice's part of RELEASE.
+Each slice has a hold buffer of 32 requests, 8 of which may carry ``WriteBack`` data.
+A request that finds the hold buffer full is answered with ``Retry`` and changes nothing.
+A held request is answered once RELEASE issues it, by D and under the new name, with the ``txn_id`` it was sent with.
+Held requests of one core keep their order.
+S's held requests issue in D before D's own held requests, and those before any new-name request that reaches D after them.
+A request for the page answered before HOLD ended keeps its answer.
+An I/O request for a page with an active filter entry is retried by the I/O port after the page's translation-table entry stops moving, so I/O bursts to a moving page are delayed and never refused.
+``RenameAck`` and ``TtLookup`` are never held.
+
+``SnpRename`` is a snoop on S's DN channel with all 16 target bits set.
+It carries a line of the old name in ``line`` and the new color in ``color``, and ``snp_tag`` holds owner ``RENAME`` with the context number.
+Each core answers with one ``RenameAck`` on REQ to S, carrying that ``snp_tag``, after renaming as section `Core agent obligations`_ requires.
+Until RELEASE ends, a core's ``TtLookup`` of the page is answered with ``Retry``.
+
+A line of a page that has a filter entry in a slice is never chosen as a victim there, so no slice snoops a line of a moving page.
+A line move that finds its line absent from S does nothing in D.
+A correctable error found while a line is read for its move is corrected, and the line reaches D corrected, with a ``DATA_CE`` record from S.
+
+The ordering rules of a move are given below.
+
+==============================================================  ============================================================
+Case                                                            Outcome
+==============================================================  ============================================================
+Old-name request that reaches S after COMMIT began              held in S, forwarded and answered by D
+Request answered with ``Retry`` during a move                   sent again under the name the core then holds
+Two I/O writes with one AXI ID to one line across a move        take effect in issue order
+Two moves that swap two pages' colors at once                   independent, each page keeps exactly one copy of each line
+Snapshot, fault or command during a move                        served normally
+==============================================================  ============================================================
+
+Hot-page tracker and placement advisor
+======================================
+
+Hot-page tracker
+----------------
+
+Each slice tracks 32 pages by name (name bits [55:12]), each with 16 access counts, one per core, that saturate at 255.
+A core's ``RdShared``, ``RdUnique`` or ``Upgrade`` is counted at its first lookup in the slice, the one that counts it as a hit or a miss.
+Requests refused by the partition check, held requests until they issue, replays and I/O requests are not counted.
+A counted request updates the tracker as follows.
+
+#. If the page has an entry, the count of the requesting core is incremented.
+#. Otherwise, if an entry is free, the lowest-numbered free entry takes the page with every count 0, and the requesting core's count becomes 1.
+#. Otherwise the entry with the smallest total of its 16 counts, the lowest-numbered among equals, is replaced in the same way.
+
+At every snapshot each count is halved (shifted right by one), after the increments of the snapshot cycle, and an entry whose counts all become 0 is freed.
+When a move sets its filter entry in S, the tracker entry of the page's old name in S is freed.
+The page is counted again under its new name in D once its requests reach D.
+
+``TRK_SEL`` selects one word of one entry of one slice, and ``TRK_DATA`` returns it.
+Word 0 holds name bits [43:12], word 1 holds [31] valid and [11:0] name bits [55:44], and words 2 to 5 hold the counts of cores 4(w-2) to 4(w-2)+3, with the lowest core in bits [7:0].
+A ``TRK_DATA`` read inserts wait states like ``MON_DATA``.
+
+Placement advisor
+-----------------
+
+``ADVISE`` returns the candidate color of least cost for a page or for one core, and its cost.
+The per-core counts a[k] are those of the page's entry in the tracker of slice ARG1 [7:4], read once when the command starts, where the page's name is formed from its PA page number and its current color ARG1 [7:0].
+For a core query (ARG1 [8] set) a[k] is 1 for the core in ARG1 [15:12] and 0 for every other core, and the page is ignored.
+The cost of color c is computed exactly as follows, with k running over the 16 cores and s over the 16 slices.
+
+================  ==========================================================================
+Term              Definition
+================  ==========================================================================
+hop(k, s)         \|k mod 4 - s mod 4\| + \|k div 4 - s div 4\|
+D(s)              sum over k of a[k] x hop(k, s), at most 24,480
+U(c)              the snapshot usage counter of color c, saturated to 65,535
+S(c)              alpha_A x D(c div 16) + alpha_B x U(c), exact to 33 bits
+================  ==========================================================================
+
+alpha_A is ``ADV_WEIGHTS`` [31:16] and alpha_B is ``ADV_WEIGHTS`` [15:0], unsigned with 12 fraction bits.
+The result is the color c with bit c set in ``ADV_MASK`` and the least S(c), the lowest such color among equals.
+``CPL1`` returns that color in [7:0] and S(c) shifted right by 12 in [31:8], which always fits.
+An empty ``ADV_MASK`` completes with ``NO_CANDIDATE`` and a page without a tracker entry with ``NO_ENTRY``, both with result 0.
+An automatic snapshot during an ``ADVISE`` can give it usage from two epochs; software that needs one epoch sets ``EPOCH_LEN`` to 0 and uses ``SNAPSHOT``.
 
 Errors
 ======
@@ -541,4 +686,57 @@ Memory read error                     ``Error`` or SLVERR, ``MEM_RD_ERR`` record
 Memory write error                    ``MEM_WR_ERR`` record
 Unsupported I/O burst                 SLVERR, ``IO_BURST`` record, no access
 Bad command                           completion with status ``BAD_CMD``
+Hold buffer full during a move        ``Retry``, nothing held or changed
+Correctable translation-table entry   corrected, counted, ``TT_CE`` record
+Uncorrectable translation-table       ``Error`` or SLVERR, ``TT_ERROR`` for a command, ``TT_UE``
+entry                                 record, ``IRQ_STATUS.FATAL``
 ====================================  ============================================================
+
+Internal interfaces
+===================
+
+The interfaces below connect units inside the block.
+They are not seen at the ports, but the units are built and tested against them.
+
+Migration class
+---------------
+
+The engine drives one ``tsp_mig_op_t`` channel into each slice's migration class and takes one ``tsp_mig_rsp_t`` channel from each slice, both valid/ready.
+``page`` always names the page as the receiving slice knows it, the old name for the S role and the new name for the D role.
+Every operation except ``MIG_FORWARD`` and ``MIG_FILTER_CLEAR`` is answered by exactly one response with the same ``op`` and ``ctx``, and a slice answers the operations of one context in the order it received them.
+``MIG_RELEASE`` to S is preceded by one ``MIG_FORWARD`` response per held request.
+
+====================  ======  ========================================================  ==============================================
+Operation             Role    Action in the slice                                       Response
+====================  ======  ========================================================  ==============================================
+``MIG_FILTER_SET``    S, D    set the filter entry of ``ctx`` for ``page``; ``new_color``  ``done`` = 1 once set
+                              is kept for the rename; S frees the page's tracker entry
+``MIG_DRAIN_POLL``    S       none                                                      ``done`` = 1 when the HOLD drain condition holds
+``MIG_LINE_TAKE``     S       one pipeline pass: read line ``line_index`` of ``page``,  ``state`` (``valid`` = 0 when absent), ``data``,
+                              correct it, invalidate the way                            ``poison``
+``MIG_LINE_INSTALL``  D       one pipeline pass: choose a victim as for a miss, evict   ``done`` = 1 when installed, 0 when the chosen
+                              it, write the line with ``state``, ``data``, ``poison``   victim was busy and nothing changed
+``MIG_RENAME``        S       send ``SnpRename`` with ``new_color``, count RenameAcks   ``done`` = 1 when all 16 cores have answered
+``MIG_RELEASE``       S       forward every held request of ``ctx`` as a response       ``done`` = 1 after the last forward; the filter
+                              ``MIG_FORWARD`` carrying ``line_index``, ``req``,         entry is cleared
+                              ``state.part``, ``data`` and ``poison``
+``MIG_FORWARD``       D       issue the forwarded request under the new name, ahead of  none
+                              D's held requests
+``MIG_RELEASE``       D       issue D's held requests of ``ctx`` in order, then clear   ``done`` = 1 when every held request has issued
+                              the filter entry
+``MIG_FILTER_CLEAR``  S, D    clear the filter entry of ``ctx`` without forwarding      none
+====================  ======  ========================================================  ==============================================
+
+A slice never refuses an operation for lack of room after it has taken it, and keeps every response until the engine takes it.
+The engine keeps a taken line until D answers its install with ``done`` = 1, and issues the install again after ``done`` = 0.
+An install never meets a line of the page already present in D.
+
+Engine, command queue and I/O port
+----------------------------------
+
+The command queue hands each ``MIGRATE`` to the engine as a ``tsp_mig_cmd_t`` on a valid/ready channel, and the engine is ready only while a context is free.
+The engine returns completions (``tsp_cpl_t``) on a valid/ready channel into the completion queue, which takes them between the completions of other commands.
+
+At COMMIT the engine tells the I/O port the old slice and context.
+The I/O port answers once every line request it sent to that slice before the notice has its response.
+An I/O line request answered with Retry is formed again from a fresh translation-table lookup before it is resent, and the lookup is repeated while the entry is moving.

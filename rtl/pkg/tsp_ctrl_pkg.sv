@@ -37,6 +37,7 @@ package tsp_ctrl_pkg;
   localparam tsp_reg_addr_t REG_CPL0 = 16'h0070;
   localparam tsp_reg_addr_t REG_CPL1 = 16'h0074;
   localparam tsp_reg_addr_t REG_CPL_POP = 16'h0078;
+  localparam tsp_reg_addr_t REG_CPL2 = 16'h007C;
   localparam tsp_reg_addr_t REG_MON_SEL = 16'h0080;
   localparam tsp_reg_addr_t REG_MON_DATA = 16'h0084;
   localparam tsp_reg_addr_t REG_PART_MASK = 16'h0200;
@@ -87,7 +88,11 @@ package tsp_ctrl_pkg;
     CPL_BUSY_PAGE   = 4'd2,
     CPL_BAD_CMD     = 4'd3,
     CPL_NO_VICTIM   = 4'd4,
-    CPL_UNSUPPORTED = 4'd5
+    CPL_UNSUPPORTED = 4'd5,
+    CPL_VICTIM_MOVED = 4'd6,
+    CPL_NO_CANDIDATE = 4'd7,
+    CPL_BAD_ARG      = 4'd8,
+    CPL_TT_ERROR     = 4'd9
   } tsp_cpl_status_e;
 
   typedef struct packed {
@@ -102,8 +107,16 @@ package tsp_ctrl_pkg;
     tsp_cpl_status_e status;
     logic [3:0]      opcode;
     logic [7:0]      tag;
+    tsp_reg_data_t   result2;
     tsp_reg_data_t   result;
   } tsp_cpl_t;
+
+  // MIGRATE as handed to the migration engine
+  typedef struct packed {
+    logic [7:0]   tag;
+    tsp_pa_page_t page;
+    tsp_color_t   color;
+  } tsp_mig_cmd_t;
 
   // The page number is 36 bits wide: ARG0 holds bits [31:0] and ARG2[3:0] bits [35:32].
   function automatic tsp_pa_page_t cmd_page(tsp_reg_data_t arg0,

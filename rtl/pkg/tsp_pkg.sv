@@ -399,10 +399,12 @@ package tsp_pkg;
     tsp_txn_id_t  txn_id;
   } tsp_tt_lookup_t;
 
+  // err: the lookup met an uncorrectable entry, answered with Error
   typedef struct packed {
     tsp_core_id_t core;
     tsp_txn_id_t  txn_id;
     logic         retry;
+    logic         err;
     tsp_color_t   color;
   } tsp_tt_answer_t;
 
@@ -438,7 +440,8 @@ package tsp_pkg;
     MIG_LINE_TAKE    = 3'd3,
     MIG_LINE_INSTALL = 3'd4,
     MIG_RENAME       = 3'd5,
-    MIG_RELEASE      = 3'd6
+    MIG_RELEASE      = 3'd6,
+    MIG_FORWARD      = 3'd7
   } tsp_mig_op_e;
 
   typedef struct packed {
@@ -451,25 +454,38 @@ package tsp_pkg;
     tsp_part_t     part;
   } tsp_mig_line_state_t;
 
+  // a held core request on its way from S to D
   typedef struct packed {
-    tsp_mig_op_e         op;
+    tsp_req_op_e  req_op;
+    tsp_core_id_t src;
+    tsp_txn_id_t  txn_id;
+  } tsp_mig_req_t;
+
+  typedef logic [LINE_IN_PAGE_W-1:0] tsp_line_index_t;
+
+  // page: the page's name in the receiving slice (old name in S, new name in D)
+  typedef struct packed {
+    tsp_mig_op_e          op;
     logic [MIG_CTX_W-1:0] ctx;
-    logic                role_dest;
-    tsp_page_t           page;
-    tsp_color_t          new_color;
-    logic [LINE_IN_PAGE_W-1:0] line_index;
-    tsp_mig_line_state_t state;
-    tsp_poison_t         poison;
-    tsp_line_data_t      data;
+    logic                 role_dest;
+    tsp_page_t            page;
+    tsp_color_t           new_color;
+    tsp_line_index_t      line_index;
+    tsp_mig_line_state_t  state;
+    tsp_mig_req_t         req;
+    tsp_poison_t          poison;
+    tsp_line_data_t       data;
   } tsp_mig_op_t;
 
   typedef struct packed {
-    tsp_mig_op_e         op;
+    tsp_mig_op_e          op;
     logic [MIG_CTX_W-1:0] ctx;
-    logic                done;
-    tsp_mig_line_state_t state;
-    tsp_poison_t         poison;
-    tsp_line_data_t      data;
+    logic                 done;
+    tsp_line_index_t      line_index;
+    tsp_mig_line_state_t  state;
+    tsp_mig_req_t         req;
+    tsp_poison_t          poison;
+    tsp_line_data_t       data;
   } tsp_mig_rsp_t;
 
   // ==========================================================================
@@ -484,10 +500,13 @@ package tsp_pkg;
     FAULT_DATA_UE    = 4'd4,
     FAULT_MEM_RD_ERR = 4'd5,
     FAULT_MEM_WR_ERR = 4'd6,
-    FAULT_IO_BURST   = 4'd7
+    FAULT_IO_BURST   = 4'd7,
+    FAULT_TT_CE      = 4'd8,
+    FAULT_TT_UE      = 4'd9
   } tsp_fault_e;
 
   localparam int unsigned FAULT_SRC_IO = NUM_SLICES;
+  localparam int unsigned FAULT_SRC_TT = NUM_SLICES + 1;
 
   typedef struct packed {
     tsp_fault_e    kind;
@@ -499,11 +518,11 @@ package tsp_pkg;
   } tsp_fault_t;
 
   function automatic logic fault_is_correctable(tsp_fault_e kind);
-    return kind inside {FAULT_TAG_CE, FAULT_DATA_CE};
+    return kind inside {FAULT_TAG_CE, FAULT_DATA_CE, FAULT_TT_CE};
   endfunction
 
   function automatic logic fault_is_fatal(tsp_fault_e kind);
-    return kind == FAULT_TAG_UE;
+    return kind inside {FAULT_TAG_UE, FAULT_TT_UE};
   endfunction
 
   // ==========================================================================

@@ -69,10 +69,10 @@ module tsp_slice_egress
   function automatic tsp_dn_msg_t tt_to_dn(tsp_tt_answer_t answer);
     tsp_dn_msg_t msg;
     msg        = '0;
-    msg.op     = answer.retry ? DN_RETRY : DN_TT_RESP;
+    msg.op     = answer.err ? DN_ERROR : answer.retry ? DN_RETRY : DN_TT_RESP;
     msg.target = core_onehot(answer.core);
     msg.txn_id = answer.txn_id;
-    msg.color  = answer.retry ? '0 : answer.color;
+    msg.color  = (answer.err || answer.retry) ? '0 : answer.color;
     return msg;
   endfunction
 

@@ -111,6 +111,7 @@ module tsp_cmd_queue
     cpl_d.tag    = head.tag;
     cpl_d.status = CPL_OK;
     cpl_d.result = '0;
+    cpl_d.result2 = '0;
     unique case (state_q)
       EXEC_IDLE: begin
         if (start) begin

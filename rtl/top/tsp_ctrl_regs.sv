@@ -96,7 +96,7 @@ module tsp_ctrl_regs
     read_only = 1'b0;
     unique case (paddr_i)
       REG_ID, REG_STATUS, REG_CE_COUNT, REG_UE_COUNT, REG_VIOL_COUNT, REG_FAULT_LOST,
-      REG_FAULT_REC0, REG_FAULT_REC1, REG_FAULT_REC2, REG_FAULT_COUNT, REG_CPL0, REG_CPL1,
+      REG_FAULT_REC0, REG_FAULT_REC1, REG_FAULT_REC2, REG_FAULT_COUNT, REG_CPL0, REG_CPL1, REG_CPL2,
       REG_MON_DATA:
       read_only = 1'b1;
       REG_IRQ_STATUS, REG_IRQ_MASK, REG_EPOCH_LEN, REG_TOKEN_RATE, REG_TOKEN_DEPTH,
@@ -260,6 +260,7 @@ module tsp_ctrl_regs
         end
       end
       REG_CPL1: read_word = cpl_valid_i ? cpl_i.result : '0;
+      REG_CPL2: read_word = cpl_valid_i ? cpl_i.result2 : '0;
       REG_MON_SEL: read_word = mon_sel_q;
       default: begin
         if (in_part_mask) begin

@@ -369,6 +369,7 @@ module tsp_tt
   assign c_answer.core   = c_op_q.core;
   assign c_answer.txn_id = c_op_q.txn_id;
   assign c_answer.retry  = c_moving;
+  assign c_answer.err    = 1'b0;
   assign c_answer.color  = c_color;
 
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_answer
