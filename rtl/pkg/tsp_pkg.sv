@@ -422,8 +422,13 @@ package tsp_pkg;
     tsp_color_t     color;
   } tsp_tt_update_t;
 
+  // SET_MOVING answers with the page's current color, or busy when it is already moving.
+  // err: the set holds an uncorrectable entry and nothing was changed.
   typedef struct packed {
     logic         ok;
+    logic         busy;
+    logic         err;
+    tsp_color_t   color;
     logic         victim_valid;
     tsp_pa_page_t victim_page;
     tsp_color_t   victim_color;
