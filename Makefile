@@ -20,7 +20,14 @@ VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(RTL_INC
 VL_OPT   := -CFLAGS -O1
 VL_RUN   := +verilator+rand+reset+2 +verilator+seed+@SEED@ +TEST=@TEST@
 
-.PHONY: all lint elab test mutants clean
+# The top bench is built with line, branch and cover-point counters, and each of its
+# Verilator runs in make test leaves one coverage file, which make coverage merges.
+COV_BUILD_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
+COV_RUN_ARGS    := +verilator+coverage+file+$(BUILD)/coverage/runs/@TEST@.@SEED@.dat
+COVERAGE_TARGET := 90
+COVERAGE_KNOWN_ISSUE ?=
+
+.PHONY: all lint elab test coverage mutants clean
 
 all: lint elab test
 
@@ -53,7 +60,7 @@ elab:
 # ============================================================================
 
 # One bench: $(1) name, $(2) file list, $(3) top module, $(4) test list, $(5) design module,
-# $(6) compiler flags in place of VL_OPT
+# $(6) compiler flags in place of VL_OPT, $(7) run-time arguments of the Verilator runs
 define bench
 $(BUILD)/vl/$(1)/V$(3): $(2) $$(shell cat $(2) 2>/dev/null | grep -v '^[+-]')
 	@mkdir -p $$(@D)
@@ -63,7 +70,7 @@ $(BUILD)/vl/$(1)/V$(3): $(2) $$(shell cat $(2) 2>/dev/null | grep -v '^[+-]')
 
 .PHONY: test-$(1)-vl test-$(1)-team
 test-$(1)-vl: $(BUILD)/vl/$(1)/V$(3)
-	dv/run_tests.sh $(4) $(BUILD)/results/$(1)-vl "$(BUILD)/vl/$(1)/V$(3) $(VL_RUN)"
+	dv/run_tests.sh $(4) $(BUILD)/results/$(1)-vl "$(BUILD)/vl/$(1)/V$(3) $(VL_RUN) $(7)"
 
 test-$(1)-team:
 	dv/run_tests.sh $(4) $(BUILD)/results/$(1)-team "$(call team_sim_cmd,$(2),$(3),$(5),$(1))"
@@ -76,8 +83,8 @@ include dv/benches.mk
 TEST_JOBS ?= 4
 
 test:
-	@rm -rf $(BUILD)/results
-	@mkdir -p $(BUILD)/results
+	@rm -rf $(BUILD)/results $(BUILD)/coverage
+	@mkdir -p $(BUILD)/results $(BUILD)/coverage/runs
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(TEST_RUNS) || status=1; \
 	expected=$(words $(TEST_RUNS)); \
@@ -88,6 +95,13 @@ test:
 	         if (missing) print missing " test runs did not start (build failed)"; \
 	         print "known issues: " k; print "test: " p " passed, " f " failed" }'; \
 	exit $$status
+
+# ============================================================================
+# Coverage of the RTL by the top-level tests
+# ============================================================================
+
+coverage:
+	dv/coverage/report.sh $(BUILD)/coverage $(COVERAGE_TARGET) "$(COVERAGE_KNOWN_ISSUE)"
 
 # ============================================================================
 # Mutants (deliberate test bugs, applied to copies only)

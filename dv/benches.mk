@@ -19,5 +19,5 @@ $(eval $(call bench,slice_smoke,dv/unit/slice_smoke/tb_slice_smoke.f,tb_slice_sm
 # takes over 20 minutes to optimize, so it is built without optimization.
 $(eval $(call bench,slice,dv/slice_tb/slice_tb.f,tb_slice,dv/slice_tb/tests.list,tsp_slice,-CFLAGS -O0))
 $(eval $(call bench,slice_layout,dv/slice_tb/slice_tb_layout.f,tb_slice,dv/slice_tb/tests_layout.list,tsp_slice,-CFLAGS -O0))
-$(eval $(call bench,top,dv/tb/tb.f,tb_top,dv/tests/tests.list,tsp_llc_top))
+$(eval $(call bench,top,dv/tb/tb.f,tb_top,dv/tests/tests.list,tsp_llc_top,$(VL_OPT) $(COV_BUILD_FLAGS),$(COV_RUN_ARGS)))
 $(eval $(call bench,top_smoke,dv/unit/top_units/tb_llc_top_smoke.f,tb_llc_top_smoke,dv/unit/default.list,tsp_llc_top))

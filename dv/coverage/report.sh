@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# ============================================================================
+# report.sh : merge coverage runs and compare with the targets
+# ============================================================================
+# usage: report.sh DIR TARGET_PERCENT [KNOWN_ISSUE_REASON]
+# DIR holds one coverage file per test run. A missing run, a merge error or
+# an unparsed summary fails. A figure under the target fails unless a known
+# issue reason is given, in which case it is reported as a known issue.
+set -u
+
+dir=$1
+target=$2
+known=${3:-}
+
+shopt -s nullglob
+runs=("$dir"/runs/*.dat)
+[ ${#runs[@]} -gt 0 ] || { echo "coverage: no coverage runs in $dir/runs"; exit 1; }
+
+verilator_coverage --write "$dir/merged.dat" "${runs[@]}" > "$dir/merge.log" 2>&1 \
+  || { cat "$dir/merge.log"; exit 1; }
+
+rm -rf "$dir/annotated"
+verilator_coverage --annotate "$dir/annotated" "$dir/merged.dat" > "$dir/summary.log" 2>&1 \
+  || { cat "$dir/summary.log"; exit 1; }
+
+status=0
+for type in line branch; do
+  summary=$(grep -E "^ *$type +: +[0-9.]+% +\( *[0-9]+/ *[0-9]+\)" "$dir/summary.log" | tail -n 1)
+  [ -n "$summary" ] || { echo "coverage: no $type figure in the summary"; cat "$dir/summary.log"; exit 1; }
+  covered=$(sed -E 's/.*\( *([0-9]+)\/ *([0-9]+)\).*/\1/' <<< "$summary")
+  total=$(sed -E 's/.*\( *([0-9]+)\/ *([0-9]+)\).*/\2/' <<< "$summary")
+  [ "$total" -gt 0 ] || { echo "coverage: no $type points"; exit 1; }
+  percent=$(awk -v c="$covered" -v t="$total" 'BEGIN { printf "%.1f", 100 * c / t }')
+  echo "coverage: $type $percent% ($covered of $total points, ${#runs[@]} runs), target $target%"
+  if awk -v p="$percent" -v t="$target" 'BEGIN { exit !(p < t) }'; then
+    if [ -n "$known" ]; then
+      echo "KNOWN-ISSUE coverage $type under target:$known"
+    else
+      status=1
+    fi
+  fi
+done
+
+rm -rf "$dir/annotated-user"
+user=$(verilator_coverage --filter-type user --annotate "$dir/annotated-user" "$dir/merged.dat" 2>&1 \
+  | grep -E 'lines with all attached points covered' | tail -n 1)
+echo "coverage: cover point lines with every bin hit: ${user#*: }"
+exit $status
