@@ -305,6 +305,11 @@ module tsp_snoop_eng
   `TSP_ASSERT(NoSendAndLast_A, !(send && rsp_last && send_idx == rsp_idx))
   `TSP_ASSERT(SendForIdle_A, send |-> (ack_cnt_q[send_idx] == '0))
   `TSP_ASSERT(FifoCountInRange_A, 32'(fifo_count) <= SNP_FIFO_DEPTH)
+  // The flag is cleared again at the next issue, so a flag left set on an
+  // idle entry shows only in the done payload while done is low.
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry_assert
+    `TSP_ASSERT(IdleHoldsNoData_A, (ack_cnt_q[e] == '0) |-> !data_held_q[e])
+  end
   `TSP_ASSERT_HANDSHAKE(MshrSnp_A, mshr_snp_valid_i, mshr_snp_ready_o, mshr_snp_i)
   `TSP_ASSERT_HANDSHAKE(WbbSnp_A, wbb_snp_valid_i, wbb_snp_ready_o, wbb_snp_i)
   `TSP_ASSERT_HANDSHAKE(SnpOut_A, snp_valid_o, snp_ready_i, snp_o)
