@@ -93,9 +93,9 @@ test:
 # Mutants (deliberate test bugs, applied to copies only)
 # ============================================================================
 
-# units whose own tests pass, so that their share of the table runs; the writeback buffer and
-# snoop engine share is left out while its survivor M17 has no equivalence proof (README, known issues)
-MUTANT_UNITS ?= common secded arrays color_mon egress fault_merge mem_master tt io_bridge ctrl slice
+# units whose own tests pass, so that their share of the table runs
+MUTANT_UNITS ?= common secded arrays wbb_snoop color_mon egress fault_merge mem_master tt io_bridge \
+                ctrl slice
 
 mutants:
 	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)

@@ -85,7 +85,6 @@ The hit figures are defined on read hits that need no snoop.
 | --- | --- |
 | Top-level test `hit_rate` fails: 0.802 lookups per cycle in the lowest slice and first data up to 21 cycles under load | the 14 reading cores offer at most 0.875 requests per slice per cycle, so the stimulus cannot show 0.9; whether the slice itself also falls short under this mix is not known yet (the slice bench measures 1.000 with every slice fed each cycle) |
 | Slice test `random_rd_err` fails, seeds 1 to 3, in both slice configurations | the test plans a memory read error for a line while an earlier miss of that line is already looked up, so the reference model expects data for a miss whose read then fails; a testbench race, the slice's responses are right |
-| Mutant M17 (snoop engine) survives, so the writeback buffer and snoop engine share of the mutant table is not run in CI | the cleared data flag is cleared again at the next snoop issue, so the fault looks equivalent, but no equivalence proof has been run |
 | A read hit keeps its set busy through T1 to E even when it writes no data | the architecture only needs the set busy until its tag and data writes reach the SRAM; the stricter rule costs throughput on a stream to few sets |
 | Page migration, the in-flight page filter and hold buffer, the hot-page tracker and the placement advisor are not built | specified in `doc/architecture.rst`; the migration class of each slice is arbitrated but tied off, `MIGRATE` and `ADVISE` complete with `UNSUPPORTED` |
 | Design review rows 1, 2, 5, 7, 9, 11 (warm destination), 14 have no test | they need the migration engine |
