@@ -34,7 +34,18 @@ package tsp_tt_pkg;
 
   typedef tsp_tt_entry_t [TT_WAYS-1:0] tsp_tt_row_t;
 
-  localparam int unsigned TT_ROW_BITS = $bits(tsp_tt_row_t);
+  // ==========================================================================
+  // Stored row
+  // ==========================================================================
+
+  localparam int unsigned TT_ENTRY_W = $bits(tsp_tt_entry_t);
+  localparam int unsigned TT_CHECK_W = secded_check_bits(TT_ENTRY_W);
+  localparam int unsigned TT_CODE_W = TT_ENTRY_W + TT_CHECK_W;
+  localparam int unsigned TT_ROW_BITS = TT_WAYS * TT_CODE_W;
+
+  // each entry with its own check bits above it
+  typedef logic [TT_CODE_W-1:0] tsp_tt_code_t;
+  typedef tsp_tt_code_t [TT_WAYS-1:0] tsp_tt_code_row_t;
 
   // ==========================================================================
   // Pipeline op
@@ -73,6 +84,11 @@ package tsp_tt_pkg;
   // an op that may write its row back
   function automatic logic op_writes(tsp_tt_op_t op);
     return (op.src == TT_SRC_ENGINE) || (op.src == TT_SRC_CTRL && op.permit);
+  endfunction
+
+  // A translation-table record names the page in line name bits [47:12].
+  function automatic tsp_line_t page_fault_line(tsp_pa_page_t page);
+    return {COLOR_W'(0), page, LINE_IN_PAGE_W'(0)};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

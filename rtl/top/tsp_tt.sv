@@ -26,6 +26,7 @@ module tsp_tt
     input  tsp_pa_page_t                        io_req_page_i,
     output logic                                io_rsp_valid_o,
     output logic                                io_rsp_moving_o,
+    output logic                                io_rsp_err_o,
     output tsp_color_t                          io_rsp_color_o,
     // TT_LOOKUP and TT_PERMIT commands, answered in order and always accepted
     input  logic                                cmd_valid_i,
@@ -35,18 +36,28 @@ module tsp_tt
     input  logic                                cmd_permitted_i,
     output logic                                cmd_rsp_valid_o,
     output logic                                cmd_rsp_present_o,
+    output logic                                cmd_rsp_moving_o,
+    output logic                                cmd_rsp_err_o,
     output tsp_color_t                          cmd_rsp_color_o,
     // migration engine updates, answered in order and always accepted
     input  logic                                upd_valid_i,
     output logic                                upd_ready_o,
     input  tsp_tt_update_t                      upd_i,
     output logic                                upd_rsp_valid_o,
-    output tsp_tt_update_rsp_t                  upd_rsp_o
+    output tsp_tt_update_rsp_t                  upd_rsp_o,
+    // TT_CE and TT_UE records
+    output logic                                fault_valid_o,
+    input  logic                                fault_ready_i,
+    output tsp_fault_t                          fault_o
 );
 
   localparam int unsigned CREDIT_W = $clog2(ANSWER_DEPTH + 1);
   localparam logic [CREDIT_W-1:0] FULL_CREDIT = CREDIT_W'(ANSWER_DEPTH);
   localparam tsp_tt_set_t LAST_SET = TT_SET_W'(TT_SETS - 1);
+  // room for the three ops in flight and one record waiting for the log
+  localparam int unsigned FAULT_DEPTH = 5;
+  localparam int unsigned FAULT_CNT_W = $clog2(FAULT_DEPTH + 1);
+  localparam int unsigned NUM_HAZARDS = 2;
 
   // ==========================================================================
   // Initialization sweep
@@ -73,31 +84,50 @@ module tsp_tt
   // Arbitration
   // ==========================================================================
 
-  // Stage names follow the table port: R reads the row, C compares it, W
-  // answers and writes the row back.
-  logic                         r_valid_q;
-  tsp_tt_op_t                   r_op_q;
-  logic                         c_valid_q;
-  tsp_tt_op_t                   c_op_q;
-  logic                         w_write_q;
-  tsp_tt_set_t                  w_set_q;
-  tsp_tt_row_t                  w_row_q;
+  // Stage names follow the table port: R reads the row, D decodes it, C
+  // compares it, W answers and writes the row back.
+  logic                          r_valid_q;
+  tsp_tt_op_t                    r_op_q;
+  logic                          d_valid_q;
+  tsp_tt_op_t                    d_op_q;
+  logic                          c_valid_q;
+  tsp_tt_op_t                    c_op_q;
+  logic                          w_write_q;
+  tsp_tt_set_t                   w_set_q;
+  tsp_tt_row_t                   w_row_q;
 
-  logic                         arb_enable;
-  logic                         issue_valid;
-  tsp_tt_op_t                   issue_op;
-  logic        [NUM_SLICES-1:0] core_credit;
+  logic                          arb_enable;
+  logic                          issue_valid;
+  tsp_tt_op_t                    issue_op;
+  logic        [ NUM_SLICES-1:0] core_credit;
+  logic        [NUM_HAZARDS-1:0] hazard_valid;
+  tsp_tt_set_t [NUM_HAZARDS-1:0] hazard_set;
+  logic        [FAULT_CNT_W-1:0] fault_count;
+  logic                          fault_room;
+
+  // Every op in flight may still log a record, so an op issues only while
+  // the record FIFO has room for all of them.
+  assign fault_room = (32'(fault_count) + 32'(r_valid_q) + 32'(d_valid_q) + 32'(c_valid_q)) <
+      FAULT_DEPTH;
 
   // A writer in C owns the port in the next cycle, so nothing is issued to
-  // read then. A writer in R has not written yet, so its set is blocked.
-  assign arb_enable = init_done_q && !(c_valid_q && op_writes(c_op_q));
+  // read then. Writers in R and D have not written yet, so their sets are
+  // blocked.
+  assign arb_enable = init_done_q && fault_room && !(c_valid_q && op_writes(c_op_q));
 
-  tsp_tt_arb u_arb (
+  assign hazard_valid[0] = r_valid_q && op_writes(r_op_q);
+  assign hazard_set[0] = page_tt_set(r_op_q.page);
+  assign hazard_valid[1] = d_valid_q && op_writes(d_op_q);
+  assign hazard_set[1] = page_tt_set(d_op_q.page);
+
+  tsp_tt_arb #(
+      .NUM_HAZARDS(NUM_HAZARDS)
+  ) u_arb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (arb_enable),
-      .hazard_valid_i (r_valid_q && op_writes(r_op_q)),
-      .hazard_set_i   (page_tt_set(r_op_q.page)),
+      .hazard_valid_i (hazard_valid),
+      .hazard_set_i   (hazard_set),
       .core_credit_i  (core_credit),
       .core_valid_i   (core_valid_i),
       .core_ready_o   (core_ready_o),
@@ -121,17 +151,29 @@ module tsp_tt
   // Table port
   // ==========================================================================
 
-  logic        ram_req;
-  logic        ram_we;
-  tsp_tt_set_t ram_addr;
-  tsp_tt_row_t ram_wdata;
-  tsp_tt_row_t ram_rdata;
+  logic             ram_req;
+  logic             ram_we;
+  tsp_tt_set_t      ram_addr;
+  tsp_tt_code_row_t ram_wdata;
+  tsp_tt_code_row_t ram_rdata;
+  tsp_tt_code_row_t w_code;
 
+  for (genvar w = 0; w < TT_WAYS; w++) begin : g_encode
+    tsp_secded_enc #(
+        .DATA_W(TT_ENTRY_W)
+    ) u_enc (
+        .data_i  (w_row_q[w]),
+        .poison_i(1'b0),
+        .code_o  (w_code[w])
+    );
+  end
+
+  // An all-zero word is the code of an empty entry, so the sweep writes zeros.
   always_comb begin
     ram_req   = 1'b0;
     ram_we    = 1'b0;
     ram_addr  = page_tt_set(r_op_q.page);
-    ram_wdata = w_row_q;
+    ram_wdata = w_code;
     if (!init_done_q) begin
       ram_req   = 1'b1;
       ram_we    = 1'b1;
@@ -159,16 +201,40 @@ module tsp_tt
   );
 
   // ==========================================================================
+  // Decode
+  // ==========================================================================
+
+  tsp_tt_row_t               d_row;
+  logic        [TT_WAYS-1:0] d_ce_ways;
+  logic        [TT_WAYS-1:0] d_ue_ways;
+  tsp_tt_row_t               c_row_q;
+  logic                      c_ce_q;
+  logic                      c_ue_q;
+
+  for (genvar w = 0; w < TT_WAYS; w++) begin : g_decode
+    tsp_secded_dec #(
+        .DATA_W(TT_ENTRY_W)
+    ) u_dec (
+        .code_i(ram_rdata[w]),
+        .data_o(d_row[w]),
+        .ce_o  (d_ce_ways[w]),
+        .ue_o  (d_ue_ways[w])
+    );
+  end
+
+  // ==========================================================================
   // Pipeline registers
   // ==========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
+      d_valid_q <= 1'b0;
       c_valid_q <= 1'b0;
     end else begin
       r_valid_q <= issue_valid;
-      c_valid_q <= r_valid_q;
+      d_valid_q <= r_valid_q;
+      c_valid_q <= d_valid_q;
     end
   end
 
@@ -177,7 +243,13 @@ module tsp_tt
       r_op_q <= issue_op;
     end
     if (r_valid_q) begin
-      c_op_q <= r_op_q;
+      d_op_q <= r_op_q;
+    end
+    if (d_valid_q) begin
+      c_op_q  <= d_op_q;
+      c_row_q <= d_row;
+      c_ce_q  <= |d_ce_ways;
+      c_ue_q  <= |d_ue_ways;
     end
   end
 
@@ -208,9 +280,9 @@ module tsp_tt
   assign c_orig_color = page_orig_color(c_op_q.page);
 
   for (genvar w = 0; w < TT_WAYS; w++) begin : g_way
-    assign hit_ways[w]    = ram_rdata[w].valid && (ram_rdata[w].tag == c_tag);
-    assign free_ways[w]   = !ram_rdata[w].valid;
-    assign victim_ways[w] = ram_rdata[w].valid && !ram_rdata[w].moving && ram_rdata[w].permitted;
+    assign hit_ways[w]    = c_row_q[w].valid && (c_row_q[w].tag == c_tag);
+    assign free_ways[w]   = !c_row_q[w].valid;
+    assign victim_ways[w] = c_row_q[w].valid && !c_row_q[w].moving && c_row_q[w].permitted;
   end
 
   // lowest-numbered way of each kind
@@ -228,9 +300,9 @@ module tsp_tt
   assign hit          = |hit_ways;
   assign free_found   = |free_ways;
   assign victim_found = |victim_ways;
-  assign hit_moving   = ram_rdata[hit_way].moving;
-  assign hit_color    = ram_rdata[hit_way].color;
-  assign victim_entry = ram_rdata[victim_way];
+  assign hit_moving   = c_row_q[hit_way].moving;
+  assign hit_color    = c_row_q[hit_way].color;
+  assign victim_entry = c_row_q[victim_way];
   assign c_color      = hit ? hit_color : c_orig_color;
   assign c_moving     = hit && hit_moving;
 
@@ -238,16 +310,19 @@ module tsp_tt
   // Commands and updates
   // ==========================================================================
 
+  // A set with an uncorrectable entry is never written, so the entry stays
+  // as found until reset. A corrected row goes back with the next write.
   tsp_tt_row_t        new_row;
   logic               row_write;
   logic               cmd_present;
   tsp_tt_update_rsp_t upd_rsp;
 
   always_comb begin
-    new_row     = ram_rdata;
-    row_write   = 1'b0;
-    cmd_present = hit;
-    upd_rsp     = '0;
+    new_row       = c_row_q;
+    row_write     = 1'b0;
+    cmd_present   = hit;
+    upd_rsp       = '0;
+    upd_rsp.color = c_color;
 
     if (c_op_q.src == TT_SRC_CTRL && c_op_q.permit && hit) begin
       new_row[hit_way].permitted = c_op_q.permitted;
@@ -258,11 +333,13 @@ module tsp_tt
       unique case (c_op_q.upd_op)
         // a new entry starts at the original color, as the page has not moved
         TT_UPD_SET_MOVING: begin
-          if (hit && !hit_moving) begin
+          if (hit && hit_moving) begin
+            upd_rsp.busy = 1'b1;
+          end else if (hit) begin
             new_row[hit_way].moving = 1'b1;
             row_write               = 1'b1;
             upd_rsp.ok              = 1'b1;
-          end else if (!hit && free_found) begin
+          end else if (free_found) begin
             new_row[free_way].valid     = 1'b1;
             new_row[free_way].moving    = 1'b1;
             new_row[free_way].permitted = 1'b0;
@@ -306,6 +383,13 @@ module tsp_tt
         end
       endcase
     end
+
+    if (c_ue_q) begin
+      row_write   = 1'b0;
+      cmd_present = 1'b0;
+      upd_rsp     = '0;
+      upd_rsp.err = 1'b1;
+    end
   end
 
   // ==========================================================================
@@ -314,11 +398,20 @@ module tsp_tt
 
   logic       io_rsp_valid_q;
   logic       io_rsp_moving_q;
+  logic       io_rsp_err_q;
   tsp_color_t io_rsp_color_q;
   logic       cmd_rsp_valid_q;
   logic       cmd_rsp_present_q;
+  logic       cmd_rsp_moving_q;
+  logic       cmd_rsp_err_q;
   tsp_color_t cmd_rsp_color_q;
   logic       upd_rsp_valid_q;
+  tsp_color_t c_answer_color;
+  logic       c_answer_moving;
+
+  // an uncorrectable set names no color
+  assign c_answer_color  = c_ue_q ? '0 : c_color;
+  assign c_answer_moving = c_moving && !c_ue_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,21 +431,63 @@ module tsp_tt
     if (c_valid_q) begin
       w_set_q           <= c_set;
       w_row_q           <= new_row;
-      io_rsp_moving_q   <= c_moving;
-      io_rsp_color_q    <= c_color;
+      io_rsp_moving_q   <= c_answer_moving;
+      io_rsp_err_q      <= c_ue_q;
+      io_rsp_color_q    <= c_answer_color;
       cmd_rsp_present_q <= cmd_present;
-      cmd_rsp_color_q   <= c_color;
+      cmd_rsp_moving_q  <= c_answer_moving;
+      cmd_rsp_err_q     <= c_ue_q;
+      cmd_rsp_color_q   <= c_answer_color;
       upd_rsp_o         <= upd_rsp;
     end
   end
 
   assign io_rsp_valid_o    = io_rsp_valid_q;
   assign io_rsp_moving_o   = io_rsp_moving_q;
+  assign io_rsp_err_o      = io_rsp_err_q;
   assign io_rsp_color_o    = io_rsp_color_q;
   assign cmd_rsp_valid_o   = cmd_rsp_valid_q;
   assign cmd_rsp_present_o = cmd_rsp_present_q;
+  assign cmd_rsp_moving_o  = cmd_rsp_moving_q;
+  assign cmd_rsp_err_o     = cmd_rsp_err_q;
   assign cmd_rsp_color_o   = cmd_rsp_color_q;
   assign upd_rsp_valid_o   = upd_rsp_valid_q;
+
+  // ==========================================================================
+  // Fault records
+  // ==========================================================================
+
+  // One record per op that meets a damaged set, TT_UE if any entry of the set
+  // is uncorrectable.
+  logic       fault_push;
+  logic       fault_push_ready;
+  tsp_fault_t c_fault;
+
+  assign fault_push = c_valid_q && (c_ce_q || c_ue_q);
+
+  always_comb begin
+    c_fault         = '0;
+    c_fault.kind    = c_ue_q ? FAULT_TT_UE : FAULT_TT_CE;
+    c_fault.unit    = (SLICE_W + 1)'(FAULT_SRC_TT);
+    c_fault.from_io = (c_op_q.src == TT_SRC_IO);
+    c_fault.core    = (c_op_q.src == TT_SRC_CORE) ? c_op_q.core : '0;
+    c_fault.line    = page_fault_line(c_op_q.page);
+  end
+
+  tsp_fifo #(
+      .T    (tsp_fault_t),
+      .DEPTH(FAULT_DEPTH)
+  ) u_fault_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (fault_push),
+      .in_ready_o (fault_push_ready),
+      .in_data_i  (c_fault),
+      .out_valid_o(fault_valid_o),
+      .out_ready_i(fault_ready_i),
+      .out_data_o (fault_o),
+      .count_o    (fault_count)
+  );
 
   // ==========================================================================
   // Core answers
@@ -368,9 +503,9 @@ module tsp_tt
 
   assign c_answer.core   = c_op_q.core;
   assign c_answer.txn_id = c_op_q.txn_id;
-  assign c_answer.retry  = c_moving;
-  assign c_answer.err    = 1'b0;
-  assign c_answer.color  = c_color;
+  assign c_answer.retry  = c_answer_moving;
+  assign c_answer.err    = c_ue_q;
+  assign c_answer.color  = c_answer_color;
 
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_answer
     logic [CREDIT_W-1:0] count;
@@ -415,14 +550,19 @@ module tsp_tt
   // Assertions
   // ==========================================================================
 
-  `TSP_ASSERT_ONEHOT0(OneHit_A, c_valid_q ? hit_ways : '0)
+  `TSP_ASSERT_ONEHOT0(OneHit_A, (c_valid_q && !c_ue_q) ? hit_ways : '0)
   `TSP_ASSERT(NoReadDuringWrite_A, w_write_q |-> !r_valid_q)
-  `TSP_ASSERT(NoIssueBeforeInit_A, !init_done_q |-> !(r_valid_q || c_valid_q || w_write_q))
+  `TSP_ASSERT(NoIssueBeforeInit_A,
+              !init_done_q |-> !(r_valid_q || d_valid_q || c_valid_q || w_write_q))
   `TSP_ASSERT(WriterOnly_A, c_valid_q && row_write |-> op_writes(c_op_q))
+  `TSP_ASSERT(NoWriteOfDamagedSet_A, c_valid_q && c_ue_q |-> !row_write)
   `TSP_ASSERT(
       VictimQualifies_A,
       c_valid_q && upd_rsp.victim_valid |-> victim_entry.valid && !victim_entry.moving && victim_entry.permitted)
+  `TSP_ASSERT(FaultRoom_A, fault_push |-> fault_push_ready)
+  `TSP_ASSERT_HANDSHAKE(FaultHandshake_A, fault_valid_o, fault_ready_i, fault_o)
   `TSP_ASSERT(InitDoneStays_A, init_done_q |=> init_done_q)
-  `TSP_ASSERT_KNOWN(RowKnown_A, c_valid_q ? ram_rdata : '0)
+  `TSP_ASSERT_KNOWN(RowKnown_A, d_valid_q ? ram_rdata : '0)
+  `TSP_ASSERT_KNOWN(DamageKnown_A, c_valid_q ? {c_ce_q, c_ue_q} : '0)
 
 endmodule

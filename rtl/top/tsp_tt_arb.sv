@@ -7,36 +7,38 @@
 module tsp_tt_arb
   import tsp_pkg::*;
   import tsp_tt_pkg::*;
-(
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+#(
+    parameter int unsigned NUM_HAZARDS = 2
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // the table port is free for a read next cycle
-    input  logic                            enable_i,
-    // set of a writer one cycle into the pipeline
-    input  logic                            hazard_valid_i,
-    input  tsp_tt_set_t                     hazard_set_i,
+    input  logic                             enable_i,
+    // sets of writers that have not written yet
+    input  logic           [NUM_HAZARDS-1:0] hazard_valid_i,
+    input  tsp_tt_set_t    [NUM_HAZARDS-1:0] hazard_set_i,
     // core lookups, one port per slice
-    input  logic           [NUM_SLICES-1:0] core_credit_i,
-    input  logic           [NUM_SLICES-1:0] core_valid_i,
-    output logic           [NUM_SLICES-1:0] core_ready_o,
-    input  tsp_tt_lookup_t [NUM_SLICES-1:0] core_lookup_i,
+    input  logic           [ NUM_SLICES-1:0] core_credit_i,
+    input  logic           [ NUM_SLICES-1:0] core_valid_i,
+    output logic           [ NUM_SLICES-1:0] core_ready_o,
+    input  tsp_tt_lookup_t [ NUM_SLICES-1:0] core_lookup_i,
     // I/O bridge lookups
-    input  logic                            io_valid_i,
-    output logic                            io_ready_o,
-    input  tsp_pa_page_t                    io_page_i,
+    input  logic                             io_valid_i,
+    output logic                             io_ready_o,
+    input  tsp_pa_page_t                     io_page_i,
     // control commands
-    input  logic                            cmd_valid_i,
-    output logic                            cmd_ready_o,
-    input  logic                            cmd_permit_i,
-    input  tsp_pa_page_t                    cmd_page_i,
-    input  logic                            cmd_permitted_i,
+    input  logic                             cmd_valid_i,
+    output logic                             cmd_ready_o,
+    input  logic                             cmd_permit_i,
+    input  tsp_pa_page_t                     cmd_page_i,
+    input  logic                             cmd_permitted_i,
     // engine updates
-    input  logic                            upd_valid_i,
-    output logic                            upd_ready_o,
-    input  tsp_tt_update_t                  upd_i,
+    input  logic                             upd_valid_i,
+    output logic                             upd_ready_o,
+    input  tsp_tt_update_t                   upd_i,
     // issued op
-    output logic                            issue_valid_o,
-    output tsp_tt_op_t                      issue_op_o
+    output logic                             issue_valid_o,
+    output tsp_tt_op_t                       issue_op_o
 );
 
   localparam int unsigned NUM_CLASSES = 4;
@@ -82,9 +84,15 @@ module tsp_tt_arb
   // A winner whose set is being rewritten holds its turn, and nothing issues
   // this cycle. Skipping to the next requester instead could starve a slice
   // whose set is written often.
-  assign blocked                 = hazard_valid_i && (page_tt_set(issue_op_o.page) == hazard_set_i);
-  assign issue                   = (|class_req) && !blocked;
-  assign core_accept             = class_grant[CLASS_CORE] && !blocked;
+  always_comb begin
+    blocked = 1'b0;
+    for (int h = 0; h < NUM_HAZARDS; h++) begin
+      blocked |= hazard_valid_i[h] && (page_tt_set(issue_op_o.page) == hazard_set_i[h]);
+    end
+  end
+
+  assign issue       = (|class_req) && !blocked;
+  assign core_accept = class_grant[CLASS_CORE] && !blocked;
 
   tsp_rr_arb #(
       .N(NUM_SLICES)
@@ -164,8 +172,11 @@ module tsp_tt_arb
   `TSP_ASSERT(IssueAccepted_A,
               issue_valid_o == (|{core_ready_o, io_ready_o, cmd_ready_o, upd_ready_o}))
   `TSP_ASSERT(NoIssueWhenDisabled_A, !enable_i |-> !issue_valid_o)
-  `TSP_ASSERT(NoIssueOnHazard_A, issue_valid_o && hazard_valid_i |-> page_tt_set(issue_op_o.page
-                                 ) != hazard_set_i)
+  for (genvar h = 0; h < NUM_HAZARDS; h++) begin : g_hazard_assert
+    `TSP_ASSERT(
+        NoIssueOnHazard_A,
+        issue_valid_o && hazard_valid_i[h] |-> page_tt_set(issue_op_o.page) != hazard_set_i[h])
+  end
   `TSP_ASSERT(CoreCredit_A, (core_ready_o & ~core_credit_i) == '0)
   `TSP_ASSERT_KNOWN(CoreValidKnown_A, core_valid_i)
   `TSP_ASSERT_KNOWN(OtherValidKnown_A, {io_valid_i, cmd_valid_i, upd_valid_i})

@@ -4,6 +4,8 @@ rtl/pkg/tsp_tt_pkg.sv
 rtl/common/tsp_fifo.sv
 rtl/common/tsp_rr_arb.sv
 rtl/common/tsp_ram_1p.sv
+rtl/common/tsp_secded_enc.sv
+rtl/common/tsp_secded_dec.sv
 rtl/top/tsp_tt_arb.sv
 rtl/top/tsp_tt.sv
 dv/unit/top_units/tb_tt.sv

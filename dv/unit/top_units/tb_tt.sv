@@ -4,17 +4,25 @@
 
 module tb_tt;
   import tsp_pkg::*;
+  import tsp_tt_pkg::TT_CODE_W;
+  import tsp_tt_pkg::TT_ENTRY_W;
 
   localparam int unsigned WAYS = 8;
   localparam int unsigned SETS = 1024;
   localparam int unsigned RANDOM_CYCLES = 40000;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   // a slice waits for at most 16 turns of the core class, each at most four
-  // issues and the stall cycles of two writers apart, plus one hazard hold
-  localparam int unsigned MAX_WAIT = NUM_SLICES * 8;
+  // issues and three stall cycles for each of two writers apart (hazard holds
+  // while the writer is in R and D, then its write cycle)
+  localparam int unsigned MAX_WAIT = NUM_SLICES * 10;
   localparam int unsigned ANSWER_DEPTH = 4;
   localparam int unsigned POOL_SETS = 3;
   localparam int unsigned POOL_TAGS = 14;
+  // stored entry: {valid, moving, permitted, tag, color}, check bits above
+  localparam int unsigned ENTRY_BITS = 37;
+  localparam int unsigned CODE_BITS = TT_CODE_W;
+  localparam int unsigned ROW_BITS = WAYS * CODE_BITS;
+  localparam int unsigned TT_UNIT = 17;
 
   logic clk;
   logic rst_n;
@@ -48,6 +56,7 @@ module tb_tt;
   tsp_pa_page_t                        io_page;
   logic                                io_rsp_valid;
   logic                                io_rsp_moving;
+  logic                                io_rsp_err;
   tsp_color_t                          io_rsp_color;
   logic                                cmd_valid;
   logic                                cmd_ready;
@@ -56,12 +65,17 @@ module tb_tt;
   logic                                cmd_permitted;
   logic                                cmd_rsp_valid;
   logic                                cmd_rsp_present;
+  logic                                cmd_rsp_moving;
+  logic                                cmd_rsp_err;
   tsp_color_t                          cmd_rsp_color;
   logic                                upd_valid;
   logic                                upd_ready;
   tsp_tt_update_t                      upd;
   logic                                upd_rsp_valid;
   tsp_tt_update_rsp_t                  upd_rsp;
+  logic                                fault_valid;
+  logic                                fault_ready;
+  tsp_fault_t                          fault;
   logic                                init_done;
 
   tsp_tt u_dut (
@@ -79,6 +93,7 @@ module tb_tt;
       .io_req_page_i      (io_page),
       .io_rsp_valid_o     (io_rsp_valid),
       .io_rsp_moving_o    (io_rsp_moving),
+      .io_rsp_err_o       (io_rsp_err),
       .io_rsp_color_o     (io_rsp_color),
       .cmd_valid_i        (cmd_valid),
       .cmd_ready_o        (cmd_ready),
@@ -87,12 +102,17 @@ module tb_tt;
       .cmd_permitted_i    (cmd_permitted),
       .cmd_rsp_valid_o    (cmd_rsp_valid),
       .cmd_rsp_present_o  (cmd_rsp_present),
+      .cmd_rsp_moving_o   (cmd_rsp_moving),
+      .cmd_rsp_err_o      (cmd_rsp_err),
       .cmd_rsp_color_o    (cmd_rsp_color),
       .upd_valid_i        (upd_valid),
       .upd_ready_o        (upd_ready),
       .upd_i              (upd),
       .upd_rsp_valid_o    (upd_rsp_valid),
-      .upd_rsp_o          (upd_rsp)
+      .upd_rsp_o          (upd_rsp),
+      .fault_valid_o      (fault_valid),
+      .fault_ready_i      (fault_ready),
+      .fault_o            (fault)
   );
 
   // ==========================================================================
@@ -108,7 +128,9 @@ module tb_tt;
     tsp_color_t  color;
   } model_entry_t;
 
-  model_entry_t model[SETS][WAYS];
+  model_entry_t model [SETS][WAYS];
+  // bits flipped through the backdoor since the entry was last written
+  int           damage[SETS][WAYS];
 
   function automatic int model_set(tsp_pa_page_t page);
     return int'(page[9:0]);
@@ -132,13 +154,33 @@ module tb_tt;
 
   function automatic void model_clear();
     for (int s = 0; s < SETS; s++) begin
-      for (int w = 0; w < WAYS; w++) model[s][w] = '{default: '0};
+      for (int w = 0; w < WAYS; w++) begin
+        model[s][w]  = '{default: '0};
+        damage[s][w] = 0;
+      end
     end
+  endfunction
+
+  // a set with a two-bit error in any entry is uncorrectable
+  function automatic bit model_set_ue(int set);
+    for (int w = 0; w < WAYS; w++) if (damage[set][w] >= 2) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit model_set_ce(int set);
+    for (int w = 0; w < WAYS; w++) if (damage[set][w] == 1) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // a write stores the corrected row
+  function automatic void model_written(int set);
+    for (int w = 0; w < WAYS; w++) damage[set][w] = 0;
   endfunction
 
   typedef struct {
     bit         moving;
     bit         present;
+    bit         err;
     tsp_color_t color;
   } model_lookup_t;
 
@@ -146,9 +188,11 @@ module tb_tt;
     model_lookup_t result;
     int way;
     way = model_find(page);
-    result.present = (way >= 0);
-    result.moving = (way >= 0) && model[model_set(page)][way].moving;
+    result.err = model_set_ue(model_set(page));
+    result.present = !result.err && (way >= 0);
+    result.moving = !result.err && (way >= 0) && model[model_set(page)][way].moving;
     result.color = (way >= 0) ? model[model_set(page)][way].color : model_orig(page);
+    if (result.err) result.color = '0;
     return result;
   endfunction
 
@@ -157,7 +201,30 @@ module tb_tt;
     int way;
     result = model_lookup(page);
     way = model_find(page);
-    if (way >= 0) model[model_set(page)][way].permitted = permitted;
+    if (way >= 0 && !result.err) begin
+      model[model_set(page)][way].permitted = permitted;
+      model_written(model_set(page));
+    end
+    return result;
+  endfunction
+
+  // the record that a lookup of this page logs, if any
+  typedef struct {
+    bit         valid;
+    tsp_fault_t record;
+  } model_fault_t;
+
+  function automatic model_fault_t model_fault(tsp_pa_page_t page, tsp_tt_src_e src,
+                                               tsp_core_id_t core);
+    model_fault_t result;
+    result.valid = model_set_ue(model_set(page)) || model_set_ce(model_set(page));
+    result.record = '0;
+    result.record.kind = model_set_ue(model_set(page)) ? FAULT_TT_UE : FAULT_TT_CE;
+    result.record.unit = 5'(TT_UNIT);
+    result.record.from_io = (src == TT_SRC_IO);
+    result.record.core = (src == TT_SRC_CORE) ? core : '0;
+    // name bits [47:12] are line bits [41:6]
+    result.record.line[41:6] = page;
     return result;
   endfunction
 
@@ -170,6 +237,11 @@ module tb_tt;
     rsp = '0;
     set = model_set(request.page);
     way = model_find(request.page);
+    if (model_set_ue(set)) begin
+      rsp.err = 1'b1;
+      return rsp;
+    end
+    rsp.color = (way >= 0) ? model[set][way].color : model_orig(request.page);
     free_way = -1;
     victim = -1;
     for (int w = WAYS - 1; w >= 0; w--) begin
@@ -178,10 +250,12 @@ module tb_tt;
     end
     case (request.op)
       TT_UPD_SET_MOVING: begin
-        if (way >= 0 && !model[set][way].moving) begin
+        if (way >= 0 && model[set][way].moving) begin
+          rsp.busy = 1'b1;
+        end else if (way >= 0) begin
           model[set][way].moving = 1'b1;
           rsp.ok = 1'b1;
-        end else if (way < 0 && free_way >= 0) begin
+        end else if (free_way >= 0) begin
           model[set][free_way] = '{
               1'b1,
               1'b1,
@@ -217,6 +291,8 @@ module tb_tt;
         end
       end
     endcase
+    // every op that changes the row writes it, and only a victim pick with a victim
+    if (rsp.ok && (request.op != TT_UPD_PICK_VICTIM || rsp.victim_valid)) model_written(set);
     return rsp;
   endfunction
 
@@ -228,7 +304,12 @@ module tb_tt;
   model_lookup_t      io_expect         [         $];
   model_lookup_t      cmd_expect        [         $];
   tsp_tt_update_rsp_t upd_expect        [         $];
+  tsp_tt_upd_op_e     upd_expect_op     [         $];
+  tsp_fault_t         fault_expect      [         $];
   int                 accepts_per_cycle;
+  int                 records_seen;
+  int                 ce_records_seen;
+  int                 ue_records_seen;
   int                 answers_checked;
   int                 max_core_wait;
   int                 retries_seen;
@@ -242,26 +323,32 @@ module tb_tt;
         if (core_valid[k] && core_ready[k]) begin
           model_lookup_t  result;
           tsp_tt_answer_t expect_answer;
+          expect_fault(core_lookup[k].page, TT_SRC_CORE, core_lookup[k].core);
           result = model_lookup(core_lookup[k].page);
           expect_answer.core = core_lookup[k].core;
           expect_answer.txn_id = core_lookup[k].txn_id;
           expect_answer.retry = result.moving;
+          expect_answer.err = result.err;
           expect_answer.color = result.color;
           core_expect[k].push_back(expect_answer);
           accepts_per_cycle++;
         end
       end
       if (io_valid && io_ready) begin
+        expect_fault(io_page, TT_SRC_IO, '0);
         io_expect.push_back(model_lookup(io_page));
         accepts_per_cycle++;
       end
       if (cmd_valid && cmd_ready) begin
+        expect_fault(cmd_page, TT_SRC_CTRL, '0);
         if (cmd_permit) cmd_expect.push_back(model_permit(cmd_page, cmd_permitted));
         else cmd_expect.push_back(model_lookup(cmd_page));
         accepts_per_cycle++;
       end
       if (upd_valid && upd_ready) begin
+        expect_fault(upd.page, TT_SRC_ENGINE, '0);
         upd_expect.push_back(model_update(upd));
+        upd_expect_op.push_back(upd.op);
         accepts_per_cycle++;
       end
       check(accepts_per_cycle <= 1, "more than one access in a cycle");
@@ -287,6 +374,7 @@ module tb_tt;
           model_lookup_t result;
           result = io_expect.pop_front();
           check(io_rsp_moving == result.moving, "I/O answer moving");
+          check(io_rsp_err == result.err, $sformatf("I/O answer err %0d", io_rsp_err));
           if (!result.moving) check(io_rsp_color == result.color, "I/O answer color");
           answers_checked++;
         end
@@ -296,13 +384,20 @@ module tb_tt;
         else begin
           model_lookup_t result;
           result = cmd_expect.pop_front();
-          check(cmd_rsp_present == result.present && cmd_rsp_color == result.color, $sformatf(
-                "command answer %0d/%h expected %0d/%h",
-                cmd_rsp_present,
-                cmd_rsp_color,
-                result.present,
-                result.color
-                ));
+          check(
+              cmd_rsp_present == result.present && cmd_rsp_color == result.color &&
+                    cmd_rsp_moving == result.moving && cmd_rsp_err == result.err,
+              $sformatf(
+              "command answer %0d/%0d/%0d/%h expected %0d/%0d/%0d/%h",
+              cmd_rsp_present,
+              cmd_rsp_moving,
+              cmd_rsp_err,
+              cmd_rsp_color,
+              result.present,
+              result.moving,
+              result.err,
+              result.color
+              ));
           answers_checked++;
         end
       end
@@ -310,9 +405,17 @@ module tb_tt;
         if (upd_expect.size() == 0) check(1'b0, "unexpected update answer");
         else begin
           tsp_tt_update_rsp_t expect_rsp;
+          tsp_tt_upd_op_e     expect_op;
           expect_rsp = upd_expect.pop_front();
-          check(upd_rsp.ok == expect_rsp.ok && upd_rsp.victim_valid == expect_rsp.victim_valid,
-                $sformatf("update answer %p expected %p", upd_rsp, expect_rsp));
+          expect_op  = upd_expect_op.pop_front();
+          check(
+              upd_rsp.ok == expect_rsp.ok && upd_rsp.victim_valid == expect_rsp.victim_valid &&
+                    upd_rsp.err == expect_rsp.err && upd_rsp.busy == expect_rsp.busy,
+              $sformatf("update answer %p expected %p", upd_rsp, expect_rsp));
+          if (expect_op == TT_UPD_SET_MOVING && !expect_rsp.err) begin
+            check(upd_rsp.color == expect_rsp.color, $sformatf(
+                  "SET_MOVING color %h expected %h", upd_rsp.color, expect_rsp.color));
+          end
           if (expect_rsp.victim_valid) begin
             check(
                 upd_rsp.victim_page == expect_rsp.victim_page &&
@@ -324,16 +427,37 @@ module tb_tt;
           answers_checked++;
         end
       end
+      if (fault_valid && fault_ready) begin
+        if (fault_expect.size() == 0) begin
+          check(1'b0, $sformatf("unexpected fault record %p", fault));
+        end else begin
+          tsp_fault_t expect_record;
+          expect_record = fault_expect.pop_front();
+          check(fault == expect_record, $sformatf(
+                "fault record %p expected %p", fault, expect_record));
+          records_seen++;
+          if (expect_record.kind == FAULT_TT_UE) ue_records_seen++;
+          else ce_records_seen++;
+        end
+      end
     end
   end
+
+  function automatic void expect_fault(tsp_pa_page_t page, tsp_tt_src_e src, tsp_core_id_t core);
+    model_fault_t result;
+    result = model_fault(page, src, core);
+    if (result.valid) fault_expect.push_back(result.record);
+  endfunction
 
   // ==========================================================================
   // Random drivers
   // ==========================================================================
 
   bit           random_mode;
+  bit           starve_check;
   int           request_percent;
   int           answer_ready_percent;
+  int           fault_ready_percent;
   int           core_wait            [           NUM_SLICES];
   int           io_wait;
   int           cmd_wait;
@@ -351,7 +475,8 @@ module tb_tt;
           // cycles spent with every answer slot owed do not count
           if (core_expect[k].size() < ANSWER_DEPTH) core_wait[k]++;
           if (core_wait[k] > max_core_wait) max_core_wait = core_wait[k];
-          check(core_wait[k] < MAX_WAIT, $sformatf("slice %0d lookup starved", k));
+          if (starve_check)
+            check(core_wait[k] < MAX_WAIT, $sformatf("slice %0d lookup starved", k));
         end else begin
           core_wait[k] = 0;
           if ($urandom_range(99) < request_percent) begin
@@ -370,7 +495,7 @@ module tb_tt;
 
       if (io_valid && !io_ready) begin
         io_wait++;
-        check(io_wait < MAX_WAIT, "I/O lookup starved");
+        if (starve_check) check(io_wait < MAX_WAIT, "I/O lookup starved");
       end else begin
         io_wait = 0;
         io_valid <= ($urandom_range(99) < request_percent);
@@ -379,7 +504,7 @@ module tb_tt;
 
       if (cmd_valid && !cmd_ready) begin
         cmd_wait++;
-        check(cmd_wait < MAX_WAIT, "command starved");
+        if (starve_check) check(cmd_wait < MAX_WAIT, "command starved");
       end else begin
         cmd_wait = 0;
         cmd_valid     <= ($urandom_range(99) < request_percent);
@@ -390,7 +515,7 @@ module tb_tt;
 
       if (upd_valid && !upd_ready) begin
         upd_wait++;
-        check(upd_wait < MAX_WAIT, "update starved");
+        if (starve_check) check(upd_wait < MAX_WAIT, "update starved");
       end else begin
         tsp_tt_update_t request;
         upd_wait = 0;
@@ -404,9 +529,18 @@ module tb_tt;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n) fault_ready <= ($urandom_range(99) < fault_ready_percent);
+  end
+
   // ==========================================================================
   // Directed requests
   // ==========================================================================
+
+  bit last_core_err;
+  bit last_io_err;
+  bit last_cmd_err;
+  bit last_cmd_moving;
 
   task automatic do_update(input tsp_tt_upd_op_e op, input tsp_pa_page_t page,
                            input tsp_color_t color, output tsp_tt_update_rsp_t rsp);
@@ -441,8 +575,10 @@ module tb_tt;
       @(posedge clk);
       if (cmd_rsp_valid) break;
     end
-    present = cmd_rsp_present;
-    color   = cmd_rsp_color;
+    present         = cmd_rsp_present;
+    color           = cmd_rsp_color;
+    last_cmd_err    = cmd_rsp_err;
+    last_cmd_moving = cmd_rsp_moving;
   endtask
 
   task automatic do_core(input int slice, input tsp_pa_page_t page, output bit retry,
@@ -461,8 +597,9 @@ module tb_tt;
       @(posedge clk);
       if (answer_valid[slice]) break;
     end
-    retry = answer[slice].retry;
-    color = answer[slice].color;
+    retry         = answer[slice].retry;
+    color         = answer[slice].color;
+    last_core_err = answer[slice].err;
   endtask
 
   task automatic do_io(input tsp_pa_page_t page, output bit moving, output tsp_color_t color);
@@ -477,8 +614,9 @@ module tb_tt;
       @(posedge clk);
       if (io_rsp_valid) break;
     end
-    moving = io_rsp_moving;
-    color  = io_rsp_color;
+    moving      = io_rsp_moving;
+    color       = io_rsp_color;
+    last_io_err = io_rsp_err;
   endtask
 
   // a page moved to a new color: HOLD, COMMIT, RELEASE
@@ -496,28 +634,70 @@ module tb_tt;
     return {tag, set};
   endfunction
 
-  // row word of the table RAM, way w at bits [w*37 +: 37] as {valid, moving, permitted, tag, color}
-  function automatic logic [36:0] ram_entry(logic [9:0] set, int way);
-    logic [8*37-1:0] row;
+  // stored entry of way w at bits [w*CODE_BITS +: ENTRY_BITS] of the table RAM row
+  function automatic logic [ENTRY_BITS-1:0] ram_entry(logic [9:0] set, int way);
+    logic [ROW_BITS-1:0] row;
     row = u_dut.u_ram.mem_q[set];
-    return row[way*37+:37];
+    return row[way*CODE_BITS+:ENTRY_BITS];
   endfunction
+
+  function automatic logic [ROW_BITS-1:0] ram_row(logic [9:0] set);
+    return u_dut.u_ram.mem_q[set];
+  endfunction
+
+  // Flips stored bits through the backdoor, only while no op is in flight.
+  task automatic flip_bits(input logic [9:0] set, input int way, input int first_bit,
+                           input int second_bit);
+    logic [ROW_BITS-1:0] row;
+    row = u_dut.u_ram.mem_q[set];
+    row[way*CODE_BITS+first_bit] = !row[way*CODE_BITS+first_bit];
+    damage[set][way]++;
+    if (second_bit >= 0) begin
+      row[way*CODE_BITS+second_bit] = !row[way*CODE_BITS+second_bit];
+      damage[set][way]++;
+    end
+    u_dut.u_ram.mem_q[set] = row;
+  endtask
+
+  // stop the random drivers once every waiting request is taken
+  task automatic drain();
+    request_percent = 0;
+    answer_ready_percent = 100;
+    repeat (200) @(posedge clk);
+    random_mode = 1'b0;
+    core_valid <= '0;
+    io_valid   <= 1'b0;
+    cmd_valid  <= 1'b0;
+    upd_valid  <= 1'b0;
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic wait_records();
+    repeat (40) @(posedge clk);
+    check(fault_expect.size() == 0, $sformatf("%0d fault records missing", fault_expect.size()));
+  endtask
 
   // ==========================================================================
   // Sequence
   // ==========================================================================
 
   initial begin
-    tsp_tt_update_rsp_t rsp;
-    bit                 flag;
-    tsp_color_t         color;
-    tsp_pa_page_t       page_a;
-    tsp_pa_page_t       page_b;
-    tsp_pa_page_t       page_c;
-    tsp_pa_page_t       fill         [WAYS];
-    tsp_pa_page_t       newcomer;
-    int                 init_cycles;
-    int                 nonzero_rows;
+    tsp_tt_update_rsp_t                rsp;
+    bit                                flag;
+    tsp_color_t                        color;
+    tsp_pa_page_t                      page_a;
+    tsp_pa_page_t                      page_b;
+    tsp_pa_page_t                      page_c;
+    tsp_pa_page_t                      fill           [WAYS];
+    tsp_pa_page_t                      newcomer;
+    int                                init_cycles;
+    int                                nonzero_rows;
+    tsp_pa_page_t                      ecc_page;
+    tsp_pa_page_t                      ecc_zero_page;
+    tsp_pa_page_t                      ue_pages       [   2];
+    logic               [ROW_BITS-1:0] saved_row;
+    int                                records_before;
+    int                                accept_cycles;
 
     passed = 0;
     failed = 0;
@@ -528,8 +708,14 @@ module tb_tt;
     victims_seen = 0;
     no_victims_seen = 0;
     random_mode = 1'b0;
+    starve_check = 1'b1;
     request_percent = 30;
     answer_ready_percent = 60;
+    fault_ready_percent = 100;
+    fault_ready = 1'b1;
+    records_seen = 0;
+    ce_records_seen = 0;
+    ue_records_seen = 0;
     io_wait = 0;
     cmd_wait = 0;
     upd_wait = 0;
@@ -552,8 +738,8 @@ module tb_tt;
     // init sweep: garbage rows before reset, every row clear afterwards
     // ------------------------------------------------------------------------
     for (int s = 0; s < SETS; s++) begin
-      logic [8*37-1:0] row;
-      for (int k = 0; k < 10; k++) row[k*32+:32] = $urandom() | 32'h8000_0000;
+      logic [ROW_BITS-1:0] row;
+      for (int k = 0; k < ROW_BITS / 32; k++) row[k*32+:32] = $urandom() | 32'h8000_0000;
       u_dut.u_ram.mem_q[s] = row;
     end
     repeat (3) @(posedge clk);
@@ -655,7 +841,8 @@ module tb_tt;
     do_update(TT_UPD_PICK_VICTIM, newcomer, '0, rsp);
     check(!rsp.ok && !rsp.victim_valid, "no return-permitted entry gives NO_VICTIM");
     do_update(TT_UPD_SET_MOVING, newcomer, '0, rsp);
-    check(!rsp.ok, "no free way for a new entry");
+    check(!rsp.ok && !rsp.busy && !rsp.err && rsp.color == 8'h77,
+          "no free way for a new entry, original color");
     do_cmd(1'b1, fill[5], 1'b1, flag, color);
     check(flag && color == 8'h85, "TT_PERMIT way 5");
     do_cmd(1'b1, fill[2], 1'b1, flag, color);
@@ -690,6 +877,159 @@ module tb_tt;
     check(ram_entry(10'h077, 5) == {3'b110, 26'h3FF, 8'h77}, "newcomer in way 5");
 
     // ------------------------------------------------------------------------
+    // SET_MOVING answers: ok, busy and the page's current color
+    // ------------------------------------------------------------------------
+    page_a = make_page(26'h0AB_CDEF, 10'h25E);  // original color 5E
+    do_update(TT_UPD_SET_MOVING, page_a, '0, rsp);
+    check(rsp.ok && !rsp.busy && !rsp.err && rsp.color == 8'h5E,
+          "SET_MOVING of a page without an entry answers its original color");
+    do_update(TT_UPD_SET_MOVING, page_a, '0, rsp);
+    check(!rsp.ok && rsp.busy && !rsp.err && rsp.color == 8'h5E,
+          "SET_MOVING of a moving page is busy");
+    do_cmd(1'b0, page_a, 1'b0, flag, color);
+    check(flag && last_cmd_moving && !last_cmd_err && color == 8'h5E,
+          "TT_LOOKUP shows the moving mark");
+    do_update(TT_UPD_COMMIT, page_a, 8'h3C, rsp);
+    check(rsp.ok, "commit to 3C");
+    do_update(TT_UPD_SET_MOVING, page_a, '0, rsp);
+    check(!rsp.ok && rsp.busy && rsp.color == 8'h3C, "busy after COMMIT, with the new color");
+    do_update(TT_UPD_CLEAR_MOVING, page_a, '0, rsp);
+    check(rsp.ok, "release at 3C");
+    do_cmd(1'b0, page_a, 1'b0, flag, color);
+    check(flag && !last_cmd_moving && color == 8'h3C, "TT_LOOKUP after release");
+    do_update(TT_UPD_SET_MOVING, page_a, '0, rsp);
+    check(rsp.ok && !rsp.busy && !rsp.err && rsp.color == 8'h3C,
+          "SET_MOVING of a moved page answers its current color");
+    do_update(TT_UPD_COMMIT, page_a, 8'h5E, rsp);
+    do_update(TT_UPD_CLEAR_MOVING, page_a, '0, rsp);
+    do_cmd(1'b0, page_a, 1'b0, flag, color);
+    check(!flag && !last_cmd_moving && color == 8'h5E, "entry freed back at 5E");
+
+    // ------------------------------------------------------------------------
+    // back-to-back lookups issue one per cycle
+    // ------------------------------------------------------------------------
+    for (int k = 0; k < NUM_SLICES; k++) begin
+      core_lookup[k].page   <= make_page(26'h1234 + 26'(k), 10'h100 + 10'(k));
+      core_lookup[k].core   <= tsp_core_id_t'(k);
+      core_lookup[k].txn_id <= 8'(k);
+    end
+    answer_ready <= '1;
+    core_valid   <= '1;
+    repeat (10) @(posedge clk);
+    accept_cycles = 0;
+    for (int c = 0; c < 200; c++) begin
+      @(posedge clk);
+      if (|(core_valid & core_ready)) accept_cycles++;
+    end
+    check(accept_cycles == 200, $sformatf("%0d lookups in 200 cycles", accept_cycles));
+    while (core_valid != '0) begin
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        if (core_valid[k] && core_ready[k]) core_valid[k] <= 1'b0;
+      end
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+
+    // ------------------------------------------------------------------------
+    // single-bit errors: every bit of a valid entry, and an empty entry
+    // ------------------------------------------------------------------------
+    ecc_page      = make_page(26'h155_AAAA, 10'h2F0);  // original color F0
+    ecc_zero_page = make_page(26'h0, 10'h2F0);
+    move_page(ecc_page, 8'h5A);
+    repeat (4) @(posedge clk);
+    for (int b = 0; b < CODE_BITS; b++) begin
+      saved_row = ram_row(10'h2F0);
+      records_before = ce_records_seen;
+      flip_bits(10'h2F0, 0, b, -1);
+      do_core(4, ecc_page, flag, color);
+      check(!flag && !last_core_err && color == 8'h5A, $sformatf("bit %0d: core lookup corrected", b
+            ));
+      do_io(ecc_page, flag, color);
+      check(!flag && !last_io_err && color == 8'h5A, $sformatf("bit %0d: I/O lookup corrected", b));
+      do_cmd(1'b0, ecc_page, 1'b0, flag, color);
+      check(flag && !last_cmd_err && !last_cmd_moving && color == 8'h5A, $sformatf(
+            "bit %0d: TT_LOOKUP corrected", b));
+      do_core(4, ecc_zero_page, flag, color);
+      check(!flag && !last_core_err && color == 8'hF0, $sformatf("bit %0d: other page of the set", b
+            ));
+      wait_records();
+      check(ce_records_seen == records_before + 4, $sformatf(
+            "bit %0d: %0d TT_CE records for 4 reads", b, ce_records_seen - records_before));
+      check(ram_row(10'h2F0) != saved_row, $sformatf("bit %0d: reads do not rewrite the row", b));
+      // the same permitted value, so the corrected row equals the row before the flip
+      do_cmd(1'b1, ecc_page, 1'b0, flag, color);
+      check(flag && !last_cmd_err, $sformatf("bit %0d: TT_PERMIT", b));
+      repeat (4) @(posedge clk);
+      check(ram_row(10'h2F0) == saved_row, $sformatf("bit %0d: row rewritten corrected", b));
+      wait_records();
+      check(ce_records_seen == records_before + 5, $sformatf("bit %0d: TT_CE for the permit", b));
+      records_before = ce_records_seen;
+      do_core(4, ecc_page, flag, color);
+      check(!flag && !last_core_err && color == 8'h5A, $sformatf("bit %0d: after the write", b));
+      wait_records();
+      check(ce_records_seen == records_before, $sformatf("bit %0d: no record after the write", b));
+    end
+    // a flipped valid bit in an empty way must not make a hit for tag 0
+    records_before = ce_records_seen;
+    flip_bits(10'h2F0, 3, ENTRY_BITS - 1, -1);
+    do_core(4, ecc_zero_page, flag, color);
+    check(!flag && !last_core_err && color == 8'hF0, "empty way with its valid bit flipped");
+    // two single-bit errors in two entries: one record per read
+    flip_bits(10'h2F0, 0, 12, -1);
+    do_io(ecc_page, flag, color);
+    check(!flag && !last_io_err && color == 8'h5A, "two corrected entries in one set");
+    wait_records();
+    check(ce_records_seen == records_before + 2, "one TT_CE record per read");
+    do_update(TT_UPD_SET_MOVING, ecc_page, '0, rsp);
+    check(rsp.ok && !rsp.err && rsp.color == 8'h5A, "SET_MOVING of a corrected entry");
+    do_update(TT_UPD_COMMIT, ecc_page, 8'hF0, rsp);
+    do_update(TT_UPD_CLEAR_MOVING, ecc_page, '0, rsp);
+    repeat (4) @(posedge clk);
+    check(ram_row(10'h2F0) == '0, "corrected row freed and written back");
+    wait_records();
+
+    // ------------------------------------------------------------------------
+    // double-bit errors: the set answers with errors and stays as found
+    // ------------------------------------------------------------------------
+    ue_pages[0] = make_page(26'h2_0001, 10'h3A5);  // original color A5
+    ue_pages[1] = make_page(26'h2_0002, 10'h3A5);
+    move_page(ue_pages[0], 8'h11);
+    move_page(ue_pages[1], 8'h22);
+    do_cmd(1'b1, ue_pages[0], 1'b1, flag, color);
+    repeat (4) @(posedge clk);
+    flip_bits(10'h3A5, 1, 3, 20);
+    flip_bits(10'h3A5, 0, 40, -1);
+    saved_row = ram_row(10'h3A5);
+    records_before = ue_records_seen;
+    do_core(6, ue_pages[0], flag, color);
+    check(last_core_err && !flag, "TtLookup of a good entry in a damaged set gets an error");
+    do_core(7, make_page(26'h2_0003, 10'h3A5), flag, color);
+    check(last_core_err && !flag, "TtLookup of a page without an entry in a damaged set");
+    do_io(ue_pages[1], flag, color);
+    check(last_io_err && !flag, "I/O lookup gets an error");
+    do_cmd(1'b0, ue_pages[1], 1'b0, flag, color);
+    check(last_cmd_err && !flag && !last_cmd_moving, "TT_LOOKUP gets TT_ERROR");
+    do_cmd(1'b1, ue_pages[0], 1'b0, flag, color);
+    check(last_cmd_err && !flag, "TT_PERMIT gets TT_ERROR");
+    do_update(TT_UPD_SET_MOVING, ue_pages[0], '0, rsp);
+    check(rsp.err && !rsp.ok && !rsp.busy, "SET_MOVING gets err");
+    do_update(TT_UPD_SET_MOVING, make_page(26'h2_0004, 10'h3A5), '0, rsp);
+    check(rsp.err && !rsp.ok, "SET_MOVING of a new page gets err");
+    do_update(TT_UPD_COMMIT, ue_pages[1], 8'h33, rsp);
+    check(rsp.err && !rsp.ok, "COMMIT gets err");
+    do_update(TT_UPD_CLEAR_MOVING, ue_pages[1], '0, rsp);
+    check(rsp.err && !rsp.ok, "CLEAR_MOVING gets err");
+    do_update(TT_UPD_PICK_VICTIM, make_page(26'h2_0005, 10'h3A5), '0, rsp);
+    check(rsp.err && !rsp.ok && !rsp.victim_valid, "PICK_VICTIM gets err");
+    wait_records();
+    check(ue_records_seen == records_before + 10, $sformatf(
+          "%0d TT_UE records for 10 lookups", ue_records_seen - records_before));
+    check(ram_row(10'h3A5) == saved_row, "damaged set kept as found");
+    do_core(6, make_page(26'h2_0001, 10'h3A6), flag, color);
+    check(!flag && !last_core_err && color == 8'hA6, "neighbouring set unaffected");
+    wait_records();
+
+    // ------------------------------------------------------------------------
     // random traffic from every port against the model
     // ------------------------------------------------------------------------
     for (int s = 0; s < POOL_SETS; s++) begin
@@ -703,7 +1043,12 @@ module tb_tt;
       end
     end
     for (int t = 0; t < POOL_TAGS; t++) pool_page[t][9:0] = pool_page[0][9:0];
+    // keep clear of the damaged set 3A5
+    if (pool_page[0][9:0] inside {[10'h3A3 : 10'h3A5]}) begin
+      for (int p = 0; p < POOL_SETS * POOL_TAGS; p++) pool_page[p][9:8] = 2'b00;
+    end
     repeat (10) @(posedge clk);
+    records_before = records_seen;
     random_mode = 1'b1;
     repeat (RANDOM_CYCLES / 2) @(posedge clk);
     request_percent = 90;
@@ -711,22 +1056,49 @@ module tb_tt;
     repeat (RANDOM_CYCLES / 2) @(posedge clk);
     request_percent = 0;
     answer_ready_percent = 100;
-    repeat (200) @(posedge clk);
-    random_mode = 1'b0;
-    core_valid <= '0;
-    io_valid   <= 1'b0;
-    cmd_valid  <= 1'b0;
-    upd_valid  <= 1'b0;
-    repeat (20) @(posedge clk);
+    drain();
+    check(records_seen == records_before, "no record without a flipped bit");
+
+    // ------------------------------------------------------------------------
+    // random traffic with flipped bits, injected while nothing is in flight
+    // ------------------------------------------------------------------------
+    for (int round = 0; round < 10; round++) begin
+      for (int n = 0; n < 3; n++) begin
+        int set;
+        int way;
+        set = (int'(pool_page[0][9:0]) + $urandom_range(POOL_SETS - 1)) % SETS;
+        way = $urandom_range(WAYS - 1);
+        // one bit per entry, two in one entry of the last set in the last round
+        if (round == 9 && n == 0) begin
+          set = (int'(pool_page[0][9:0]) + POOL_SETS - 1) % SETS;
+          if (damage[set][way] == 0) flip_bits(10'(set), way, 0, 1 + $urandom_range(CODE_BITS - 2));
+        end else if (damage[set][way] == 0) begin
+          flip_bits(10'(set), way, $urandom_range(CODE_BITS - 1), -1);
+        end
+      end
+      // the record port is slow in some rounds, which holds the pipeline back
+      starve_check = (round % 3 != 1);
+      fault_ready_percent = starve_check ? 100 : 20;
+      request_percent = 60;
+      answer_ready_percent = 70;
+      random_mode = 1'b1;
+      repeat (3000) @(posedge clk);
+      drain();
+      fault_ready_percent = 100;
+      starve_check = 1'b1;
+    end
     for (int k = 0; k < NUM_SLICES; k++) begin
       check(core_expect[k].size() == 0, $sformatf("slice %0d answers missing", k));
     end
     check(io_expect.size() == 0 && cmd_expect.size() == 0 && upd_expect.size() == 0,
           "answers missing");
+    check(fault_expect.size() == 0, "fault records missing");
     check(retries_seen > 0 && victims_seen > 0 && no_victims_seen > 0,
           "Retry, victims and refusals exercised");
+    check(ce_records_seen > 0 && ue_records_seen > 0, "TT_CE and TT_UE records exercised");
     $display("answers %0d, retries %0d, victims %0d, refused updates %0d, longest lookup wait %0d",
              answers_checked, retries_seen, victims_seen, no_victims_seen, max_core_wait);
+    $display("records %0d: TT_CE %0d, TT_UE %0d", records_seen, ce_records_seen, ue_records_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_tt failed");
     $finish;
