@@ -31,6 +31,8 @@ module tsp_cmd_queue
     output logic         tt_cmd_permitted_o,
     input  logic         tt_cmd_rsp_valid_i,
     input  logic         tt_cmd_rsp_present_i,
+    input  logic         tt_cmd_rsp_moving_i,
+    input  logic         tt_cmd_rsp_err_i,
     input  tsp_color_t   tt_cmd_rsp_color_i
 );
 
@@ -138,8 +140,12 @@ module tsp_cmd_queue
           state_d  = EXEC_IDLE;
           cpl_push = 1'b1;
           head_pop = 1'b1;
-          if (head.opcode == CMD_TT_LOOKUP) begin
-            cpl_d.result = APB_DATA_W'({tt_cmd_rsp_present_i, tt_cmd_rsp_color_i});
+          if (tt_cmd_rsp_err_i) begin
+            cpl_d.status = CPL_TT_ERROR;
+          end else if (head.opcode == CMD_TT_LOOKUP) begin
+            cpl_d.result = APB_DATA_W'({
+              tt_cmd_rsp_moving_i, tt_cmd_rsp_present_i, tt_cmd_rsp_color_i
+            });
           end else if (!tt_cmd_rsp_present_i) begin
             cpl_d.status = CPL_NO_ENTRY;
           end

@@ -49,6 +49,8 @@ module tsp_ctrl
     output logic         tt_cmd_permitted_o,
     input  logic         tt_cmd_rsp_valid_i,
     input  logic         tt_cmd_rsp_present_i,
+    input  logic         tt_cmd_rsp_moving_i,
+    input  logic         tt_cmd_rsp_err_i,
     input  tsp_color_t   tt_cmd_rsp_color_i,
 
     // monitors
@@ -140,6 +142,8 @@ module tsp_ctrl
       .tt_cmd_permitted_o  (tt_cmd_permitted_o),
       .tt_cmd_rsp_valid_i  (tt_cmd_rsp_valid_i),
       .tt_cmd_rsp_present_i(tt_cmd_rsp_present_i),
+      .tt_cmd_rsp_moving_i (tt_cmd_rsp_moving_i),
+      .tt_cmd_rsp_err_i    (tt_cmd_rsp_err_i),
       .tt_cmd_rsp_color_i  (tt_cmd_rsp_color_i)
   );
 

@@ -48,6 +48,8 @@ module tb;
   logic                                  tt_permitted;
   logic                                  tt_rsp_valid = 0;
   logic                                  tt_rsp_present = 0;
+  logic                                  tt_rsp_moving = 0;
+  logic                                  tt_rsp_err = 0;
   tsp_color_t                            tt_rsp_color = 0;
   logic          [       NUM_SLICES-1:0] mon_valid;
   tsp_mon_addr_t                         mon_addr;
@@ -90,6 +92,8 @@ module tb;
       .tt_cmd_permitted_o  (tt_permitted),
       .tt_cmd_rsp_valid_i  (tt_rsp_valid),
       .tt_cmd_rsp_present_i(tt_rsp_present),
+      .tt_cmd_rsp_moving_i (tt_rsp_moving),
+      .tt_cmd_rsp_err_i    (tt_rsp_err),
       .tt_cmd_rsp_color_i  (tt_rsp_color),
       .mon_rd_valid_o      (mon_valid),
       .mon_rd_addr_o       (mon_addr),
@@ -311,6 +315,8 @@ module tb;
 
   logic [7:0] tt_entry[logic [35:0]];
   bit         tt_perm[logic [35:0]];
+  bit         tt_moving[logic [35:0]];
+  bit         tt_damaged[logic [35:0]];
   bit         tt_hold = 0;
   int         tt_cmds = 0;
   int         snapshots = 0;
@@ -320,6 +326,8 @@ module tb;
   typedef struct {
     longint unsigned due;
     bit              present;
+    bit              moving;
+    bit              err;
     logic [7:0]      color;
   } tt_ans_t;
   tt_ans_t tt_ans_q[$];
@@ -336,7 +344,9 @@ module tb;
       a.due = cycle + longint'($urandom_range(1, 3));
       a.present = tt_entry.exists(tt_page);
       a.color = a.present ? tt_entry[tt_page] : tt_page[7:0];
-      if (tt_permit && a.present) tt_perm[tt_page] = tt_permitted;
+      a.moving = a.present && tt_moving.exists(tt_page);
+      a.err = tt_damaged.exists(tt_page);
+      if (tt_permit && a.present && !a.err) tt_perm[tt_page] = tt_permitted;
       tt_ans_q.push_back(a);
     end
     if (tt_ans_q.size() > 0 && tt_ans_q[0].due <= cycle) begin
@@ -344,6 +354,8 @@ module tb;
       a = tt_ans_q.pop_front();
       tt_rsp_valid   <= 1'b1;
       tt_rsp_present <= a.present;
+      tt_rsp_moving  <= a.moving;
+      tt_rsp_err     <= a.err;
       tt_rsp_color   <= a.color;
     end
     tt_ready <= !tt_hold && ($urandom_range(0, 3) != 0);
@@ -575,6 +587,16 @@ module tb;
     check(tt_perm.exists(36'h1_2345_6789) && tt_perm[36'h1_2345_6789] == 1'b1, "permit bit sent");
     push_cmd(4'd5, 8'h14, 32'h0000_0abc, 32'h1, 32'h0);
     expect_cpl(4'd5, 8'h14, 4'd1, 32'h0);
+    // a moving page sets result bit 9, an uncorrectable set gives TT_ERROR
+    tt_entry[36'h0_0000_5a5a] = 8'h17;
+    tt_moving[36'h0_0000_5a5a] = 1'b1;
+    push_cmd(4'd2, 8'h15, 32'h0000_5a5a, 32'h0, 32'h0);
+    expect_cpl(4'd2, 8'h15, 4'd0, 32'h0000_0317);
+    tt_damaged[36'h0_0000_7777] = 1'b1;
+    push_cmd(4'd2, 8'h16, 32'h0000_7777, 32'h0, 32'h0);
+    expect_cpl(4'd2, 8'h16, 4'd9, 32'h0);
+    push_cmd(4'd5, 8'h17, 32'h0000_7777, 32'h1, 32'h0);
+    expect_cpl(4'd5, 8'h17, 4'd9, 32'h0);
     wr(IRQ_MASK, 32'h0);
     wr(IRQ_STATUS, 32'h7f);
     end_case();
