@@ -54,6 +54,7 @@ module tsp_io_bridge
     output tsp_pa_page_t tt_req_page_o,
     input  logic         tt_rsp_valid_i,
     input  logic         tt_rsp_moving_i,
+    input  logic         tt_rsp_err_i,
     input  tsp_color_t   tt_rsp_color_i,
 
     // slices
@@ -186,6 +187,7 @@ module tsp_io_bridge
       .answer_valid_i (rd_answer),
       .answer_idx_i   (answer_ref.idx),
       .answer_moving_i(tt_rsp_moving_i),
+      .answer_err_i   (tt_rsp_err_i),
       .answer_color_i (tt_rsp_color_i),
       .cand_pa_o      (rd_cand_pa),
       .line_busy_i    (rd_line_busy),
@@ -233,6 +235,7 @@ module tsp_io_bridge
       .answer_valid_i (wr_answer),
       .answer_idx_i   (answer_ref.idx),
       .answer_moving_i(tt_rsp_moving_i),
+      .answer_err_i   (tt_rsp_err_i),
       .answer_color_i (tt_rsp_color_i),
       .cand_pa_o      (wr_cand_pa),
       .line_busy_i    (wr_line_busy),

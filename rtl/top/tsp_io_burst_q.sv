@@ -26,6 +26,8 @@ module tsp_io_burst_q
     input  logic              answer_valid_i,
     input  tsp_io_burst_idx_t answer_idx_i,
     input  logic              answer_moving_i,
+    // the page's set is uncorrectable: the burst is refused like a bad one
+    input  logic              answer_err_i,
     input  tsp_color_t        answer_color_i,
 
     // split head
@@ -50,8 +52,8 @@ module tsp_io_burst_q
   // State
   // ==========================================================================
 
-  tsp_io_burst_t                 burst_q   [DEPTH];
-  tsp_color_t                    color_q   [DEPTH];
+  tsp_io_burst_t                 burst_q      [DEPTH];
+  tsp_color_t                    color_q      [DEPTH];
   tsp_io_lookup_e    [DEPTH-1:0] lookup_q;
   logic              [DEPTH-1:0] moved_q;
   logic              [PTR_W-1:0] tail_q;
@@ -64,6 +66,7 @@ module tsp_io_burst_q
   tsp_io_burst_idx_t             resp_idx;
   logic                          unsplit;
   logic                          occupied;
+  logic                          answer_retry;
 
   assign tail_idx  = tail_q[IO_BURST_IDX_W-1:0];
   assign split_idx = split_q[IO_BURST_IDX_W-1:0];
@@ -71,6 +74,7 @@ module tsp_io_burst_q
   assign unsplit   = (split_q != tail_q);
   assign occupied  = (resp_q != tail_q);
   assign full_o    = (tail_q == {~resp_q[PTR_W-1], resp_idx});
+  assign answer_retry = answer_moving_i && !answer_err_i;
 
   // ==========================================================================
   // Lookup choice
@@ -133,10 +137,10 @@ module tsp_io_burst_q
         lookup_q[lookup_idx_o] <= LOOKUP_PENDING;
       end
       if (answer_valid_i) begin
-        lookup_q[answer_idx_i] <= answer_moving_i ? LOOKUP_NEED : LOOKUP_READY;
-        moved_q[answer_idx_i]  <= answer_moving_i;
+        lookup_q[answer_idx_i] <= answer_retry ? LOOKUP_NEED : LOOKUP_READY;
+        moved_q[answer_idx_i]  <= answer_retry;
       end
-      if (answer_valid_i && answer_moving_i) begin
+      if (answer_valid_i && answer_retry) begin
         gap_q <= GAP_START;
       end else if (gap_q != '0) begin
         gap_q <= gap_q - 1'b1;
@@ -152,8 +156,11 @@ module tsp_io_burst_q
     if (alloc_i) begin
       burst_q[tail_idx] <= alloc_burst_i;
     end
-    if (answer_valid_i && !answer_moving_i) begin
+    if (answer_valid_i && !answer_retry) begin
       color_q[answer_idx_i] <= answer_color_i;
+    end
+    if (answer_valid_i && answer_err_i) begin
+      burst_q[answer_idx_i].bad <= 1'b1;
     end
   end
 

@@ -38,6 +38,7 @@ module tsp_io_wr_path
     input  logic              answer_valid_i,
     input  tsp_io_burst_idx_t answer_idx_i,
     input  logic              answer_moving_i,
+    input  logic              answer_err_i,
     input  tsp_color_t        answer_color_i,
 
     // same-line check
@@ -151,6 +152,7 @@ module tsp_io_wr_path
       .answer_valid_i   (answer_valid_i),
       .answer_idx_i     (answer_idx_i),
       .answer_moving_i  (answer_moving_i),
+      .answer_err_i     (answer_err_i),
       .answer_color_i   (answer_color_i),
       .split_valid_o    (head_valid),
       .split_burst_o    (head),

@@ -90,6 +90,7 @@ module tb;
   tsp_pa_page_t                         tt_req_page;
   logic                                 tt_rsp_valid = 0;
   logic                                 tt_rsp_moving = 0;
+  logic                                 tt_rsp_err = 0;
   tsp_color_t                           tt_rsp_color = 0;
   logic        [        NUM_SLICES-1:0] req_valid;
   logic        [        NUM_SLICES-1:0] req_ready = '0;
@@ -142,6 +143,7 @@ module tb;
       .tt_req_page_o  (tt_req_page),
       .tt_rsp_valid_i (tt_rsp_valid),
       .tt_rsp_moving_i(tt_rsp_moving),
+      .tt_rsp_err_i   (tt_rsp_err),
       .tt_rsp_color_i (tt_rsp_color),
       .io_req_valid_o (req_valid),
       .io_req_ready_i (req_ready),
@@ -200,6 +202,8 @@ module tb;
   bit memerr_map[logic [41:0]];
   logic [7:0] moved_color[logic [35:0]];
   int moving_left[logic [35:0]];
+  // pages whose translation-table set is uncorrectable
+  bit tt_damaged[logic [35:0]];
   int lookups[logic [35:0]];
 
   // ==========================================================================
@@ -226,7 +230,12 @@ module tb;
       tt_pend_t p;
       p = tt_q.pop_front();
       tt_rsp_valid <= 1'b1;
-      if (moving_left.exists(p.page) && moving_left[p.page] > 0) begin
+      tt_rsp_err   <= 1'b0;
+      if (tt_damaged.exists(p.page)) begin
+        tt_rsp_err    <= 1'b1;
+        tt_rsp_moving <= 1'b0;
+        tt_rsp_color  <= '0;
+      end else if (moving_left.exists(p.page) && moving_left[p.page] > 0) begin
         moving_left[p.page] = moving_left[p.page] - 1;
         tt_rsp_moving <= 1'b1;
         tt_rsp_color  <= $urandom;
@@ -509,7 +518,7 @@ module tb;
     b_t  b;
     bit  bad;
     bit  err;
-    bad = is_bad(addr, len, size, burst);
+    bad = is_bad(addr, len, size, burst) || tt_damaged.exists(addr[47:12]);
     err = bad || deny_part[part];
     for (int i = 0; i <= int'(len); i++) begin
       w_t w;
@@ -535,7 +544,7 @@ module tb;
                             logic [2:0] size = 3'd6, logic [1:0] burst = 2'b01);
     ax_t a;
     bit  bad;
-    bad = is_bad(addr, len, size, burst);
+    bad = is_bad(addr, len, size, burst) || tt_damaged.exists(addr[47:12]);
     for (int i = 0; i <= int'(len); i++) begin
       r_t r;
       logic [41:0] pa;
@@ -691,6 +700,20 @@ module tb;
       check(faults[i].kind == FAULT_IO_BURST && faults[i].unit == 5'd16 && faults[i].part == 4'd3 &&
             faults[i].from_io, $sformatf("record %0d fields", i));
     end
+    end_case();
+
+    begin_case("uncorrectable translation-table set refuses the burst without access");
+    req_before = requests_seen;
+    faults.delete();
+    tt_damaged[36'h0_0246_8] = 1'b1;
+    full_write(8'h30, 48'h0000_0246_8000, 8'd3, 4'd0);
+    read_burst(8'h31, 48'h0000_0246_8040, 8'd1, 4'd0);
+    full_write(8'h32, 48'h0000_0246_9000, 8'd0, 4'd0);
+    wait_idle();
+    check(requests_seen == req_before + 1, $sformatf(
+          "%0d line requests, expected 1 for the good page", requests_seen - req_before));
+    check(faults.size() == 0, "the bridge logs no record for a translation-table error");
+    tt_damaged.delete();
     end_case();
 
     begin_case("responses in acceptance order across slices");
