@@ -315,6 +315,7 @@ module tsp_llc_top
   tsp_pa_page_t       tt_io_req_page;
   logic               tt_io_rsp_valid;
   logic               tt_io_rsp_moving;
+  logic               tt_io_rsp_err;
   tsp_color_t         tt_io_rsp_color;
   logic               tt_cmd_valid;
   logic               tt_cmd_ready;
@@ -323,7 +324,12 @@ module tsp_llc_top
   logic               tt_cmd_permitted;
   logic               tt_cmd_rsp_valid;
   logic               tt_cmd_rsp_present;
+  logic               tt_cmd_rsp_moving;
+  logic               tt_cmd_rsp_err;
   tsp_color_t         tt_cmd_rsp_color;
+  logic               tt_fault_valid;
+  logic               tt_fault_ready;
+  tsp_fault_t         tt_fault;
 
   // The migration engine is not built: no updates are sent.
   /* verilator lint_off UNUSEDSIGNAL */  // update port outputs, unused until the engine exists
@@ -347,6 +353,7 @@ module tsp_llc_top
       .io_req_page_i      (tt_io_req_page),
       .io_rsp_valid_o     (tt_io_rsp_valid),
       .io_rsp_moving_o    (tt_io_rsp_moving),
+      .io_rsp_err_o       (tt_io_rsp_err),
       .io_rsp_color_o     (tt_io_rsp_color),
       .cmd_valid_i        (tt_cmd_valid),
       .cmd_ready_o        (tt_cmd_ready),
@@ -355,12 +362,17 @@ module tsp_llc_top
       .cmd_permitted_i    (tt_cmd_permitted),
       .cmd_rsp_valid_o    (tt_cmd_rsp_valid),
       .cmd_rsp_present_o  (tt_cmd_rsp_present),
+      .cmd_rsp_moving_o   (tt_cmd_rsp_moving),
+      .cmd_rsp_err_o      (tt_cmd_rsp_err),
       .cmd_rsp_color_o    (tt_cmd_rsp_color),
       .upd_valid_i        (1'b0),
       .upd_ready_o        (tt_upd_ready),
       .upd_i              ('0),
       .upd_rsp_valid_o    (tt_upd_rsp_valid),
-      .upd_rsp_o          (tt_upd_rsp)
+      .upd_rsp_o          (tt_upd_rsp),
+      .fault_valid_o      (tt_fault_valid),
+      .fault_ready_i      (tt_fault_ready),
+      .fault_o            (tt_fault)
   );
 
   // ==========================================================================
@@ -419,6 +431,7 @@ module tsp_llc_top
       .tt_req_page_o  (tt_io_req_page),
       .tt_rsp_valid_i (tt_io_rsp_valid),
       .tt_rsp_moving_i(tt_io_rsp_moving),
+      .tt_rsp_err_i   (tt_io_rsp_err),
       .tt_rsp_color_i (tt_io_rsp_color),
       .io_req_valid_o (io_req_valid),
       .io_req_ready_i (io_req_ready),
@@ -436,11 +449,6 @@ module tsp_llc_top
   // ==========================================================================
 
   logic snapshot_pulse;
-
-  // The table has no error check, so it raises no fault records.
-  /* verilator lint_off UNUSEDSIGNAL */  // the table's fault input is tied off
-  logic tt_fault_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Migration and advisor settings wait for the units that use them.
   /* verilator lint_off UNUSEDSIGNAL */  // settings of units not built yet
@@ -468,9 +476,9 @@ module tsp_llc_top
       .slice_fault_ready_o (fault_ready),
       .slice_fault_i       (fault),
       .slice_fault_lost_i  (fault_lost),
-      .tt_fault_valid_i    (1'b0),
+      .tt_fault_valid_i    (tt_fault_valid),
       .tt_fault_ready_o    (tt_fault_ready),
-      .tt_fault_i          ('0),
+      .tt_fault_i          (tt_fault),
       .io_fault_valid_i    (io_fault_valid),
       .io_fault_ready_o    (io_fault_ready),
       .io_fault_i          (io_fault),
@@ -481,6 +489,8 @@ module tsp_llc_top
       .tt_cmd_permitted_o  (tt_cmd_permitted),
       .tt_cmd_rsp_valid_i  (tt_cmd_rsp_valid),
       .tt_cmd_rsp_present_i(tt_cmd_rsp_present),
+      .tt_cmd_rsp_moving_i (tt_cmd_rsp_moving),
+      .tt_cmd_rsp_err_i    (tt_cmd_rsp_err),
       .tt_cmd_rsp_color_i  (tt_cmd_rsp_color),
       .mon_rd_valid_o      (mon_rd_valid),
       .mon_rd_addr_o       (mon_rd_addr),
