@@ -101,6 +101,7 @@
 #define TSP_FAULT_REC2_MASK      0x0003FFFFu
 
 #define TSP_FAULT_UNIT_IO        16u
+#define TSP_FAULT_UNIT_TT        17u
 
 #define TSP_FAULT_PART_VIOL      0u
 #define TSP_FAULT_TAG_CE         1u
@@ -110,6 +111,8 @@
 #define TSP_FAULT_MEM_RD_ERR     5u
 #define TSP_FAULT_MEM_WR_ERR     6u
 #define TSP_FAULT_IO_BURST       7u
+#define TSP_FAULT_TT_CE          8u
+#define TSP_FAULT_TT_UE          9u
 
 /* ========================================================================== */
 /* Commands and completions                                                  */
@@ -150,9 +153,11 @@
 #define TSP_CPL_BAD_CMD          3u
 #define TSP_CPL_NO_VICTIM        4u
 #define TSP_CPL_UNSUPPORTED      5u
+#define TSP_CPL_TT_ERROR         9u
 
 /* TT_LOOKUP result in CPL1 */
 #define TSP_CPL1_PRESENT         (1u << 8)
+#define TSP_CPL1_MOVING          (1u << 9)
 #define TSP_CPL1_COLOR_MASK      0x000000FFu
 
 /* ADVISE result in CPL1 */
