@@ -193,8 +193,34 @@ A partial write that misses fetches the line first.
 
 The TT holds 8,192 entries in 1,024 sets of 8 ways in single-port SRAM.
 An entry maps a physical page to its current color and marks a page that is moving.
+Each 37-bit entry is stored with its own 7 check bits of the Hsiao SECDED code used for the tags, and a row holds 352 bits.
+The reset sweep writes zeros, which is the code of an empty entry.
 Lookups from the I/O bridge, the cores' TtLookup requests, software and the migration engine share one access per cycle.
 A full set gives up a victim only among entries that software has marked return-permitted and that are not moving.
+
+The TT pipeline has the stages given below.
+
+=====  ======================================================================================
+Stage  Action
+=====  ======================================================================================
+A      round-robin arbitration among slices and then among the four requesters, set hazard,
+       answer credit and fault-record room
+R      row read
+D      SECDED correction of the 8 entries, registered
+C      tag compare, victim choice, new row, answers and fault record
+W      answers leave, a changed row is written with new check bits
+=====  ======================================================================================
+
+A writer in C owns the port in the next cycle, and nothing issues in that cycle.
+An operation whose set has a writer in R or D waits at arbitration, so no row is read before an older write has reached the SRAM.
+The migration engine's ``SET_MOVING`` is answered with ``busy`` when the page is already moving and carries the page's current color in both cases.
+
+A corrected entry is used at its corrected value, and the whole row goes back corrected with the next write of its set.
+A set that holds an uncorrectable entry is never written.
+Every operation that reads such a set answers with an error and changes nothing, and the entry stays as found until reset.
+Each operation that meets a damaged set logs one record, ``TT_UE`` if any entry of the set is uncorrectable and ``TT_CE`` otherwise.
+Records wait in a five-entry FIFO for the fault log.
+An operation issues only while that FIFO has room for every operation in flight, to avoid losing a record while the log is busy.
 
 Control
 =======
