@@ -54,7 +54,7 @@ module tsp_tt
   localparam int unsigned CREDIT_W = $clog2(ANSWER_DEPTH + 1);
   localparam logic [CREDIT_W-1:0] FULL_CREDIT = CREDIT_W'(ANSWER_DEPTH);
   localparam tsp_tt_set_t LAST_SET = TT_SET_W'(TT_SETS - 1);
-  // room for the three ops in flight and one record waiting for the log
+  // a record for each op in flight and the one issuing, and one waiting for the log
   localparam int unsigned FAULT_DEPTH = 5;
   localparam int unsigned FAULT_CNT_W = $clog2(FAULT_DEPTH + 1);
   localparam int unsigned NUM_HAZARDS = 2;
@@ -97,6 +97,7 @@ module tsp_tt
   tsp_tt_row_t                   w_row_q;
 
   logic                          arb_enable;
+  logic                          request_any;
   logic                          issue_valid;
   tsp_tt_op_t                    issue_op;
   logic        [ NUM_SLICES-1:0] core_credit;
@@ -114,6 +115,8 @@ module tsp_tt
   // read then. Writers in R and D have not written yet, so their sets are
   // blocked.
   assign arb_enable = init_done_q && fault_room && !(c_valid_q && op_writes(c_op_q));
+
+  assign request_any = (|core_valid_i) || io_req_valid_i || cmd_valid_i || upd_valid_i;
 
   assign hazard_valid[0] = r_valid_q && op_writes(r_op_q);
   assign hazard_set[0] = page_tt_set(r_op_q.page);
@@ -238,8 +241,11 @@ module tsp_tt
     end
   end
 
+  // R takes the granted op whenever anything is requested, which keeps the
+  // hazard and credit checks off its enable. An op that did not issue stays
+  // invalid there.
   always_ff @(posedge clk_i) begin
-    if (issue_valid) begin
+    if (request_any) begin
       r_op_q <= issue_op;
     end
     if (r_valid_q) begin
