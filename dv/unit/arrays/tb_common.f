@@ -1,4 +1,5 @@
 +incdir+rtl/include
++define+TSP_ASAP7_MACROS
 rtl/pkg/tsp_pkg.sv
 rtl/common/tsp_fifo.sv
 rtl/common/tsp_rr_arb.sv

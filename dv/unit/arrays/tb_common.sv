@@ -8,10 +8,12 @@ module tb_common;
   localparam int unsigned ARB_N = 5;
   localparam int unsigned NUM_CYCLES = 20000;
 
-  // RAM shapes that reach flops and every macro choice of the wrapper
-  localparam int unsigned NUM_RAMS = 8;
-  localparam int unsigned RAM_DEPTHS[NUM_RAMS] = '{300, 64, 64, 256, 256, 16, 4096, 256};
-  localparam int unsigned RAM_WIDTHS[NUM_RAMS] = '{70, 600, 1232, 1200, 576, 32, 16, 32};
+  // RAM shapes that reach flops and every macro choice of the wrapper, with and
+  // without the flops at the pins
+  localparam int unsigned NUM_RAMS = 11;
+  localparam int unsigned RAM_DEPTHS[NUM_RAMS] = '{300, 64, 64, 256, 256, 16, 4096, 256, 4096, 256, 16};
+  localparam int unsigned RAM_WIDTHS[NUM_RAMS] = '{70, 600, 1232, 1200, 576, 32, 16, 32, 576, 1200, 32};
+  localparam bit RAM_PIN_REGS[NUM_RAMS] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1};
 
   typedef struct packed {
     logic [7:0]  tag;
@@ -86,10 +88,12 @@ module tb_common;
 
   for (genvar i = 0; i < NUM_RAMS; i++) begin : g_ram
     tb_common_ram #(
-        .DEPTH(RAM_DEPTHS[i]),
-        .WIDTH(RAM_WIDTHS[i])
+        .DEPTH  (RAM_DEPTHS[i]),
+        .WIDTH  (RAM_WIDTHS[i]),
+        .PIN_REG(RAM_PIN_REGS[i])
     ) u_check (
         .clk_i   (clk),
+        .rst_ni  (rst_n),
         .run_i   (ram_run),
         .passed_o(ram_passed[i]),
         .failed_o(ram_failed[i])

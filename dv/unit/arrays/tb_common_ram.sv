@@ -4,10 +4,12 @@
 
 // One RAM wrapper against a reference memory, driven at random while run_i is high.
 module tb_common_ram #(
-    parameter int unsigned DEPTH = 16,
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned DEPTH   = 16,
+    parameter int unsigned WIDTH   = 8,
+    parameter bit          PIN_REG = 1'b0
 ) (
     input  logic clk_i,
+    input  logic rst_ni,
     input  bit   run_i,
     output int   passed_o,
     output int   failed_o
@@ -25,12 +27,23 @@ module tb_common_ram #(
   bit                pending;
   bit                holding;
   logic [ WIDTH-1:0] expect_data;
+  // the request as the RAM sees it, a cycle late behind the flops of the pins
+  logic              seen_req;
+  logic              seen_we;
+  logic [ADDR_W-1:0] seen_addr;
+  logic [ WIDTH-1:0] seen_wdata;
+  logic              last_req;
+  logic              last_we;
+  logic [ADDR_W-1:0] last_addr;
+  logic [ WIDTH-1:0] last_wdata;
 
   tsp_ram_1p #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH  (DEPTH),
+      .WIDTH  (WIDTH),
+      .PIN_REG(PIN_REG)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (req),
       .we_i   (we),
       .addr_i (addr),
@@ -47,6 +60,10 @@ module tb_common_ram #(
     we       = 1'b0;
     addr     = '0;
     wdata    = '0;
+    last_req = 1'b0;
+    last_we  = 1'b0;
+    last_addr = '0;
+    last_wdata = '0;
     forever begin
       @(negedge clk_i);
       req = run_i && ($urandom_range(0, 3) != 0);
@@ -71,16 +88,31 @@ module tb_common_ram #(
         end
       end
       @(posedge clk_i);
+      if (PIN_REG) begin
+        seen_req   = last_req;
+        seen_we    = last_we;
+        seen_addr  = last_addr;
+        seen_wdata = last_wdata;
+      end else begin
+        seen_req   = req;
+        seen_we    = we;
+        seen_addr  = addr;
+        seen_wdata = wdata;
+      end
+      last_req   = req && rst_ni;
+      last_we    = we;
+      last_addr  = addr;
+      last_wdata = wdata;
       if (pending) holding = 1'b1;
       pending = 1'b0;
-      if (req && we) begin
-        model[addr] = wdata;
-        known[addr] = 1'b1;
-      end else if (req && known[addr]) begin
+      if (seen_req && seen_we) begin
+        model[seen_addr] = seen_wdata;
+        known[seen_addr] = 1'b1;
+      end else if (seen_req && known[seen_addr]) begin
         pending     = 1'b1;
         holding     = 1'b0;
-        expect_data = model[addr];
-      end else if (req) begin
+        expect_data = model[seen_addr];
+      end else if (seen_req) begin
         holding = 1'b0;
       end
     end
