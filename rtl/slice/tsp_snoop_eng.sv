@@ -225,6 +225,7 @@ module tsp_snoop_eng
       .WIDTH(PAYLOAD_W)
   ) u_data_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (rsp_idx),

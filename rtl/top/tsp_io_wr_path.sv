@@ -287,6 +287,7 @@ module tsp_io_wr_path
       .WIDTH(LINE_BITS)
   ) u_data_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (ram_addr),

@@ -151,6 +151,7 @@ module tsp_tt
       .WIDTH(TT_ROW_BITS)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (ram_addr),
