@@ -10,14 +10,26 @@ package tsp_slice_pkg;
   // Queue sizes
   // ==========================================================================
 
-  // Every op reserves a tag write from A to T3, so two entries per bank
-  // would hold uniform hits near 0.72 issues per cycle.
   // Every op holds a tag write slot from A to T3, so two entries per bank
   // would hold uniform hits near 0.72 issues per cycle.
   localparam int unsigned TAG_WQ_DEPTH = 4;
   localparam int unsigned DATA_WQ_DEPTH = 2;
   localparam int unsigned TAG_WQ_CNT_W = $clog2(TAG_WQ_DEPTH + 1);
   localparam int unsigned DATA_WQ_CNT_W = $clog2(DATA_WQ_DEPTH + 1);
+
+  // ==========================================================================
+  // Array read latency
+  // ==========================================================================
+
+  // Every macro pin is driven from a flop, which adds one cycle to each array
+  // read. The latencies count from the read request to the corrected row.
+  localparam int unsigned RAM_PIN_STAGES = 0;
+  localparam int unsigned TAG_RD_LATENCY = 2 + RAM_PIN_STAGES;
+  localparam int unsigned DATA_RD_LATENCY = 2 + RAM_PIN_STAGES;
+
+  // ==========================================================================
+  // Replay queue and ingress
+  // ==========================================================================
 
   localparam int unsigned NUM_REPLAY = 16;
   localparam int unsigned REPLAY_ID_W = $clog2(NUM_REPLAY);

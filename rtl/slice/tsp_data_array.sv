@@ -6,6 +6,7 @@
 
 module tsp_data_array
   import tsp_pkg::*;
+  import tsp_slice_pkg::*;
 #(
     parameter  int unsigned WQ_DEPTH   = 2,
     localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1)
@@ -15,7 +16,7 @@ module tsp_data_array
     input  logic                                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     output logic                                                init_done_o,
-    // read in D1, corrected line registered for E
+    // read in D1, corrected line DATA_RD_LATENCY cycles later
     input  logic                                                rd_valid_i,
     input  tsp_set_t                                            rd_set_i,
     input  tsp_way_t                                            rd_way_i,
@@ -170,10 +171,12 @@ module tsp_data_array
     assign ram_wdata = head_code;
 
     tsp_ram_1p #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(DATA_ROW_BITS)
+        .DEPTH  (BANK_DEPTH),
+        .WIDTH  (DATA_ROW_BITS),
+        .PIN_REG(RAM_PIN_STAGES != 0)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (ram_req),
         .we_i   (ram_we),
         .addr_i (ram_addr),
@@ -223,23 +226,34 @@ module tsp_data_array
   // Read pipeline
   // ==========================================================================
 
-  // first cycle: the RAM read
-  logic                 rd_valid_q;
-  logic [NUM_BANKS-1:0] rd_bank_hit_q;
+  // the macro pins, then the RAM read
+  localparam int unsigned RAM_DELAY = 1 + RAM_PIN_STAGES;
+
+  logic [RAM_DELAY-1:0]                rd_valid_pipe_q;
+  logic [RAM_DELAY-1:0][NUM_BANKS-1:0] rd_bank_pipe_q;
+  logic                                rd_valid_q;
+  logic [NUM_BANKS-1:0]                rd_bank_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q    <= 1'b0;
-      rd_bank_hit_q <= '0;
+      rd_valid_pipe_q <= '0;
+      rd_bank_pipe_q  <= '0;
     end else begin
-      rd_valid_q <= rd_valid_i;
+      rd_valid_pipe_q[0] <= rd_valid_i;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        rd_bank_hit_q[b] <= rd_valid_i && (rd_bank == BANK_W'(b));
+        rd_bank_pipe_q[0][b] <= rd_valid_i && (rd_bank == BANK_W'(b));
+      end
+      for (int s = 1; s < RAM_DELAY; s++) begin
+        rd_valid_pipe_q[s] <= rd_valid_pipe_q[s-1];
+        rd_bank_pipe_q[s]  <= rd_bank_pipe_q[s-1];
       end
     end
   end
 
-  // second cycle: correct every word
+  assign rd_valid_q    = rd_valid_pipe_q[RAM_DELAY-1];
+  assign rd_bank_hit_q = rd_bank_pipe_q[RAM_DELAY-1];
+
+  // last cycle: correct every word
   ram_word_t                           read_code;
   tsp_line_data_t                      read_data;
   logic           [WORDS_PER_LINE-1:0] read_ce;

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/tsp_pkg.sv
+rtl/pkg/tsp_slice_pkg.sv
 rtl/common/tsp_ram_1p.sv
 rtl/common/tsp_secded_enc.sv
 rtl/common/tsp_secded_dec.sv

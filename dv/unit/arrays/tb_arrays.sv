@@ -5,6 +5,8 @@
 module tb_arrays;
 
   import tsp_pkg::*;
+  import tsp_slice_pkg::TAG_RD_LATENCY;
+  import tsp_slice_pkg::DATA_RD_LATENCY;
 
   localparam int unsigned WQ_DEPTH = 2;
   localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
@@ -12,6 +14,7 @@ module tb_arrays;
   localparam int unsigned NUM_RANDOM_CYCLES = 30000;
   localparam int unsigned HOT_SETS = 48;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned RD_LATENCY = TAG_RD_LATENCY;
 
   typedef logic [TAG_ROW_BITS-1:0] tag_word_t;
   typedef logic [DATA_ROW_BITS-1:0] data_word_t;
@@ -187,8 +190,11 @@ module tb_arrays;
     logic [WORDS_PER_LINE-1:0] data_ue;
   } expect_t;
 
-  expect_t expect_first;
-  expect_t expect_second;
+  // reads in flight after their first edge, the newest first
+  expect_t  expect_pipe[RD_LATENCY-1];
+  expect_t  expect_out;
+  // sets read or drained in the last cycle, still in the flops of the pins
+  tsp_set_t pin_sets   [$];
 
   function automatic tsp_line_data_t random_line();
     tsp_line_data_t line;
@@ -235,37 +241,37 @@ module tb_arrays;
   // ==========================================================================
 
   task automatic check_outputs();
-    check(tag_rd_valid == expect_second.valid, "tag read valid");
-    check(data_rd_valid == expect_second.data_valid, "data read valid");
-    if (expect_second.valid) begin
+    check(tag_rd_valid == expect_out.valid, "tag read valid");
+    check(data_rd_valid == expect_out.data_valid, "data read valid");
+    if (expect_out.valid) begin
       for (int w = 0; w < NUM_WAYS; w++) begin
-        if (expect_second.tag_ue[w]) begin
+        if (expect_out.tag_ue[w]) begin
           check(tag_rd_ue[w] && !tag_rd_ce[w], $sformatf("tag way %0d uncorrectable", w));
         end else begin
-          check(tag_rd_row[w] == expect_second.row[w], $sformatf(
-                "tag way %0d read %h expected %h", w, tag_rd_row[w], expect_second.row[w]));
-          check(tag_rd_ce[w] == expect_second.tag_ce[w] && !tag_rd_ue[w], $sformatf(
+          check(tag_rd_row[w] == expect_out.row[w], $sformatf(
+                "tag way %0d read %h expected %h", w, tag_rd_row[w], expect_out.row[w]));
+          check(tag_rd_ce[w] == expect_out.tag_ce[w] && !tag_rd_ue[w], $sformatf(
                 "tag way %0d flags ce %b ue %b", w, tag_rd_ce[w], tag_rd_ue[w]));
         end
       end
     end
-    if (expect_second.data_valid) begin
+    if (expect_out.data_valid) begin
       for (int w = 0; w < WORDS_PER_LINE; w++) begin
-        if (expect_second.data_ue[w]) begin
+        if (expect_out.data_ue[w]) begin
           check(data_rd_poison[w] && !data_rd_ce[w], $sformatf("data word %0d uncorrectable", w));
-        end else if (expect_second.poison[w]) begin
+        end else if (expect_out.poison[w]) begin
           check(data_rd_poison[w] && !data_rd_ce[w], $sformatf("data word %0d poison", w));
-          check(data_rd_data[w*WORD_BITS+:WORD_BITS] == expect_second.data[w*WORD_BITS+:WORD_BITS],
+          check(data_rd_data[w*WORD_BITS+:WORD_BITS] == expect_out.data[w*WORD_BITS+:WORD_BITS],
                 $sformatf("poisoned data word %0d keeps its data", w));
         end else begin
-          check(data_rd_data[w*WORD_BITS+:WORD_BITS] == expect_second.data[w*WORD_BITS+:WORD_BITS],
+          check(data_rd_data[w*WORD_BITS+:WORD_BITS] == expect_out.data[w*WORD_BITS+:WORD_BITS],
                 $sformatf(
                 "data word %0d read %h expected %h",
                 w,
                 data_rd_data[w*WORD_BITS+:WORD_BITS],
-                expect_second.data[w*WORD_BITS+:WORD_BITS]
+                expect_out.data[w*WORD_BITS+:WORD_BITS]
                 ));
-          check(data_rd_ce[w] == expect_second.data_ce[w] && !data_rd_poison[w], $sformatf(
+          check(data_rd_ce[w] == expect_out.data_ce[w] && !data_rd_poison[w], $sformatf(
                 "data word %0d flags ce %b poison %b", w, data_rd_ce[w], data_rd_poison[w]));
         end
       end
@@ -338,12 +344,14 @@ module tb_arrays;
     cycle++;
 
     // queues drain in a bank that is not read, before the new write lands
+    pin_sets.delete();
+    if (do_read) pin_sets.push_back(read_set);
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (!(do_read && int'(read_bank) == b) && queue_model[b].size() != 0) begin
-        void'(queue_model[b].pop_front());
+        pin_sets.push_back(queue_model[b].pop_front());
       end
       if (!(issued.data_valid && int'(read_bank) == b) && data_queue_model[b].size() != 0) begin
-        void'(data_queue_model[b].pop_front());
+        pin_sets.push_back(data_queue_model[b].pop_front());
       end
     end
     if (do_write) begin
@@ -358,8 +366,9 @@ module tb_arrays;
       data_err_ue[write_set][write_way]  = '0;
       data_written[write_set][write_way] = 1'b1;
     end
-    expect_second = expect_first;
-    expect_first  = issued;
+    expect_out = expect_pipe[RD_LATENCY-2];
+    for (int i = RD_LATENCY - 2; i > 0; i--) expect_pipe[i] = expect_pipe[i-1];
+    expect_pipe[0] = issued;
 
     @(negedge clk);
     check_outputs();
@@ -422,6 +431,8 @@ module tb_arrays;
     tsp_set_t hot[HOT_SETS];
     data_word_t data_junk[NUM_BANKS][DATA_BANK_DEPTH];
 
+    // one chain of expected reads serves both arrays
+    if (TAG_RD_LATENCY != DATA_RD_LATENCY) $fatal(1, "tag and data read latencies differ");
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -437,8 +448,8 @@ module tb_arrays;
     wr_row = '0;
     wr_data = '0;
     wr_poison = '0;
-    expect_first = '{default: '0};
-    expect_second = '{default: '0};
+    foreach (expect_pipe[i]) expect_pipe[i] = '{default: '0};
+    expect_out = '{default: '0};
     for (int s = 0; s < NUM_SETS; s++) begin
       tag_model[s]  = '0;
       tag_err_ce[s] = '0;
@@ -572,7 +583,8 @@ module tb_arrays;
       if ($urandom_range(0, 19) == 0) begin
         tsp_set_t target;
         target = hot[$urandom_range(0, HOT_SETS-1)];
-        if (!set_queued(target)) begin
+        // a set in the flops of the pins is read or written after the flip
+        if (!set_queued(target) && !(target inside {pin_sets})) begin
           bit double_error;
           double_error = ($urandom_range(0, 2) == 0);
           inject(target, tsp_way_t'($urandom_range(0, 3)), double_error);
