@@ -80,6 +80,30 @@ module tsp_slice_pipe_tag
   logic          t3_valid_q;
   tsp_slice_op_t t3_op_q;
 
+  // Stages that the flops at the macro pins add between the tag read and
+  // T2, so that T2 and T3 stay the last two stages before D1.
+  localparam int unsigned PIN_DELAY = TAG_RD_LATENCY - 2;
+
+  logic          [PIN_DELAY:0] pin_valid;
+  tsp_slice_op_t [PIN_DELAY:0] pin_op;
+
+  assign pin_valid[0] = t1_valid_q;
+  assign pin_op[0]    = t1_op_q;
+
+  for (genvar s = 1; s <= PIN_DELAY; s++) begin : g_pin_stage
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pin_valid[s] <= 1'b0;
+      end else begin
+        pin_valid[s] <= pin_valid[s-1];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      pin_op[s] <= pin_op[s-1];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t1_valid_q <= 1'b0;
@@ -87,14 +111,14 @@ module tsp_slice_pipe_tag
       t3_valid_q <= 1'b0;
     end else begin
       t1_valid_q <= issue_valid_i;
-      t2_valid_q <= t1_valid_q;
+      t2_valid_q <= pin_valid[PIN_DELAY];
       t3_valid_q <= t2_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     t1_op_q <= issue_op_i;
-    t2_op_q <= t1_op_q;
+    t2_op_q <= pin_op[PIN_DELAY];
     t3_op_q <= t2_op_q;
   end
 
