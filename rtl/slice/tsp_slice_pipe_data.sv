@@ -57,18 +57,41 @@ module tsp_slice_pipe_data
   assign data_rd_set_o   = line_set(d1_i.op.line);
   assign data_rd_way_o   = d1_i.way;
 
+  // Stages that the flops at the macro pins add between D1 and D2.
+  localparam int unsigned PIN_DELAY = DATA_RD_LATENCY - 2;
+
+  logic        [PIN_DELAY:0] pin_valid;
+  tsp_dstage_t [PIN_DELAY:0] pin_ds;
+
+  assign pin_valid[0] = d1_valid_i;
+  assign pin_ds[0]    = d1_i;
+
+  for (genvar s = 1; s <= PIN_DELAY; s++) begin : g_pin_stage
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pin_valid[s] <= 1'b0;
+      end else begin
+        pin_valid[s] <= pin_valid[s-1];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      pin_ds[s] <= pin_ds[s-1];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d2_valid_q <= 1'b0;
       e_valid_q  <= 1'b0;
     end else begin
-      d2_valid_q <= d1_valid_i;
+      d2_valid_q <= pin_valid[PIN_DELAY];
       e_valid_q  <= d2_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    d2_q <= d1_i;
+    d2_q <= pin_ds[PIN_DELAY];
     e_q  <= d2_q;
   end
 
