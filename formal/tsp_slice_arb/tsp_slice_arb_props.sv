@@ -25,7 +25,8 @@ module tsp_slice_arb_props
     output tsp_slice_op_t                                      issue_op_o
 );
 
-  localparam int unsigned NUM_STAGES = 6;  // T1 T2 T3 D1 D2 E
+  // T1 .. T3 and D1 .. E, with the stages of the macro pins
+  localparam int unsigned NUM_STAGES = TAG_RD_LATENCY + DATA_RD_LATENCY + 2;
 
   // ==========================================================================
   // Design

@@ -48,8 +48,9 @@ module tsp_slice_arb
     output logic          [$clog2(IO_RSP_FIFO_DEPTH+1)-1:0]                    io_inflight_o
 );
 
-  localparam int unsigned NUM_STAGES = 6;  // T1 T2 T3 D1 D2 E
-  localparam int unsigned LAST_TAG_STAGE = 2;  // T3
+  // T1 .. T3 and D1 .. E, with the stages of the macro pins
+  localparam int unsigned NUM_STAGES = TAG_RD_LATENCY + DATA_RD_LATENCY + 2;
+  localparam int unsigned LAST_TAG_STAGE = TAG_RD_LATENCY;
   localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
   localparam int unsigned STAGE_CNT_W = $clog2(NUM_STAGES + 1);
   localparam int unsigned CAND_STAGE_DEPTH = 2;
