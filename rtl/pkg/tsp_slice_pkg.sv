@@ -23,7 +23,7 @@ package tsp_slice_pkg;
 
   // Every macro pin is driven from a flop, which adds one cycle to each array
   // read. The latencies count from the read request to the corrected row.
-  localparam int unsigned RAM_PIN_STAGES = 0;
+  localparam int unsigned RAM_PIN_STAGES = 1;
   localparam int unsigned TAG_RD_LATENCY = 2 + RAM_PIN_STAGES;
   localparam int unsigned DATA_RD_LATENCY = 2 + RAM_PIN_STAGES;
 
