@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_common.sv : FIFO, arbiter, reset synchronizer and RAM test
+// tb_common.sv : FIFO, arbiter, reset synchronizer and RAM tests
 // ============================================================================
 
 module tb_common;
@@ -82,9 +82,16 @@ module tb_common;
       .rst_no(sync_rst_n)
   );
 
+  // two-port shapes: flops, and each register-file macro with more than one column
+  localparam int unsigned NUM_RAMS_2P = 4;
+  localparam int unsigned RAM_2P_DEPTHS[NUM_RAMS_2P] = '{16, 32, 64, 128};
+  localparam int unsigned RAM_2P_WIDTHS[NUM_RAMS_2P] = '{64, 520, 100, 70};
+
   bit ram_run;
   int ram_passed[NUM_RAMS];
   int ram_failed[NUM_RAMS];
+  int ram_2p_passed[NUM_RAMS_2P];
+  int ram_2p_failed[NUM_RAMS_2P];
 
   for (genvar i = 0; i < NUM_RAMS; i++) begin : g_ram
     tb_common_ram #(
@@ -97,6 +104,19 @@ module tb_common;
         .run_i   (ram_run),
         .passed_o(ram_passed[i]),
         .failed_o(ram_failed[i])
+    );
+  end
+
+  for (genvar i = 0; i < NUM_RAMS_2P; i++) begin : g_ram_2p
+    tb_common_ram2p #(
+        .DEPTH(RAM_2P_DEPTHS[i]),
+        .WIDTH(RAM_2P_WIDTHS[i])
+    ) u_check (
+        .clk_i   (clk),
+        .rst_ni  (rst_n),
+        .run_i   (ram_run),
+        .passed_o(ram_2p_passed[i]),
+        .failed_o(ram_2p_failed[i])
     );
   end
 
@@ -190,6 +210,12 @@ module tb_common;
       check(ram_passed[i] > 1000, $sformatf("RAM %0d made only %0d reads", i, ram_passed[i]));
       passed += ram_passed[i];
       failed += ram_failed[i];
+    end
+    for (int i = 0; i < NUM_RAMS_2P; i++) begin
+      check(ram_2p_passed[i] > 1000, $sformatf("two-port RAM %0d made only %0d reads", i,
+                                               ram_2p_passed[i]));
+      passed += ram_2p_passed[i];
+      failed += ram_2p_failed[i];
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_common failed");
