@@ -17,7 +17,8 @@ SYNTH_LIBS     = $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-SYNTH_MACROS   = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39
+SYNTH_MACROS   = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39 \
+                 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 SYNTH_MACRO_LIBS = $(foreach m,$(SYNTH_MACROS),$(ASAP7_LIB_DIR)/$(m).lib)
 
 # the platform's own list of cells that are not used
