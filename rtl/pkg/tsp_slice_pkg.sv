@@ -113,6 +113,12 @@ package tsp_slice_pkg;
     tsp_replay_id_t waiter;
   } tsp_mshr_alloc_t;
 
+  // one line of the fill buffer
+  typedef struct packed {
+    tsp_poison_t    poison;
+    tsp_line_data_t data;
+  } tsp_fill_word_t;
+
   // MSHR retirement, for the replay queue
   typedef struct packed {
     tsp_mshr_id_t   id;

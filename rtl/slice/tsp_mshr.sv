@@ -61,8 +61,6 @@ module tsp_mshr
   logic            [NUM_MSHR-1:0] in_pipe_q;
   tsp_mshr_alloc_t [NUM_MSHR-1:0] entry_q;
   logic            [ MSHR_ID_W:0] free_count_q;
-  tsp_line_data_t  [NUM_MSHR-1:0] data_q;
-  tsp_poison_t     [NUM_MSHR-1:0] poison_q;
 
   // ==========================================================================
   // Free entry
@@ -163,11 +161,23 @@ module tsp_mshr
   // Completion candidate
   // ==========================================================================
 
-  logic         [NUM_MSHR-1:0] cmp_ready_vec;
-  logic         [NUM_MSHR-1:0] cmp_grant;
-  tsp_mshr_id_t                cmp_id;
+  // The fill buffer is read a cycle ahead, so the candidate is held in a
+  // register and its entry is read again in every cycle it waits. An entry
+  // counts as in the pipeline from the cycle it is picked.
+  logic           [NUM_MSHR-1:0] cmp_ready_vec;
+  logic           [NUM_MSHR-1:0] cmp_grant;
+  tsp_mshr_id_t                  cmp_pick;
+  logic                          cmp_load;
+  logic                          cmp_valid_q;
+  tsp_mshr_id_t                  cmp_id_q;
+  logic                          fill_re;
+  tsp_mshr_id_t                  fill_raddr;
+  tsp_fill_word_t                fill_rdata;
+  tsp_fill_word_t                snoop_rdata;
+  tsp_fill_word_t                cmp_word;
 
   assign cmp_ready_vec = valid_q & done_q & ~in_pipe_q;
+  assign cmp_load      = (|cmp_grant) && (!cmp_valid_q || cmp_ready_i);
 
   tsp_rr_arb #(
       .N(NUM_MSHR)
@@ -175,33 +185,48 @@ module tsp_mshr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (cmp_ready_vec),
-      .accept_i   (cmp_valid_o && cmp_ready_i),
+      .accept_i   (cmp_load),
       .grant_o    (cmp_grant),
-      .grant_idx_o(cmp_id)
+      .grant_idx_o(cmp_pick)
   );
 
-  assign cmp_valid_o = |cmp_grant;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_valid_q <= 1'b0;
+      cmp_id_q    <= '0;
+    end else if (cmp_load) begin
+      cmp_valid_q <= 1'b1;
+      cmp_id_q    <= cmp_pick;
+    end else if (cmp_ready_i) begin
+      cmp_valid_q <= 1'b0;
+    end
+  end
+
+  assign fill_re     = cmp_load || (cmp_valid_q && !cmp_ready_i);
+  assign fill_raddr  = cmp_load ? cmp_pick : cmp_id_q;
+  assign cmp_valid_o = cmp_valid_q;
+  assign cmp_word    = entry_q[cmp_id_q].snoop ? snoop_rdata : fill_rdata;
 
   always_comb begin
     cmp_op_o             = '0;
-    cmp_op_o.kind        = entry_q[cmp_id].snoop ? OPK_SNOOP : OPK_FILL;
-    cmp_op_o.dest        = entry_q[cmp_id].dest;
+    cmp_op_o.kind        = entry_q[cmp_id_q].snoop ? OPK_SNOOP : OPK_FILL;
+    cmp_op_o.dest        = entry_q[cmp_id_q].dest;
     cmp_op_o.req_op      = REQ_RD_UNIQUE;
-    cmp_op_o.src         = entry_q[cmp_id].src;
-    cmp_op_o.txn_id      = entry_q[cmp_id].txn_id;
-    cmp_op_o.io_tag      = entry_q[cmp_id].io_tag;
-    cmp_op_o.part        = entry_q[cmp_id].part;
-    cmp_op_o.line        = entry_q[cmp_id].line;
+    cmp_op_o.src         = entry_q[cmp_id_q].src;
+    cmp_op_o.txn_id      = entry_q[cmp_id_q].txn_id;
+    cmp_op_o.io_tag      = entry_q[cmp_id_q].io_tag;
+    cmp_op_o.part        = entry_q[cmp_id_q].part;
+    cmp_op_o.line        = entry_q[cmp_id_q].line;
     cmp_op_o.counted     = 1'b1;
-    cmp_op_o.err         = err_q[cmp_id];
-    cmp_op_o.mshr_id     = cmp_id;
-    cmp_op_o.way         = entry_q[cmp_id].way;
-    cmp_op_o.snp_inv     = entry_q[cmp_id].snp_inv;
-    cmp_op_o.snp_targets = entry_q[cmp_id].snp_targets;
-    cmp_op_o.has_data    = has_data_q[cmp_id];
+    cmp_op_o.err         = err_q[cmp_id_q];
+    cmp_op_o.mshr_id     = cmp_id_q;
+    cmp_op_o.way         = entry_q[cmp_id_q].way;
+    cmp_op_o.snp_inv     = entry_q[cmp_id_q].snp_inv;
+    cmp_op_o.snp_targets = entry_q[cmp_id_q].snp_targets;
+    cmp_op_o.has_data    = has_data_q[cmp_id_q];
     cmp_op_o.strb        = '1;
-    cmp_op_o.poison      = poison_q[cmp_id];
-    cmp_op_o.data        = data_q[cmp_id];
+    cmp_op_o.poison      = cmp_word.poison;
+    cmp_op_o.data        = cmp_word.data;
   end
 
   // ==========================================================================
@@ -259,8 +284,8 @@ module tsp_mshr
         done_q[snp_done_i.id]     <= 1'b1;
         has_data_q[snp_done_i.id] <= snp_done_i.has_data;
       end
-      if (cmp_valid_o && cmp_ready_i) begin
-        in_pipe_q[cmp_id] <= 1'b1;
+      if (cmp_load) begin
+        in_pipe_q[cmp_pick] <= 1'b1;
       end
       if (retire_valid_i) begin
         valid_q[retire_id_i] <= 1'b0;
@@ -275,29 +300,52 @@ module tsp_mshr
     end
   end
 
-  // Fill buffer, not reset. It is kept in flops with a write enable per entry;
-  // a memory response and a snoop's data never name the same entry in one cycle.
-  logic [NUM_MSHR-1:0] fill_we;
-  logic [NUM_MSHR-1:0] snp_we;
+  // ==========================================================================
+  // Fill buffer
+  // ==========================================================================
 
-  always_comb begin
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      fill_we[i] = mem_rd_rsp_valid_i && mem_rd_rsp_i.id == tsp_mshr_id_t'(i);
-      snp_we[i]  = snp_done_valid_i && snp_done_i.has_data && snp_done_i.id == tsp_mshr_id_t'(i);
-    end
-  end
+  // Memory data and snoop data have a RAM each, because a memory response and
+  // a snoop's data can come in the same cycle for two entries. An entry is
+  // either a fill or a snoop, which picks the RAM it is read from.
+  logic           fill_we;
+  logic           snoop_we;
+  tsp_fill_word_t fill_wdata;
+  tsp_fill_word_t snoop_wdata;
 
-  for (genvar i = 0; i < NUM_MSHR; i++) begin : g_fill
-    always_ff @(posedge clk_i) begin
-      if (snp_we[i]) begin
-        data_q[i]   <= snp_done_i.data;
-        poison_q[i] <= snp_done_i.poison;
-      end else if (fill_we[i]) begin
-        data_q[i]   <= mem_rd_rsp_i.data;
-        poison_q[i] <= mem_rd_rsp_i.poison;
-      end
-    end
-  end
+  assign fill_we            = mem_rd_rsp_valid_i;
+  assign fill_wdata.poison  = mem_rd_rsp_i.poison;
+  assign fill_wdata.data    = mem_rd_rsp_i.data;
+  assign snoop_we           = snp_done_valid_i && snp_done_i.has_data;
+  assign snoop_wdata.poison = snp_done_i.poison;
+  assign snoop_wdata.data   = snp_done_i.data;
+
+  tsp_ram_2p #(
+      .DEPTH(NUM_MSHR),
+      .WIDTH($bits(tsp_fill_word_t))
+  ) u_fill_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (fill_we),
+      .waddr_i(mem_rd_rsp_i.id),
+      .wdata_i(fill_wdata),
+      .re_i   (fill_re),
+      .raddr_i(fill_raddr),
+      .rdata_o(fill_rdata)
+  );
+
+  tsp_ram_2p #(
+      .DEPTH(NUM_MSHR),
+      .WIDTH($bits(tsp_fill_word_t))
+  ) u_snoop_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (snoop_we),
+      .waddr_i(snp_done_i.id),
+      .wdata_i(snoop_wdata),
+      .re_i   (fill_re),
+      .raddr_i(fill_raddr),
+      .rdata_o(snoop_rdata)
+  );
 
   // ==========================================================================
   // Assertions
@@ -330,7 +378,10 @@ module tsp_mshr
   `TSP_ASSERT(NoAllocRetireSameEntry_A,
               alloc_valid_i && retire_valid_i |-> free_id_o != retire_id_i)
   `TSP_ASSERT(CmpReadyWithValid_A, cmp_ready_i |-> cmp_valid_o)
-  `TSP_ASSERT(OneFillWritePerEntry_A, (fill_we & snp_we) == '0)
+  `TSP_ASSERT(CandidatePicked_A, cmp_valid_o |-> valid_q[cmp_id_q] && in_pipe_q[cmp_id_q])
+  `TSP_ASSERT_HANDSHAKE(Cmp_A, cmp_valid_o, cmp_ready_i, cmp_op_o)
+  `TSP_ASSERT(FillWriteNotPicked_A, fill_we |-> !in_pipe_q[mem_rd_rsp_i.id])
+  `TSP_ASSERT(SnoopWriteNotPicked_A, snoop_we |-> !in_pipe_q[snp_done_i.id])
   `TSP_ASSERT_HANDSHAKE(MemRd_A, mem_rd_valid_o, mem_rd_ready_i, mem_rd_o)
   `TSP_ASSERT_HANDSHAKE(Snoop_A, snp_valid_o, snp_ready_i, snp_o)
 
