@@ -63,29 +63,27 @@ module tsp_wbb
   // Entry state
   // ==========================================================================
 
-  wbb_state_e     [NUM_WBB-1:0] state_q;
-  logic           [NUM_WBB-1:0] snp_wait_q;
-  logic           [NUM_WBB-1:0] data_wait_q;
-  logic           [NUM_WBB-1:0] llc_dirty_q;
-  logic           [NUM_WBB-1:0] snp_dirty_q;
-  tsp_line_t      [NUM_WBB-1:0] line_q;
-  tsp_part_t      [NUM_WBB-1:0] part_q;
-  tsp_line_data_t [NUM_WBB-1:0] data_q;
-  tsp_poison_t    [NUM_WBB-1:0] poison_q;
+  wbb_state_e    [NUM_WBB-1:0] state_q;
+  logic          [NUM_WBB-1:0] snp_wait_q;
+  logic          [NUM_WBB-1:0] data_wait_q;
+  logic          [NUM_WBB-1:0] llc_dirty_q;
+  logic          [NUM_WBB-1:0] snp_dirty_q;
+  tsp_line_t     [NUM_WBB-1:0] line_q;
+  tsp_part_t     [NUM_WBB-1:0] part_q;
 
-  logic           [NUM_WBB-1:0] is_free;
-  logic           [NUM_WBB-1:0] is_write;
-  logic           [NUM_WBB-1:0] is_retire;
-  logic           [NUM_WBB-1:0] is_live;
-  tsp_core_vec_t                alloc_targets;
-  logic                         alloc_take;
-  logic                         write_load;
-  tsp_wbb_id_t                  write_id;
-  logic           [NUM_WBB-1:0] write_grant;
-  logic                         retire_take;
-  tsp_wbb_id_t                  retire_id;
-  logic           [NUM_WBB-1:0] retire_grant;
-  logic                         rsp_err;
+  logic          [NUM_WBB-1:0] is_free;
+  logic          [NUM_WBB-1:0] is_write;
+  logic          [NUM_WBB-1:0] is_retire;
+  logic          [NUM_WBB-1:0] is_live;
+  tsp_core_vec_t               alloc_targets;
+  logic                        alloc_take;
+  logic                        write_load;
+  tsp_wbb_id_t                 write_id;
+  logic          [NUM_WBB-1:0] write_grant;
+  logic                        retire_take;
+  tsp_wbb_id_t                 retire_id;
+  logic          [NUM_WBB-1:0] retire_grant;
+  logic                        rsp_err;
 
   assign alloc_take    = alloc_valid_i && free_valid_o;
   assign alloc_targets = alloc_i.sharers |
@@ -161,21 +159,64 @@ module tsp_wbb
       end
     end
 
-    // Snoop data replaces the LLC copy, and a later LLC copy never replaces it.
     always_ff @(posedge clk_i) begin
       if (alloc_here) begin
         line_q[e] <= alloc_i.line;
         part_q[e] <= alloc_i.part;
       end
-      if (done_here && snp_done_i.has_data) begin
-        data_q[e]   <= snp_done_i.data;
-        poison_q[e] <= snp_done_i.poison;
-      end else if (data_here && !snp_dirty_q[e]) begin
-        data_q[e]   <= data_i;
-        poison_q[e] <= poison_i;
-      end
     end
   end
+
+  // ==========================================================================
+  // Line data
+  // ==========================================================================
+
+  // The LLC copy and the snoop data have a RAM each, because both can come in
+  // one cycle. Snoop data replaces the LLC copy, so the write reads the snoop
+  // RAM of an entry that has snoop data, whichever came first.
+  logic           llc_we;
+  logic           snoop_we;
+  tsp_fill_word_t llc_wdata;
+  tsp_fill_word_t snoop_wdata;
+  logic           read_re;
+  tsp_wbb_id_t    read_id;
+  tsp_fill_word_t llc_rdata;
+  tsp_fill_word_t snoop_rdata;
+
+  assign llc_we             = data_valid_i;
+  assign llc_wdata.poison   = poison_i;
+  assign llc_wdata.data     = data_i;
+  assign snoop_we           = snp_done_valid_i && snp_done_i.has_data;
+  assign snoop_wdata.poison = snp_done_i.poison;
+  assign snoop_wdata.data   = snp_done_i.data;
+
+  tsp_ram_2p #(
+      .DEPTH(NUM_WBB),
+      .WIDTH($bits(tsp_fill_word_t))
+  ) u_llc_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (llc_we),
+      .waddr_i(data_id_i),
+      .wdata_i(llc_wdata),
+      .re_i   (read_re),
+      .raddr_i(read_id),
+      .rdata_o(llc_rdata)
+  );
+
+  tsp_ram_2p #(
+      .DEPTH(NUM_WBB),
+      .WIDTH($bits(tsp_fill_word_t))
+  ) u_snoop_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (snoop_we),
+      .waddr_i(tsp_wbb_id_t'(snp_done_i.id)),
+      .wdata_i(snoop_wdata),
+      .re_i   (read_re),
+      .raddr_i(read_id),
+      .rdata_o(snoop_rdata)
+  );
 
   assign busy_o = ~is_free;
 
@@ -266,10 +307,19 @@ module tsp_wbb
   // Memory write
   // ==========================================================================
 
+  // The entry's data is read in the cycle it is chosen and loaded into the
+  // write register one cycle later, which the choice leaves free for it.
   logic            mem_wr_valid_q;
   tsp_mem_wr_req_t mem_wr_q;
+  logic            read_q;
+  tsp_wbb_id_t     read_id_q;
+  logic            read_snoop_q;
+  tsp_fill_word_t  read_word;
 
-  assign write_load = (|is_write) && (!mem_wr_valid_q || mem_wr_ready_i);
+  assign write_load = (|is_write) && !read_q && (!mem_wr_valid_q || mem_wr_ready_i);
+  assign read_re    = write_load;
+  assign read_id    = write_id;
+  assign read_word  = read_snoop_q ? snoop_rdata : llc_rdata;
 
   tsp_rr_arb #(
       .N(NUM_WBB)
@@ -284,20 +334,30 @@ module tsp_wbb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_q         <= 1'b0;
+      read_id_q      <= '0;
+      read_snoop_q   <= 1'b0;
       mem_wr_valid_q <= 1'b0;
-    end else if (write_load) begin
-      mem_wr_valid_q <= 1'b1;
-    end else if (mem_wr_ready_i) begin
-      mem_wr_valid_q <= 1'b0;
+    end else begin
+      read_q <= write_load;
+      if (write_load) begin
+        read_id_q    <= write_id;
+        read_snoop_q <= snp_dirty_q[write_id];
+      end
+      if (read_q) begin
+        mem_wr_valid_q <= 1'b1;
+      end else if (mem_wr_ready_i) begin
+        mem_wr_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (write_load) begin
-      mem_wr_q.id     <= write_id;
-      mem_wr_q.line   <= line_q[write_id];
-      mem_wr_q.poison <= poison_q[write_id];
-      mem_wr_q.data   <= data_q[write_id];
+    if (read_q) begin
+      mem_wr_q.id     <= read_id_q;
+      mem_wr_q.line   <= line_q[read_id_q];
+      mem_wr_q.poison <= read_word.poison;
+      mem_wr_q.data   <= read_word.data;
     end
   end
 
@@ -401,6 +461,8 @@ module tsp_wbb
   `TSP_ASSERT(WriteOnlyDirty_A,
               mem_wr_valid_o |-> (llc_dirty_q[mem_wr_o.id] || snp_dirty_q[mem_wr_o.id]))
   `TSP_ASSERT(RetireFreesEntry_A, retire_valid_o |-> is_free[retire_id_o])
+  `TSP_ASSERT(WriteRegisterFree_A, read_q |-> !mem_wr_valid_q)
+  `TSP_ASSERT(ReadEntryWaits_A, read_q |-> state_q[read_id_q] == WBB_WAIT)
   `TSP_ASSERT_HANDSHAKE(SnpReq_A, snp_valid_o, snp_ready_i, snp_o)
   `TSP_ASSERT_HANDSHAKE(MemWr_A, mem_wr_valid_o, mem_wr_ready_i, mem_wr_o)
   `TSP_ASSERT_KNOWN(AllocValidKnown_A, alloc_valid_i)
