@@ -186,6 +186,29 @@ module tsp_replay_q_props
     return a == b;
   endfunction
 
+  // the fields kept in flops, with the RAM's payload fields cleared
+  function automatic tsp_slice_op_t op_head(tsp_slice_op_t op);
+    tsp_slice_op_t head;
+    head        = op;
+    head.strb   = '0;
+    head.poison = '0;
+    head.data   = '0;
+    return head;
+  endfunction
+
+
+  // ready in the previous cycle as well: the offer comes from a register, so
+  // a request that becomes ready is offered one cycle later
+  logic [N-1:0] ready_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_prev_q <= '0;
+    end else begin
+      ready_prev_q <= ready;
+    end
+  end
+
   // ==========================================================================
   // Reset and pipeline rules
   // ==========================================================================
@@ -221,15 +244,19 @@ module tsp_replay_q_props
   FreeCountExact: assert property (@(posedge clk_i) !rst_ni || free_count == free_seen);
   // only a woken request with no older one of its set issues, and only once
   IssueOnlyReady: assert property (@(posedge clk_i) !rst_ni || !pop || ready[pop_slot]);
-  // a woken request with no older one of its set is offered
-  ValidWhenReady: assert property (@(posedge clk_i) !rst_ni || out_valid_o == (|ready));
-  // no younger request passes a ready one
+  // a woken request with no older one of its set is offered from the next cycle on
+  ValidWhenReady:
+  assert property (@(posedge clk_i) !rst_ni || !(|(ready & ready_prev_q)) || out_valid_o);
+  // no younger request passes one that was ready a cycle earlier
   OldestFirst:
-  assert property (@(posedge clk_i) !rst_ni || !pop || ((before_q[pop_slot] & ready) == '0));
+  assert property (@(posedge clk_i) !rst_ni || !pop ||
+                   ((before_q[pop_slot] & ready & ready_prev_q) == '0));
   // the request leaves as it entered, with the fetch error of its MSHR
+  // The payload fields sit in a RAM, whose words the proof does not reach,
+  // so here they are left out; the simulation form below checks them.
   ContentKept:
   assert property (@(posedge clk_i) !rst_ni || !out_valid_o ||
-                   (op_match(out_op_o, op_q[pop_slot]) && out_op_o.replay &&
+                   (op_match(op_head(out_op_o), op_head(op_q[pop_slot])) && out_op_o.replay &&
                     out_op_o.err == err_q[pop_slot]));
   SetCheck: assert property (@(posedge clk_i) !rst_ni || cam_hit == set_waiting);
 
@@ -242,6 +269,10 @@ module tsp_replay_q_props
   HelpIssued: assert property (@(posedge clk_i) !rst_ni || (u_dut.issued_q & held_q) == issued_q);
   HelpIssuedFree: assert property (@(posedge clk_i) !rst_ni || (issued_q & ~held_q) == '0);
   HelpErr: assert property (@(posedge clk_i) !rst_ni || (u_dut.err_q & held_q) == (err_q & held_q));
+  HelpOffer:
+  assert property (@(posedge clk_i) !rst_ni || !out_valid_o ||
+                   (ready[u_dut.out_id_q] &&
+                    (before_q[u_dut.out_id_q] & ready & ready_prev_q) == '0));
 
   for (genvar i = 0; i < N; i++) begin : g_help
     HelpWoken:
@@ -255,7 +286,9 @@ module tsp_replay_q_props
                      (u_dut.set_q[i] == set_q[i] && set_q[i] == line_set(op_q[i].line)));
     tsp_slice_op_t dut_op;
     assign dut_op = u_dut.op_q[i];
-    HelpOp: assert property (@(posedge clk_i) !rst_ni || !held_q[i] || op_match(dut_op, op_q[i]));
+    HelpOp:
+    assert property (@(posedge clk_i) !rst_ni || !held_q[i] || op_match(dut_op, op_head(op_q[i])));
+
     for (genvar j = 0; j < N; j++) begin : g_pair
       HelpBefore:
       assert property (@(posedge clk_i) !rst_ni || !(held_q[i] && held_q[j]) ||
@@ -293,10 +326,11 @@ module tsp_replay_q_props
                    !ready[$past(pop_slot)])
   else fail_count[2]++;
   ValidWhenReady_A:
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (|ready) |-> out_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|(ready & ready_prev_q)) |-> out_valid_o)
   else fail_count[3]++;
   OldestFirst_A:
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> (before_q[pop_slot] & ready) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pop |-> (before_q[pop_slot] & ready & ready_prev_q) == '0)
   else fail_count[4]++;
   ContentKept_A:
   assert property (@(posedge clk_i) disable iff (!rst_ni)

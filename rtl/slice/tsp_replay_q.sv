@@ -41,25 +41,35 @@ module tsp_replay_q
   // Slot state
   // ==========================================================================
 
-  logic           [NUM_REPLAY-1:0]                 valid_q;
-  logic           [NUM_REPLAY-1:0]                 issued_q;
-  logic           [NUM_REPLAY-1:0]                 met_q;
-  logic           [NUM_REPLAY-1:0]                 err_q;
-  tsp_dep_kind_e  [NUM_REPLAY-1:0]                 dep_kind_q;
-  logic           [NUM_REPLAY-1:0][ MSHR_ID_W-1:0] dep_id_q;
-  tsp_set_t       [NUM_REPLAY-1:0]                 set_q;
+  logic          [NUM_REPLAY-1:0]                 valid_q;
+  logic          [NUM_REPLAY-1:0]                 issued_q;
+  logic          [NUM_REPLAY-1:0]                 met_q;
+  logic          [NUM_REPLAY-1:0]                 err_q;
+  tsp_dep_kind_e [NUM_REPLAY-1:0]                 dep_kind_q;
+  logic          [NUM_REPLAY-1:0][ MSHR_ID_W-1:0] dep_id_q;
+  tsp_set_t      [NUM_REPLAY-1:0]                 set_q;
   // older_q[i][j]: slot j entered before slot i; same_set_q adds "and to the same set"
-  logic           [NUM_REPLAY-1:0][NUM_REPLAY-1:0] older_q;
-  logic           [NUM_REPLAY-1:0][NUM_REPLAY-1:0] older_same_q;
-  logic           [ REPLAY_ID_W:0]                 free_count_q;
-  tsp_slice_op_t  [NUM_REPLAY-1:0]                 op_q;
+  logic          [NUM_REPLAY-1:0][NUM_REPLAY-1:0] older_q;
+  logic          [NUM_REPLAY-1:0][NUM_REPLAY-1:0] older_same_q;
+  logic          [ REPLAY_ID_W:0]                 free_count_q;
+  tsp_slice_op_t [NUM_REPLAY-1:0]                 op_q;
 
-  logic                                            enq_new;
-  logic                                            enq_again;
-  tsp_replay_id_t                                  enq_slot;
-  logic                                            enq_met;
-  logic                                            pop;
-  tsp_replay_id_t                                  pick;
+  // line data, strobes and poison, kept in a RAM
+  typedef struct packed {
+    tsp_byte_mask_t strb;
+    tsp_poison_t    poison;
+    tsp_line_data_t data;
+  } payload_t;
+
+  payload_t       payload_wdata;
+  payload_t       payload_rdata;
+
+  logic           enq_new;
+  logic           enq_again;
+  tsp_replay_id_t enq_slot;
+  logic           enq_met;
+  logic           pop;
+  tsp_replay_id_t pick;
 
   assign enq_new   = enq_valid_i && !enq_op_i.replay;
   assign enq_again = enq_valid_i && enq_op_i.replay;
@@ -111,12 +121,21 @@ module tsp_replay_q
   // Oldest eligible slot
   // ==========================================================================
 
-  logic [NUM_REPLAY-1:0] eligible;
-  logic [NUM_REPLAY-1:0] oldest;
+  logic           [NUM_REPLAY-1:0] eligible;
+  logic           [NUM_REPLAY-1:0] oldest;
+
+  // The payload RAM is read a cycle ahead, so the oldest eligible slot is
+  // offered from a register, and the slot on offer is not picked again. An
+  // older slot that wakes up while the offer waits takes its place, which
+  // keeps replays in age order.
+  logic                            out_valid_q;
+  tsp_replay_id_t                  out_id_q;
+  logic                            load;
 
   always_comb begin
     for (int i = 0; i < NUM_REPLAY; i++) begin
-      eligible[i] = valid_q[i] && !issued_q[i] && met_q[i] && ((older_same_q[i] & valid_q) == '0);
+      eligible[i] = valid_q[i] && !issued_q[i] && met_q[i] && ((older_same_q[i] & valid_q) == '0) &&
+          !(out_valid_q && out_id_q == tsp_replay_id_t'(i));
     end
     for (int i = 0; i < NUM_REPLAY; i++) begin
       oldest[i] = eligible[i] && ((older_q[i] & eligible) == '0);
@@ -132,14 +151,31 @@ module tsp_replay_q
     end
   end
 
-  always_comb begin
-    out_op_o           = op_q[pick];
-    out_op_o.replay    = 1'b1;
-    out_op_o.replay_id = pick;
-    out_op_o.err       = err_q[pick];
+  assign load = (|eligible) && (!out_valid_q || out_ready_i || older_q[out_id_q][pick]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_id_q    <= '0;
+    end else if (load) begin
+      out_valid_q <= 1'b1;
+      out_id_q    <= pick;
+    end else if (out_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
   end
 
-  assign out_valid_o = |eligible;
+  always_comb begin
+    out_op_o           = op_q[out_id_q];
+    out_op_o.replay    = 1'b1;
+    out_op_o.replay_id = out_id_q;
+    out_op_o.err       = err_q[out_id_q];
+    out_op_o.strb      = payload_rdata.strb;
+    out_op_o.poison    = payload_rdata.poison;
+    out_op_o.data      = payload_rdata.data;
+  end
+
+  assign out_valid_o = out_valid_q;
 
   // ==========================================================================
   // Updates
@@ -177,7 +213,7 @@ module tsp_replay_q
       end
 
       if (pop) begin
-        issued_q[pick] <= 1'b1;
+        issued_q[out_id_q] <= 1'b1;
       end
 
       if (done_valid_i) begin
@@ -218,11 +254,37 @@ module tsp_replay_q
     end
   end
 
-  // payloads are not reset; flops with a write enable per slot
+  // ==========================================================================
+  // Payloads
+  // ==========================================================================
+
+  // The slot on offer is read again in every cycle it waits. The payload
+  // fields of op_q are left at zero.
+  assign payload_wdata.strb   = enq_op_i.strb;
+  assign payload_wdata.poison = enq_op_i.poison;
+  assign payload_wdata.data   = enq_op_i.data;
+
+  tsp_ram_2p #(
+      .DEPTH(NUM_REPLAY),
+      .WIDTH($bits(payload_t))
+  ) u_payload_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (enq_valid_i),
+      .waddr_i(enq_slot),
+      .wdata_i(payload_wdata),
+      .re_i   (load || (out_valid_q && !out_ready_i)),
+      .raddr_i(load ? pick : out_id_q),
+      .rdata_o(payload_rdata)
+  );
+
   for (genvar i = 0; i < NUM_REPLAY; i++) begin : g_payload
     always_ff @(posedge clk_i) begin
       if (enq_valid_i && enq_slot == tsp_replay_id_t'(i)) begin
-        op_q[i] <= enq_op_i;
+        op_q[i]        <= enq_op_i;
+        op_q[i].strb   <= '0;
+        op_q[i].poison <= '0;
+        op_q[i].data   <= '0;
       end
     end
   end
@@ -248,7 +310,9 @@ module tsp_replay_q
   `TSP_ASSERT(DoneNotEnq_A, done_valid_i && enq_valid_i |-> done_id_i != enq_slot)
   `TSP_ASSERT(PopWithValid_A, out_ready_i |-> out_valid_o)
   // replays leave in age order within a set
-  `TSP_ASSERT(SetOrder_A, pop |-> (older_same_q[pick] & valid_q) == '0)
+  `TSP_ASSERT(SetOrder_A, pop |-> (older_same_q[out_id_q] & valid_q) == '0)
+  `TSP_ASSERT(OfferEligible_A,
+              out_valid_o |-> valid_q[out_id_q] && !issued_q[out_id_q] && met_q[out_id_q])
   `TSP_ASSERT(NoWaitOnNothing_A, enq_valid_i |-> enq_dep_i.kind != DEP_NONE || !enq_op_i.replay)
   `TSP_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
 
