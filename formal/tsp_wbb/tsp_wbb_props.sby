@@ -11,7 +11,7 @@ smtbmc bitwuzla
 [script]
 read_slang -DFORMAL -I. --top tsp_wbb_props tsp_pkg.sv tsp_slice_pkg.sv tsp_fifo.sv tsp_rr_arb.sv tsp_ram_2p.sv tsp_wbb.sv tsp_wbb_props.sv
 prep -top tsp_wbb_props
-select -assert-count 12 t:$check r:FLAVOR=assert %i n:*Help* %d
+select -assert-count 13 t:$check r:FLAVOR=assert %i n:*Help* %d
 
 [files]
 rtl/include/tsp_assert.svh

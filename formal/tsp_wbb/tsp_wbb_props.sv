@@ -247,6 +247,11 @@ module tsp_wbb_props
   RetireSettled:
   assert property (@(posedge clk_i) !rst_ni || !retire_valid_o ||
                    (held_q[retire_id_o] && settled[retire_id_o]));
+  // the unit's own allocation rule: no live entry holds the line allocated,
+  // while an entry that only waits for its retire slot may
+  AllocUniqueLine:
+  assert property (@(posedge clk_i) !rst_ni || !alloc_valid_i || u_dut.alloc_match == '0);
+
   // no two entries of one line can change memory
   for (genvar i = 0; i < N; i++) begin : g_line
     for (genvar j = i + 1; j < N; j++) begin : g_pair
@@ -378,7 +383,7 @@ module tsp_wbb_props
   // ==========================================================================
 
 `ifndef FORMAL
-  int unsigned fail_count[7];
+  int unsigned fail_count[8];
   logic [N-1:0] line_twice;
 
   always_comb begin
@@ -417,6 +422,9 @@ module tsp_wbb_props
   OneEntryPerLine_A:
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|must_hit) |-> line_twice == '0)
   else fail_count[6]++;
+  AllocUniqueLine_A:
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> u_dut.alloc_match == '0)
+  else fail_count[7]++;
 `endif
 
 endmodule

@@ -8,7 +8,7 @@ module tsp_wbb_props_tb;
   import tsp_slice_pkg::*;
 
   localparam int unsigned CYCLES = 30000;
-  localparam int unsigned NUM_PROPS = 7;
+  localparam int unsigned NUM_PROPS = 8;
   // few lines, so that a line comes back while its old entry drains
   localparam int unsigned NUM_TEST_LINES = 12;
 
@@ -105,12 +105,7 @@ module tsp_wbb_props_tb;
     cycle++;
     rst_n = !(cycle < 3 || cycle == 11000 || cycle == 20000 + ($urandom % 30));
 
-    // The design's own check also refuses a line whose old entry waits to
-    // retire, which the lookup does not report, so the stimulus keeps to it.
     alloc_valid = rst_n && free_valid && !looked_hit && !alloc_valid && ($urandom % 100) < 60;
-    for (int i = 0; i < NUM_WBB; i++) begin
-      if (u_props.held_q[i] && u_props.line_q[i] == looked_line) alloc_valid = 1'b0;
-    end
     alloc       = '0;
     alloc.line  = looked_line;
     alloc.dirty = $urandom % 2;
@@ -156,6 +151,12 @@ module tsp_wbb_props_tb;
   // Report
   // ==========================================================================
 
+  logic [NUM_WBB-1:0] line_held;
+
+  always_comb begin
+    for (int i = 0; i < NUM_WBB; i++) line_held[i] = u_props.line_q[i] == alloc.line;
+  end
+
   int unsigned hit_count[NUM_PROPS];
   string       prop_name[NUM_PROPS] = '{
       "AllocFree",
@@ -164,7 +165,8 @@ module tsp_wbb_props_tb;
       "SnoopOnce",
       "WriteOnce",
       "RetireSettled",
-      "OneEntryPerLine"
+      "OneEntryPerLine",
+      "AllocUniqueLine"
   };
 
   always @(posedge clk) begin
@@ -176,6 +178,8 @@ module tsp_wbb_props_tb;
       if (u_props.write_send) hit_count[4]++;
       if (retire_valid && u_props.dirty_q[retire_id]) hit_count[5]++;
       if ($countones(u_props.must_hit) > 1) hit_count[6]++;
+      // a line allocated again while its old entry is still held
+      if (alloc_valid && (u_props.held_q & line_held) != '0) hit_count[7]++;
     end
   end
 

@@ -439,14 +439,16 @@ module tsp_wbb
     end
   end
 
+  // An entry that waits for its retire slot has its write response, and its
+  // line may already be allocated again, so only live entries count here.
   logic [NUM_WBB-1:0] alloc_match;
 
   for (genvar e = 0; e < NUM_WBB; e++) begin : g_alloc_match
-    assign alloc_match[e] = !is_free[e] && (line_q[e] == alloc_i.line);
+    assign alloc_match[e] = is_live[e] && (line_q[e] == alloc_i.line);
   end
 
   `TSP_ASSERT(AllocHasEntry_A, alloc_valid_i |-> free_valid_o)
-  `TSP_ASSERT(AllocUniqueLine_A, alloc_valid_i |-> (alloc_match == '0))
+  `TSP_ASSERT(AllocUniqueLiveLine_A, alloc_valid_i |-> (alloc_match == '0))
   `TSP_ASSERT(LookupUnique_A, $onehot0(lookup_match))
   `TSP_ASSERT(FreeCountMatches_A, free_count_q == free_popcount)
   `TSP_ASSERT(DataForWaitingEntry_A,

@@ -250,6 +250,7 @@ module tb_wbb_snoop;
   int           full_seen;
   int           precedence_seen;
   int           immediate_seen;
+  int           again_seen;
   int           err_seen;
   int           resets_done;
   int           allocs_before_reset;
@@ -260,6 +261,11 @@ module tb_wbb_snoop;
   tsp_snp_req_t mshr_req;
   int           mshr_req_cycle;
   bit           traffic_on;
+  // the last cycle's lookup and allocation, for the pipeline's allocation rule
+  tsp_line_t    looked_line;
+  bit           looked_hit;
+  bit           alloc_before;
+  tsp_line_t    alloc_line_before;
   int unsigned  mem_stall;
 
   // ==========================================================================
@@ -474,6 +480,16 @@ module tb_wbb_snoop;
     alloc       = '0;
     if (traffic_on && free_valid && ($urandom_range(0, 99) < 45)) begin
       make_alloc(a, s, l1_dirty);
+      // The pipeline may allocate any line that missed the lookup a cycle
+      // earlier, also one whose old entry still waits for its retire slot.
+      if (!looked_hit && !(alloc_before && alloc_line_before == looked_line) &&
+          ($urandom_range(0, 1) == 0)) begin
+        a.line = looked_line;
+        s.line = looked_line;
+        for (int i = 0; i < NUM_WBB; i++) begin
+          if (entries[i].state != ENT_FREE && entries[i].line == looked_line) again_seen++;
+        end
+      end
       alloc_valid      = 1'b1;
       alloc            = a;
       took_alloc_snoop = s;
@@ -598,9 +614,19 @@ module tb_wbb_snoop;
     // DN backpressure toward the snoop engine
     snp_ready = ($urandom_range(0, 9) < 7);
 
-    // lookup: a line of some entry, or a fresh one
-    if ($urandom_range(0, 2) != 0) lookup_line = entries[$urandom_range(0, NUM_WBB-1)].line;
-    else lookup_line = {18'($urandom), 32'($urandom)};
+    // lookup: a line of an entry that is completing, of some entry, or a fresh one
+    pick = $urandom_range(0, NUM_WBB - 1);
+    for (int i = 0; i < NUM_WBB; i++) begin
+      if (entries[(pick+i)%NUM_WBB].state == ENT_COMPLETING) begin
+        pick = (pick + i) % NUM_WBB;
+        break;
+      end
+    end
+    case ($urandom_range(0, 2))
+      0:       lookup_line = entries[pick].line;
+      1:       lookup_line = entries[$urandom_range(0, NUM_WBB-1)].line;
+      default: lookup_line = {18'($urandom), 32'($urandom)};
+    endcase
   endtask
 
   // combinational results and transfers of the current cycle
@@ -626,6 +652,10 @@ module tb_wbb_snoop;
     took_alloc = alloc_valid && free_valid;
     took_alloc_id = free_id;
     took_alloc_req = alloc;
+    looked_line = lookup_line;
+    looked_hit = lookup_hit;
+    alloc_before = alloc_valid;
+    alloc_line_before = alloc.line;
     took_mshr = mshr_snp_valid && mshr_snp_ready;
     took_snp = snp_valid && snp_ready;
     took_snp_msg = snp;
@@ -665,6 +695,8 @@ module tb_wbb_snoop;
     took_mshr = 0;
     took_snp = 0;
     took_mem_wr = 0;
+    looked_hit = 1'b1;
+    alloc_before = 1'b0;
     check(!mshr_done_valid && !retire_valid && !fault_valid && !mem_wr_valid && !snp_valid,
           "no output valid in reset");
     rst_n = 1'b1;
@@ -695,6 +727,11 @@ module tb_wbb_snoop;
     full_seen = 0;
     precedence_seen = 0;
     immediate_seen = 0;
+    again_seen = 0;
+    looked_line = '0;
+    looked_hit = 1'b1;
+    alloc_before = 1'b0;
+    alloc_line_before = '0;
     err_seen = 0;
     resets_done = 0;
     allocs_before_reset = 0;
@@ -765,8 +802,10 @@ module tb_wbb_snoop;
     check(full_seen > 0, "the buffer was full at least once");
     check(precedence_seen > 0, "snoop data arrived before late victim data at least once");
     check(immediate_seen > 0, "a victim with nothing to do was retired");
+    check(again_seen > 0, "a line was allocated again while its old entry waited to retire");
     check(err_seen > 0, "a write error was returned");
     check(resets_done == 1 && allocs_before_reset > 0, "reset came in the middle of traffic");
+    $display("allocations of a line whose old entry was still held: %0d", again_seen);
     $display("after the reset: allocations %0d, retirements %0d, MSHR snoops %0d done %0d; %s %0d",
              allocs_total, retires_total, mshr_total, mshr_done_total, "memory writes in all",
              writes_total);
