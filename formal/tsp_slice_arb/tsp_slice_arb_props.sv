@@ -80,8 +80,24 @@ module tsp_slice_arb_props
   // Sets in flight, rebuilt from the issue port
   // ==========================================================================
 
+  // An op writes its tag row at T3 and may write a data row at E, unless it
+  // is an I/O read, a core request other than WriteBack, a failed fill or a
+  // snoop completion without data.
+  function automatic logic may_write_data(tsp_slice_op_t op);
+    case (op.kind)
+      OPK_IO_RD: return 1'b0;
+      OPK_CORE:  return op.req_op == REQ_WRITEBACK;
+      OPK_FILL:  return !op.err;
+      OPK_SNOOP: return op.has_data;
+      default:   return 1'b1;
+    endcase
+  endfunction
+
+  localparam int unsigned T3_STAGE = TAG_RD_LATENCY;
+
   logic     [NUM_STAGES-1:0] stage_valid_q;
   tsp_set_t [NUM_STAGES-1:0] stage_set_q;
+  logic     [NUM_STAGES-1:0] stage_wr_q;
   tsp_set_t                  issue_set;
   logic                      set_in_flight;
   logic                      set_queued;
@@ -92,17 +108,21 @@ module tsp_slice_arb_props
     if (!rst_ni) begin
       stage_valid_q <= '0;
       stage_set_q   <= '0;
+      stage_wr_q    <= '0;
     end else begin
       stage_valid_q <= {stage_valid_q[NUM_STAGES-2:0], issue_valid_o};
       stage_set_q   <= {stage_set_q[NUM_STAGES-2:0], issue_set};
+      stage_wr_q    <= {stage_wr_q[NUM_STAGES-2:0], may_write_data(issue_op_o)};
     end
   end
 
+  // an older op of the set still to queue its tag write, or its data write
   always_comb begin
     set_in_flight = 1'b0;
     set_queued    = 1'b0;
     for (int s = 0; s < NUM_STAGES; s++) begin
-      set_in_flight |= stage_valid_q[s] && stage_set_q[s] == issue_set;
+      set_in_flight |= stage_valid_q[s] && stage_set_q[s] == issue_set &&
+          (s <= T3_STAGE || stage_wr_q[s]);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
@@ -130,7 +150,8 @@ module tsp_slice_arb_props
   // Properties, one-expression form for the proofs
   // ==========================================================================
 
-  // no op issues to a set with an older op in T1..E or a queued write
+  // no op issues to a set with an older op that still has a write to queue, or
+  // with a queued write
   NoIssueInFlight: assert property (@(posedge clk_i) !rst_ni || !issue_valid_o || !set_in_flight);
   NoIssueQueued: assert property (@(posedge clk_i) !rst_ni || !issue_valid_o || !set_queued);
 `ifdef FORMAL
@@ -138,7 +159,8 @@ module tsp_slice_arb_props
     HelpStage:
     assert property (@(posedge clk_i) !rst_ni ||
                      (u_dut.flight_q[s].valid == stage_valid_q[s] &&
-                      (!stage_valid_q[s] || u_dut.flight_q[s].set == stage_set_q[s])));
+                      (!stage_valid_q[s] || (u_dut.flight_q[s].set == stage_set_q[s] &&
+                                             u_dut.flight_q[s].data_wr == stage_wr_q[s]))));
   end
 `endif
 

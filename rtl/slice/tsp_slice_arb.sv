@@ -212,7 +212,12 @@ module tsp_slice_arb
   // Issue check per candidate
   // ==========================================================================
 
-  // A set is busy while an op to it is in T1..E or a write to it is queued.
+  // A set is busy until the writes of its ops have left for the SRAM: while an
+  // op to it is in T1..T3, or in D1..E with a data write to queue, or while a
+  // write to it is queued. An op that queues no data write frees its set after
+  // T3, as a younger op reads its tag row after the row write and writes no
+  // data row before the older op's read. The younger op's first DN message
+  // leaves at its T3, after the older op's response at E.
   function automatic logic set_busy(tsp_set_t set, flight_t [NUM_STAGES-1:0] flight,
                                     logic [NUM_BANKS-1:0][TAG_WQ_DEPTH-1:0] tvalid,
                                     tsp_set_t [NUM_BANKS-1:0][TAG_WQ_DEPTH-1:0] tset,
@@ -221,7 +226,7 @@ module tsp_slice_arb
     logic busy;
     busy = 1'b0;
     for (int s = 0; s < NUM_STAGES; s++) begin
-      busy |= flight[s].valid && flight[s].set == set;
+      busy |= flight[s].valid && flight[s].set == set && (s <= LAST_TAG_STAGE || flight[s].data_wr);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
@@ -329,6 +334,22 @@ module tsp_slice_arb
   `TSP_ASSERT(InReadyWithValid_A, in_ready_o |-> in_valid_i)
   `TSP_ASSERT(MigReadyWithValid_A, mig_ready_o |-> mig_valid_i)
   `TSP_ASSERT_ONEHOT0(OneClass_A, class_grant)
+
+  // The set rule itself: no younger op of a set is in flight while an older
+  // one still has its tag or data write to queue, and a younger op reaches T3
+  // only once the older one has left D1..D2.
+  for (genvar older = 1; older < NUM_STAGES; older++) begin : g_set_rule
+    for (genvar younger = 0; younger < older; younger++) begin : g_pair
+      logic same_set;
+      assign same_set = flight_q[older].valid && flight_q[younger].valid &&
+          flight_q[older].set == flight_q[younger].set;
+      `TSP_ASSERT(NoYoungerBeforeWrites_A,
+                  same_set |-> !(older <= LAST_TAG_STAGE || flight_q[older].data_wr))
+      if (younger == LAST_TAG_STAGE && older < NUM_STAGES - 1) begin : g_order
+        `TSP_ASSERT(ResponseBeforeYoungerT3_A, !same_set)
+      end
+    end
+  end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
     `TSP_ASSERT(TagQueueNeverOver_A, 32'(tag_wq_count_i[b]) + 32'(tag_held[b]) <= TAG_WQ_DEPTH)
