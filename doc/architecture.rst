@@ -30,7 +30,8 @@ The shared units are four AXI4 memory masters, the I/O bridge with the translati
 
 The design runs on one clock, ``clk_i``, with a 2.60 ns period (384 MHz).
 The asynchronous active-low reset ``rst_ni`` is deasserted through the synchronizer wrapper ``tsp_rst_sync``.
-RAMs are reached only through the wrapper ``tsp_ram_1p``, which maps arrays over 4,096 bits onto the ASAP7 fakeram macros.
+RAMs are reached only through two wrappers, which keep arrays of up to 4,096 bits in flops and map larger ones onto ASAP7 macros.
+The one-port wrapper ``tsp_ram_1p`` uses the fakeram macros, and the one-read one-write wrapper ``tsp_ram_2p`` uses the fakeregfile register files.
 
 Geometry
 ========
@@ -68,15 +69,18 @@ Stage  Work
 =====  ======================================================================================
 I0     REQ or I/O request accepted into the ingress FIFO, partition check
 A      round-robin arbitration among three classes, set hazard and credit check
-T1     tag row read, one of four banks
-T2     SECDED correction of the 16 ways
+T1     tag row request, one of four banks, into the flops at the macro pins
+TP     tag macro read
+T2     bank select and SECDED correction of the 16 ways, MSHR, writeback and replay lookups
 T3     compare, directory decision, SRRIP victim, MSHR, writeback and replay checks, tag write
-D1     data row read or write, one of four banks
-D2     data SECDED correction
+D1     data row request, one of four banks, into the flops at the macro pins
+DP     data macro read
+D2     row and bank select, data SECDED correction
 E      merge, response to DN or to the I/O bridge, data write of a read-modify-write
 =====  ======================================================================================
 
-A hit that needs no snoop reaches DN eight cycles after it is accepted on REQ, inside the 12-cycle budget.
+A hit that needs no snoop reaches DN ten cycles after it is accepted on REQ, inside the 12-cycle budget.
+The stages TP and DP are set by ``RAM_PIN_STAGES`` in ``tsp_slice_pkg``, from which the package derives the read latencies ``TAG_RD_LATENCY`` and ``DATA_RD_LATENCY`` (three cycles each, from the request to the corrected row).
 I/O requests are registered once more at ingress, before the partition-mask lookup, and fault records are registered before the slice's fault FIFO.
 
 The three arbitration classes take turns round-robin, so no class waits more than two grants.
@@ -88,7 +92,11 @@ The migration class carries migration-engine operations and requests forwarded f
 A class whose head cannot issue yields its turn.
 
 A set is busy from the issue of an operation until that operation's tag write and data write have reached the SRAM.
+An operation that writes no data row therefore frees its set after T3, and one that may write a data row keeps it busy until E.
+A write that has left its bank queue is in the flops at the macro pins and reaches the SRAM one cycle later, ahead of any read that follows it through the same flops.
 No operation is issued to a busy set, so no operation ever reads a row that an older one will still write, and no bypass is needed.
+An operation issued when an older one of its set is in D1 reaches T3 no earlier than the older one reaches E, so the older response enters egress before any DN message of the younger operation.
+This holds while ``TAG_RD_LATENCY + 1`` is at least ``DATA_RD_LATENCY``, which the arbiter asserts for every pair of operations in flight.
 The arbiter also holds credits, so that nothing after stage A ever stalls.
 An operation issues only if the egress FIFO can take its response, and a request-class operation issues only if an MSHR, a writeback entry and a replay slot are free for it.
 
@@ -96,6 +104,9 @@ Arrays
 ------
 
 Tag and data arrays are single-port SRAMs, split into four banks by set bits [1:0].
+Every macro pin (chip enable, write enable, address and write data) is driven from a flop beside its macro row.
+The row decode is done a cycle ahead into a chip-enable flop of each row, and the other pins are held in a copy per row.
+A full-size data bank is two rows of fifteen 2048x39 macros, and a tag bank is one row of five 256x256 macros.
 A tag row holds 16 way entries, each protected by its own SECDED code.
 A way entry holds the tag, valid, dirty, busy, the 16-bit sharer vector, owner and owner-valid, RRPV, touched bit and allocating partition.
 A data row holds one line as eight 64-bit words, each protected by a (72,64) SECDED code.
@@ -123,6 +134,9 @@ Misses, writebacks and replays
 ------------------------------
 
 Each slice has 32 MSHRs, which track misses and also hits that need snoops.
+The line buffers of the MSHRs, the writeback buffer and the replay queue are register-file RAMs.
+The MSHRs and the writeback buffer keep memory or victim data and snoop data in separate RAMs, because both can arrive in one cycle.
+A line is read from them one cycle before it is offered to the arbiter or to the memory master.
 A miss chooses its victim in T3, writes the new tag with busy set, and reads the victim's data in its own D1 slot when the victim is dirty.
 A victim that is dirty or has sharers moves to the 32-entry writeback buffer.
 The writeback buffer back-invalidates the victim's L1 copies through the snoop engine, takes the newest dirty data, writes memory and frees the entry on the write response, all without another pipeline pass.
@@ -242,7 +256,7 @@ The hit targets are defined on read hits that need no snoop.
 Target                                Mechanism
 ====================================  ========================================================================
 0.9 lookups per cycle per slice       one issue per cycle, writes absorbed by bank queues, rare set conflicts
-First data within 12 cycles           the eight stages above plus one egress cycle
+First data within 12 cycles           the ten stages above plus one egress cycle
 58 reads in flight per AXI port       four slices of 32 MSHRs, and 32 writeback entries per slice
-384 MHz in ASAP7                      SRAM read, SECDED and compare in separate stages
+384 MHz in ASAP7                      macro pins driven from flops, SRAM read, SECDED and compare in separate stages
 ====================================  ========================================================================

@@ -116,8 +116,8 @@ Property        Meaning
 FreeSlotIsFree  a new request never takes a slot that holds one, so no request is lost
 FreeCountExact  the free count equals the number of empty slots
 IssueOnlyReady  only a woken request with no older request of its set held issues, and only once per wait
-ValidWhenReady  the output is valid exactly while such a request exists
-OldestFirst     no younger request issues while an older one is ready
+ValidWhenReady  the output is valid while a request has been ready for at least one cycle
+OldestFirst     no younger request issues while an older one has been ready for at least one cycle
 ContentKept     the issued op is the op that was queued, with the fetch error of its MSHR
 SetCheck        the set check hits exactly when a held request has the set
 ==============  =====================================================================================
@@ -127,12 +127,17 @@ The task is given below.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-slots_n4        4 slots                          prove, k-induction, depth 3                94 s
+slots_n4        4 slots                          prove, k-induction, depth 3               302 s
 ==============  ===============================  ========================================  ========
 
-IssueOnlyReady and ValidWhenReady together mean that a woken request is passed only by older requests.
+The payload of a slot is read from its RAM one cycle before it is offered, so a request that becomes ready
+is offered from the next cycle, and ValidWhenReady and OldestFirst count from that cycle.
+IssueOnlyReady and ValidWhenReady together mean that a woken request is passed only by older requests and
+by the one request already on offer when it woke.
 Left out: a bound in cycles, because an older request may wait and wake again without limit, and the
-arbiter decides when the queue is served; 16 slots, which run only in the testbench.
+arbiter decides when the queue is served; 16 slots, which run only in the testbench; the line data, strobes
+and poison, which are held in the RAM, whose words the proof front end does not reach, so the proof form of
+ContentKept compares the other fields and the simulation form compares all of them.
 
 Snoop engine
 ------------
@@ -168,6 +173,8 @@ Writeback buffer
 
 The pipeline allocates a victim in T3 only if its line missed the T2 lookup one cycle earlier, and two
 allocations of one line never come in adjacent cycles, which the set busy rule ensures.
+An entry that waits for its retire slot already has its write response and is not reported by the lookup,
+so its line can be allocated again before it retires.
 Victim data, snoop completions and write responses come once each, for an entry that waits for them.
 The properties are listed below.
 
@@ -181,6 +188,7 @@ SnoopOnce        the back-invalidation leaves once per entry, with its targets a
 WriteOnce        one memory write per dirty entry, after its snoops and its victim data
 RetireSettled    an entry retires once, after its snoops, its data and, if dirty, its write response
 OneEntryPerLine  no two entries of one line can change memory at the same time
+AllocUniqueLine  the unit's own rule (``AllocUniqueLiveLine_A``): no live entry holds the line allocated
 ===============  ======================================================================================
 
 The task is given below.
@@ -188,14 +196,13 @@ The task is given below.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-lines_n4        4 entries                        prove, k-induction, depth 3                63 s
+lines_n4        4 entries                        prove, k-induction, depth 3                26 s
 ==============  ===============================  ========================================  ========
 
 Left out: the written data and poison, the write error record and progress.
-The unit's own allocation assertion (``AllocUniqueLine_A``) counts entries that wait for their retire slot,
-which the lookup does not report.
-A bounded run of depth 14 reaches a second allocation of a line whose old entry still waits to retire, where
-that assertion fires, so the testbench keeps to the stricter rule; this is a known issue of the unit.
+A live entry is one that is neither free nor waiting for its retire slot.
+The random testbench beside the wrapper and the unit testbench ``tb_wbb_snoop`` both allocate a line again
+while its old entry waits to retire, and each counts that case and fails if it never occurs.
 
 Round-robin arbiter
 -------------------
@@ -256,14 +263,16 @@ Left out: data wider than 8 bits, which every bit of the storage handles alike.
 Slice arbiter set busy rule
 ---------------------------
 
-The wrapper rebuilds the sets in T1..E from the issue port and takes the write queue contents as free inputs.
+The wrapper rebuilds the sets in T1..E from the issue port, with whether each op may write a data row, and
+takes the write queue contents as free inputs.
+The stages of the macro pins count among T1..E.
 Credits are left fully open, so only the set check limits issue.
 The properties are listed below.
 
 ===============  ======================================================================================
 Property         Meaning
 ===============  ======================================================================================
-NoIssueInFlight  no op issues to a set with an older op in T1..E
+NoIssueInFlight  no op issues to a set with an older op in T1..T3, or in D1..E with a data write to queue
 NoIssueQueued    no op issues to a set with a tag or data write in a bank queue
 ===============  ======================================================================================
 
@@ -272,7 +281,7 @@ The task is given below.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-sets_full       full package sizes               prove, k-induction, depth 2                33 s
+sets_full       full package sizes               prove, k-induction, depth 2                22 s
 ==============  ===============================  ========================================  ========
 
 Left out: the credit checks, the class order and which op is issued.
