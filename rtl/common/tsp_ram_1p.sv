@@ -27,10 +27,10 @@ module tsp_ram_1p #(
   // testbench reaches it as a backdoor.
 `ifndef TSP_ASAP7_MACROS
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
-  logic [WIDTH-1:0] rdata_q;
-  logic             ram_req;
-  logic             ram_we;
+  logic [ WIDTH-1:0] mem_q     [DEPTH];
+  logic [ WIDTH-1:0] rdata_q;
+  logic              ram_req;
+  logic              ram_we;
   logic [ADDR_W-1:0] ram_addr;
   logic [ WIDTH-1:0] ram_wdata;
 
@@ -162,8 +162,8 @@ module tsp_ram_1p #(
 
   if (!USE_MACRO) begin : g_flops
 
-    logic [WIDTH-1:0] mem_q[DEPTH];
-    logic [WIDTH-1:0] rdata_q;
+    logic [ WIDTH-1:0] mem_q     [DEPTH];
+    logic [ WIDTH-1:0] rdata_q;
     logic              ram_req;
     logic              ram_we;
     logic [ADDR_W-1:0] ram_addr;

@@ -11,8 +11,32 @@ module tb_common;
   // RAM shapes that reach flops and every macro choice of the wrapper, with and
   // without the flops at the pins
   localparam int unsigned NUM_RAMS = 11;
-  localparam int unsigned RAM_DEPTHS[NUM_RAMS] = '{300, 64, 64, 256, 256, 16, 4096, 256, 4096, 256, 16};
-  localparam int unsigned RAM_WIDTHS[NUM_RAMS] = '{70, 600, 1232, 1200, 576, 32, 16, 32, 576, 1200, 32};
+  localparam int unsigned RAM_DEPTHS[NUM_RAMS] = '{
+      300,
+      64,
+      64,
+      256,
+      256,
+      16,
+      4096,
+      256,
+      4096,
+      256,
+      16
+  };
+  localparam int unsigned RAM_WIDTHS[NUM_RAMS] = '{
+      70,
+      600,
+      1232,
+      1200,
+      576,
+      32,
+      16,
+      32,
+      576,
+      1200,
+      32
+  };
   localparam bit RAM_PIN_REGS[NUM_RAMS] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1};
 
   typedef struct packed {
@@ -212,8 +236,8 @@ module tb_common;
       failed += ram_failed[i];
     end
     for (int i = 0; i < NUM_RAMS_2P; i++) begin
-      check(ram_2p_passed[i] > 1000, $sformatf("two-port RAM %0d made only %0d reads", i,
-                                               ram_2p_passed[i]));
+      check(ram_2p_passed[i] > 1000, $sformatf(
+            "two-port RAM %0d made only %0d reads", i, ram_2p_passed[i]));
       passed += ram_2p_passed[i];
       failed += ram_2p_failed[i];
     end

@@ -52,17 +52,17 @@ module tb_common_ram #(
   );
 
   initial begin
-    passed_o = 0;
-    failed_o = 0;
-    pending  = 1'b0;
-    holding  = 1'b0;
-    req      = 1'b0;
-    we       = 1'b0;
-    addr     = '0;
-    wdata    = '0;
-    last_req = 1'b0;
-    last_we  = 1'b0;
-    last_addr = '0;
+    passed_o   = 0;
+    failed_o   = 0;
+    pending    = 1'b0;
+    holding    = 1'b0;
+    req        = 1'b0;
+    we         = 1'b0;
+    addr       = '0;
+    wdata      = '0;
+    last_req   = 1'b0;
+    last_we    = 1'b0;
+    last_addr  = '0;
     last_wdata = '0;
     forever begin
       @(negedge clk_i);

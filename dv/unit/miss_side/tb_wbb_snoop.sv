@@ -482,8 +482,9 @@ module tb_wbb_snoop;
       make_alloc(a, s, l1_dirty);
       // The pipeline may allocate any line that missed the lookup a cycle
       // earlier, also one whose old entry still waits for its retire slot.
-      if (!looked_hit && !(alloc_before && alloc_line_before == looked_line) &&
-          ($urandom_range(0, 1) == 0)) begin
+      if (!looked_hit && !(alloc_before && alloc_line_before == looked_line) && ($urandom_range(
+              0, 1
+          ) == 0)) begin
         a.line = looked_line;
         s.line = looked_line;
         for (int i = 0; i < NUM_WBB; i++) begin
@@ -622,7 +623,9 @@ module tb_wbb_snoop;
         break;
       end
     end
-    case ($urandom_range(0, 2))
+    case ($urandom_range(
+        0, 2
+    ))
       0:       lookup_line = entries[pick].line;
       1:       lookup_line = entries[$urandom_range(0, NUM_WBB-1)].line;
       default: lookup_line = {18'($urandom), 32'($urandom)};
