@@ -303,7 +303,11 @@ module tsp_wbb_props
   HelpWriteRead:
   assert property (@(posedge clk_i) !rst_ni || !u_dut.read_q ||
                    (u_dut.state_q[u_dut.read_id_q] == ST_WAIT &&
-                    !write_sent_q[u_dut.read_id_q] && !u_dut.mem_wr_valid_q));
+                    !write_sent_q[u_dut.read_id_q] && !u_dut.mem_wr_valid_q && !u_dut.pick_q));
+  HelpWritePick:
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.pick_q ||
+                   (u_dut.state_q[u_dut.pick_id_q] == ST_WAIT &&
+                    !write_sent_q[u_dut.pick_id_q] && !u_dut.mem_wr_valid_q));
 
   for (genvar e = 0; e < N; e++) begin : g_help
     logic [2:0] state;
@@ -334,12 +338,14 @@ module tsp_wbb_props
     assert property (@(posedge clk_i) !rst_ni || state != ST_WRITE ||
                      (!snp_wait_q[e] && !data_wait_q[e] && dirty_q[e] && !write_sent_q[e] &&
                       !(u_dut.mem_wr_valid_q && mem_wr_o.id == tsp_wbb_id_t'(e)) &&
-                      !(u_dut.read_q && u_dut.read_id_q == tsp_wbb_id_t'(e))));
+                      !(u_dut.read_q && u_dut.read_id_q == tsp_wbb_id_t'(e)) &&
+                      !(u_dut.pick_q && u_dut.pick_id_q == tsp_wbb_id_t'(e))));
     HelpWait:
     assert property (@(posedge clk_i) !rst_ni || state != ST_WAIT ||
                      (!snp_wait_q[e] && !data_wait_q[e] && dirty_q[e] && !write_done_q[e] &&
                       (write_sent_q[e] != ((u_dut.mem_wr_valid_q && mem_wr_o.id == tsp_wbb_id_t'(e)) ||
-                                           (u_dut.read_q && u_dut.read_id_q == tsp_wbb_id_t'(e))))));
+                                           (u_dut.read_q && u_dut.read_id_q == tsp_wbb_id_t'(e)) ||
+                                           (u_dut.pick_q && u_dut.pick_id_q == tsp_wbb_id_t'(e))))));
     HelpRetire:
     assert property (@(posedge clk_i) !rst_ni || state != ST_RETIRE || (held_q[e] && settled[e]));
     HelpSentFlags:

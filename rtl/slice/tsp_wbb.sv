@@ -307,18 +307,22 @@ module tsp_wbb
   // Memory write
   // ==========================================================================
 
-  // The entry's data is read in the cycle it is chosen and loaded into the
-  // write register one cycle later, which the choice leaves free for it.
+  // The entry chosen for the memory write is registered, its data is read
+  // from the RAMs with that register on the address pins, and the write
+  // register is loaded a cycle later. A choice waits until the register will
+  // be free by then.
   logic            mem_wr_valid_q;
   tsp_mem_wr_req_t mem_wr_q;
+  logic            pick_q;
+  tsp_wbb_id_t     pick_id_q;
   logic            read_q;
   tsp_wbb_id_t     read_id_q;
   logic            read_snoop_q;
   tsp_fill_word_t  read_word;
 
-  assign write_load = (|is_write) && !read_q && (!mem_wr_valid_q || mem_wr_ready_i);
-  assign read_re    = write_load;
-  assign read_id    = write_id;
+  assign write_load = (|is_write) && !pick_q && !read_q && (!mem_wr_valid_q || mem_wr_ready_i);
+  assign read_re    = pick_q;
+  assign read_id    = pick_id_q;
   assign read_word  = read_snoop_q ? snoop_rdata : llc_rdata;
 
   tsp_rr_arb #(
@@ -334,15 +338,21 @@ module tsp_wbb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pick_q         <= 1'b0;
+      pick_id_q      <= '0;
       read_q         <= 1'b0;
       read_id_q      <= '0;
       read_snoop_q   <= 1'b0;
       mem_wr_valid_q <= 1'b0;
     end else begin
-      read_q <= write_load;
+      pick_q <= write_load;
+      read_q <= pick_q;
       if (write_load) begin
-        read_id_q    <= write_id;
-        read_snoop_q <= snp_dirty_q[write_id];
+        pick_id_q <= write_id;
+      end
+      if (pick_q) begin
+        read_id_q    <= pick_id_q;
+        read_snoop_q <= snp_dirty_q[pick_id_q];
       end
       if (read_q) begin
         mem_wr_valid_q <= 1'b1;
@@ -465,6 +475,7 @@ module tsp_wbb
   `TSP_ASSERT(RetireFreesEntry_A, retire_valid_o |-> is_free[retire_id_o])
   `TSP_ASSERT(WriteRegisterFree_A, read_q |-> !mem_wr_valid_q)
   `TSP_ASSERT(ReadEntryWaits_A, read_q |-> state_q[read_id_q] == WBB_WAIT)
+  `TSP_ASSERT(PickEntryWaits_A, pick_q |-> state_q[pick_id_q] == WBB_WAIT && !read_q)
   `TSP_ASSERT_HANDSHAKE(SnpReq_A, snp_valid_o, snp_ready_i, snp_o)
   `TSP_ASSERT_HANDSHAKE(MemWr_A, mem_wr_valid_o, mem_wr_ready_i, mem_wr_o)
   `TSP_ASSERT_KNOWN(AllocValidKnown_A, alloc_valid_i)
