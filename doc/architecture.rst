@@ -137,6 +137,7 @@ Each slice has 32 MSHRs, which track misses and also hits that need snoops.
 The line buffers of the MSHRs, the writeback buffer and the replay queue are register-file RAMs.
 The MSHRs and the writeback buffer keep memory or victim data and snoop data in separate RAMs, because both can arrive in one cycle.
 A line is read from them one cycle before it is offered to the arbiter or to the memory master.
+The writeback buffer registers the entry it chooses for a memory write before it reads its line, so a slice starts at most one memory write every three cycles.
 A miss chooses its victim in T3, writes the new tag with busy set, and reads the victim's data in its own D1 slot when the victim is dirty.
 A victim that is dirty or has sharers moves to the 32-entry writeback buffer.
 The writeback buffer back-invalidates the victim's L1 copies through the snoop engine, takes the newest dirty data, writes memory and frees the entry on the write response, all without another pipeline pass.
