@@ -247,6 +247,11 @@ module tsp_wbb_props
   RetireSettled:
   assert property (@(posedge clk_i) !rst_ni || !retire_valid_o ||
                    (held_q[retire_id_o] && settled[retire_id_o]));
+  // the unit's own allocation rule: no live entry holds the line allocated,
+  // while an entry that only waits for its retire slot may
+  AllocUniqueLine:
+  assert property (@(posedge clk_i) !rst_ni || !alloc_valid_i || u_dut.alloc_match == '0);
+
   // no two entries of one line can change memory
   for (genvar i = 0; i < N; i++) begin : g_line
     for (genvar j = i + 1; j < N; j++) begin : g_pair
@@ -295,6 +300,14 @@ module tsp_wbb_props
   assert property (@(posedge clk_i) !rst_ni || !u_dut.mem_wr_valid_q ||
                    (u_dut.state_q[mem_wr_o.id] == ST_WAIT && !write_sent_q[mem_wr_o.id] &&
                     mem_wr_o.line == line_q[mem_wr_o.id]));
+  HelpWriteRead:
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.read_q ||
+                   (u_dut.state_q[u_dut.read_id_q] == ST_WAIT &&
+                    !write_sent_q[u_dut.read_id_q] && !u_dut.mem_wr_valid_q && !u_dut.pick_q));
+  HelpWritePick:
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.pick_q ||
+                   (u_dut.state_q[u_dut.pick_id_q] == ST_WAIT &&
+                    !write_sent_q[u_dut.pick_id_q] && !u_dut.mem_wr_valid_q));
 
   for (genvar e = 0; e < N; e++) begin : g_help
     logic [2:0] state;
@@ -324,11 +337,15 @@ module tsp_wbb_props
     HelpWrite:
     assert property (@(posedge clk_i) !rst_ni || state != ST_WRITE ||
                      (!snp_wait_q[e] && !data_wait_q[e] && dirty_q[e] && !write_sent_q[e] &&
-                      !(u_dut.mem_wr_valid_q && mem_wr_o.id == tsp_wbb_id_t'(e))));
+                      !(u_dut.mem_wr_valid_q && mem_wr_o.id == tsp_wbb_id_t'(e)) &&
+                      !(u_dut.read_q && u_dut.read_id_q == tsp_wbb_id_t'(e)) &&
+                      !(u_dut.pick_q && u_dut.pick_id_q == tsp_wbb_id_t'(e))));
     HelpWait:
     assert property (@(posedge clk_i) !rst_ni || state != ST_WAIT ||
                      (!snp_wait_q[e] && !data_wait_q[e] && dirty_q[e] && !write_done_q[e] &&
-                      (write_sent_q[e] != (u_dut.mem_wr_valid_q && mem_wr_o.id == tsp_wbb_id_t'(e)))));
+                      (write_sent_q[e] != ((u_dut.mem_wr_valid_q && mem_wr_o.id == tsp_wbb_id_t'(e)) ||
+                                           (u_dut.read_q && u_dut.read_id_q == tsp_wbb_id_t'(e)) ||
+                                           (u_dut.pick_q && u_dut.pick_id_q == tsp_wbb_id_t'(e))))));
     HelpRetire:
     assert property (@(posedge clk_i) !rst_ni || state != ST_RETIRE || (held_q[e] && settled[e]));
     HelpSentFlags:
@@ -372,7 +389,7 @@ module tsp_wbb_props
   // ==========================================================================
 
 `ifndef FORMAL
-  int unsigned fail_count[7];
+  int unsigned fail_count[8];
   logic [N-1:0] line_twice;
 
   always_comb begin
@@ -411,6 +428,9 @@ module tsp_wbb_props
   OneEntryPerLine_A:
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|must_hit) |-> line_twice == '0)
   else fail_count[6]++;
+  AllocUniqueLine_A:
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> u_dut.alloc_match == '0)
+  else fail_count[7]++;
 `endif
 
 endmodule

@@ -10,14 +10,26 @@ package tsp_slice_pkg;
   // Queue sizes
   // ==========================================================================
 
-  // Every op reserves a tag write from A to T3, so two entries per bank
-  // would hold uniform hits near 0.72 issues per cycle.
   // Every op holds a tag write slot from A to T3, so two entries per bank
   // would hold uniform hits near 0.72 issues per cycle.
   localparam int unsigned TAG_WQ_DEPTH = 4;
   localparam int unsigned DATA_WQ_DEPTH = 2;
   localparam int unsigned TAG_WQ_CNT_W = $clog2(TAG_WQ_DEPTH + 1);
   localparam int unsigned DATA_WQ_CNT_W = $clog2(DATA_WQ_DEPTH + 1);
+
+  // ==========================================================================
+  // Array read latency
+  // ==========================================================================
+
+  // Every macro pin is driven from a flop, which adds one cycle to each array
+  // read. The latencies count from the read request to the corrected row.
+  localparam int unsigned RAM_PIN_STAGES = 1;
+  localparam int unsigned TAG_RD_LATENCY = 2 + RAM_PIN_STAGES;
+  localparam int unsigned DATA_RD_LATENCY = 2 + RAM_PIN_STAGES;
+
+  // ==========================================================================
+  // Replay queue and ingress
+  // ==========================================================================
 
   localparam int unsigned NUM_REPLAY = 16;
   localparam int unsigned REPLAY_ID_W = $clog2(NUM_REPLAY);
@@ -100,6 +112,12 @@ package tsp_slice_pkg;
     logic           waiter_valid;  // replay slot that waits for this fetch
     tsp_replay_id_t waiter;
   } tsp_mshr_alloc_t;
+
+  // one line of the fill buffer
+  typedef struct packed {
+    tsp_poison_t    poison;
+    tsp_line_data_t data;
+  } tsp_fill_word_t;
 
   // MSHR retirement, for the replay queue
   typedef struct packed {

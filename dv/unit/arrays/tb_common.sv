@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_common.sv : FIFO, arbiter, reset synchronizer and RAM test
+// tb_common.sv : FIFO, arbiter, reset synchronizer and RAM tests
 // ============================================================================
 
 module tb_common;
@@ -8,10 +8,36 @@ module tb_common;
   localparam int unsigned ARB_N = 5;
   localparam int unsigned NUM_CYCLES = 20000;
 
-  // RAM shapes that reach flops and every macro choice of the wrapper
-  localparam int unsigned NUM_RAMS = 8;
-  localparam int unsigned RAM_DEPTHS[NUM_RAMS] = '{300, 64, 64, 256, 256, 16, 4096, 256};
-  localparam int unsigned RAM_WIDTHS[NUM_RAMS] = '{70, 600, 1232, 1200, 576, 32, 16, 32};
+  // RAM shapes that reach flops and every macro choice of the wrapper, with and
+  // without the flops at the pins
+  localparam int unsigned NUM_RAMS = 11;
+  localparam int unsigned RAM_DEPTHS[NUM_RAMS] = '{
+      300,
+      64,
+      64,
+      256,
+      256,
+      16,
+      4096,
+      256,
+      4096,
+      256,
+      16
+  };
+  localparam int unsigned RAM_WIDTHS[NUM_RAMS] = '{
+      70,
+      600,
+      1232,
+      1200,
+      576,
+      32,
+      16,
+      32,
+      576,
+      1200,
+      32
+  };
+  localparam bit RAM_PIN_REGS[NUM_RAMS] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1};
 
   typedef struct packed {
     logic [7:0]  tag;
@@ -80,19 +106,41 @@ module tb_common;
       .rst_no(sync_rst_n)
   );
 
+  // two-port shapes: flops, and each register-file macro with more than one column
+  localparam int unsigned NUM_RAMS_2P = 4;
+  localparam int unsigned RAM_2P_DEPTHS[NUM_RAMS_2P] = '{16, 32, 64, 128};
+  localparam int unsigned RAM_2P_WIDTHS[NUM_RAMS_2P] = '{64, 520, 100, 70};
+
   bit ram_run;
   int ram_passed[NUM_RAMS];
   int ram_failed[NUM_RAMS];
+  int ram_2p_passed[NUM_RAMS_2P];
+  int ram_2p_failed[NUM_RAMS_2P];
 
   for (genvar i = 0; i < NUM_RAMS; i++) begin : g_ram
     tb_common_ram #(
-        .DEPTH(RAM_DEPTHS[i]),
-        .WIDTH(RAM_WIDTHS[i])
+        .DEPTH  (RAM_DEPTHS[i]),
+        .WIDTH  (RAM_WIDTHS[i]),
+        .PIN_REG(RAM_PIN_REGS[i])
     ) u_check (
         .clk_i   (clk),
+        .rst_ni  (rst_n),
         .run_i   (ram_run),
         .passed_o(ram_passed[i]),
         .failed_o(ram_failed[i])
+    );
+  end
+
+  for (genvar i = 0; i < NUM_RAMS_2P; i++) begin : g_ram_2p
+    tb_common_ram2p #(
+        .DEPTH(RAM_2P_DEPTHS[i]),
+        .WIDTH(RAM_2P_WIDTHS[i])
+    ) u_check (
+        .clk_i   (clk),
+        .rst_ni  (rst_n),
+        .run_i   (ram_run),
+        .passed_o(ram_2p_passed[i]),
+        .failed_o(ram_2p_failed[i])
     );
   end
 
@@ -186,6 +234,12 @@ module tb_common;
       check(ram_passed[i] > 1000, $sformatf("RAM %0d made only %0d reads", i, ram_passed[i]));
       passed += ram_passed[i];
       failed += ram_failed[i];
+    end
+    for (int i = 0; i < NUM_RAMS_2P; i++) begin
+      check(ram_2p_passed[i] > 1000, $sformatf(
+            "two-port RAM %0d made only %0d reads", i, ram_2p_passed[i]));
+      passed += ram_2p_passed[i];
+      failed += ram_2p_failed[i];
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_common failed");
