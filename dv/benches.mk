@@ -10,6 +10,7 @@ $(eval $(call bench,wbb_snoop,dv/unit/miss_side/tb_wbb_snoop.f,tb_wbb_snoop,dv/u
 $(eval $(call bench,color_mon,dv/unit/miss_side/tb_color_mon.f,tb_color_mon,dv/unit/miss_side/tb_color_mon.list,tsp_color_mon))
 $(eval $(call bench,egress,dv/unit/miss_side/tb_egress.f,tb_egress,dv/unit/miss_side/tb_egress.list,tsp_slice_egress))
 $(eval $(call bench,fault_merge,dv/unit/miss_side/tb_fault_merge.f,tb_fault_merge,dv/unit/miss_side/tb_fault_merge.list,tsp_fault_merge))
+$(eval $(call bench,hot_tracker,dv/unit/tracker/tb_hot_tracker.f,tb_hot_tracker,dv/unit/tracker/tb_hot_tracker.list,tsp_hot_tracker))
 $(eval $(call bench,io_bridge,dv/unit/io_ctrl/io_bridge.f,tb,dv/unit/default.list,tsp_io_bridge))
 $(eval $(call bench,ctrl,dv/unit/io_ctrl/ctrl.f,tb,dv/unit/default.list,tsp_ctrl))
 $(eval $(call bench,mem_master,dv/unit/top_units/tb_mem_master.f,tb_mem_master,dv/unit/default.list,tsp_mem_master))

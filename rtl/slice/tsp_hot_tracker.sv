@@ -40,4 +40,258 @@ module tsp_hot_tracker
     output logic          [APB_DATA_W-1:0] rd_data_o
 );
 
+  localparam tsp_trk_count_t COUNT_MAX = '1;
+  localparam int unsigned ODD_W = $clog2(NUM_CORES + 1);
+
+  typedef logic [NUM_ENTRIES-1:0] entry_vec_t;
+
+  // ==========================================================================
+  // Input register
+  // ==========================================================================
+
+  logic         upd_valid_q;
+  tsp_page_t    upd_page_q;
+  tsp_core_id_t upd_core_q;
+  logic         snapshot_q;
+  logic         free_valid_q;
+  tsp_page_t    free_page_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_valid_q  <= 1'b0;
+      upd_page_q   <= '0;
+      upd_core_q   <= '0;
+      snapshot_q   <= 1'b0;
+      free_valid_q <= 1'b0;
+      free_page_q  <= '0;
+    end else begin
+      upd_valid_q  <= upd_valid_i;
+      upd_page_q   <= upd_page_i;
+      upd_core_q   <= upd_core_i;
+      snapshot_q   <= snapshot_i;
+      free_valid_q <= free_valid_i;
+      free_page_q  <= free_page_i;
+    end
+  end
+
+  // ==========================================================================
+  // Entries
+  // ==========================================================================
+
+  // A free entry holds total 0 and every valid entry at least 1, so the
+  // victim is the least total, lowest index first, with no separate search
+  // for a free entry.
+  entry_vec_t                        valid_q;
+  tsp_page_t       [NUM_ENTRIES-1:0] page_q;
+  tsp_trk_counts_t [NUM_ENTRIES-1:0] counts_q;
+  tsp_trk_total_t  [NUM_ENTRIES-1:0] total_q;
+  entry_vec_t                        hit_vec;
+  entry_vec_t                        victim;
+  entry_vec_t                        target;
+  logic                              hit;
+  logic                              free_new;
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_match
+    assign hit_vec[i] = valid_q[i] && (page_q[i] == upd_page_q);
+  end
+
+  assign hit      = |hit_vec;
+  assign target   = upd_valid_q ? (hit ? hit_vec : victim) : '0;
+  assign free_new = free_valid_q && upd_valid_q && !hit && (free_page_q == upd_page_q);
+
+  // The totals are compared pairwise in parallel so that the victim is ready
+  // early in the cycle that uses it.
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      victim[i] = 1'b1;
+      for (int unsigned j = 0; j < NUM_ENTRIES; j++) begin
+        if (j < i) begin
+          victim[i] = victim[i] && (total_q[i] < total_q[j]);
+        end else if (j > i) begin
+          victim[i] = victim[i] && (total_q[i] <= total_q[j]);
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_entry
+    tsp_trk_count_t              core_count;
+    logic                        bump;
+    logic                        replace;
+    logic                        freed;
+    tsp_trk_counts_t             counts_inc;
+    tsp_trk_counts_t             counts_half;
+    logic            [ODD_W-1:0] odd_count;
+    tsp_trk_total_t              total_half;
+    logic                        keep_half;
+
+    assign core_count = counts_q[i][upd_core_q];
+    assign replace = target[i] && !hit;
+    assign bump = target[i] && (replace || (core_count != COUNT_MAX));
+    assign freed      = free_valid_q && (replace ? free_new :
+                                         (valid_q[i] && (page_q[i] == free_page_q)));
+
+    // counts after this cycle's increment
+    always_comb begin
+      counts_inc = replace ? '0 : counts_q[i];
+      if (target[i]) begin
+        counts_inc[upd_core_q] = replace ? tsp_trk_count_t'(1) :
+            ((core_count != COUNT_MAX) ? core_count + 1'b1 : core_count);
+      end
+    end
+
+    // The halved total is (total - odd counts) / 2 of the counts before the
+    // increment, plus one when the increment makes an odd count even.
+    always_comb begin
+      odd_count = '0;
+      for (int unsigned k = 0; k < NUM_CORES; k++) begin
+        odd_count = odd_count + ODD_W'(counts_q[i][k][0]);
+        counts_half[k] = counts_inc[k] >> 1;
+      end
+    end
+
+    assign total_half = replace ? '0 :
+        tsp_trk_total_t'((total_q[i] - TRK_TOTAL_W'(odd_count)) >> 1) +
+        tsp_trk_total_t'(bump && core_count[0]);
+    assign keep_half = replace ? 1'b0 :
+        ((total_q[i] != TRK_TOTAL_W'(odd_count)) || (bump && core_count[0]));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[i]  <= 1'b0;
+        page_q[i]   <= '0;
+        counts_q[i] <= '0;
+        total_q[i]  <= '0;
+      end else begin
+        if (replace) begin
+          page_q[i] <= upd_page_q;
+        end
+        if (freed) begin
+          valid_q[i]  <= 1'b0;
+          counts_q[i] <= '0;
+          total_q[i]  <= '0;
+        end else if (snapshot_q) begin
+          valid_q[i]  <= (valid_q[i] || replace) && keep_half;
+          counts_q[i] <= counts_half;
+          total_q[i]  <= total_half;
+        end else begin
+          valid_q[i]  <= valid_q[i] || replace;
+          counts_q[i] <= counts_inc;
+          total_q[i]  <= replace ? tsp_trk_total_t'(1) : total_q[i] + TRK_TOTAL_W'(bump);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Advisor lookup
+  // ==========================================================================
+
+  logic            lookup_valid_q;
+  tsp_page_t       lookup_page_q;
+  entry_vec_t      lookup_vec;
+  tsp_trk_counts_t lookup_counts;
+  logic            lookup_rsp_valid_q;
+  logic            lookup_found_q;
+  tsp_trk_counts_t lookup_counts_q;
+
+  always_comb begin
+    lookup_counts = '0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      lookup_vec[i] = valid_q[i] && (page_q[i] == lookup_page_q);
+      lookup_counts = lookup_counts | (lookup_vec[i] ? counts_q[i] : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q     <= 1'b0;
+      lookup_page_q      <= '0;
+      lookup_rsp_valid_q <= 1'b0;
+      lookup_found_q     <= 1'b0;
+      lookup_counts_q    <= '0;
+    end else begin
+      lookup_valid_q     <= lookup_valid_i;
+      lookup_rsp_valid_q <= lookup_valid_q;
+      if (lookup_valid_i) begin
+        lookup_page_q <= lookup_page_i;
+      end
+      if (lookup_valid_q) begin
+        lookup_found_q  <= |lookup_vec;
+        lookup_counts_q <= lookup_counts;
+      end
+    end
+  end
+
+  assign lookup_rsp_valid_o = lookup_rsp_valid_q;
+  assign lookup_found_o     = lookup_found_q;
+  assign lookup_counts_o    = lookup_counts_q;
+
+  // ==========================================================================
+  // Read window
+  // ==========================================================================
+
+  localparam int unsigned COUNT_WORD0 = 2;
+  localparam int unsigned CORES_PER_WORD = APB_DATA_W / TRK_COUNT_W;
+
+  logic [APB_DATA_W-1:0] rd_word;
+  logic [APB_DATA_W-1:0] rd_data_q;
+
+  always_comb begin
+    rd_word = '0;
+    unique case (rd_addr_i.word)
+      3'd0: rd_word = page_q[rd_addr_i.entry][APB_DATA_W-1:0];
+      3'd1: begin
+        rd_word[APB_DATA_W-1] = valid_q[rd_addr_i.entry];
+        rd_word[PAGE_NAME_W-APB_DATA_W-1:0] = page_q[rd_addr_i.entry][PAGE_NAME_W-1:APB_DATA_W];
+      end
+      3'd2, 3'd3, 3'd4, 3'd5: begin
+        rd_word = counts_q[rd_addr_i.entry][(int'(rd_addr_i.word)-COUNT_WORD0)*CORES_PER_WORD+:
+                                            CORES_PER_WORD];
+      end
+      default: rd_word = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_data_q <= '0;
+    end else if (rd_valid_i) begin
+      rd_data_q <= rd_word;
+    end
+  end
+
+  assign rd_data_o = rd_data_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  logic [ODD_W+TRK_COUNT_W-1:0] count_sum[NUM_ENTRIES];
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      count_sum[i] = '0;
+      for (int unsigned k = 0; k < NUM_CORES; k++) begin
+        count_sum[i] = count_sum[i] + (ODD_W + TRK_COUNT_W)'(counts_q[i][k]);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_check
+    `TSP_ASSERT(TotalMatchesCounts_A, TRK_TOTAL_W'(count_sum[i]) == total_q[i])
+    `TSP_ASSERT(ValidIffCounted_A, valid_q[i] == (total_q[i] != '0))
+  end
+
+  `TSP_ASSERT_ONEHOT0(OneHit_A, hit_vec)
+  `TSP_ASSERT_ONEHOT0(OneVictim_A, victim)
+  `TSP_ASSERT(VictimExists_A, |victim)
+  `TSP_ASSERT_ONEHOT0(OneLookupHit_A, lookup_vec)
+  `TSP_ASSERT_KNOWN(UpdValidKnown_A, {upd_valid_i, snapshot_i, free_valid_i, lookup_valid_i,
+                                      rd_valid_i})
+  `TSP_ASSERT(UpdKnown_A, upd_valid_i |-> !$isunknown({upd_page_i, upd_core_i}))
+  `TSP_ASSERT(FreeKnown_A, free_valid_i |-> !$isunknown(free_page_i))
+  `TSP_ASSERT(LookupKnown_A, lookup_valid_i |-> !$isunknown(lookup_page_i))
+  `TSP_ASSERT(RdAddrKnown_A, rd_valid_i |-> !$isunknown(rd_addr_i))
+
 endmodule
