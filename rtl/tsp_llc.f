@@ -9,6 +9,7 @@ rtl/top/tsp_io_burst_q.sv
 rtl/top/tsp_io_rd_path.sv
 rtl/top/tsp_io_wr_path.sv
 rtl/top/tsp_io_bridge.sv
+rtl/top/tsp_advisor.sv
 rtl/top/tsp_cmd_queue.sv
 rtl/top/tsp_fault_log.sv
 rtl/top/tsp_ctrl_regs.sv

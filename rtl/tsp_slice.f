@@ -1,5 +1,6 @@
 -f rtl/tsp_common.f
 rtl/pkg/tsp_slice_pkg.sv
+rtl/pkg/tsp_adv_pkg.sv
 rtl/slice/tsp_tag_array.sv
 rtl/slice/tsp_data_array.sv
 rtl/slice/tsp_rrip.sv
@@ -12,6 +13,7 @@ rtl/slice/tsp_replay_q.sv
 rtl/slice/tsp_wbb.sv
 rtl/slice/tsp_snoop_eng.sv
 rtl/slice/tsp_slice_egress.sv
+rtl/slice/tsp_hot_tracker.sv
 rtl/slice/tsp_color_mon.sv
 rtl/slice/tsp_fault_merge.sv
 rtl/slice/tsp_slice.sv
