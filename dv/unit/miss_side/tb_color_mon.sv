@@ -6,6 +6,7 @@ module tb_color_mon;
 
   import tsp_pkg::*;
   import tsp_slice_pkg::*;
+  import tsp_adv_pkg::*;
 
   localparam int unsigned NUM_ROUNDS = 40;
   localparam int unsigned SMALL_EPOCH_W = 4;
@@ -134,6 +135,8 @@ module tb_color_mon;
   tsp_mon_addr_t        rd_addr;
   logic          [31:0] rd_data;
   logic          [31:0] rd_data_small;
+  tsp_slice_usage_t     snap_usage;
+  tsp_slice_usage_t     snap_usage_small;
 
   tsp_color_mon u_mon (
       .clk_i            (clk),
@@ -146,7 +149,8 @@ module tb_color_mon;
       .snapshot_i       (snapshot),
       .rd_valid_i       (rd_valid),
       .rd_addr_i        (rd_addr),
-      .rd_data_o        (rd_data)
+      .rd_data_o        (rd_data),
+      .snap_usage_o     (snap_usage)
   );
 
   tsp_color_mon #(
@@ -163,7 +167,8 @@ module tb_color_mon;
       .snapshot_i       (snapshot),
       .rd_valid_i       (rd_valid),
       .rd_addr_i        (rd_addr),
-      .rd_data_o        (rd_data_small)
+      .rd_data_o        (rd_data_small),
+      .snap_usage_o     (snap_usage_small)
   );
 
   // The small monitor sees no evictions, because its saturated levels would
@@ -250,6 +255,15 @@ module tb_color_mon;
     epoch_set_last = '0;
     repeat (3) @(posedge clk);
     #1;
+    for (int c = 0; c < COLORS_PER_SLICE; c++) begin
+      longint unsigned usage_limit;
+      usage_limit = (longint'(1) << USAGE_W) - 1;
+      check(64'(snap_usage[c]) == ((model.snap_usage[c] > usage_limit) ? usage_limit :
+                                   model.snap_usage[c]), $sformatf(
+            "%s snapshot usage output %0d: got %0d", label, c, snap_usage[c]));
+      check(64'(snap_usage_small[c]) == model_small.snap_usage[c], $sformatf(
+            "%s small snapshot usage output %0d: got %0d", label, c, snap_usage_small[c]));
+    end
     for (int kind = 0; kind < 6; kind++) begin
       for (int snap = 0; snap < 2; snap++) begin
         for (int index = 0; index < 16; index++) begin
@@ -382,6 +396,16 @@ module tb_color_mon;
     check(model_small.occ_color[3] == (1 << SMALL_OCC_W) - 1, "model: small occupancy saturated");
     cycle_step(1'b1, e, 1'b1, '0, 1'b0);
     read_all("saturated snapshot");
+
+    // the advisor's usage saturates at 16 bits while the counter goes on
+    e = '0;
+    e.color = 4'd11;
+    e.hit = 1'b1;
+    e.first_touch = 1'b1;
+    repeat (70000) cycle_step(1'b1, e, 1'b0, '0, 1'b0);
+    cycle_step(1'b0, e, 1'b1, '0, 1'b0);
+    read_all("usage above 16 bits");
+    check(model.snap_usage[11] > 65535, "model: snapshot usage above 16 bits");
 
     // reset in the middle of traffic, then an event in the first cycle after it
     for (int i = 0; i < 50; i++) begin
