@@ -1,5 +1,5 @@
 // ============================================================================
-// tsp_adv_pkg.sv : hot-page tracker and placement advisor types
+// tsp_adv_pkg.sv : control types shared with the slices
 // ============================================================================
 
 package tsp_adv_pkg;
@@ -22,11 +22,21 @@ package tsp_adv_pkg;
   typedef logic [TRK_TOTAL_W-1:0] tsp_trk_total_t;
   typedef tsp_trk_count_t [NUM_CORES-1:0] tsp_trk_counts_t;
 
+  typedef logic [APB_DATA_W-1:0] tsp_trk_word_t;
+
   // TRK_SEL word select within one slice
   typedef struct packed {
     tsp_trk_entry_id_t         entry;
     logic [TRK_WORD_SEL_W-1:0] word;
   } tsp_trk_addr_t;
+
+  // ==========================================================================
+  // Fault records dropped in a slice per cycle
+  // ==========================================================================
+
+  localparam int unsigned FAULT_LOST_W = $clog2(tsp_slice_pkg::NUM_FAULT_SRCS + 1);
+
+  typedef logic [FAULT_LOST_W-1:0] tsp_fault_lost_t;
 
   // ==========================================================================
   // Placement advisor
@@ -39,7 +49,7 @@ package tsp_adv_pkg;
   localparam int unsigned ADV_COST_W = 33;
 
   typedef logic [USAGE_W-1:0] tsp_usage_t;
-  typedef tsp_usage_t [COLORS_PER_SLICE-1:0] tsp_slice_usage_t;
+  typedef tsp_usage_t [COLORS_PER_SLICE-1:0] tsp_usage_row_t;
   typedef logic [ADV_WEIGHT_W-1:0] tsp_adv_weight_t;
   typedef logic [ADV_DIST_W-1:0] tsp_adv_dist_t;
   typedef logic [ADV_COST_W-1:0] tsp_adv_cost_t;

@@ -12,25 +12,25 @@ module tsp_color_mon
     parameter int unsigned EPOCH_W = EPOCH_CNT_W,
     parameter int unsigned OCC_W   = OCC_CNT_W
 ) (
-    input  logic                              clk_i,
+    input  logic                            clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
-    input  logic                              rst_ni,
+    input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // T3 event of a request-class or completion op
-    input  logic                              evt_valid_i,
-    input  tsp_mon_evt_t                      evt_i,
+    input  logic                            evt_valid_i,
+    input  tsp_mon_evt_t                    evt_i,
     // epoch-valid flops: read in T2, set in T3 for the set read one cycle earlier
-    input  tsp_set_t                          epoch_set_i,
-    output logic                              epoch_valid_o,
-    input  logic                              epoch_set_valid_i,
+    input  tsp_set_t                        epoch_set_i,
+    output logic                            epoch_valid_o,
+    input  logic                            epoch_set_valid_i,
     // epoch end, same cycle in every slice
-    input  logic                              snapshot_i,
+    input  logic                            snapshot_i,
     // read port
-    input  logic                              rd_valid_i,
-    input  tsp_mon_addr_t                     rd_addr_i,
-    output logic             [APB_DATA_W-1:0] rd_data_o,
+    input  logic                            rd_valid_i,
+    input  tsp_mon_addr_t                   rd_addr_i,
+    output logic           [APB_DATA_W-1:0] rd_data_o,
     // snapshot usage for the placement advisor
-    output tsp_slice_usage_t                  snap_usage_o
+    output tsp_usage_row_t                  snap_usage_o
 );
 
   typedef logic [EPOCH_W-1:0] epoch_cnt_t;

@@ -35,9 +35,9 @@ module tsp_hot_tracker
     output tsp_trk_counts_t lookup_counts_o,
 
     // TRK_SEL / TRK_DATA window
-    input  logic                           rd_valid_i,
-    input  tsp_trk_addr_t                  rd_addr_i,
-    output logic          [APB_DATA_W-1:0] rd_data_o
+    input  logic          rd_valid_i,
+    input  tsp_trk_addr_t rd_addr_i,
+    output tsp_trk_word_t rd_data_o
 );
 
   localparam tsp_trk_count_t COUNT_MAX = '1;

@@ -35,7 +35,7 @@ module tsp_advisor
     input  tsp_trk_counts_t trk_rsp_counts_i,
 
     // snapshot usage, [s][i] is color 16s+i, saturated
-    input tsp_slice_usage_t [NUM_SLICES-1:0] usage_i,
+    input tsp_usage_row_t [NUM_SLICES-1:0] usage_i,
 
     // result, held until taken; cost is the full S(c), 0 unless OK
     output logic            res_valid_o,
@@ -231,27 +231,27 @@ module tsp_advisor
   // One slice enters per cycle: select, multiply, add, least of the slice's
   // 16 colors, then the running best. Slices enter in ascending order, so a
   // later slice replaces the best only with a strictly smaller cost.
-  logic                                                  sel_valid_q;
-  tsp_slice_id_t                                         sel_slice_q;
-  slice_mask_t                                           sel_mask_q;
-  tsp_adv_dist_t                                         sel_dist_q;
-  tsp_slice_usage_t                                      sel_usage_q;
-  logic                                                  mul_valid_q;
-  tsp_slice_id_t                                         mul_slice_q;
-  slice_mask_t                                           mul_mask_q;
-  logic             [        PROD_A_W-1:0]               prod_a_q;
-  logic             [COLORS_PER_SLICE-1:0][PROD_B_W-1:0] prod_b_q;
-  logic                                                  sum_valid_q;
-  tsp_slice_id_t                                         sum_slice_q;
-  slice_mask_t                                           sum_mask_q;
-  tsp_adv_cost_t    [COLORS_PER_SLICE-1:0]               cost_q;
-  logic                                                  min_valid_q;
-  logic                                                  min_any_q;
-  tsp_color_t                                            min_color_q;
-  tsp_adv_cost_t                                         min_cost_q;
-  slice_mask_t                                           win;
-  local_color_t                                          win_color;
-  tsp_adv_cost_t                                         win_cost;
+  logic                                                sel_valid_q;
+  tsp_slice_id_t                                       sel_slice_q;
+  slice_mask_t                                         sel_mask_q;
+  tsp_adv_dist_t                                       sel_dist_q;
+  tsp_usage_row_t                                      sel_usage_q;
+  logic                                                mul_valid_q;
+  tsp_slice_id_t                                       mul_slice_q;
+  slice_mask_t                                         mul_mask_q;
+  logic           [        PROD_A_W-1:0]               prod_a_q;
+  logic           [COLORS_PER_SLICE-1:0][PROD_B_W-1:0] prod_b_q;
+  logic                                                sum_valid_q;
+  tsp_slice_id_t                                       sum_slice_q;
+  slice_mask_t                                         sum_mask_q;
+  tsp_adv_cost_t  [COLORS_PER_SLICE-1:0]               cost_q;
+  logic                                                min_valid_q;
+  logic                                                min_any_q;
+  tsp_color_t                                          min_color_q;
+  tsp_adv_cost_t                                       min_cost_q;
+  slice_mask_t                                         win;
+  local_color_t                                        win_color;
+  tsp_adv_cost_t                                       win_cost;
 
   always_comb begin
     for (int unsigned i = 0; i < COLORS_PER_SLICE; i++) begin

@@ -123,20 +123,20 @@ module tb_color_mon;
   // Devices: full size, and small counters that reach saturation
   // ==========================================================================
 
-  logic                 evt_valid;
-  tsp_mon_evt_t         evt;
-  tsp_mon_evt_t         evt_small;
-  tsp_set_t             epoch_set;
-  logic                 epoch_valid;
-  logic                 epoch_valid_small;
-  logic                 epoch_set_valid;
-  logic                 snapshot;
-  logic                 rd_valid;
-  tsp_mon_addr_t        rd_addr;
-  logic          [31:0] rd_data;
-  logic          [31:0] rd_data_small;
-  tsp_slice_usage_t     snap_usage;
-  tsp_slice_usage_t     snap_usage_small;
+  logic                  evt_valid;
+  tsp_mon_evt_t          evt;
+  tsp_mon_evt_t          evt_small;
+  tsp_set_t              epoch_set;
+  logic                  epoch_valid;
+  logic                  epoch_valid_small;
+  logic                  epoch_set_valid;
+  logic                  snapshot;
+  logic                  rd_valid;
+  tsp_mon_addr_t         rd_addr;
+  logic           [31:0] rd_data;
+  logic           [31:0] rd_data_small;
+  tsp_usage_row_t        snap_usage;
+  tsp_usage_row_t        snap_usage_small;
 
   tsp_color_mon u_mon (
       .clk_i            (clk),
@@ -258,9 +258,10 @@ module tb_color_mon;
     for (int c = 0; c < COLORS_PER_SLICE; c++) begin
       longint unsigned usage_limit;
       usage_limit = (longint'(1) << USAGE_W) - 1;
-      check(64'(snap_usage[c]) == ((model.snap_usage[c] > usage_limit) ? usage_limit :
-                                   model.snap_usage[c]), $sformatf(
-            "%s snapshot usage output %0d: got %0d", label, c, snap_usage[c]));
+      check(
+          64'(snap_usage[c]) == ((model.snap_usage[c] > usage_limit) ? usage_limit :
+                                   model.snap_usage[c]),
+          $sformatf("%s snapshot usage output %0d: got %0d", label, c, snap_usage[c]));
       check(64'(snap_usage_small[c]) == model_small.snap_usage[c], $sformatf(
             "%s small snapshot usage output %0d: got %0d", label, c, snap_usage_small[c]));
     end
