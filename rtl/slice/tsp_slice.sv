@@ -7,6 +7,7 @@
 module tsp_slice
   import tsp_pkg::*;
   import tsp_slice_pkg::*;
+  import tsp_adv_pkg::*;
 (
     input  logic                                            clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
@@ -70,7 +71,18 @@ module tsp_slice
     output logic                                            fault_valid_o,
     input  logic                                            fault_ready_i,
     output tsp_fault_t                                      fault_o,
-    output logic                                            fault_lost_o
+    output logic                                            fault_lost_o,
+    output tsp_fault_lost_t                                 fault_lost_count_o,
+    // hot-page tracker and snapshot usage
+    input  logic                                            trk_lookup_valid_i,
+    input  tsp_page_t                                       trk_lookup_page_i,
+    output logic                                            trk_lookup_rsp_valid_o,
+    output logic                                            trk_lookup_found_o,
+    output tsp_trk_counts_t                                 trk_lookup_counts_o,
+    input  logic                                            trk_rd_valid_i,
+    input  tsp_trk_addr_t                                   trk_rd_addr_i,
+    output tsp_trk_word_t                                   trk_rd_data_o,
+    output tsp_usage_row_t                                  snap_usage_o
 );
 
   localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
@@ -601,7 +613,45 @@ module tsp_slice
       .snapshot_i       (snapshot_i),
       .rd_valid_i       (mon_rd_valid_i),
       .rd_addr_i        (mon_rd_addr_i),
-      .rd_data_o        (mon_rd_data_o)
+      .rd_data_o        (mon_rd_data_o),
+      .snap_usage_o     (snap_usage_o)
+  );
+
+  // tracker taps
+  logic          first_lookup_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the tracker needs only the line and the requester
+  tsp_slice_op_t first_lookup_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          filter_set_s_valid;
+  tsp_page_t     filter_set_s_page;
+
+  assign first_lookup_valid = issue_valid && (issue_op.kind == OPK_CORE) && !issue_op.replay &&
+      req_is_checked(
+      issue_op.req_op
+  );
+  assign first_lookup_op = issue_op;
+
+  // No move sets a filter entry until the migration class is built.
+  assign filter_set_s_valid = 1'b0;
+  assign filter_set_s_page = '0;
+
+  tsp_hot_tracker u_hot_tracker (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .upd_valid_i       (first_lookup_valid),
+      .upd_page_i        (line_page(first_lookup_op.line)),
+      .upd_core_i        (first_lookup_op.src),
+      .snapshot_i        (snapshot_i),
+      .free_valid_i      (filter_set_s_valid),
+      .free_page_i       (filter_set_s_page),
+      .lookup_valid_i    (trk_lookup_valid_i),
+      .lookup_page_i     (trk_lookup_page_i),
+      .lookup_rsp_valid_o(trk_lookup_rsp_valid_o),
+      .lookup_found_o    (trk_lookup_found_o),
+      .lookup_counts_o   (trk_lookup_counts_o),
+      .rd_valid_i        (trk_rd_valid_i),
+      .rd_addr_i         (trk_rd_addr_i),
+      .rd_data_o         (trk_rd_data_o)
   );
 
   // Fault records are registered on their way to the merge, which keeps the
@@ -631,9 +681,7 @@ module tsp_slice
       .fault_ready_i     (fault_ready_i),
       .fault_o           (fault_o),
       .fault_lost_o      (fault_lost_o),
-      /* verilator lint_off PINCONNECTEMPTY */  // the slice reports losses as pulses
-      .fault_lost_count_o()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .fault_lost_count_o(fault_lost_count_o)
   );
 
   // ==========================================================================
