@@ -35,6 +35,7 @@ module tsp_tt
     input  logic                                cmd_permitted_i,
     output logic                                cmd_rsp_valid_o,
     output logic                                cmd_rsp_present_o,
+    output logic                                cmd_rsp_moving_o,
     output tsp_color_t                          cmd_rsp_color_o,
     // migration engine updates, answered in order and always accepted
     input  logic                                upd_valid_i,
@@ -317,6 +318,7 @@ module tsp_tt
   tsp_color_t io_rsp_color_q;
   logic       cmd_rsp_valid_q;
   logic       cmd_rsp_present_q;
+  logic       cmd_rsp_moving_q;
   tsp_color_t cmd_rsp_color_q;
   logic       upd_rsp_valid_q;
 
@@ -341,6 +343,7 @@ module tsp_tt
       io_rsp_moving_q   <= c_moving;
       io_rsp_color_q    <= c_color;
       cmd_rsp_present_q <= cmd_present;
+      cmd_rsp_moving_q  <= c_moving;
       cmd_rsp_color_q   <= c_color;
       upd_rsp_o         <= upd_rsp;
     end
@@ -350,6 +353,7 @@ module tsp_tt
   assign io_rsp_moving_o   = io_rsp_moving_q;
   assign io_rsp_color_o    = io_rsp_color_q;
   assign cmd_rsp_valid_o   = cmd_rsp_valid_q;
+  assign cmd_rsp_moving_o  = cmd_rsp_moving_q;
   assign cmd_rsp_present_o = cmd_rsp_present_q;
   assign cmd_rsp_color_o   = cmd_rsp_color_q;
   assign upd_rsp_valid_o   = upd_rsp_valid_q;
