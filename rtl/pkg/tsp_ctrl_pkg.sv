@@ -40,14 +40,19 @@ package tsp_ctrl_pkg;
   localparam tsp_reg_addr_t REG_CPL2 = 16'h007C;
   localparam tsp_reg_addr_t REG_MON_SEL = 16'h0080;
   localparam tsp_reg_addr_t REG_MON_DATA = 16'h0084;
+  localparam tsp_reg_addr_t REG_TRK_SEL = 16'h0088;
+  localparam tsp_reg_addr_t REG_TRK_DATA = 16'h008C;
+  localparam tsp_reg_addr_t REG_ADV_MASK = 16'h0100;
+  localparam tsp_reg_addr_t REG_ADV_MASK_END = 16'h011C;
   localparam tsp_reg_addr_t REG_PART_MASK = 16'h0200;
   localparam tsp_reg_addr_t REG_PART_MASK_END = 16'h03FC;
 
   localparam tsp_reg_data_t ID_VALUE = 32'h5453_5001;
   localparam tsp_reg_data_t TOKEN_RATE_RESET = 32'h0000_0010;
   localparam tsp_reg_data_t TOKEN_DEPTH_RESET = 32'h0000_0010;
-  localparam tsp_reg_data_t ADV_WEIGHTS_RESET = 32'h0001_0001;
+  localparam tsp_reg_data_t ADV_WEIGHTS_RESET = 32'h1000_1000;
   localparam tsp_reg_data_t MON_SEL_MASK = 32'h000F_017F;
+  localparam tsp_reg_data_t TRK_SEL_MASK = 32'h000F_1F07;
 
   // ==========================================================================
   // Interrupt causes
@@ -83,12 +88,12 @@ package tsp_ctrl_pkg;
   } tsp_cmd_op_e;
 
   typedef enum logic [3:0] {
-    CPL_OK          = 4'd0,
-    CPL_NO_ENTRY    = 4'd1,
-    CPL_BUSY_PAGE   = 4'd2,
-    CPL_BAD_CMD     = 4'd3,
-    CPL_NO_VICTIM   = 4'd4,
-    CPL_UNSUPPORTED = 4'd5,
+    CPL_OK           = 4'd0,
+    CPL_NO_ENTRY     = 4'd1,
+    CPL_BUSY_PAGE    = 4'd2,
+    CPL_BAD_CMD      = 4'd3,
+    CPL_NO_VICTIM    = 4'd4,
+    CPL_UNSUPPORTED  = 4'd5,
     CPL_VICTIM_MOVED = 4'd6,
     CPL_NO_CANDIDATE = 4'd7,
     CPL_BAD_ARG      = 4'd8,

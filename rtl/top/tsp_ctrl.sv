@@ -6,6 +6,7 @@
 
 module tsp_ctrl
   import tsp_pkg::*;
+  import tsp_adv_pkg::*;
   import tsp_ctrl_pkg::*;
 (
     input logic clk_i,
@@ -30,16 +31,16 @@ module tsp_ctrl
     output logic                  irq_o,
 
     // fault records
-    input  logic       [NUM_SLICES-1:0] slice_fault_valid_i,
-    output logic       [NUM_SLICES-1:0] slice_fault_ready_o,
-    input  tsp_fault_t [NUM_SLICES-1:0] slice_fault_i,
-    input  logic       [NUM_SLICES-1:0] slice_fault_lost_i,
-    input  logic                        tt_fault_valid_i,
-    output logic                        tt_fault_ready_o,
-    input  tsp_fault_t                  tt_fault_i,
-    input  logic                        io_fault_valid_i,
-    output logic                        io_fault_ready_o,
-    input  tsp_fault_t                  io_fault_i,
+    input  logic            [NUM_SLICES-1:0] slice_fault_valid_i,
+    output logic            [NUM_SLICES-1:0] slice_fault_ready_o,
+    input  tsp_fault_t      [NUM_SLICES-1:0] slice_fault_i,
+    input  tsp_fault_lost_t [NUM_SLICES-1:0] slice_fault_lost_i,
+    input  logic                             tt_fault_valid_i,
+    output logic                             tt_fault_ready_o,
+    input  tsp_fault_t                       tt_fault_i,
+    input  logic                             io_fault_valid_i,
+    output logic                             io_fault_ready_o,
+    input  tsp_fault_t                       io_fault_i,
 
     // translation table commands
     output logic         tt_cmd_valid_o,
@@ -49,7 +50,27 @@ module tsp_ctrl
     output logic         tt_cmd_permitted_o,
     input  logic         tt_cmd_rsp_valid_i,
     input  logic         tt_cmd_rsp_present_i,
+    input  logic         tt_cmd_rsp_moving_i,
     input  tsp_color_t   tt_cmd_rsp_color_i,
+
+    // migration engine
+    output logic         mig_cmd_valid_o,
+    input  logic         mig_cmd_ready_i,
+    output tsp_mig_cmd_t mig_cmd_o,
+    input  logic         mig_cpl_valid_i,
+    output logic         mig_cpl_ready_o,
+    input  tsp_cpl_t     mig_cpl_i,
+
+    // hot-page trackers and snapshot usage
+    output logic            [NUM_SLICES-1:0] trk_lookup_valid_o,
+    output tsp_page_t                        trk_lookup_page_o,
+    input  logic            [NUM_SLICES-1:0] trk_lookup_rsp_valid_i,
+    input  logic            [NUM_SLICES-1:0] trk_lookup_found_i,
+    input  tsp_trk_counts_t [NUM_SLICES-1:0] trk_lookup_counts_i,
+    output logic            [NUM_SLICES-1:0] trk_rd_valid_o,
+    output tsp_trk_addr_t                    trk_rd_addr_o,
+    input  tsp_trk_word_t   [NUM_SLICES-1:0] trk_rd_data_i,
+    input  tsp_usage_row_t  [NUM_SLICES-1:0] usage_i,
 
     // monitors
     output logic          [NUM_SLICES-1:0]       mon_rd_valid_o,
@@ -113,14 +134,28 @@ module tsp_ctrl
   // Commands
   // ==========================================================================
 
-  logic     cmd_push;
-  tsp_cmd_t cmd;
-  logic     cmd_full;
-  logic     cpl_valid;
-  tsp_cpl_t cpl;
-  logic     cpl_pop;
-  logic     cpl_event;
-  logic     cmd_snapshot;
+  logic                             cmd_push;
+  tsp_cmd_t                         cmd;
+  logic                             cmd_full;
+  logic                             cpl_valid;
+  tsp_cpl_t                         cpl;
+  logic                             cpl_pop;
+  logic                             cpl_event;
+  logic                             cmd_snapshot;
+
+  logic                             adv_valid;
+  logic                             adv_ready;
+  tsp_pa_page_t                     adv_page;
+  tsp_color_t                       adv_color;
+  logic                             adv_core_query;
+  tsp_core_id_t                     adv_core;
+  logic                             adv_res_valid;
+  logic                             adv_res_ready;
+  tsp_cpl_status_e                  adv_res_status;
+  tsp_color_t                       adv_res_color;
+  tsp_adv_cost_t                    adv_res_cost;
+  logic            [NUM_COLORS-1:0] adv_mask;
+  tsp_reg_data_t                    adv_weights;
 
   tsp_cmd_queue u_cmd_queue (
       .clk_i               (clk_i),
@@ -140,8 +175,68 @@ module tsp_ctrl
       .tt_cmd_permitted_o  (tt_cmd_permitted_o),
       .tt_cmd_rsp_valid_i  (tt_cmd_rsp_valid_i),
       .tt_cmd_rsp_present_i(tt_cmd_rsp_present_i),
-      .tt_cmd_rsp_color_i  (tt_cmd_rsp_color_i)
+      .tt_cmd_rsp_moving_i (tt_cmd_rsp_moving_i),
+      .tt_cmd_rsp_color_i  (tt_cmd_rsp_color_i),
+      .mig_cmd_valid_o     (mig_cmd_valid_o),
+      .mig_cmd_ready_i     (mig_cmd_ready_i),
+      .mig_cmd_o           (mig_cmd_o),
+      .mig_cpl_valid_i     (mig_cpl_valid_i),
+      .mig_cpl_ready_o     (mig_cpl_ready_o),
+      .mig_cpl_i           (mig_cpl_i),
+      .adv_valid_o         (adv_valid),
+      .adv_ready_i         (adv_ready),
+      .adv_page_o          (adv_page),
+      .adv_color_o         (adv_color),
+      .adv_core_query_o    (adv_core_query),
+      .adv_core_o          (adv_core),
+      .adv_res_valid_i     (adv_res_valid),
+      .adv_res_ready_o     (adv_res_ready),
+      .adv_res_status_i    (adv_res_status),
+      .adv_res_color_i     (adv_res_color),
+      .adv_res_cost_i      (adv_res_cost)
   );
+
+  // ==========================================================================
+  // Placement advisor
+  // ==========================================================================
+
+  // The lookup goes to the home slice only, which is the one that answers.
+  logic          trk_req_valid;
+  tsp_slice_id_t trk_req_slice;
+
+  tsp_advisor u_advisor (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmd_valid_i     (adv_valid),
+      .cmd_ready_o     (adv_ready),
+      .cmd_page_i      (adv_page),
+      .cmd_color_i     (adv_color),
+      .cmd_core_query_i(adv_core_query),
+      .cmd_core_i      (adv_core),
+      .cmd_mask_i      (adv_mask),
+      .cmd_alpha_a_i   (adv_weights[APB_DATA_W-1:ADV_WEIGHT_W]),
+      .cmd_alpha_b_i   (adv_weights[ADV_WEIGHT_W-1:0]),
+      .trk_req_valid_o (trk_req_valid),
+      .trk_req_ready_i (1'b1),
+      .trk_req_slice_o (trk_req_slice),
+      .trk_req_page_o  (trk_lookup_page_o),
+      .trk_rsp_valid_i (|trk_lookup_rsp_valid_i),
+      .trk_rsp_found_i (trk_lookup_found_i[trk_req_slice]),
+      .trk_rsp_counts_i(trk_lookup_counts_i[trk_req_slice]),
+      .usage_i         (usage_i),
+      .res_valid_o     (adv_res_valid),
+      .res_ready_i     (adv_res_ready),
+      .res_status_o    (adv_res_status),
+      .res_color_o     (adv_res_color),
+      .res_cost_o      (adv_res_cost)
+  );
+
+  always_comb begin
+    trk_lookup_valid_o                = '0;
+    trk_lookup_valid_o[trk_req_slice] = trk_req_valid;
+  end
+
+  assign adv_weights_o = adv_weights;
 
   // ==========================================================================
   // Registers
@@ -180,13 +275,19 @@ module tsp_ctrl
       .mon_rd_valid_o(mon_rd_valid_o),
       .mon_rd_addr_o (mon_rd_addr_o),
       .mon_rd_data_i (mon_rd_data_i),
+      .trk_rd_valid_o(trk_rd_valid_o),
+      .trk_rd_addr_o (trk_rd_addr_o),
+      .trk_rd_data_i (trk_rd_data_i),
       .part_mask_o   (part_mask_o),
       .snapshot_o    (snapshot_o),
       .token_rate_o  (token_rate_o),
       .token_depth_o (token_depth_o),
-      .adv_weights_o (adv_weights_o)
+      .adv_weights_o (adv_weights),
+      .adv_mask_o    (adv_mask)
   );
 
   `TSP_ASSERT_KNOWN(IrqKnown_A, irq_o)
+  `TSP_ASSERT_ONEHOT0(TrkLookupOneSlice_A, trk_lookup_valid_o)
+  `TSP_ASSERT_ONEHOT0(TrkAnswerOneSlice_A, trk_lookup_rsp_valid_i)
 
 endmodule

@@ -6,6 +6,7 @@
 
 module tsp_ctrl_regs
   import tsp_pkg::*;
+  import tsp_adv_pkg::*;
   import tsp_ctrl_pkg::*;
 (
     input logic clk_i,
@@ -53,12 +54,18 @@ module tsp_ctrl_regs
     output tsp_mon_addr_t                        mon_rd_addr_o,
     input  logic          [NUM_SLICES-1:0][31:0] mon_rd_data_i,
 
+    // tracker windows
+    output logic          [NUM_SLICES-1:0] trk_rd_valid_o,
+    output tsp_trk_addr_t                  trk_rd_addr_o,
+    input  tsp_trk_word_t [NUM_SLICES-1:0] trk_rd_data_i,
+
     // configuration
-    output logic          [NUM_PARTS-1:0][NUM_COLORS-1:0] part_mask_o,
-    output logic                                          snapshot_o,
-    output tsp_reg_data_t                                 token_rate_o,
-    output tsp_reg_data_t                                 token_depth_o,
-    output tsp_reg_data_t                                 adv_weights_o
+    output logic          [ NUM_PARTS-1:0][NUM_COLORS-1:0] part_mask_o,
+    output logic                                           snapshot_o,
+    output tsp_reg_data_t                                  token_rate_o,
+    output tsp_reg_data_t                                  token_depth_o,
+    output tsp_reg_data_t                                  adv_weights_o,
+    output logic          [NUM_COLORS-1:0]                 adv_mask_o
 );
 
   localparam int unsigned MASK_WORDS = NUM_COLORS / APB_DATA_W;
@@ -67,7 +74,8 @@ module tsp_ctrl_regs
   typedef enum logic [1:0] {
     STEP_START = 2'd0,
     STEP_MON   = 2'd1,
-    STEP_DONE  = 2'd2
+    STEP_TRK   = 2'd2,
+    STEP_DONE  = 2'd3
   } step_e;
 
   // ==========================================================================
@@ -78,6 +86,7 @@ module tsp_ctrl_regs
   logic                   is_write;
   logic                   is_read;
   logic                   in_part_mask;
+  logic                   in_adv_mask;
   logic                   known;
   logic                   read_only;
   logic                   write_err;
@@ -88,6 +97,8 @@ module tsp_ctrl_regs
   assign access = psel_i && penable_i;
   assign in_part_mask = (paddr_i >= REG_PART_MASK) && (paddr_i <= REG_PART_MASK_END) &&
                         (paddr_i[1:0] == 2'b00);
+  assign in_adv_mask = (paddr_i >= REG_ADV_MASK) && (paddr_i <= REG_ADV_MASK_END) &&
+                       (paddr_i[1:0] == 2'b00);
   assign mask_part = paddr_i[5+:PART_W];
   assign mask_word = paddr_i[2+:MASK_WORD_W];
 
@@ -97,13 +108,13 @@ module tsp_ctrl_regs
     unique case (paddr_i)
       REG_ID, REG_STATUS, REG_CE_COUNT, REG_UE_COUNT, REG_VIOL_COUNT, REG_FAULT_LOST,
       REG_FAULT_REC0, REG_FAULT_REC1, REG_FAULT_REC2, REG_FAULT_COUNT, REG_CPL0, REG_CPL1, REG_CPL2,
-      REG_MON_DATA:
+      REG_MON_DATA, REG_TRK_DATA:
       read_only = 1'b1;
       REG_IRQ_STATUS, REG_IRQ_MASK, REG_EPOCH_LEN, REG_TOKEN_RATE, REG_TOKEN_DEPTH,
       REG_ADV_WEIGHTS, REG_FAULT_POP, REG_CMD_ARG0, REG_CMD_ARG1, REG_CMD_ARG2, REG_CMD_PUSH,
-      REG_CPL_POP, REG_MON_SEL:
+      REG_CPL_POP, REG_MON_SEL, REG_TRK_SEL:
       read_only = 1'b0;
-      default: known = in_part_mask;
+      default: known = in_part_mask || in_adv_mask;
     endcase
   end
 
@@ -117,21 +128,23 @@ module tsp_ctrl_regs
   // Registers
   // ==========================================================================
 
-  tsp_irq_t                                                      irq_status_q;
-  tsp_irq_t                                                      irq_mask_q;
-  tsp_reg_data_t                                                 epoch_len_q;
-  tsp_reg_data_t                                                 epoch_last_q;
-  tsp_reg_data_t                                                 epoch_count_q;
-  tsp_reg_data_t                                                 token_rate_q;
-  tsp_reg_data_t                                                 token_depth_q;
-  tsp_reg_data_t                                                 adv_weights_q;
-  tsp_reg_data_t                                                 arg_q         [3];
-  tsp_reg_data_t                                                 mon_sel_q;
-  logic          [NUM_PARTS-1:0][MASK_WORDS-1:0][APB_DATA_W-1:0] part_mask_q;
-  logic                                                          epoch_tick;
-  logic                                                          snapshot_q;
-  tsp_irq_t                                                      irq_clear;
-  tsp_irq_t                                                      irq_set;
+  tsp_irq_t                                                       irq_status_q;
+  tsp_irq_t                                                       irq_mask_q;
+  tsp_reg_data_t                                                  epoch_len_q;
+  tsp_reg_data_t                                                  epoch_last_q;
+  tsp_reg_data_t                                                  epoch_count_q;
+  tsp_reg_data_t                                                  token_rate_q;
+  tsp_reg_data_t                                                  token_depth_q;
+  tsp_reg_data_t                                                  adv_weights_q;
+  tsp_reg_data_t                                                  arg_q         [3];
+  tsp_reg_data_t                                                  mon_sel_q;
+  tsp_reg_data_t                                                  trk_sel_q;
+  logic          [MASK_WORDS-1:0][APB_DATA_W-1:0]                 adv_mask_q;
+  logic          [ NUM_PARTS-1:0][MASK_WORDS-1:0][APB_DATA_W-1:0] part_mask_q;
+  logic                                                           epoch_tick;
+  logic                                                           snapshot_q;
+  tsp_irq_t                                                       irq_clear;
+  tsp_irq_t                                                       irq_set;
 
   assign irq_clear = (do_write && (paddr_i == REG_IRQ_STATUS)) ? tsp_irq_t'(pwdata_i[IRQ_W-1:0]) : '0;
 
@@ -155,6 +168,8 @@ module tsp_ctrl_regs
       adv_weights_q <= ADV_WEIGHTS_RESET;
       arg_q         <= '{default: '0};
       mon_sel_q     <= '0;
+      trk_sel_q     <= '0;
+      adv_mask_q    <= '1;
       part_mask_q   <= '1;
       snapshot_q    <= 1'b0;
     end else begin
@@ -182,9 +197,13 @@ module tsp_ctrl_regs
           REG_CMD_ARG1:    arg_q[1] <= pwdata_i;
           REG_CMD_ARG2:    arg_q[2] <= pwdata_i;
           REG_MON_SEL:     mon_sel_q <= pwdata_i & MON_SEL_MASK;
+          REG_TRK_SEL:     trk_sel_q <= pwdata_i & TRK_SEL_MASK;
           default: begin
             if (in_part_mask) begin
               part_mask_q[mask_part][mask_word] <= pwdata_i;
+            end
+            if (in_adv_mask) begin
+              adv_mask_q[mask_word] <= pwdata_i;
             end
           end
         endcase
@@ -198,6 +217,7 @@ module tsp_ctrl_regs
   assign token_rate_o  = token_rate_q;
   assign token_depth_o = token_depth_q;
   assign adv_weights_o = adv_weights_q;
+  assign adv_mask_o    = adv_mask_q;
 
   // ==========================================================================
   // Queue strobes
@@ -262,9 +282,13 @@ module tsp_ctrl_regs
       REG_CPL1: read_word = cpl_valid_i ? cpl_i.result : '0;
       REG_CPL2: read_word = cpl_valid_i ? cpl_i.result2 : '0;
       REG_MON_SEL: read_word = mon_sel_q;
+      REG_TRK_SEL: read_word = trk_sel_q;
       default: begin
         if (in_part_mask) begin
           read_word = part_mask_q[mask_part][mask_word];
+        end
+        if (in_adv_mask) begin
+          read_word = adv_mask_q[mask_word];
         end
       end
     endcase
@@ -275,15 +299,19 @@ module tsp_ctrl_regs
   // ==========================================================================
 
   // Reads take one wait state so that the read multiplexer has a whole cycle.
-  // MON_DATA takes two, for the slice's one-cycle read port.
+  // MON_DATA and TRK_DATA take two, for the slice's one-cycle read port.
   step_e         step_q;
   tsp_reg_data_t rdata_q;
   logic          rd_err_q;
   logic          mon_read;
   tsp_slice_id_t mon_slice;
+  logic          trk_read;
+  tsp_slice_id_t trk_slice;
 
   assign mon_read  = is_read && (paddr_i == REG_MON_DATA);
   assign mon_slice = mon_sel_q[16+:SLICE_W];
+  assign trk_read  = is_read && (paddr_i == REG_TRK_DATA);
+  assign trk_slice = trk_sel_q[16+:SLICE_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,7 +322,7 @@ module tsp_ctrl_regs
       unique case (step_q)
         STEP_START: begin
           if (is_read) begin
-            step_q   <= mon_read ? STEP_MON : STEP_DONE;
+            step_q   <= mon_read ? STEP_MON : (trk_read ? STEP_TRK : STEP_DONE);
             rdata_q  <= read_word;
             rd_err_q <= !known;
           end
@@ -302,6 +330,10 @@ module tsp_ctrl_regs
         STEP_MON: begin
           step_q  <= STEP_DONE;
           rdata_q <= mon_rd_data_i[mon_slice];
+        end
+        STEP_TRK: begin
+          step_q  <= STEP_DONE;
+          rdata_q <= trk_rd_data_i[trk_slice];
         end
         default: step_q <= STEP_START;
       endcase
@@ -312,6 +344,14 @@ module tsp_ctrl_regs
     mon_rd_valid_o            = '0;
     mon_rd_valid_o[mon_slice] = mon_read && (step_q == STEP_START);
   end
+
+  always_comb begin
+    trk_rd_valid_o            = '0;
+    trk_rd_valid_o[trk_slice] = trk_read && (step_q == STEP_START);
+  end
+
+  assign trk_rd_addr_o.entry = trk_sel_q[8+:TRK_ENTRY_W];
+  assign trk_rd_addr_o.word = trk_sel_q[0+:TRK_WORD_SEL_W];
 
   assign mon_rd_addr_o.kind = tsp_mon_kind_e'(mon_sel_q[6:4]);
   assign mon_rd_addr_o.snapshot = mon_sel_q[8];
@@ -333,6 +373,7 @@ module tsp_ctrl_regs
   `TSP_ASSERT(FaultPopNonEmpty_A, fault_pop_o |-> fault_valid_i)
   `TSP_ASSERT(CmdPushNotFull_A, cmd_push_o |-> !cmd_full_i)
   `TSP_ASSERT_ONEHOT0(MonOneSlice_A, mon_rd_valid_o)
+  `TSP_ASSERT_ONEHOT0(TrkOneSlice_A, trk_rd_valid_o)
   `TSP_ASSERT_KNOWN(ApbCtrlKnown_A, {psel_i, penable_i})
   `TSP_ASSERT_KNOWN(PreadyKnown_A, {pready_o, pslverr_o, irq_o})
 

@@ -6,6 +6,7 @@
 
 module tsp_fault_log
   import tsp_pkg::*;
+  import tsp_adv_pkg::*;
   import tsp_ctrl_pkg::*;
 #(
     parameter  int unsigned NUM_SOURCES = NUM_SLICES + 2,
@@ -17,10 +18,10 @@ module tsp_fault_log
     /* verilator lint_on SYNCASYNCNET */
 
     // records
-    input  logic       [NUM_SOURCES-1:0] src_valid_i,
-    output logic       [NUM_SOURCES-1:0] src_ready_o,
-    input  tsp_fault_t [NUM_SOURCES-1:0] src_i,
-    input  logic       [ NUM_SLICES-1:0] lost_i,
+    input  logic            [NUM_SOURCES-1:0] src_valid_i,
+    output logic            [NUM_SOURCES-1:0] src_ready_o,
+    input  tsp_fault_t      [NUM_SOURCES-1:0] src_i,
+    input  tsp_fault_lost_t [ NUM_SLICES-1:0] lost_i,
 
     // log head
     output logic                         head_valid_o,
@@ -36,7 +37,7 @@ module tsp_fault_log
     output tsp_irq_t      irq_set_o
 );
 
-  localparam int unsigned LOST_W = $clog2(NUM_SLICES + 2);
+  localparam int unsigned LOST_W = $clog2(NUM_SLICES * ((1 << FAULT_LOST_W) - 1) + 2);
   localparam logic [FAULT_CNT_W-1:0] FULL_COUNT = FAULT_CNT_W'(FAULT_LOG_DEPTH);
   localparam logic [FAULT_CNT_W-1:0] HALF_COUNT = FAULT_CNT_W'(FAULT_LOG_DEPTH / 2);
 
@@ -70,6 +71,15 @@ module tsp_fault_log
   `TSP_ASSERT(GrantInRange_A, |src_valid_i |-> grant_idx < SRC_W'(NUM_SOURCES))
 
   // every record is taken, logged or counted as lost
+  logic [LOST_W-1:0] lost_sum;
+
+  always_comb begin
+    lost_sum = '0;
+    for (int i = 0; i < NUM_SLICES; i++) begin
+      lost_sum = lost_sum + LOST_W'(lost_i[i]);
+    end
+  end
+
   assign src_ready_o = grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -78,7 +88,7 @@ module tsp_fault_log
       lost_pulses_q <= '0;
     end else begin
       rec_valid_q   <= |src_valid_i;
-      lost_pulses_q <= LOST_W'($countones(lost_i));
+      lost_pulses_q <= lost_sum;
     end
   end
 
@@ -138,7 +148,7 @@ module tsp_fault_log
   logic          is_mem;
 
   assign is_ce   = rec_valid_q && correctable;
-  assign is_ue   = rec_valid_q && (rec_q.kind inside {FAULT_TAG_UE, FAULT_DATA_UE});
+  assign is_ue   = rec_valid_q && (rec_q.kind inside {FAULT_TAG_UE, FAULT_DATA_UE, FAULT_TT_UE});
   assign is_viol = rec_valid_q && (rec_q.kind == FAULT_PART_VIOL);
   assign is_mem  = rec_valid_q && (rec_q.kind inside {FAULT_MEM_RD_ERR, FAULT_MEM_WR_ERR});
 

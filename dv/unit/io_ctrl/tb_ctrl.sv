@@ -7,6 +7,8 @@
 module tb;
 
   import tsp_pkg::*;
+  import tsp_adv_pkg::*;
+  import tsp_ctrl_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 100000;
 
@@ -22,83 +24,115 @@ module tb;
   // DUT
   // ==========================================================================
 
-  logic                                  psel = 0;
-  logic                                  penable = 0;
-  logic                                  pwrite = 0;
-  logic          [                 15:0] paddr = 0;
-  logic          [                 31:0] pwdata = 0;
-  logic                                  pready;
-  logic          [                 31:0] prdata;
-  logic                                  pslverr;
-  logic                                  irq;
-  logic          [       NUM_SLICES-1:0] sf_valid = '0;
-  logic          [       NUM_SLICES-1:0] sf_ready;
-  tsp_fault_t    [       NUM_SLICES-1:0] sf = '0;
-  logic          [       NUM_SLICES-1:0] sf_lost = '0;
-  logic                                  ttf_valid = 0;
-  logic                                  ttf_ready;
-  tsp_fault_t                            ttf = '0;
-  logic                                  iof_valid = 0;
-  logic                                  iof_ready;
-  tsp_fault_t                            iof = '0;
-  logic                                  tt_valid;
-  logic                                  tt_ready = 0;
-  logic                                  tt_permit;
-  tsp_pa_page_t                          tt_page;
-  logic                                  tt_permitted;
-  logic                                  tt_rsp_valid = 0;
-  logic                                  tt_rsp_present = 0;
-  tsp_color_t                            tt_rsp_color = 0;
-  logic          [       NUM_SLICES-1:0] mon_valid;
-  tsp_mon_addr_t                         mon_addr;
-  logic          [NUM_SLICES-1:0][31:0]  mon_data = '0;
-  logic          [NUM_PARTS-1:0][NUM_COLORS-1:0] part_mask;
-  logic                                  snapshot;
-  logic          [                 31:0] token_rate;
-  logic          [                 31:0] token_depth;
-  logic          [                 31:0] adv_weights;
+  logic                                             psel = 0;
+  logic                                             penable = 0;
+  logic                                             pwrite = 0;
+  logic            [          15:0]                 paddr = 0;
+  logic            [          31:0]                 pwdata = 0;
+  logic                                             pready;
+  logic            [          31:0]                 prdata;
+  logic                                             pslverr;
+  logic                                             irq;
+  logic            [NUM_SLICES-1:0]                 sf_valid = '0;
+  logic            [NUM_SLICES-1:0]                 sf_ready;
+  tsp_fault_t      [NUM_SLICES-1:0]                 sf = '0;
+  tsp_fault_lost_t [NUM_SLICES-1:0]                 sf_lost = '0;
+  logic                                             ttf_valid = 0;
+  logic                                             ttf_ready;
+  tsp_fault_t                                       ttf = '0;
+  logic                                             iof_valid = 0;
+  logic                                             iof_ready;
+  tsp_fault_t                                       iof = '0;
+  logic                                             tt_valid;
+  logic                                             tt_ready = 0;
+  logic                                             tt_permit;
+  tsp_pa_page_t                                     tt_page;
+  logic                                             tt_permitted;
+  logic                                             tt_rsp_valid = 0;
+  logic                                             tt_rsp_present = 0;
+  logic                                             tt_rsp_moving = 0;
+  tsp_color_t                                       tt_rsp_color = 0;
+  logic            [NUM_SLICES-1:0]                 mon_valid;
+  tsp_mon_addr_t                                    mon_addr;
+  logic            [NUM_SLICES-1:0][          31:0] mon_data = '0;
+  logic            [ NUM_PARTS-1:0][NUM_COLORS-1:0] part_mask;
+  logic                                             snapshot;
+  logic            [          31:0]                 token_rate;
+  logic            [          31:0]                 token_depth;
+  logic            [          31:0]                 adv_weights;
+  logic                                             mig_cmd_valid;
+  logic                                             mig_cmd_ready = 0;
+  tsp_mig_cmd_t                                     mig_cmd;
+  logic                                             mig_cpl_valid = 0;
+  logic                                             mig_cpl_ready;
+  tsp_cpl_t                                         mig_cpl = '0;
+  logic            [NUM_SLICES-1:0]                 trk_lookup_valid;
+  tsp_page_t                                        trk_lookup_page;
+  logic            [NUM_SLICES-1:0]                 trk_lookup_rsp_valid = '0;
+  logic            [NUM_SLICES-1:0]                 trk_lookup_found = '0;
+  tsp_trk_counts_t [NUM_SLICES-1:0]                 trk_lookup_counts = '0;
+  logic            [NUM_SLICES-1:0]                 trk_rd_valid;
+  tsp_trk_addr_t                                    trk_rd_addr;
+  tsp_trk_word_t   [NUM_SLICES-1:0]                 trk_rd_data = '0;
+  tsp_usage_row_t  [NUM_SLICES-1:0]                 usage = '0;
 
   tsp_ctrl u_dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .init_done_i         (init_done),
-      .psel_i              (psel),
-      .penable_i           (penable),
-      .pwrite_i            (pwrite),
-      .paddr_i             (paddr),
-      .pwdata_i            (pwdata),
-      .pstrb_i             (4'hf),
-      .pprot_i             (3'd0),
-      .pready_o            (pready),
-      .prdata_o            (prdata),
-      .pslverr_o           (pslverr),
-      .irq_o               (irq),
-      .slice_fault_valid_i (sf_valid),
-      .slice_fault_ready_o (sf_ready),
-      .slice_fault_i       (sf),
-      .slice_fault_lost_i  (sf_lost),
-      .tt_fault_valid_i    (ttf_valid),
-      .tt_fault_ready_o    (ttf_ready),
-      .tt_fault_i          (ttf),
-      .io_fault_valid_i    (iof_valid),
-      .io_fault_ready_o    (iof_ready),
-      .io_fault_i          (iof),
-      .tt_cmd_valid_o      (tt_valid),
-      .tt_cmd_ready_i      (tt_ready),
-      .tt_cmd_permit_o     (tt_permit),
-      .tt_cmd_page_o       (tt_page),
-      .tt_cmd_permitted_o  (tt_permitted),
-      .tt_cmd_rsp_valid_i  (tt_rsp_valid),
-      .tt_cmd_rsp_present_i(tt_rsp_present),
-      .tt_cmd_rsp_color_i  (tt_rsp_color),
-      .mon_rd_valid_o      (mon_valid),
-      .mon_rd_addr_o       (mon_addr),
-      .mon_rd_data_i       (mon_data),
-      .part_mask_o         (part_mask),
-      .snapshot_o          (snapshot),
-      .token_rate_o        (token_rate),
-      .token_depth_o       (token_depth),
-      .adv_weights_o       (adv_weights)
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .init_done_i           (init_done),
+      .psel_i                (psel),
+      .penable_i             (penable),
+      .pwrite_i              (pwrite),
+      .paddr_i               (paddr),
+      .pwdata_i              (pwdata),
+      .pstrb_i               (4'hf),
+      .pprot_i               (3'd0),
+      .pready_o              (pready),
+      .prdata_o              (prdata),
+      .pslverr_o             (pslverr),
+      .irq_o                 (irq),
+      .slice_fault_valid_i   (sf_valid),
+      .slice_fault_ready_o   (sf_ready),
+      .slice_fault_i         (sf),
+      .slice_fault_lost_i    (sf_lost),
+      .tt_fault_valid_i      (ttf_valid),
+      .tt_fault_ready_o      (ttf_ready),
+      .tt_fault_i            (ttf),
+      .io_fault_valid_i      (iof_valid),
+      .io_fault_ready_o      (iof_ready),
+      .io_fault_i            (iof),
+      .tt_cmd_valid_o        (tt_valid),
+      .tt_cmd_ready_i        (tt_ready),
+      .tt_cmd_permit_o       (tt_permit),
+      .tt_cmd_page_o         (tt_page),
+      .tt_cmd_permitted_o    (tt_permitted),
+      .tt_cmd_rsp_valid_i    (tt_rsp_valid),
+      .tt_cmd_rsp_present_i  (tt_rsp_present),
+      .tt_cmd_rsp_moving_i   (tt_rsp_moving),
+      .tt_cmd_rsp_color_i    (tt_rsp_color),
+      .mig_cmd_valid_o       (mig_cmd_valid),
+      .mig_cmd_ready_i       (mig_cmd_ready),
+      .mig_cmd_o             (mig_cmd),
+      .mig_cpl_valid_i       (mig_cpl_valid),
+      .mig_cpl_ready_o       (mig_cpl_ready),
+      .mig_cpl_i             (mig_cpl),
+      .trk_lookup_valid_o    (trk_lookup_valid),
+      .trk_lookup_page_o     (trk_lookup_page),
+      .trk_lookup_rsp_valid_i(trk_lookup_rsp_valid),
+      .trk_lookup_found_i    (trk_lookup_found),
+      .trk_lookup_counts_i   (trk_lookup_counts),
+      .trk_rd_valid_o        (trk_rd_valid),
+      .trk_rd_addr_o         (trk_rd_addr),
+      .trk_rd_data_i         (trk_rd_data),
+      .usage_i               (usage),
+      .mon_rd_valid_o        (mon_valid),
+      .mon_rd_addr_o         (mon_addr),
+      .mon_rd_data_i         (mon_data),
+      .part_mask_o           (part_mask),
+      .snapshot_o            (snapshot),
+      .token_rate_o          (token_rate),
+      .token_depth_o         (token_depth),
+      .adv_weights_o         (adv_weights)
   );
 
   // ==========================================================================
@@ -118,7 +152,7 @@ module tb;
   endtask
 
   task automatic begin_case(string name);
-    case_name = name;
+    case_name   = name;
     case_errors = 0;
   endtask
 
@@ -145,8 +179,15 @@ module tb;
   localparam logic [15:0] CMD_ARG1 = 16'h0064, CMD_ARG2 = 16'h0068, CMD_PUSH = 16'h006C;
   localparam logic [15:0] CPL0 = 16'h0070, CPL1 = 16'h0074, CPL_POP = 16'h0078;
   localparam logic [15:0] MON_SEL = 16'h0080, MON_DATA = 16'h0084, PART_MASK = 16'h0200;
+  localparam logic [15:0] CPL2 = 16'h007C, TRK_SEL = 16'h0088, TRK_DATA = 16'h008C;
+  localparam logic [15:0] ADV_MASK = 16'h0100;
 
-  typedef enum int {ACC_RO, ACC_RW, ACC_W1C, ACC_WO} acc_e;
+  typedef enum int {
+    ACC_RO,
+    ACC_RW,
+    ACC_W1C,
+    ACC_WO
+  } acc_e;
 
   typedef struct {
     logic [15:0] addr;
@@ -170,7 +211,7 @@ module tb;
     regs.push_back('{EPOCH_LEN, ACC_RW, 32'h0, 32'hffff_ffff, "EPOCH_LEN"});
     regs.push_back('{TOKEN_RATE, ACC_RW, 32'h10, 32'hffff_ffff, "TOKEN_RATE"});
     regs.push_back('{TOKEN_DEPTH, ACC_RW, 32'h10, 32'hffff_ffff, "TOKEN_DEPTH"});
-    regs.push_back('{ADV_WEIGHTS, ACC_RW, 32'h0001_0001, 32'hffff_ffff, "ADV_WEIGHTS"});
+    regs.push_back('{ADV_WEIGHTS, ACC_RW, 32'h1000_1000, 32'hffff_ffff, "ADV_WEIGHTS"});
     regs.push_back('{FAULT_REC0, ACC_RO, 32'h0, 0, "FAULT_REC0"});
     regs.push_back('{FAULT_REC1, ACC_RO, 32'h0, 0, "FAULT_REC1"});
     regs.push_back('{FAULT_REC2, ACC_RO, 32'h0, 0, "FAULT_REC2"});
@@ -185,6 +226,12 @@ module tb;
     regs.push_back('{CPL_POP, ACC_WO, 32'h0, 0, "CPL_POP"});
     regs.push_back('{MON_SEL, ACC_RW, 32'h0, 32'h000f_017f, "MON_SEL"});
     regs.push_back('{MON_DATA, ACC_RO, 32'h0, 0, "MON_DATA"});
+    regs.push_back('{CPL2, ACC_RO, 32'h0, 0, "CPL2"});
+    regs.push_back('{TRK_SEL, ACC_RW, 32'h0, 32'h000f_1f07, "TRK_SEL"});
+    regs.push_back('{TRK_DATA, ACC_RO, 32'h0, 0, "TRK_DATA"});
+    for (int w = 0; w < 8; w++) begin
+      regs.push_back('{ADV_MASK + 16'(4 * w), ACC_RW, 32'hffff_ffff, 32'hffff_ffff, "ADV_MASK"});
+    end
   end
 
   // ==========================================================================
@@ -211,7 +258,7 @@ module tb;
       check(waits < 50, "no pready");
     end while (!pready && waits < 50);
     rdata = prdata;
-    err   = pslverr;
+    err = pslverr;
     last_waits = waits;
     psel    <= 1'b0;
     penable <= 1'b0;
@@ -309,17 +356,20 @@ module tb;
   // Translation table and monitor responders
   // ==========================================================================
 
-  logic [7:0] tt_entry[logic [35:0]];
-  bit         tt_perm[logic [35:0]];
-  bit         tt_hold = 0;
-  int         tt_cmds = 0;
-  int         snapshots = 0;
-  longint unsigned snap_cycles[$];
-  bit         mon_live = 0;
+  logic            [7:0] tt_entry      [logic [35:0]];
+  bit                    tt_perm       [logic [35:0]];
+  bit                    tt_hold = 0;
+  int                    tt_cmds = 0;
+  int                    snapshots = 0;
+  longint unsigned       snap_cycles   [$];
+  bit                    mon_live = 0;
+
+  bit                    tt_moving     [logic [35:0]];
 
   typedef struct {
     longint unsigned due;
     bit              present;
+    bit              moving;
     logic [7:0]      color;
   } tt_ans_t;
   tt_ans_t tt_ans_q[$];
@@ -336,6 +386,7 @@ module tb;
       a.due = cycle + longint'($urandom_range(1, 3));
       a.present = tt_entry.exists(tt_page);
       a.color = a.present ? tt_entry[tt_page] : tt_page[7:0];
+      a.moving = a.present && tt_moving.exists(tt_page);
       if (tt_permit && a.present) tt_perm[tt_page] = tt_permitted;
       tt_ans_q.push_back(a);
     end
@@ -345,6 +396,7 @@ module tb;
       tt_rsp_valid   <= 1'b1;
       tt_rsp_present <= a.present;
       tt_rsp_color   <= a.color;
+      tt_rsp_moving  <= a.moving;
     end
     tt_ready <= !tt_hold && ($urandom_range(0, 3) != 0);
     if (snapshot) begin
@@ -352,7 +404,73 @@ module tb;
       snap_cycles.push_back(cycle);
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
-      mon_data[s] <= (mon_valid[s] && mon_live) ? mon_value(s, mon_addr) : (mon_live ? 32'hdead_beef : 32'h0);
+      mon_data[s] <= (mon_valid[s] && mon_live) ?
+          mon_value(s, mon_addr) : (mon_live ? 32'hdead_beef : 32'h0);
+    end
+  end
+
+  // ==========================================================================
+  // Tracker, usage and migration engine responders
+  // ==========================================================================
+
+  // The tracker answers two cycles after a lookup from its table, keyed by
+  // slice and page name.
+  tsp_trk_counts_t trk_table           [int][tsp_page_t];
+  int              trk_lookups = 0;
+  int              trk_last_slice = -1;
+  tsp_page_t       trk_last_page;
+  bit              trk_live = 0;
+
+  function automatic logic [31:0] trk_value(int s, tsp_trk_addr_t a);
+    return {8'(s), 8'(a.entry), 8'(a.word), 8'h5c} ^ 32'h2468_0000;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [NUM_SLICES-1:0] hit_next;
+    trk_lookup_rsp_valid <= '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (trk_lookup_valid[s]) begin
+        trk_lookups++;
+        trk_last_slice = s;
+        trk_last_page  = trk_lookup_page;
+        fork
+          automatic int        slice = s;
+          automatic tsp_page_t page = trk_lookup_page;
+          begin
+            @(posedge clk);
+            trk_lookup_rsp_valid[slice] <= 1'b1;
+            trk_lookup_found[slice] <= trk_table.exists(slice) && trk_table[slice].exists(page);
+            trk_lookup_counts[slice] <= (trk_table.exists(
+                slice
+            ) && trk_table[slice].exists(
+                page
+            )) ? trk_table[slice][page] : '0;
+          end
+        join_none
+      end
+      trk_rd_data[s] <= (trk_rd_valid[s] && trk_live) ? trk_value(
+          s, trk_rd_addr
+      ) : (trk_live ? 32'hdead_beef : 32'h0);
+    end
+  end
+
+  // The engine takes a MIGRATE when ready and returns the completions queued
+  // for it, holding each until it is taken.
+  tsp_mig_cmd_t mig_taken          [$];
+  tsp_cpl_t     mig_cpl_q          [$];
+  int           mig_cpls_taken = 0;
+
+  always @(posedge clk) begin
+    if (mig_cmd_valid && mig_cmd_ready) mig_taken.push_back(mig_cmd);
+    if (mig_cpl_valid && mig_cpl_ready) begin
+      mig_cpls_taken++;
+      void'(mig_cpl_q.pop_front());
+    end
+    if (mig_cpl_q.size() > 0) begin
+      mig_cpl_valid <= 1'b1;
+      mig_cpl       <= mig_cpl_q[0];
+    end else begin
+      mig_cpl_valid <= 1'b0;
     end
   end
 
@@ -364,7 +482,8 @@ module tb;
     wr(CMD_PUSH, {16'd0, tag, 4'd0, op}, exp_err);
   endtask
 
-  task automatic expect_cpl(logic [3:0] op, logic [7:0] tag, logic [3:0] status, logic [31:0] result);
+  task automatic expect_cpl(logic [3:0] op, logic [7:0] tag, logic [3:0] status,
+                            logic [31:0] result, logic [31:0] result2 = 0);
     logic [31:0] v;
     int          n;
     n = 0;
@@ -372,9 +491,10 @@ module tb;
       rd(CPL0, v);
       n++;
     end while (!v[31] && n < 100);
-    check(v == {1'b1, 11'd0, status, 4'd0, op, tag},
-          $sformatf("CPL0 %h, expected op %0d tag %h status %0d", v, op, tag, status));
+    check(v == {1'b1, 11'd0, status, 4'd0, op, tag}, $sformatf(
+          "CPL0 %h, expected op %0d tag %h status %0d", v, op, tag, status));
     rd_check(CPL1, result, "CPL1");
+    rd_check(CPL2, result2, "CPL2");
     wr(CPL_POP, 32'h0);
   endtask
 
@@ -389,10 +509,10 @@ module tb;
   end
 
   initial begin : test
-    logic [31:0] v;
-    logic [31:0] words[16][8];
-    tsp_fault_t  recs[$];
-    int          n;
+    logic       [31:0] v;
+    logic       [31:0] words[16] [8];
+    tsp_fault_t        recs [ $];
+    int                n;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -403,7 +523,7 @@ module tb;
     for (int a = 0; a < 128; a++) rd_check(PART_MASK + 16'(4 * a), 32'hffff_ffff, "PART_MASK");
     check(part_mask == '1, "part_mask_o after reset");
     check(!irq && !snapshot, "irq or snapshot after reset");
-    check(token_rate == 32'h10 && token_depth == 32'h10 && adv_weights == 32'h0001_0001,
+    check(token_rate == 32'h10 && token_depth == 32'h10 && adv_weights == 32'h1000_1000,
           "configuration outputs after reset");
     end_case();
 
@@ -429,9 +549,22 @@ module tb;
 
     begin_case("unmapped addresses");
     begin
-      logic [15:0] holes[$] = '{16'h0008, 16'h000C, 16'h0028, 16'h002C, 16'h0054, 16'h005C,
-                                16'h007C, 16'h0088, 16'h0100, 16'h01FC, 16'h0400, 16'h8000,
-                                16'hFFFC};
+      logic [15:0] holes[$] = '{
+          16'h0008,
+          16'h000C,
+          16'h0028,
+          16'h002C,
+          16'h0054,
+          16'h005C,
+          16'h0090,
+          16'h00FC,
+          16'h0102,
+          16'h0120,
+          16'h01FC,
+          16'h0400,
+          16'h8000,
+          16'hFFFC
+      };
       foreach (holes[i]) begin
         rd(holes[i], v, 1'b1);
         wr(holes[i], 32'hffff_ffff, 1'b1);
@@ -472,12 +605,14 @@ module tb;
     recs.push_back(make_rec(FAULT_MEM_RD_ERR, 12, 4'h3, 4'h1, 50'h3_ffff_0000_ffff));
     recs.push_back(make_rec(FAULT_MEM_WR_ERR, 16, 4'h0, 4'h9, 50'h0_0000_1000_0040));
     recs.push_back(make_rec(FAULT_IO_BURST, 16, 4'h0, 4'h5, 50'h1_2345_0000_0000));
-    foreach (recs[i]) inject((i == 6) ? 16 : (i == 7) ? 17 : int'(recs[i].unit), recs[i]);
+    recs.push_back(make_rec(FAULT_TT_CE, 17, 4'h0, 4'h0, 50'h0_0123_4567_8000));
+    recs.push_back(make_rec(FAULT_TT_UE, 17, 4'h0, 4'h0, 50'h2_0000_0abc_d000));
+    foreach (recs[i]) inject((i == 6 || i >= 8) ? 16 : (i == 7) ? 17 : int'(recs[i].unit), recs[i]);
     settle();
-    rd_check(FAULT_COUNT, 32'd8);
+    rd_check(FAULT_COUNT, 32'd10);
     rd_check(STATUS, 32'h9);
-    rd_check(CE_COUNT, 32'd2);
-    rd_check(UE_COUNT, 32'd2);
+    rd_check(CE_COUNT, 32'd3);
+    rd_check(UE_COUNT, 32'd3);
     rd_check(VIOL_COUNT, 32'd1);
     rd_check(FAULT_LOST, 32'd0);
     rd_check(IRQ_STATUS, 32'b100_1111);
@@ -513,7 +648,8 @@ module tb;
     end_case();
 
     begin_case("log full drops records");
-    for (int i = 0; i < 33; i++) inject(i % 18, make_rec(FAULT_PART_VIOL, i % 16, 4'(i), 4'(i), 50'(i)));
+    for (int i = 0; i < 33; i++)
+    inject(i % 18, make_rec(FAULT_PART_VIOL, i % 16, 4'(i), 4'(i), 50'(i)));
     settle();
     rd_check(FAULT_COUNT, 32'd32);
     rd_check(FAULT_LOST, 32'd1);
@@ -540,7 +676,7 @@ module tb;
     settle();
     rd_check(FAULT_COUNT, 32'd16, "CE at 16 is dropped");
     rd_check(FAULT_LOST, 32'd2);
-    rd_check(CE_COUNT, 32'd4);
+    rd_check(CE_COUNT, 32'd5);
     rd_check(IRQ_STATUS, 32'b110_1000);
     inject(3, make_rec(FAULT_TAG_UE, 3, 4'd0, 4'd0, 50'h102));
     settle();
@@ -549,13 +685,18 @@ module tb;
     wr(IRQ_STATUS, 32'h7f);
     end_case();
 
-    begin_case("slice lost pulses counted");
+    begin_case("every record a slice drops is counted");
     @(posedge clk);
-    sf_lost <= 16'h8421;
+    sf_lost[0]  <= 3'd3;
+    sf_lost[5]  <= 3'd6;
+    sf_lost[10] <= 3'd1;
+    sf_lost[15] <= 3'd7;
     @(posedge clk);
-    sf_lost <= 16'h0000;
+    for (int i = 0; i < NUM_SLICES; i++) sf_lost[i] <= 3'd7;
+    @(posedge clk);
+    sf_lost <= '0;
     repeat (3) @(posedge clk);
-    rd_check(FAULT_LOST, 32'd6);
+    rd_check(FAULT_LOST, 32'd131);
     rd_check(IRQ_STATUS, 32'b010_0000);
     wr(IRQ_STATUS, 32'h7f);
     end_case();
@@ -570,6 +711,10 @@ module tb;
     wr(IRQ_STATUS, 32'h10);
     push_cmd(4'd2, 8'h12, 32'h0000_0abc, 32'h0, 32'h0);
     expect_cpl(4'd2, 8'h12, 4'd0, 32'h0000_00bc);
+    tt_entry[36'h0_0000_1234]  = 8'h5e;
+    tt_moving[36'h0_0000_1234] = 1;
+    push_cmd(4'd2, 8'h15, 32'h0000_1234, 32'h0, 32'h0);
+    expect_cpl(4'd2, 8'h15, 4'd0, 32'h0000_035e);
     push_cmd(4'd5, 8'h13, 32'h2345_6789, 32'h1, 32'h1);
     expect_cpl(4'd5, 8'h13, 4'd0, 32'h0);
     check(tt_perm.exists(36'h1_2345_6789) && tt_perm[36'h1_2345_6789] == 1'b1, "permit bit sent");
@@ -579,18 +724,14 @@ module tb;
     wr(IRQ_STATUS, 32'h7f);
     end_case();
 
-    begin_case("SNAPSHOT, unsupported and bad commands");
+    begin_case("SNAPSHOT and bad commands");
     n = snapshots;
     push_cmd(4'd4, 8'h21, 0, 0, 0);
     expect_cpl(4'd4, 8'h21, 4'd0, 32'h0);
     check(snapshots == n + 1, $sformatf("%0d snapshot pulses, expected 1", snapshots - n));
-    push_cmd(4'd1, 8'h22, 32'h1000, 32'h5, 0);
-    push_cmd(4'd3, 8'h23, 32'h1000, 32'hffff_ffff, 32'hffff_ffff);
     push_cmd(4'd0, 8'h24, 0, 0, 0);
     push_cmd(4'd6, 8'h25, 0, 0, 0);
     push_cmd(4'd15, 8'h26, 0, 0, 0);
-    expect_cpl(4'd1, 8'h22, 4'd5, 32'h0);
-    expect_cpl(4'd3, 8'h23, 4'd5, 32'h0);
     expect_cpl(4'd0, 8'h24, 4'd3, 32'h0);
     expect_cpl(4'd6, 8'h25, 4'd3, 32'h0);
     expect_cpl(4'd15, 8'h26, 4'd3, 32'h0);
@@ -611,7 +752,8 @@ module tb;
     n = snapshots;
     for (int i = 0; i < 9; i++) push_cmd(4'd4, 8'(8'h40 + i), 0, 0, 0);
     repeat (20) @(posedge clk);
-    check(snapshots == n + 8, $sformatf("%0d snapshots with a full completion queue", snapshots - n));
+    check(snapshots == n + 8, $sformatf("%0d snapshots with a full completion queue", snapshots - n
+          ));
     rd_check(STATUS, 32'h5);
     for (int i = 0; i < 9; i++) expect_cpl(4'd4, 8'(8'h40 + i), 4'd0, 32'h0);
     check(snapshots == n + 9, "last command after a pop");
@@ -625,8 +767,8 @@ module tb;
     n = snap_cycles.size();
     check(n >= 3, $sformatf("%0d automatic snapshots in 45 cycles of epoch 10", n));
     for (int i = 1; i < n; i++) begin
-      check(snap_cycles[i] - snap_cycles[i-1] == 10, $sformatf("snapshot spacing %0d",
-                                                                snap_cycles[i] - snap_cycles[i-1]));
+      check(snap_cycles[i] - snap_cycles[i-1] == 10, $sformatf(
+            "snapshot spacing %0d", snap_cycles[i] - snap_cycles[i-1]));
     end
     snap_cycles.delete();
     repeat (30) @(posedge clk);
@@ -647,6 +789,128 @@ module tb;
       check(last_waits >= 1, "MON_DATA without wait states");
     end
     mon_live = 0;
+    end_case();
+
+
+    begin_case("MIGRATE waits for the engine and later commands wait behind it");
+    mig_cmd_ready <= 1'b0;
+    n = snapshots;
+    push_cmd(4'd1, 8'h51, 32'hcafe_0123, 32'h0000_0044, 32'h0000_0009);
+    push_cmd(4'd4, 8'h52, 0, 0, 0);
+    repeat (20) @(posedge clk);
+    check(mig_cmd_valid, "MIGRATE offered to the engine");
+    check(mig_cmd.tag == 8'h51 && mig_cmd.page == 36'h9_cafe_0123 && mig_cmd.color == 8'h44,
+          $sformatf(
+          "MIGRATE fields tag %h page %h color %h", mig_cmd.tag, mig_cmd.page, mig_cmd.color));
+    check(snapshots == n, "SNAPSHOT ran past a waiting MIGRATE");
+    rd_check(CPL0, 32'h0, "no completion while the engine is busy");
+    mig_cmd_ready <= 1'b1;
+    expect_cpl(4'd4, 8'h52, 4'd0, 32'h0);
+    check(mig_taken.size() == 1, $sformatf("%0d MIGRATEs taken", mig_taken.size()));
+    mig_cpl_q.push_back('{status: CPL_VICTIM_MOVED, opcode: 4'd1, tag: 8'h51,
+                        result2: 32'h0000_7a0c, result: 32'h8765_4321});
+    mig_cpl_q.push_back('{status: CPL_OK, opcode: 4'd1, tag: 8'h51, result2: 32'h0,
+                        result: 32'h0000_0012});
+    expect_cpl(4'd1, 8'h51, 4'd6, 32'h8765_4321, 32'h0000_7a0c);
+    expect_cpl(4'd1, 8'h51, 4'd0, 32'h0000_0012);
+    rd_check(CPL0, 32'h0, "empty completion queue");
+    end_case();
+
+    begin_case("engine completions between in-order completions");
+    for (int i = 0; i < 4; i++) push_cmd(4'd1, 8'(8'h60 + i), 32'(i), 32'(8'h80 + i), 0);
+    while (mig_taken.size() < 5) @(posedge clk);
+    push_cmd(4'd4, 8'h64, 0, 0, 0);
+    repeat (5) @(posedge clk);
+    mig_cpl_q.push_back('{status: CPL_OK, opcode: 4'd1, tag: 8'h62, result2: 0, result: 32'h2
+                        });
+    repeat (10) @(posedge clk);
+    push_cmd(4'd0, 8'h65, 0, 0, 0);
+    repeat (5) @(posedge clk);
+    mig_cpl_q.push_back('{status: CPL_BUSY_PAGE, opcode: 4'd1, tag: 8'h60, result2: 0,
+                        result: 0});
+    repeat (10) @(posedge clk);
+    expect_cpl(4'd4, 8'h64, 4'd0, 32'h0);
+    expect_cpl(4'd1, 8'h62, 4'd0, 32'h2);
+    expect_cpl(4'd0, 8'h65, 4'd3, 32'h0);
+    expect_cpl(4'd1, 8'h60, 4'd2, 32'h0);
+    for (int i = 1; i < 5; i++) begin
+      check(mig_taken[i].tag == 8'(8'h5f + i) && mig_taken[i].color == 8'(8'h7f + i), $sformatf(
+            "MIGRATE %0d handed over in order", i));
+    end
+    end_case();
+
+    begin_case("engine completions wait for room and are never dropped");
+    tt_hold = 1;
+    for (int i = 0; i < 7; i++) push_cmd(4'd4, 8'(8'h70 + i), 0, 0, 0);
+    push_cmd(4'd2, 8'h77, 32'h0000_0abc, 0, 0);
+    repeat (10) @(posedge clk);
+    mig_cpl_q.push_back('{status: CPL_OK, opcode: 4'd1, tag: 8'h61, result2: 0, result: 32'h1
+                        });
+    repeat (20) @(posedge clk);
+    check(mig_cpl_valid && !mig_cpl_ready,
+          "engine completion held while the last entry is reserved");
+    n = mig_cpls_taken;
+    tt_hold = 0;
+    repeat (20) @(posedge clk);
+    check(mig_cpls_taken == n, "engine completion taken into a full queue");
+    rd_check(STATUS, 32'h5);
+    for (int i = 0; i < 7; i++) expect_cpl(4'd4, 8'(8'h70 + i), 4'd0, 32'h0);
+    expect_cpl(4'd2, 8'h77, 4'd0, 32'h0000_00bc);
+    expect_cpl(4'd1, 8'h61, 4'd0, 32'h1);
+    rd_check(CPL0, 32'h0, "empty completion queue");
+    mig_cpl_q.push_back('{status: CPL_OK, opcode: 4'd1, tag: 8'h63, result2: 0, result: 32'h3
+                        });
+    expect_cpl(4'd1, 8'h63, 4'd0, 32'h3);
+    check(mig_cpls_taken == n + 2, "every engine completion taken once");
+    end_case();
+
+    begin_case("ADVISE plumbing");
+    // zero weights make every cost 0, so the lowest candidate color wins
+    wr(ADV_WEIGHTS, 32'h0);
+    for (int w = 0; w < 8; w++) wr(ADV_MASK + 16'(4 * w), 32'h0);
+    push_cmd(4'd3, 8'h81, 32'h0000_1234, 32'h0000_0100, 0);
+    expect_cpl(4'd3, 8'h81, 4'd7, 32'h0);
+    wr(ADV_MASK + 16'h14, 32'h0001_0040);
+    n = trk_lookups;
+    push_cmd(4'd3, 8'h82, 32'h89ab_cdef, 32'h0000_0031, 32'h0000_0005);
+    expect_cpl(4'd3, 8'h82, 4'd1, 32'h0);
+    check(trk_lookups == n + 1 && trk_last_slice == 3, $sformatf(
+          "tracker lookup in slice %0d", trk_last_slice));
+    check(trk_last_page == 44'hef5_89ab_cd31, $sformatf("tracker lookup of page %h", trk_last_page
+          ));
+    trk_table[3][44'hef5_89ab_cd31] = '{default: 8'd9};
+    push_cmd(4'd3, 8'h83, 32'h89ab_cdef, 32'h0000_0031, 32'h0000_0005);
+    expect_cpl(4'd3, 8'h83, 4'd0, 32'h0000_00a6);
+    n = trk_lookups;
+    push_cmd(4'd3, 8'h84, 32'h0, 32'h0000_5100, 32'h0);
+    expect_cpl(4'd3, 8'h84, 4'd0, 32'h0000_00a6);
+    check(trk_lookups == n, "core query read the tracker");
+    // alpha_B of one weighs the usage alone, which CPL1 returns above the color
+    wr(ADV_WEIGHTS, 32'h0000_1000);
+    for (int c = 0; c < 16; c++) usage[10][c] = 16'(16'h0100 + 16'h0011 * c);
+    wr(ADV_MASK + 16'h14, 32'h0000_0000);
+    push_cmd(4'd3, 8'h85, 32'h0, 32'h0000_5100, 32'h0);
+    expect_cpl(4'd3, 8'h85, 4'd7, 32'h0);
+    wr(ADV_MASK + 16'h14, 32'h0000_0880);
+    push_cmd(4'd3, 8'h86, 32'h0, 32'h0000_5100, 32'h0);
+    expect_cpl(4'd3, 8'h86, 4'd0, 32'h0001_77a7);
+    wr(ADV_WEIGHTS, 32'h1000_1000);
+    for (int w = 0; w < 8; w++) wr(ADV_MASK + 16'(4 * w), 32'hffff_ffff);
+    end_case();
+
+    begin_case("tracker read window");
+    trk_live = 1;
+    for (int i = 0; i < 6; i++) begin
+      int            s;
+      tsp_trk_addr_t a;
+      s = $urandom_range(0, 15);
+      a.entry = 5'($urandom);
+      a.word = 3'($urandom);
+      wr(TRK_SEL, {12'd0, 4'(s), 3'd0, a.entry, 5'd0, a.word});
+      rd_check(TRK_DATA, trk_value(s, a), $sformatf("slice %0d", s));
+      check(last_waits >= 1, "TRK_DATA without wait states");
+    end
+    trk_live = 0;
     end_case();
 
     $display("%0d passed, %0d failed", passed, failed);
