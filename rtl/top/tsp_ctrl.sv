@@ -64,9 +64,9 @@ module tsp_ctrl
     // hot-page trackers and snapshot usage
     output logic            [NUM_SLICES-1:0] trk_lookup_valid_o,
     output tsp_page_t                        trk_lookup_page_o,
-    input  logic            [NUM_SLICES-1:0] trk_lookup_rsp_valid_i,
-    input  logic            [NUM_SLICES-1:0] trk_lookup_found_i,
-    input  tsp_trk_counts_t [NUM_SLICES-1:0] trk_lookup_counts_i,
+    input  logic            [NUM_SLICES-1:0] trk_rsp_valid_i,
+    input  logic            [NUM_SLICES-1:0] trk_rsp_found_i,
+    input  tsp_trk_counts_t [NUM_SLICES-1:0] trk_rsp_counts_i,
     output logic            [NUM_SLICES-1:0] trk_rd_valid_o,
     output tsp_trk_addr_t                    trk_rd_addr_o,
     input  tsp_trk_word_t   [NUM_SLICES-1:0] trk_rd_data_i,
@@ -220,9 +220,9 @@ module tsp_ctrl
       .trk_req_ready_i (1'b1),
       .trk_req_slice_o (trk_req_slice),
       .trk_req_page_o  (trk_lookup_page_o),
-      .trk_rsp_valid_i (|trk_lookup_rsp_valid_i),
-      .trk_rsp_found_i (trk_lookup_found_i[trk_req_slice]),
-      .trk_rsp_counts_i(trk_lookup_counts_i[trk_req_slice]),
+      .trk_rsp_valid_i (|trk_rsp_valid_i),
+      .trk_rsp_found_i (trk_rsp_found_i[trk_req_slice]),
+      .trk_rsp_counts_i(trk_rsp_counts_i[trk_req_slice]),
       .usage_i         (usage_i),
       .res_valid_o     (adv_res_valid),
       .res_ready_i     (adv_res_ready),
@@ -288,6 +288,6 @@ module tsp_ctrl
 
   `TSP_ASSERT_KNOWN(IrqKnown_A, irq_o)
   `TSP_ASSERT_ONEHOT0(TrkLookupOneSlice_A, trk_lookup_valid_o)
-  `TSP_ASSERT_ONEHOT0(TrkAnswerOneSlice_A, trk_lookup_rsp_valid_i)
+  `TSP_ASSERT_ONEHOT0(TrkAnswerOneSlice_A, trk_rsp_valid_i)
 
 endmodule
