@@ -34,8 +34,15 @@
 #define TSP_REG_CPL1         0x0074u
 #define TSP_REG_CPL_POP      0x0078u
 #define TSP_REG_MON_SEL      0x0080u
+#define TSP_REG_CPL2         0x007Cu
 #define TSP_REG_MON_DATA     0x0084u
+#define TSP_REG_TRK_SEL      0x0088u
+#define TSP_REG_TRK_DATA     0x008Cu
+#define TSP_REG_ADV_MASK     0x0100u
 #define TSP_REG_PART_MASK    0x0200u
+
+/* advisor candidate colors [32w+31:32w] */
+#define TSP_REG_ADV_MASK_WORD(w)      (TSP_REG_ADV_MASK + 4u * (w))
 
 /* partition p, colors [32w+31:32w] */
 #define TSP_REG_PART_MASK_WORD(p, w)  (TSP_REG_PART_MASK + 32u * (p) + 4u * (w))
@@ -47,7 +54,8 @@
 #define TSP_ID_VALUE             0x54535001u
 #define TSP_TOKEN_RATE_RESET     0x00000010u
 #define TSP_TOKEN_DEPTH_RESET    0x00000010u
-#define TSP_ADV_WEIGHTS_RESET    0x00010001u
+#define TSP_ADV_WEIGHTS_RESET    0x10001000u
+#define TSP_ADV_MASK_RESET       0xFFFFFFFFu
 #define TSP_PART_MASK_RESET      0xFFFFFFFFu
 
 /* ========================================================================== */
@@ -80,6 +88,8 @@
 #define TSP_ADV_ALPHA_A_MASK     0xFFFF0000u
 #define TSP_ADV_ALPHA_B_SHIFT    0u
 #define TSP_ADV_ALPHA_B_MASK     0x0000FFFFu
+#define TSP_ADV_FRAC_BITS        12u
+#define TSP_ADV_MASK_WORDS       8u
 
 /* ========================================================================== */
 /* Fault records                                                             */
@@ -101,6 +111,7 @@
 #define TSP_FAULT_REC2_MASK      0x0003FFFFu
 
 #define TSP_FAULT_UNIT_IO        16u
+#define TSP_FAULT_UNIT_TT        17u
 
 #define TSP_FAULT_PART_VIOL      0u
 #define TSP_FAULT_TAG_CE         1u
@@ -110,6 +121,8 @@
 #define TSP_FAULT_MEM_RD_ERR     5u
 #define TSP_FAULT_MEM_WR_ERR     6u
 #define TSP_FAULT_IO_BURST       7u
+#define TSP_FAULT_TT_CE          8u
+#define TSP_FAULT_TT_UE          9u
 
 /* ========================================================================== */
 /* Commands and completions                                                  */
@@ -150,14 +163,33 @@
 #define TSP_CPL_BAD_CMD          3u
 #define TSP_CPL_NO_VICTIM        4u
 #define TSP_CPL_UNSUPPORTED      5u
+#define TSP_CPL_VICTIM_MOVED     6u
+#define TSP_CPL_NO_CANDIDATE     7u
+#define TSP_CPL_BAD_ARG          8u
+#define TSP_CPL_TT_ERROR         9u
+
+/* MIGRATE argument and result: ARG1 and CPL1 [7:0] hold a color */
+#define TSP_CMD_MIGRATE_COLOR_MASK 0x000000FFu
 
 /* TT_LOOKUP result in CPL1 */
+#define TSP_CPL1_MOVING          (1u << 9)
 #define TSP_CPL1_PRESENT         (1u << 8)
 #define TSP_CPL1_COLOR_MASK      0x000000FFu
 
-/* ADVISE result in CPL1 */
-#define TSP_CPL1_COST_SHIFT      16u
-#define TSP_CPL1_COST_MASK       0xFFFF0000u
+/* ADVISE arguments in ARG1 */
+#define TSP_ADVISE_COLOR_MASK    0x000000FFu
+#define TSP_ADVISE_CORE_QUERY    (1u << 8)
+#define TSP_ADVISE_CORE_SHIFT    12u
+#define TSP_ADVISE_CORE_MASK     0x0000F000u
+
+/* ADVISE result in CPL1: cost S(c) >> 12 and the color */
+#define TSP_CPL1_COST_SHIFT      8u
+#define TSP_CPL1_COST_MASK       0xFFFFFF00u
+
+/* VICTIM_MOVED: CPL1 victim page bits [31:0], CPL2 the rest and the color it left */
+#define TSP_CPL2_VICTIM_PAGE_MASK   0x0000000Fu
+#define TSP_CPL2_VICTIM_COLOR_SHIFT 8u
+#define TSP_CPL2_VICTIM_COLOR_MASK  0x0000FF00u
 
 /* ========================================================================== */
 /* Monitor window                                                            */
@@ -181,5 +213,32 @@
 #define TSP_MON_USAGE            2u
 #define TSP_MON_OCC_COLOR        3u
 #define TSP_MON_OCC_PART         4u
+
+/* ========================================================================== */
+/* Tracker window                                                            */
+/* ========================================================================== */
+
+#define TSP_TRK_ENTRIES          32u
+#define TSP_TRK_SEL_SLICE_SHIFT  16u
+#define TSP_TRK_SEL_SLICE_MASK   0x000F0000u
+#define TSP_TRK_SEL_ENTRY_SHIFT  8u
+#define TSP_TRK_SEL_ENTRY_MASK   0x00001F00u
+#define TSP_TRK_SEL_WORD_SHIFT   0u
+#define TSP_TRK_SEL_WORD_MASK    0x00000007u
+#define TSP_TRK_SEL(slice, entry, word) \
+  ((((slice) << TSP_TRK_SEL_SLICE_SHIFT) & TSP_TRK_SEL_SLICE_MASK) | \
+   (((entry) << TSP_TRK_SEL_ENTRY_SHIFT) & TSP_TRK_SEL_ENTRY_MASK) | \
+   (((word) << TSP_TRK_SEL_WORD_SHIFT) & TSP_TRK_SEL_WORD_MASK))
+
+/* word 0: name bits [43:12]; word 1: valid and name bits [55:44] */
+#define TSP_TRK_WORD_NAME_LOW    0u
+#define TSP_TRK_WORD_NAME_HIGH   1u
+#define TSP_TRK_WORD1_VALID      (1u << 31)
+#define TSP_TRK_WORD1_NAME_MASK  0x00000FFFu
+
+/* words 2 to 5: counts of cores 4(w-2) to 4(w-2)+3, 8 bits each, lowest core first */
+#define TSP_TRK_WORD_COUNTS(core)  (2u + (core) / 4u)
+#define TSP_TRK_COUNT_SHIFT(core)  (8u * ((core) % 4u))
+#define TSP_TRK_COUNT_MASK       0xFFu
 
 #endif /* TSP_LLC_REGS_H */
