@@ -417,7 +417,7 @@ Offset      Name                 Access  Reset        Description
 0x0010      ``IRQ_STATUS``       W1C     0            interrupt causes, see below
 0x0014      ``IRQ_MASK``         RW      0            1 enables the cause
 0x0018      ``CE_COUNT``         RO      0            correctable ECC errors, saturating
-0x001C      ``UE_COUNT``         RO      0            uncorrectable ECC errors, saturating
+0x001C      ``UE_COUNT``         RO      0            uncorrectable tag, data and translation-table errors, saturating
 0x0020      ``VIOL_COUNT``       RO      0            partition violations, saturating
 0x0024      ``FAULT_LOST``       RO      0            fault records not logged (log full, or dropped), saturating
 0x0030      ``EPOCH_LEN``        RW      0            cycles per monitor epoch, 0 = no automatic snapshot
@@ -451,6 +451,7 @@ Offset      Name                 Access  Reset        Description
 A fault record's word 0 holds [31] valid, [27:24] kind, [20:16] unit (0 to 15 a slice, 16 the I/O port), [11:8] core and [3:0] partition.
 The fault log holds 32 records.
 A record that finds the log full is not logged and ``FAULT_LOST`` counts it.
+A slice that raises more records in one cycle than its own buffer can take drops the rest, and ``FAULT_LOST`` counts each of them.
 A correctable-error record that finds the log half full or more is not logged either, and is still counted in ``CE_COUNT`` and ``FAULT_LOST``, so repeated correctable errors cannot crowd out a later uncorrectable error.
 
 The fault kinds are given below.
@@ -493,7 +494,9 @@ Commands
 Software writes ``CMD_ARG0`` to ``CMD_ARG2`` and then ``CMD_PUSH``.
 The command queue holds 8 commands; a push to a full queue is refused with ``pslverr_o``.
 Every command produces exactly one completion, in the order of the commands.
-The completion queue holds 8 entries, and a command is not started while it is full.
+The completion queue holds 8 entries, and a command other than ``MIGRATE`` is not started while it is full.
+A started command keeps one entry reserved until its completion enters, so a completion is never dropped.
+A completion from the migration engine waits while the queue has no entry that is free and not reserved.
 
 ======  ================  ===================================================  ==================================
 Opcode  Command           Arguments                                            Result (``CPL1``)
@@ -638,6 +641,8 @@ A counted request updates the tracker as follows.
 
 At every snapshot each count is halved (shifted right by one), after the increments of the snapshot cycle, and an entry whose counts all become 0 is freed.
 When a move sets its filter entry in S, the tracker entry of the page's old name in S is freed.
+A free that meets a request for the same page in the same cycle is applied after the request, so the page ends without an entry.
+A freed entry has every count 0 and keeps the name it last held.
 The page is counted again under its new name in D once its requests reach D.
 
 ``TRK_SEL`` selects one word of one entry of one slice, and ``TRK_DATA`` returns it.
@@ -665,6 +670,8 @@ alpha_A is ``ADV_WEIGHTS`` [31:16] and alpha_B is ``ADV_WEIGHTS`` [15:0], unsign
 The result is the color c with bit c set in ``ADV_MASK`` and the least S(c), the lowest such color among equals.
 ``CPL1`` returns that color in [7:0] and S(c) shifted right by 12 in [31:8], which always fits.
 An empty ``ADV_MASK`` completes with ``NO_CANDIDATE`` and a page without a tracker entry with ``NO_ENTRY``, both with result 0.
+The mask is checked first, so an empty mask gives ``NO_CANDIDATE`` without a tracker lookup.
+``ADV_MASK`` and ``ADV_WEIGHTS`` are read when the command starts, and a later write does not change a running ``ADVISE``.
 An automatic snapshot during an ``ADVISE`` can give it usage from two epochs; software that needs one epoch sets ``EPOCH_LEN`` to 0 and uses ``SNAPSHOT``.
 
 Errors
@@ -736,6 +743,46 @@ Engine, command queue and I/O port
 
 The command queue hands each ``MIGRATE`` to the engine as a ``tsp_mig_cmd_t`` on a valid/ready channel, and the engine is ready only while a context is free.
 The engine returns completions (``tsp_cpl_t``) on a valid/ready channel into the completion queue, which takes them between the completions of other commands.
+
+Placement advisor
+-----------------
+
+The advisor (``tsp_advisor``) takes one ``ADVISE`` at a time from the command queue and returns one result.
+It reads the page's counts from the tracker of the home slice and the snapshot usage of every slice.
+Its ports are listed below, with the types of ``tsp_adv_pkg``.
+
+======================  ======  ====================  ==============================================================
+Signal                  Dir     Type                  Description
+======================  ======  ====================  ==============================================================
+``cmd_valid_i``         in      logic                 command, taken when ``cmd_ready_o`` is high
+``cmd_ready_o``         out     logic                 high while no command runs
+``cmd_page_i``          in      ``tsp_pa_page_t``     PA page number
+``cmd_color_i``         in      ``tsp_color_t``       the page's current color, whose slice holds the tracker entry
+``cmd_core_query_i``    in      logic                 core query
+``cmd_core_i``          in      ``tsp_core_id_t``     core of a core query
+``cmd_mask_i``          in      logic [255:0]         candidate colors
+``cmd_alpha_a_i``       in      ``tsp_adv_weight_t``  alpha_A
+``cmd_alpha_b_i``       in      ``tsp_adv_weight_t``  alpha_B
+``trk_req_valid_o``     out     logic                 tracker lookup, held until ``trk_req_ready_i``
+``trk_req_ready_i``     in      logic
+``trk_req_slice_o``     out     ``tsp_slice_id_t``    home slice
+``trk_req_page_o``      out     ``tsp_page_t``        page name, name bits [55:12]
+``trk_rsp_valid_i``     in      logic                 the lookup's answer, one cycle or more after it is taken
+``trk_rsp_found_i``     in      logic                 the page has an entry
+``trk_rsp_counts_i``    in      ``tsp_trk_counts_t``  the entry's 16 counts, core k in element k
+``usage_i``             in      ``tsp_usage_row_t``   one row per slice, element i of row s is U(16s + i)
+``res_valid_o``         out     logic                 result, held until ``res_ready_i``
+``res_ready_i``         in      logic
+``res_status_o``        out     ``tsp_cpl_status_e``  ``OK``, ``NO_ENTRY`` or ``NO_CANDIDATE``
+``res_color_o``         out     ``tsp_color_t``       the chosen color, 0 unless ``OK``
+``res_cost_o``          out     ``tsp_adv_cost_t``    S of the chosen color, all 33 bits, 0 unless ``OK``
+======================  ======  ====================  ==============================================================
+
+The command's inputs are sampled in the cycle it is taken.
+The advisor forms D(s) for every slice from the counts, then takes one slice per cycle and its 16 colors together.
+
+The tracker of each slice answers a lookup two cycles after ``lookup_valid_i`` with ``lookup_rsp_valid_o``, ``lookup_found_o`` and ``lookup_counts_o``.
+A lookup sees every counted request that reached the tracker at least one cycle before it.
 
 At COMMIT the engine tells the I/O port the old slice and context.
 The I/O port answers once every line request it sent to that slice before the notice has its response.
