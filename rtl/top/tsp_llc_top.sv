@@ -6,6 +6,8 @@
 
 module tsp_llc_top
   import tsp_pkg::*;
+  import tsp_adv_pkg::*;
+  import tsp_ctrl_pkg::*;
 (
     input  logic                                                  clk_i,
     input  logic                                                  rst_ni,
@@ -176,7 +178,19 @@ module tsp_llc_top
   logic            [NUM_SLICES-1:0]                 fault_valid;
   logic            [NUM_SLICES-1:0]                 fault_ready;
   tsp_fault_t      [NUM_SLICES-1:0]                 fault;
+  /* verilator lint_off UNUSEDSIGNAL */  // FAULT_LOST adds the count, which the pulse only flags
   logic            [NUM_SLICES-1:0]                 fault_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tsp_fault_lost_t [NUM_SLICES-1:0]                 fault_lost_count;
+  logic            [NUM_SLICES-1:0]                 trk_lookup_valid;
+  tsp_page_t                                        trk_lookup_page;
+  logic            [NUM_SLICES-1:0]                 trk_rsp_valid;
+  logic            [NUM_SLICES-1:0]                 trk_rsp_found;
+  tsp_trk_counts_t [NUM_SLICES-1:0]                 trk_rsp_counts;
+  logic            [NUM_SLICES-1:0]                 trk_rd_valid;
+  tsp_trk_addr_t                                    trk_rd_addr;
+  tsp_trk_word_t   [NUM_SLICES-1:0]                 trk_rd_data;
+  tsp_usage_row_t  [NUM_SLICES-1:0]                 snap_usage;
   logic            [NUM_SLICES-1:0]                 mon_rd_valid;
   tsp_mon_addr_t                                    mon_rd_addr;
   logic            [NUM_SLICES-1:0][          31:0] mon_rd_data;
@@ -241,7 +255,17 @@ module tsp_llc_top
         .fault_valid_o     (fault_valid[k]),
         .fault_ready_i     (fault_ready[k]),
         .fault_o           (fault[k]),
-        .fault_lost_o      (fault_lost[k])
+        .fault_lost_o      (fault_lost[k]),
+        .fault_lost_count_o(fault_lost_count[k]),
+        .trk_lookup_valid_i(trk_lookup_valid[k]),
+        .trk_lookup_page_i (trk_lookup_page),
+        .trk_rsp_valid_o   (trk_rsp_valid[k]),
+        .trk_rsp_found_o   (trk_rsp_found[k]),
+        .trk_rsp_counts_o  (trk_rsp_counts[k]),
+        .trk_rd_valid_i    (trk_rd_valid[k]),
+        .trk_rd_addr_i     (trk_rd_addr),
+        .trk_rd_data_o     (trk_rd_data[k]),
+        .snap_usage_o      (snap_usage[k])
     );
   end
 
@@ -323,6 +347,7 @@ module tsp_llc_top
   logic               tt_cmd_permitted;
   logic               tt_cmd_rsp_valid;
   logic               tt_cmd_rsp_present;
+  logic               tt_cmd_rsp_moving;
   tsp_color_t         tt_cmd_rsp_color;
 
   // The migration engine is not built: no updates are sent.
@@ -355,6 +380,7 @@ module tsp_llc_top
       .cmd_permitted_i    (tt_cmd_permitted),
       .cmd_rsp_valid_o    (tt_cmd_rsp_valid),
       .cmd_rsp_present_o  (tt_cmd_rsp_present),
+      .cmd_rsp_moving_o   (tt_cmd_rsp_moving),
       .cmd_rsp_color_o    (tt_cmd_rsp_color),
       .upd_valid_i        (1'b0),
       .upd_ready_o        (tt_upd_ready),
@@ -435,18 +461,22 @@ module tsp_llc_top
   // Control
   // ==========================================================================
 
-  logic snapshot_pulse;
+  logic                snapshot_pulse;
 
   // The table has no error check, so it raises no fault records.
   /* verilator lint_off UNUSEDSIGNAL */  // the table's fault input is tied off
-  logic tt_fault_ready;
+  logic                tt_fault_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Migration and advisor settings wait for the units that use them.
-  /* verilator lint_off UNUSEDSIGNAL */  // settings of units not built yet
-  logic [31:0] token_rate;
-  logic [31:0] token_depth;
-  logic [31:0] adv_weights;
+  // The migration engine is not built, so a MIGRATE stays at the head of the
+  // command queue.
+  /* verilator lint_off UNUSEDSIGNAL */  // settings and commands of the engine, not built yet
+  logic         [31:0] token_rate;
+  logic         [31:0] token_depth;
+  logic         [31:0] adv_weights;
+  logic                mig_cmd_valid;
+  tsp_mig_cmd_t        mig_cmd;
+  logic                mig_cpl_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   tsp_ctrl u_ctrl (
@@ -467,7 +497,7 @@ module tsp_llc_top
       .slice_fault_valid_i (fault_valid),
       .slice_fault_ready_o (fault_ready),
       .slice_fault_i       (fault),
-      .slice_fault_lost_i  (fault_lost),
+      .slice_fault_lost_i  (fault_lost_count),
       .tt_fault_valid_i    (1'b0),
       .tt_fault_ready_o    (tt_fault_ready),
       .tt_fault_i          ('0),
@@ -481,6 +511,22 @@ module tsp_llc_top
       .tt_cmd_permitted_o  (tt_cmd_permitted),
       .tt_cmd_rsp_valid_i  (tt_cmd_rsp_valid),
       .tt_cmd_rsp_present_i(tt_cmd_rsp_present),
+      .tt_cmd_rsp_moving_i (tt_cmd_rsp_moving),
+      .mig_cmd_valid_o     (mig_cmd_valid),
+      .mig_cmd_ready_i     (1'b0),
+      .mig_cmd_o           (mig_cmd),
+      .mig_cpl_valid_i     (1'b0),
+      .mig_cpl_ready_o     (mig_cpl_ready),
+      .mig_cpl_i           ('0),
+      .trk_lookup_valid_o  (trk_lookup_valid),
+      .trk_lookup_page_o   (trk_lookup_page),
+      .trk_rsp_valid_i     (trk_rsp_valid),
+      .trk_rsp_found_i     (trk_rsp_found),
+      .trk_rsp_counts_i    (trk_rsp_counts),
+      .trk_rd_valid_o      (trk_rd_valid),
+      .trk_rd_addr_o       (trk_rd_addr),
+      .trk_rd_data_i       (trk_rd_data),
+      .usage_i             (snap_usage),
       .tt_cmd_rsp_color_i  (tt_cmd_rsp_color),
       .mon_rd_valid_o      (mon_rd_valid),
       .mon_rd_addr_o       (mon_rd_addr),
