@@ -49,8 +49,8 @@ module tsp_advisor
   localparam int unsigned MESH_W = $clog2(MESH_DIM);
   localparam int unsigned LINE_SUM_W = TRK_COUNT_W + MESH_W;
   localparam int unsigned AXIS_DIST_W = ADV_DIST_W - 1;
-  localparam int unsigned PROD_A_W = ADV_WEIGHT_W + ADV_DIST_W;
-  localparam int unsigned PROD_B_W = ADV_WEIGHT_W + USAGE_W;
+  localparam int unsigned HALF_W = 8;
+  localparam int unsigned HALF_PROD_W = ADV_WEIGHT_W + HALF_W;
   localparam int unsigned SETUP_STEPS = 3;
 
   typedef logic [LINE_SUM_W-1:0] line_sum_t;
@@ -231,27 +231,29 @@ module tsp_advisor
   // One slice enters per cycle: select, multiply, add, least of the slice's
   // 16 colors, then the running best. Slices enter in ascending order, so a
   // later slice replaces the best only with a strictly smaller cost.
-  logic                                                sel_valid_q;
-  tsp_slice_id_t                                       sel_slice_q;
-  slice_mask_t                                         sel_mask_q;
-  tsp_adv_dist_t                                       sel_dist_q;
-  tsp_usage_row_t                                      sel_usage_q;
-  logic                                                mul_valid_q;
-  tsp_slice_id_t                                       mul_slice_q;
-  slice_mask_t                                         mul_mask_q;
-  logic           [        PROD_A_W-1:0]               prod_a_q;
-  logic           [COLORS_PER_SLICE-1:0][PROD_B_W-1:0] prod_b_q;
-  logic                                                sum_valid_q;
-  tsp_slice_id_t                                       sum_slice_q;
-  slice_mask_t                                         sum_mask_q;
-  tsp_adv_cost_t  [COLORS_PER_SLICE-1:0]               cost_q;
-  logic                                                min_valid_q;
-  logic                                                min_any_q;
-  tsp_color_t                                          min_color_q;
-  tsp_adv_cost_t                                       min_cost_q;
-  slice_mask_t                                         win;
-  local_color_t                                        win_color;
-  tsp_adv_cost_t                                       win_cost;
+  logic                                                   sel_valid_q;
+  tsp_slice_id_t                                          sel_slice_q;
+  slice_mask_t                                            sel_mask_q;
+  tsp_adv_dist_t                                          sel_dist_q;
+  tsp_usage_row_t                                         sel_usage_q;
+  logic                                                   mul_valid_q;
+  tsp_slice_id_t                                          mul_slice_q;
+  slice_mask_t                                            mul_mask_q;
+  logic           [     HALF_PROD_W-1:0]                  prod_a_low_q;
+  logic           [     HALF_PROD_W-1:0]                  prod_a_high_q;
+  logic           [COLORS_PER_SLICE-1:0][HALF_PROD_W-1:0] prod_b_low_q;
+  logic           [COLORS_PER_SLICE-1:0][HALF_PROD_W-1:0] prod_b_high_q;
+  logic                                                   sum_valid_q;
+  tsp_slice_id_t                                          sum_slice_q;
+  slice_mask_t                                            sum_mask_q;
+  tsp_adv_cost_t  [COLORS_PER_SLICE-1:0]                  cost_q;
+  logic                                                   min_valid_q;
+  logic                                                   min_any_q;
+  tsp_color_t                                             min_color_q;
+  tsp_adv_cost_t                                          min_cost_q;
+  slice_mask_t                                            win;
+  local_color_t                                           win_color;
+  tsp_adv_cost_t                                          win_cost;
 
   always_comb begin
     for (int unsigned i = 0; i < COLORS_PER_SLICE; i++) begin
@@ -277,42 +279,47 @@ module tsp_advisor
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sel_valid_q  <= 1'b0;
-      sel_slice_q  <= '0;
-      sel_mask_q   <= '0;
-      sel_dist_q   <= '0;
-      sel_usage_q  <= '0;
-      mul_valid_q  <= 1'b0;
-      mul_slice_q  <= '0;
-      mul_mask_q   <= '0;
-      prod_a_q     <= '0;
-      prod_b_q     <= '0;
-      sum_valid_q  <= 1'b0;
-      sum_slice_q  <= '0;
-      sum_mask_q   <= '0;
-      cost_q       <= '0;
-      min_valid_q  <= 1'b0;
-      min_any_q    <= 1'b0;
-      min_color_q  <= '0;
-      min_cost_q   <= '0;
-      best_valid_q <= 1'b0;
-      best_color_q <= '0;
-      best_cost_q  <= '0;
+      sel_valid_q   <= 1'b0;
+      sel_slice_q   <= '0;
+      sel_mask_q    <= '0;
+      sel_dist_q    <= '0;
+      sel_usage_q   <= '0;
+      mul_valid_q   <= 1'b0;
+      mul_slice_q   <= '0;
+      mul_mask_q    <= '0;
+      prod_a_low_q  <= '0;
+      prod_a_high_q <= '0;
+      prod_b_low_q  <= '0;
+      prod_b_high_q <= '0;
+      sum_valid_q   <= 1'b0;
+      sum_slice_q   <= '0;
+      sum_mask_q    <= '0;
+      cost_q        <= '0;
+      min_valid_q   <= 1'b0;
+      min_any_q     <= 1'b0;
+      min_color_q   <= '0;
+      min_cost_q    <= '0;
+      best_valid_q  <= 1'b0;
+      best_color_q  <= '0;
+      best_cost_q   <= '0;
     end else begin
       // select
       sel_valid_q <= (state_q == ADV_SCAN);
       sel_slice_q <= step_q;
-      sel_mask_q  <= mask_q[step_q*COLORS_PER_SLICE+:COLORS_PER_SLICE];
-      sel_dist_q  <= dist_q[step_q];
+      sel_mask_q <= mask_q[step_q*COLORS_PER_SLICE+:COLORS_PER_SLICE];
+      sel_dist_q <= dist_q[step_q];
       sel_usage_q <= usage_i[step_q];
 
-      // multiply
+      // Each product is formed from two 16 x 8 halves and summed in the add
+      // stage, because a whole 16 x 16 multiply misses the clock at the slow corner.
       mul_valid_q <= sel_valid_q;
       mul_slice_q <= sel_slice_q;
-      mul_mask_q  <= sel_mask_q;
-      prod_a_q    <= PROD_A_W'(alpha_a_q) * PROD_A_W'(sel_dist_q);
+      mul_mask_q <= sel_mask_q;
+      prod_a_low_q <= HALF_PROD_W'(alpha_a_q) * HALF_PROD_W'(sel_dist_q[HALF_W-1:0]);
+      prod_a_high_q <= HALF_PROD_W'(alpha_a_q) * HALF_PROD_W'(sel_dist_q[ADV_DIST_W-1:HALF_W]);
       for (int unsigned i = 0; i < COLORS_PER_SLICE; i++) begin
-        prod_b_q[i] <= PROD_B_W'(alpha_b_q) * PROD_B_W'(sel_usage_q[i]);
+        prod_b_low_q[i] <= HALF_PROD_W'(alpha_b_q) * HALF_PROD_W'(sel_usage_q[i][HALF_W-1:0]);
+        prod_b_high_q[i] <= HALF_PROD_W'(alpha_b_q) * HALF_PROD_W'(sel_usage_q[i][USAGE_W-1:HALF_W]);
       end
 
       // add
@@ -320,7 +327,8 @@ module tsp_advisor
       sum_slice_q <= mul_slice_q;
       sum_mask_q  <= mul_mask_q;
       for (int unsigned i = 0; i < COLORS_PER_SLICE; i++) begin
-        cost_q[i] <= ADV_COST_W'(prod_a_q) + ADV_COST_W'(prod_b_q[i]);
+        cost_q[i] <= ADV_COST_W'(prod_a_low_q) + (ADV_COST_W'(prod_a_high_q) << HALF_W) +
+            ADV_COST_W'(prod_b_low_q[i]) + (ADV_COST_W'(prod_b_high_q[i]) << HALF_W);
       end
 
       // least of the slice
