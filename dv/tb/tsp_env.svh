@@ -13,6 +13,7 @@ class tsp_env;
   tsp_dma_agent     dma;
   tsp_apb_driver    apb;
   tsp_backdoor      bd;
+  tsp_trk_model     trk[NUM_SLICES];
 
   // --------------------------------------------------------------------------
   // Run state
@@ -23,6 +24,9 @@ class tsp_env;
   longint      first_req_ready = -1;
   longint      reset_release_cycle;
   int unsigned early_valids;
+  // while set, counted requests wait in trk_held for the test to apply them
+  bit          trk_hold;
+  tsp_req_msg_t trk_held[NUM_SLICES][$];
 
   function new(virtual tsp_tb_if vif);
     this.vif = vif;
@@ -38,6 +42,7 @@ class tsp_env;
       cores[c] = new(c, chk);
       mesh.cores[c] = cores[c];
     end
+    foreach (trk[s]) trk[s] = new();
   endfunction
 
   function void drive_idle();
@@ -55,6 +60,10 @@ class tsp_env;
     mem.reset();
     dma.reset();
     foreach (cores[c]) cores[c].reset();
+    foreach (trk[s]) begin
+      trk[s].reset();
+      trk_held[s].delete();
+    end
     init_done = 1'b0;
     first_req_ready = -1;
   endfunction
@@ -89,7 +98,12 @@ class tsp_env;
 
   function void step();
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (mesh.req_fire[s]) sb.req_accepted(s, mesh.pop_req(s));
+      if (mesh.req_fire[s]) begin
+        tsp_req_msg_t msg;
+        msg = mesh.pop_req(s);
+        sb.req_accepted(s, msg);
+        track_request(s, msg);
+      end
       if (mesh.srsp_fire[s]) sb.srsp_accepted(s, mesh.pop_srsp(s));
       if (mesh.dn_fire[s]) begin
         sb.dn_accepted(s, mesh.dn_msg[s], mesh.dn_first[s]);
@@ -106,6 +120,21 @@ class tsp_env;
     mesh.drive();
     mem.drive();
     dma.drive();
+  endfunction
+
+  // Hot-page tracker: a core read that passes the partition check is counted.
+  function void track_request(int unsigned s, tsp_req_msg_t msg);
+    if (!req_is_checked(msg.op) || !model.part_allowed(msg.part, line_color(msg.line))) return;
+    if (trk_hold) trk_held[s].push_back(msg);
+    else trk[s].count(line_page(msg.line), msg.src);
+  endfunction
+
+  function void apply_held(int unsigned s);
+    while (trk_held[s].size() > 0) begin
+      tsp_req_msg_t msg;
+      msg = trk_held[s].pop_front();
+      trk[s].count(line_page(msg.line), msg.src);
+    end
   endfunction
 
   // --------------------------------------------------------------------------

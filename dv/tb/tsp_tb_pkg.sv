@@ -15,5 +15,6 @@ package tsp_tb_pkg;
   `include "tsp_apb_driver.svh"
   `include "tsp_backdoor.svh"
   `include "tsp_scoreboard.svh"
+  `include "tsp_adv_model.svh"
   `include "tsp_env.svh"
 endpackage
