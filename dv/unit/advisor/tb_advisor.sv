@@ -60,7 +60,7 @@ module tb_advisor;
   logic                                trk_rsp_valid;
   logic                                trk_rsp_found;
   tsp_trk_counts_t                     trk_rsp_counts;
-  tsp_slice_usage_t [NUM_SLICES-1:0]   usage;
+  logic [NUM_SLICES-1:0][COLORS_PER_SLICE-1:0][15:0] usage;
   logic                                res_valid;
   logic                                res_ready;
   tsp_cpl_status_e                     res_status;
@@ -161,6 +161,7 @@ module tb_advisor;
   longint       accepted_cycle;
   int unsigned  tie_commands;
   int unsigned  saturated_commands;
+  int unsigned  resets_in_command;
 
   task automatic drive_junk_command();
     cmd_page       = tsp_pa_page_t'({$urandom, $urandom});
@@ -187,7 +188,7 @@ module tb_advisor;
     cmd_alpha_b    = c.alpha_b;
     for (int s = 0; s < NUM_SLICES; s++)
       for (int i = 0; i < COLORS_PER_SLICE; i++)
-        usage[s][i] = tsp_usage_t'(c.usage[s*COLORS_PER_SLICE+i] > 65535 ? 65535 : c.usage[s*COLORS_PER_SLICE+i]);
+        usage[s][i] = 16'(c.usage[s*COLORS_PER_SLICE+i] > 65535 ? 65535 : c.usage[s*COLORS_PER_SLICE+i]);
   endtask
 
   function automatic void clear_agents();
@@ -252,7 +253,8 @@ module tb_advisor;
         if (issued == null) check(1'b0, "result without a command");
         else begin
           exp = expected(issued);
-          check(issued.core_query || lookups == 1,
+          // an empty mask answers NO_CANDIDATE and needs no lookup
+          check(issued.core_query || lookups == 1 || (issued.mask == '0 && lookups == 0),
                 $sformatf("%s: %0d tracker lookups for a page query", issued.kind, lookups));
           check((int'(res_status) == exp.status || (exp.either && int'(res_status) == exp.other_status)) &&
                 res_color == tsp_color_t'(exp.color) && 64'(res_cost) == exp.cost,
@@ -464,7 +466,7 @@ module tb_advisor;
   task automatic run_with_reset(adv_command c);
     int unsigned delay;
     int start;
-    delay = $urandom_range(0, 300);
+    delay = $urandom_range(0, 24);
     pending.push_back(c);
     start = cycle;
     while (issued != c && cycle - start < COMMAND_LIMIT) @(posedge clk);
@@ -473,6 +475,7 @@ module tb_advisor;
       @(posedge clk);
       if (issued == null) break;
     end
+    if (issued != null) resets_in_command++;
     apply_reset($urandom_range(1, 3));
   endtask
 
@@ -560,6 +563,7 @@ module tb_advisor;
     completed = 0;
     tie_commands = 0;
     saturated_commands = 0;
+    resets_in_command = 0;
     core_query_lookups = 0;
     ready_pct_trk = 70;
     ready_pct_res = 70;
@@ -632,10 +636,11 @@ module tb_advisor;
         ready_pct_trk = $urandom_range(10, 100);
         ready_pct_res = $urandom_range(10, 100);
       end
-      if (n % 500 == 250) begin
-        c.kind = {c.kind, ", reset in the command"};
-        run_with_reset(c);
-        continue;
+      if (n % 100 == 50) begin
+        adv_command cut;
+        cut = random_command();
+        cut.kind = {cut.kind, ", reset in the command"};
+        run_with_reset(cut);
       end
       run_one(c);
     end
@@ -648,8 +653,9 @@ module tb_advisor;
     c.counts[0] = 3;
     run_one(c);
 
-    $display("%0d results checked, %0d with ties, %0d saturated, %0d core queries looked up the tracker",
-             completed, tie_commands, saturated_commands, core_query_lookups);
+    $display("%0d results checked in %0d cycles, %0d with ties, %0d saturated, %0d resets in a command",
+             completed, cycle, tie_commands, saturated_commands, resets_in_command);
+    $display("%0d core queries looked up the tracker", core_query_lookups);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_advisor failed");
     $finish;
