@@ -13,9 +13,7 @@ typedef struct {
   int unsigned     color;
   longint unsigned cost;
   bit [31:0]       result;
-  // an untracked page and an empty mask together may answer with either status
-  bit              either;
-  int unsigned     other_status;
+  bit              needs_lookup;
 } tsp_adv_answer_t;
 
 class tsp_adv_model;
@@ -99,27 +97,21 @@ class tsp_adv_model;
     return answer;
   endfunction
 
-  // A page query with tracked = 0 has no entry; counts are then unused.
+  // The mask is checked first. A page query with tracked = 0 has no entry.
   function tsp_adv_answer_t advise(bit core_query, int unsigned core, bit tracked, tsp_core_counts_t counts);
     tsp_adv_answer_t answer;
     tsp_core_counts_t a;
     if (core_query) core_counts(core, a);
     else a = counts;
-    if (!core_query && !tracked) begin
+    if (mask != '0 && !core_query && !tracked) begin
       answer = '{default: 0};
       answer.status = STATUS_NO_ENTRY;
-      if (mask == '0) begin
-        answer.either = 1'b1;
-        answer.other_status = STATUS_NO_CANDIDATE;
-      end
+      answer.needs_lookup = 1'b1;
       return answer;
     end
-    return choose(a);
-  endfunction
-
-  static function bit agrees(tsp_adv_answer_t expected, int unsigned status, bit [31:0] result);
-    if (result != expected.result) return 1'b0;
-    return status == expected.status || (expected.either && status == expected.other_status);
+    answer = choose(a);
+    answer.needs_lookup = mask != '0 && !core_query;
+    return answer;
   endfunction
 endclass
 
@@ -127,8 +119,10 @@ endclass
 // Hot-page tracker of one slice
 // ============================================================================
 
+// used: the entry has held a page since reset, so a free one shows its last name
 class tsp_trk_entry;
   bit          valid;
+  bit          used;
   tsp_page_t   page;
   int unsigned counts[NUM_CORES];
 endclass
@@ -149,6 +143,7 @@ class tsp_trk_model;
   function void reset();
     foreach (entries[i]) begin
       entries[i].valid = 1'b0;
+      entries[i].used = 1'b0;
       entries[i].page = '0;
       foreach (entries[i].counts[k]) entries[i].counts[k] = 0;
     end
@@ -185,6 +180,7 @@ class tsp_trk_model;
     if (e < 0) begin
       e = victim();
       entries[e].valid = 1'b1;
+      entries[e].used = 1'b1;
       entries[e].page = page;
       foreach (entries[e].counts[k]) entries[e].counts[k] = 0;
     end
@@ -208,12 +204,15 @@ class tsp_trk_model;
   function void free_page(tsp_page_t page);
     int e;
     e = find(page);
-    if (e >= 0) entries[e].valid = 1'b0;
+    if (e < 0) return;
+    entries[e].valid = 1'b0;
+    foreach (entries[e].counts[k]) entries[e].counts[k] = 0;
   endfunction
 
-  // One cycle: the cycle's increments in order, then the snapshot.
-  function void step(tsp_page_t pages[$], int unsigned cores[$], bit snap);
+  // One cycle: the cycle's increments in order, then its frees, then the snapshot.
+  function void step(tsp_page_t pages[$], int unsigned cores[$], tsp_page_t frees[$], bit snap);
     foreach (pages[i]) count(pages[i], cores[i]);
+    foreach (frees[i]) free_page(frees[i]);
     if (snap) snapshot();
   endfunction
 
@@ -224,24 +223,25 @@ class tsp_trk_model;
     return e >= 0;
   endfunction
 
-  // TRK_DATA word; care is 0 for bits with no defined value (a free entry's name and counts)
+  // TRK_DATA word; care is 0 for bits with no defined value (the name of an
+  // entry unused since reset, and word 1 bits [30:12])
   function bit [31:0] word(int unsigned index, int unsigned w, output bit [31:0] care);
     tsp_trk_entry t;
     t = entries[index];
     care = '0;
     case (w)
       0: begin
-        care = t.valid ? 32'hFFFF_FFFF : 32'h0;
+        care = t.used ? 32'hFFFF_FFFF : 32'h0;
         return t.page[31:0];
       end
       1: begin
-        care = t.valid ? 32'h8000_0FFF : 32'h8000_0000;
+        care = t.used ? 32'h8000_0FFF : 32'h8000_0000;
         return {t.valid, 19'd0, t.page[43:32]};
       end
       2, 3, 4, 5: begin
         int unsigned base;
         base = 4 * (w - 2);
-        care = t.valid ? 32'hFFFF_FFFF : 32'h0;
+        care = 32'hFFFF_FFFF;
         return {8'(t.counts[base + 3]), 8'(t.counts[base + 2]), 8'(t.counts[base + 1]), 8'(t.counts[base])};
       end
       default: return '0;
