@@ -253,11 +253,10 @@ module tb_advisor;
         if (issued == null) check(1'b0, "result without a command");
         else begin
           exp = expected(issued);
-          // an empty mask answers NO_CANDIDATE and needs no lookup
-          check(issued.core_query || lookups == 1 || (issued.mask == '0 && lookups == 0),
-                $sformatf("%s: %0d tracker lookups for a page query", issued.kind, lookups));
-          check((int'(res_status) == exp.status || (exp.either && int'(res_status) == exp.other_status)) &&
-                res_color == tsp_color_t'(exp.color) && 64'(res_cost) == exp.cost,
+          // a core query may look the page up, and ignores the answer
+          check(issued.core_query ? lookups <= 1 : lookups == (exp.needs_lookup ? 1 : 0),
+                $sformatf("%s: %0d tracker lookups", issued.kind, lookups));
+          check(int'(res_status) == exp.status && res_color == tsp_color_t'(exp.color) && 64'(res_cost) == exp.cost,
                 $sformatf("%s: status %0d color %0d cost %0d, expected status %0d color %0d cost %0d",
                           issued.kind, res_status, res_color, res_cost, exp.status, exp.color, exp.cost));
           issued = null;
@@ -491,6 +490,7 @@ module tb_advisor;
     bit [31:0]        care;
     tsp_page_t        step_pages[$];
     int unsigned      step_cores[$];
+    tsp_page_t        step_frees[$];
 
     check(tsp_adv_model::hop(0, 15) == 6 && tsp_adv_model::hop(5, 6) == 1 && tsp_adv_model::hop(9, 9) == 0 &&
           tsp_adv_model::hop(3, 12) == 6 && tsp_adv_model::hop(7, 8) == 4, "model: hop table");
@@ -540,13 +540,25 @@ module tb_advisor;
     check(trk.entries[9].counts[3] == 255, "model: count saturates at 255");
     step_pages.push_back(tsp_page_t'(100));
     step_cores.push_back(0);
-    trk.step(step_pages, step_cores, 1'b1);
+    trk.step(step_pages, step_cores, step_frees, 1'b1);
     check(trk.entries[0].counts[0] == 2 && trk.entries[9].counts[3] == 127, "model: increment before halving");
     trk.snapshot();
     trk.snapshot();
     check(trk.find(tsp_page_t'(101)) < 0 && trk.find(tsp_page_t'(999)) == 9, "model: entries at 0 freed");
     check(trk.word(9, 1, care) == {1'b1, 19'd0, 12'd0} && trk.word(9, 2, care) == {8'd31, 24'd0} &&
           trk.word(9, 0, care) == 32'd999, "model: window words");
+    check(trk.word(1, 0, care) == 32'd101 && care == '1 && trk.word(1, 1, care) == 32'd0 && trk.word(1, 2, care) == 0,
+          "model: a freed entry keeps its name with every count 0");
+
+    // a free and a count of one page in one cycle leave it without an entry
+    step_pages.delete();
+    step_cores.delete();
+    step_pages.push_back(tsp_page_t'(999));
+    step_cores.push_back(5);
+    step_frees.push_back(tsp_page_t'(999));
+    trk.step(step_pages, step_cores, step_frees, 1'b0);
+    check(trk.find(tsp_page_t'(999)) < 0 && trk.word(9, 0, care) == 32'd999 && trk.word(9, 2, care) == 0 &&
+          trk.word(9, 3, care) == 0, "model: free after a count");
   endtask
 
   // ==========================================================================
