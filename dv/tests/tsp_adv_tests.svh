@@ -146,10 +146,11 @@ class tsp_adv_test extends tsp_test;
     take_cpl(cpl[0], cpl[1], cpl[2]);
     status = cpl[0][19:16];
     tsp_log::check(cpl[0][11:8] == OP_ADVISE && cpl[0][7:0] == 8'(next_tag) &&
-                   (status == exp.status || (exp.either && status == exp.other_status)) &&
+                   status == exp.status &&
                    cpl[1] == exp.result && cpl[2] == 0,
                    $sformatf("ADVISE %s: CPL0 %h CPL1 %h CPL2 %h, expected status %0d result %h (color %0d cost %0d)",
                              what, cpl[0], cpl[1], cpl[2], exp.status, exp.result, exp.color, exp.cost));
+    tsp_log::info($sformatf("ADVISE %s: status %0d, color %0d, cost %0d", what, status, cpl[1][7:0], cpl[1][31:8]));
     next_tag = (next_tag + 1) % 256;
   endtask
 
@@ -173,7 +174,7 @@ class tsp_adv_test extends tsp_test;
       exp = env.trk[slice].word(e, 1, care);
       tsp_log::check((value & care) == (exp & care),
                      $sformatf("%s: slice %0d entry %0d word 1 reads %h, model %h", label, slice, e, value, exp));
-      if (!env.trk[slice].entries[e].valid) continue;
+      if (!env.trk[slice].entries[e].used) continue;
       for (int w = 0; w < 6; w++) begin
         if (w == 1) continue;
         trk_read(slice, e, w, value);
@@ -473,10 +474,11 @@ class test_trk_snap_cycle extends tsp_adv_test;
     int unsigned slice = 6;
     int unsigned local_color = 2;
     int unsigned core = 9;
-    int first_after = -1;
-    int last_before = -1;
+    int first_after;
+    int last_before;
+    bit seen_after = 1'b0;
+    bit seen_before = 1'b0;
     bit monotone = 1'b1;
-    bit previous_after = 1'b0;
     read_through();
     env.watchdog_limit = 1000000;
     env.mesh.jitter = 0;
@@ -515,10 +517,9 @@ class test_trk_snap_cycle extends tsp_adv_test;
       env.mon_read(slice, 0, local_color, 1'b0, epoch_hits);
       env.mon_read(slice, 0, local_color, 1'b1, snap_hits);
       after = (epoch_hits == 1);
-      tsp_log::check(epoch_hits + snap_hits == 2 + previous_after && epoch_hits <= 1,
-                     $sformatf("offset %0d: hits %0d in the new epoch and %0d in the snapshot, %0d expected in all",
-                               offset, epoch_hits, snap_hits, 2 + previous_after));
-      previous_after = after;
+      tsp_log::check(epoch_hits + snap_hits == 2 && epoch_hits <= 1,
+                     $sformatf("offset %0d: hits %0d in the new epoch and %0d in the snapshot, 2 expected in all",
+                               offset, epoch_hits, snap_hits));
 
       // the model takes the increment on the side of the snapshot that the monitor shows
       foreach (env.trk[s]) begin
@@ -529,14 +530,22 @@ class test_trk_snap_cycle extends tsp_adv_test;
       close_epoch();
       check_tracker(slice, $sformatf("offset %0d, lookup %s the snapshot", offset, after ? "after" : "before or in"));
 
-      if (after && first_after < 0) first_after = offset;
+      // two more halvings free the page, so every offset starts from entry 0
+      snapshot();
+      snapshot();
+
+      if (after && !seen_after) begin
+        first_after = offset;
+        seen_after = 1'b1;
+      end
       if (!after) begin
-        if (first_after >= 0) monotone = 1'b0;
+        if (seen_after) monotone = 1'b0;
         last_before = offset;
+        seen_before = 1'b1;
       end
     end
     tsp_log::info($sformatf("last offset counted in the ending epoch %0d, first in the new one %0d", last_before, first_after));
-    tsp_log::check(last_before >= -30 && first_after > last_before && monotone,
+    tsp_log::check(seen_before && seen_after && first_after == last_before + 1 && monotone,
                    "the sweep did not bracket the snapshot cycle with one clean step");
   endtask
 endclass
