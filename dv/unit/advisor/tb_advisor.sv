@@ -162,6 +162,7 @@ module tb_advisor;
   int unsigned  tie_commands;
   int unsigned  saturated_commands;
   int unsigned  resets_in_command;
+  int unsigned  idle_cycles;
 
   task automatic drive_junk_command();
     cmd_page       = tsp_pa_page_t'({$urandom, $urandom});
@@ -220,6 +221,11 @@ module tb_advisor;
       res_wait_status = res_status;
       res_wait_color = res_color;
       res_wait_cost = res_cost;
+
+      if (issued == null && !res_valid) begin
+        check(cmd_ready, "cmd_ready low with no command running");
+        idle_cycles++;
+      end
 
       if (cmd_valid && cmd_ready) begin
         check(issued == null, "a command was accepted before the previous result was taken");
@@ -576,6 +582,7 @@ module tb_advisor;
     tie_commands = 0;
     saturated_commands = 0;
     resets_in_command = 0;
+    idle_cycles = 0;
     core_query_lookups = 0;
     ready_pct_trk = 70;
     ready_pct_res = 70;
@@ -667,7 +674,8 @@ module tb_advisor;
 
     $display("%0d results checked in %0d cycles, %0d with ties, %0d saturated, %0d resets in a command",
              completed, cycle, tie_commands, saturated_commands, resets_in_command);
-    $display("%0d core queries looked up the tracker", core_query_lookups);
+    $display("%0d core queries looked up the tracker, cmd_ready checked in %0d idle cycles", core_query_lookups,
+             idle_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_advisor failed");
     $finish;
