@@ -232,6 +232,7 @@ class test_adv_page extends tsp_adv_test;
     tsp_pa_line_t page_b;
     tsp_pa_line_t page_c;
     tsp_pa_line_t page_d;
+    tsp_pa_line_t page_e;
     bit [NUM_COLORS-1:0] mask;
     int unsigned a_loads[NUM_CORES];
 
@@ -317,6 +318,17 @@ class test_adv_page extends tsp_adv_test;
     advise("core 3, empty mask", page_c, 0, 1'b1, 3);
     advise("untracked page D, empty mask", page_d, 8'hF0);
     set_mask('1);
+
+    // a count saturated at 255 in the running epoch
+    page_e = make_pa(25, 8'h3C, 0);
+    load(12, line_of(page_e, 1), 300);
+    load(1, line_of(page_e, 2), 6);
+    env.wait_quiet();
+    check_tracker(3, "saturated count");
+    advise("page E, count saturated", page_e, 8'h3C);
+    set_weights(32'hFFFF_FFFF);
+    advise("page E, count and weights saturated", page_e, 8'h3C);
+    set_weights(32'h1000_1000);
 
     // second epoch: more reads of page A, counts halved at the snapshot
     for (int i = 0; i < 9; i++) load(3, line_of(page_a, i % 8));
