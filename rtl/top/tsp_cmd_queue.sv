@@ -31,7 +31,15 @@ module tsp_cmd_queue
     output logic         tt_cmd_permitted_o,
     input  logic         tt_cmd_rsp_valid_i,
     input  logic         tt_cmd_rsp_present_i,
-    input  tsp_color_t   tt_cmd_rsp_color_i
+    input  tsp_color_t   tt_cmd_rsp_color_i,
+
+    // migration engine
+    output logic         mig_cmd_valid_o,
+    input  logic         mig_cmd_ready_i,
+    output tsp_mig_cmd_t mig_cmd_o,
+    input  logic         mig_cpl_valid_i,
+    output logic         mig_cpl_ready_o,
+    input  tsp_cpl_t     mig_cpl_i
 );
 
   typedef enum logic [1:0] {
@@ -51,6 +59,7 @@ module tsp_cmd_queue
   logic     cpl_push;
   logic     cpl_push_ready;
   tsp_cpl_t cpl_d;
+  logic     mig_cpl_push;
 
   tsp_fifo #(
       .T    (tsp_cmd_t),
@@ -75,9 +84,9 @@ module tsp_cmd_queue
   ) u_cpl (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (cpl_push),
+      .in_valid_i (cpl_push || mig_cpl_push),
       .in_ready_o (cpl_push_ready),
-      .in_data_i  (cpl_d),
+      .in_data_i  (cpl_push ? cpl_d : mig_cpl_i),
       .out_valid_o(cpl_valid_o),
       .out_ready_i(cpl_pop_i),
       .out_data_o (cpl_o),
@@ -93,37 +102,43 @@ module tsp_cmd_queue
   // ==========================================================================
 
   // One command runs at a time and starts only while the completion queue has
-  // room, so its completion is never refused.
+  // room, so its completion is never refused. A MIGRATE is handed to the
+  // engine instead, which holds its completion until the queue takes it.
   exec_state_e state_q;
   exec_state_e state_d;
   logic        start;
   logic        is_tt;
+  logic        is_mig;
   logic        snapshot_q;
 
-  assign start = (state_q == EXEC_IDLE) && head_valid && cpl_push_ready;
   assign is_tt = (head.opcode == CMD_TT_LOOKUP) || (head.opcode == CMD_TT_PERMIT);
+  assign is_mig = (head.opcode == CMD_MIGRATE);
+  assign start  = (state_q == EXEC_IDLE) && head_valid &&
+                  (is_mig ? mig_cmd_ready_i : cpl_push_ready);
 
   always_comb begin
-    state_d      = state_q;
-    cpl_push     = 1'b0;
-    head_pop     = 1'b0;
-    cpl_d.opcode = head.opcode;
-    cpl_d.tag    = head.tag;
-    cpl_d.status = CPL_OK;
-    cpl_d.result = '0;
+    state_d       = state_q;
+    cpl_push      = 1'b0;
+    head_pop      = 1'b0;
+    cpl_d.opcode  = head.opcode;
+    cpl_d.tag     = head.tag;
+    cpl_d.status  = CPL_OK;
+    cpl_d.result  = '0;
     cpl_d.result2 = '0;
     unique case (state_q)
       EXEC_IDLE: begin
         if (start) begin
           if (is_tt) begin
             state_d = EXEC_TT_REQ;
+          end else if (is_mig) begin
+            head_pop = 1'b1;
           end else begin
             cpl_push = 1'b1;
             head_pop = 1'b1;
             unique case (head.opcode)
-              CMD_SNAPSHOT:            cpl_d.status = CPL_OK;
-              CMD_MIGRATE, CMD_ADVISE: cpl_d.status = CPL_UNSUPPORTED;
-              default:                 cpl_d.status = CPL_BAD_CMD;
+              CMD_SNAPSHOT: cpl_d.status = CPL_OK;
+              CMD_ADVISE:   cpl_d.status = CPL_UNSUPPORTED;
+              default:      cpl_d.status = CPL_BAD_CMD;
             endcase
           end
         end
@@ -159,8 +174,17 @@ module tsp_cmd_queue
     end
   end
 
+  // Engine completions enter only while no other command runs or starts, so
+  // the room checked at a command's start stays its own.
+  assign mig_cmd_valid_o    = (state_q == EXEC_IDLE) && head_valid && is_mig;
+  assign mig_cmd_o.tag      = head.tag;
+  assign mig_cmd_o.page     = cmd_page(head.arg0, head.arg2[PA_PAGE_W-APB_DATA_W-1:0]);
+  assign mig_cmd_o.color    = head.arg1[COLOR_W-1:0];
+  assign mig_cpl_ready_o    = cpl_push_ready && (state_q == EXEC_IDLE) && !(start && !is_mig);
+  assign mig_cpl_push       = mig_cpl_valid_i && mig_cpl_ready_o;
+
   assign snapshot_o         = snapshot_q;
-  assign cpl_event_o        = cpl_push;
+  assign cpl_event_o        = cpl_push || mig_cpl_push;
   assign tt_cmd_valid_o     = (state_q == EXEC_TT_REQ);
   assign tt_cmd_permit_o    = (head.opcode == CMD_TT_PERMIT);
   assign tt_cmd_page_o      = cmd_page(head.arg0, head.arg2[PA_PAGE_W-APB_DATA_W-1:0]);
@@ -171,6 +195,8 @@ module tsp_cmd_queue
   // ==========================================================================
 
   `TSP_ASSERT(CplHasRoom_A, cpl_push |-> cpl_push_ready)
+  `TSP_ASSERT(OneCplPush_A, !(cpl_push && mig_cpl_push))
+  `TSP_ASSERT_HANDSHAKE(MigCmdHandshake_A, mig_cmd_valid_o, mig_cmd_ready_i, mig_cmd_o)
   `TSP_ASSERT(PushHasRoom_A, push_i |-> cmd_push_ready)
   `TSP_ASSERT(TtAnswerExpected_A, tt_cmd_rsp_valid_i |-> (state_q == EXEC_TT_WAIT))
   `TSP_ASSERT_HANDSHAKE(TtCmdHandshake_A, tt_cmd_valid_o, tt_cmd_ready_i, {

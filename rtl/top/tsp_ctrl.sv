@@ -51,6 +51,14 @@ module tsp_ctrl
     input  logic         tt_cmd_rsp_present_i,
     input  tsp_color_t   tt_cmd_rsp_color_i,
 
+    // migration engine
+    output logic         mig_cmd_valid_o,
+    input  logic         mig_cmd_ready_i,
+    output tsp_mig_cmd_t mig_cmd_o,
+    input  logic         mig_cpl_valid_i,
+    output logic         mig_cpl_ready_o,
+    input  tsp_cpl_t     mig_cpl_i,
+
     // monitors
     output logic          [NUM_SLICES-1:0]       mon_rd_valid_o,
     output tsp_mon_addr_t                        mon_rd_addr_o,
@@ -140,7 +148,13 @@ module tsp_ctrl
       .tt_cmd_permitted_o  (tt_cmd_permitted_o),
       .tt_cmd_rsp_valid_i  (tt_cmd_rsp_valid_i),
       .tt_cmd_rsp_present_i(tt_cmd_rsp_present_i),
-      .tt_cmd_rsp_color_i  (tt_cmd_rsp_color_i)
+      .tt_cmd_rsp_color_i  (tt_cmd_rsp_color_i),
+      .mig_cmd_valid_o     (mig_cmd_valid_o),
+      .mig_cmd_ready_i     (mig_cmd_ready_i),
+      .mig_cmd_o           (mig_cmd_o),
+      .mig_cpl_valid_i     (mig_cpl_valid_i),
+      .mig_cpl_ready_o     (mig_cpl_ready_o),
+      .mig_cpl_i           (mig_cpl_i)
   );
 
   // ==========================================================================

@@ -57,6 +57,11 @@ module tb;
   logic          [                 31:0] token_rate;
   logic          [                 31:0] token_depth;
   logic          [                 31:0] adv_weights;
+  logic                                  mig_cmd_valid;
+  tsp_ctrl_pkg::tsp_mig_cmd_t            mig_cmd;
+  logic                                  mig_cpl_valid = 0;
+  logic                                  mig_cpl_ready;
+  tsp_ctrl_pkg::tsp_cpl_t                mig_cpl = '0;
 
   tsp_ctrl u_dut (
       .clk_i               (clk),
@@ -91,6 +96,12 @@ module tb;
       .tt_cmd_rsp_valid_i  (tt_rsp_valid),
       .tt_cmd_rsp_present_i(tt_rsp_present),
       .tt_cmd_rsp_color_i  (tt_rsp_color),
+      .mig_cmd_valid_o     (mig_cmd_valid),
+      .mig_cmd_ready_i     (!mig_cpl_valid),
+      .mig_cmd_o           (mig_cmd),
+      .mig_cpl_valid_i     (mig_cpl_valid),
+      .mig_cpl_ready_o     (mig_cpl_ready),
+      .mig_cpl_i           (mig_cpl),
       .mon_rd_valid_o      (mon_valid),
       .mon_rd_addr_o       (mon_addr),
       .mon_rd_data_i       (mon_data),
@@ -100,6 +111,26 @@ module tb;
       .token_depth_o       (token_depth),
       .adv_weights_o       (adv_weights)
   );
+
+  // ==========================================================================
+  // Migration engine model
+  // ==========================================================================
+
+  // One move at a time, completed in the next cycle with OK and the
+  // command's destination color in CPL1.
+  always @(posedge clk) begin
+    if (mig_cpl_valid && mig_cpl_ready) begin
+      mig_cpl_valid <= 1'b0;
+    end
+    if (mig_cmd_valid && !mig_cpl_valid) begin
+      mig_cpl_valid  <= 1'b1;
+      mig_cpl.status <= tsp_ctrl_pkg::CPL_OK;
+      mig_cpl.opcode <= 4'd1;
+      mig_cpl.tag    <= mig_cmd.tag;
+      mig_cpl.result <= 32'(mig_cmd.color);
+      mig_cpl.result2 <= 32'h0;
+    end
+  end
 
   // ==========================================================================
   // Results
@@ -589,7 +620,7 @@ module tb;
     push_cmd(4'd0, 8'h24, 0, 0, 0);
     push_cmd(4'd6, 8'h25, 0, 0, 0);
     push_cmd(4'd15, 8'h26, 0, 0, 0);
-    expect_cpl(4'd1, 8'h22, 4'd5, 32'h0);
+    expect_cpl(4'd1, 8'h22, 4'd0, 32'h5);
     expect_cpl(4'd3, 8'h23, 4'd5, 32'h0);
     expect_cpl(4'd0, 8'h24, 4'd3, 32'h0);
     expect_cpl(4'd6, 8'h25, 4'd3, 32'h0);
