@@ -1,0 +1,684 @@
+// ============================================================================
+// tsp_mig_engine.sv : page migration engine with four contexts
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_mig_engine
+  import tsp_pkg::*;
+  import tsp_ctrl_pkg::*;
+  import tsp_mig_pkg::*;
+(
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // MIGRATE commands and their completions
+    input  logic         cmd_valid_i,
+    output logic         cmd_ready_o,
+    input  tsp_mig_cmd_t cmd_i,
+    output logic         cpl_valid_o,
+    input  logic         cpl_ready_i,
+    output tsp_cpl_t     cpl_o,
+
+    // token bucket settings
+    /* verilator lint_off UNUSEDSIGNAL */  // register bits above the field widths read as zero
+    input logic [APB_DATA_W-1:0] token_rate_i,
+    input logic [APB_DATA_W-1:0] token_depth_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // migration class of every slice
+    output logic         [NUM_SLICES-1:0] mig_valid_o,
+    input  logic         [NUM_SLICES-1:0] mig_ready_i,
+    output tsp_mig_op_t  [NUM_SLICES-1:0] mig_o,
+    input  logic         [NUM_SLICES-1:0] mig_rsp_valid_i,
+    output logic         [NUM_SLICES-1:0] mig_rsp_ready_o,
+    input  tsp_mig_rsp_t [NUM_SLICES-1:0] mig_rsp_i,
+
+    // translation table updates, answered in order
+    output logic               tt_upd_valid_o,
+    input  logic               tt_upd_ready_i,
+    output tsp_tt_update_t     tt_upd_o,
+    input  logic               tt_upd_rsp_valid_i,
+    input  tsp_tt_update_rsp_t tt_upd_rsp_i,
+
+    // rename notice to the I/O port
+    output logic                            rename_valid_o,
+    input  logic                            rename_ready_i,
+    output tsp_slice_id_t                   rename_slice_o,
+    output tsp_mig_ctx_t                    rename_ctx_o,
+    input  logic          [NUM_MIG_CTX-1:0] rename_ack_i
+);
+
+  localparam int unsigned RATE_W = 9;
+  localparam int unsigned DEPTH_W = 7;
+  localparam int unsigned TT_CNT_W = $clog2(NUM_MIG_CTX + 1);
+
+  // ==========================================================================
+  // Contexts
+  // ==========================================================================
+
+  logic            [NUM_MIG_CTX-1:0] ctx_free;
+  logic            [NUM_MIG_CTX-1:0] ctx_start;
+  logic                              cmd_busy;
+  logic            [NUM_MIG_CTX-1:0] tt_want;
+  tsp_tt_update_t  [NUM_MIG_CTX-1:0] tt_req;
+  logic            [NUM_MIG_CTX-1:0] tt_grant;
+  logic            [NUM_MIG_CTX-1:0] tt_answer;
+  logic            [NUM_MIG_CTX-1:0] ctl_want;
+  tsp_mig_ctl_t    [NUM_MIG_CTX-1:0] ctl_req;
+  logic            [NUM_MIG_CTX-1:0] ctl_grant;
+  logic            [NUM_MIG_CTX-1:0] ctl_answer;
+  logic            [NUM_MIG_CTX-1:0] take_want;
+  tsp_line_index_t [NUM_MIG_CTX-1:0] take_line;
+  logic            [NUM_MIG_CTX-1:0] take_grant;
+  logic            [NUM_MIG_CTX-1:0] line_done;
+  logic            [NUM_MIG_CTX-1:0] notice_want;
+  logic            [NUM_MIG_CTX-1:0] notice_grant;
+  logic            [NUM_MIG_CTX-1:0] fwd_busy;
+  logic            [NUM_MIG_CTX-1:0] cpl_want;
+  tsp_cpl_t        [NUM_MIG_CTX-1:0] cpl_req;
+  logic            [NUM_MIG_CTX-1:0] cpl_grant;
+  tsp_mig_phase_e  [NUM_MIG_CTX-1:0] phase;
+  tsp_pa_page_t    [NUM_MIG_CTX-1:0] ctx_page;
+  logic            [NUM_MIG_CTX-1:0] move_valid;
+  tsp_pa_page_t    [NUM_MIG_CTX-1:0] move_page;
+  tsp_slice_id_t   [NUM_MIG_CTX-1:0] src_slice;
+  tsp_slice_id_t   [NUM_MIG_CTX-1:0] dst_slice;
+  tsp_page_t       [NUM_MIG_CTX-1:0] src_page;
+  tsp_page_t       [NUM_MIG_CTX-1:0] dst_page;
+  tsp_color_t      [NUM_MIG_CTX-1:0] new_color;
+
+  logic                              rsp_take;
+  tsp_mig_rsp_t                      rsp;
+  tsp_mig_ctx_t                      rsp_ctx;
+
+  for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_ctx
+    tsp_mig_ctx u_ctx (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .start_i        (ctx_start[k]),
+        .cmd_i          (cmd_i),
+        .busy_i         (cmd_busy),
+        .free_o         (ctx_free[k]),
+        .tt_want_o      (tt_want[k]),
+        .tt_upd_o       (tt_req[k]),
+        .tt_grant_i     (tt_grant[k]),
+        .tt_rsp_valid_i (tt_answer[k]),
+        .tt_rsp_i       (tt_upd_rsp_i),
+        .ctl_want_o     (ctl_want[k]),
+        .ctl_o          (ctl_req[k]),
+        .ctl_grant_i    (ctl_grant[k]),
+        .ctl_rsp_valid_i(ctl_answer[k]),
+        .ctl_rsp_op_i   (rsp.op),
+        .ctl_rsp_done_i (rsp.done),
+        .take_want_o    (take_want[k]),
+        .take_line_o    (take_line[k]),
+        .take_grant_i   (take_grant[k]),
+        .line_done_i    (line_done[k]),
+        .notice_want_o  (notice_want[k]),
+        .notice_grant_i (notice_grant[k]),
+        .notice_ack_i   (rename_ack_i[k]),
+        .fwd_busy_i     (fwd_busy[k]),
+        .cpl_want_o     (cpl_want[k]),
+        .cpl_o          (cpl_req[k]),
+        .cpl_grant_i    (cpl_grant[k]),
+        .phase_o        (phase[k]),
+        .cmd_page_o     (ctx_page[k]),
+        .move_valid_o   (move_valid[k]),
+        .move_page_o    (move_page[k]),
+        .src_slice_o    (src_slice[k]),
+        .dst_slice_o    (dst_slice[k]),
+        .src_page_o     (src_page[k]),
+        .dst_page_o     (dst_page[k]),
+        .new_color_o    (new_color[k])
+    );
+  end
+
+  // ==========================================================================
+  // Command acceptance
+  // ==========================================================================
+
+  // A page that another context holds, as its command or as a victim being
+  // moved, completes at once with BUSY_PAGE. A context that only waits to
+  // hand over a completion is left out, and the table's busy answer covers
+  // the rest.
+  always_comb begin
+    cmd_busy = 1'b0;
+    for (int k = 0; k < NUM_MIG_CTX; k++) begin
+      if (!(phase[k] inside {MC_IDLE, MC_CPL}) &&
+          ((ctx_page[k] == cmd_i.page) || (move_valid[k] && (move_page[k] == cmd_i.page)))) begin
+        cmd_busy = 1'b1;
+      end
+    end
+  end
+
+  // lowest free context
+  always_comb begin
+    ctx_start = '0;
+    for (int k = NUM_MIG_CTX - 1; k >= 0; k--) begin
+      if (ctx_free[k]) begin
+        ctx_start    = '0;
+        ctx_start[k] = cmd_valid_i;
+      end
+    end
+  end
+
+  assign cmd_ready_o = |ctx_free;
+
+  // ==========================================================================
+  // Token bucket
+  // ==========================================================================
+
+  logic token;
+  logic take_fire;
+
+  tsp_token_bucket #(
+      .RATE_W (RATE_W),
+      .DEPTH_W(DEPTH_W)
+  ) u_bucket (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rate_i (token_rate_i[RATE_W-1:0]),
+      .depth_i(token_depth_i[DEPTH_W-1:0]),
+      .token_o(token),
+      .take_i (take_fire)
+  );
+
+  // ==========================================================================
+  // Line buffer
+  // ==========================================================================
+
+  // An entry is claimed when its take is issued, so a take response always
+  // finds room, and is freed when D has installed the line.
+  tsp_line_buf_e       [NUM_LINE_BUF-1:0] lb_state_q;
+  tsp_mig_ctx_t        [NUM_LINE_BUF-1:0] lb_ctx_q;
+  tsp_line_index_t     [NUM_LINE_BUF-1:0] lb_line_q;
+  tsp_mig_line_state_t [NUM_LINE_BUF-1:0] lb_line_state_q;
+  tsp_poison_t         [NUM_LINE_BUF-1:0] lb_poison_q;
+  tsp_line_data_t      [NUM_LINE_BUF-1:0] lb_data_q;
+
+  logic                                   lb_free_any;
+  logic                [  LINE_BUF_W-1:0] lb_free_idx;
+  logic                [NUM_LINE_BUF-1:0] lb_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // the install choice is used by its index
+  logic                [NUM_LINE_BUF-1:0] lb_install_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                [  LINE_BUF_W-1:0] lb_install_idx;
+  logic                [NUM_LINE_BUF-1:0] lb_rsp_hit;
+  logic                [  LINE_BUF_W-1:0] lb_rsp_idx;
+  logic                                   install_fire;
+
+  always_comb begin
+    lb_free_any = 1'b0;
+    lb_free_idx = '0;
+    for (int e = NUM_LINE_BUF - 1; e >= 0; e--) begin
+      if (lb_state_q[e] == LB_FREE) begin
+        lb_free_any = 1'b1;
+        lb_free_idx = LINE_BUF_W'(e);
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_LINE_BUF; e++) begin : g_lb_match
+    assign lb_ready[e] = (lb_state_q[e] == LB_READY);
+    assign lb_rsp_hit[e] = (lb_ctx_q[e] == rsp_ctx) && (lb_line_q[e] == rsp.line_index) &&
+        (((rsp.op == MIG_LINE_TAKE) && (lb_state_q[e] == LB_TAKING)) ||
+         ((rsp.op == MIG_LINE_INSTALL) && (lb_state_q[e] == LB_INSTALLING)));
+  end
+
+  always_comb begin
+    lb_rsp_idx = '0;
+    for (int e = 0; e < NUM_LINE_BUF; e++) begin
+      if (lb_rsp_hit[e]) begin
+        lb_rsp_idx = LINE_BUF_W'(e);
+      end
+    end
+  end
+
+  tsp_rr_arb #(
+      .N(NUM_LINE_BUF)
+  ) u_install_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (lb_ready),
+      .accept_i   (install_fire),
+      .grant_o    (lb_install_grant),
+      .grant_idx_o(lb_install_idx)
+  );
+
+  // ==========================================================================
+  // Forward buffer
+  // ==========================================================================
+
+  logic         fwd_valid_q;
+  tsp_mig_fwd_t fwd_q;
+  logic         fwd_load;
+  logic         fwd_fire;
+
+  for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_fwd_busy
+    assign fwd_busy[k] = fwd_valid_q && (fwd_q.ctx == tsp_mig_ctx_t'(k));
+  end
+
+  // ==========================================================================
+  // Operation stage
+  // ==========================================================================
+
+  // One operation leaves per cycle on a bus shared by the 16 ports. Forwards
+  // go first, because they hold up S's response channel, then installs,
+  // which free line buffer entries, then the contexts in turn.
+  logic                            op_valid_q;
+  tsp_mig_op_t                     op_q;
+  tsp_slice_id_t                   op_slice_q;
+  logic                            op_free;
+  logic                            op_load;
+  tsp_mig_op_t                     op_d;
+  tsp_slice_id_t                   op_slice_d;
+  logic          [NUM_MIG_CTX-1:0] ctx_req;
+  logic          [NUM_MIG_CTX-1:0] ctx_grant;
+  logic          [  MIG_CTX_W-1:0] ctx_grant_idx;
+  logic                            ctx_fire;
+  logic                            take_ok;
+
+  assign op_free = !op_valid_q || mig_ready_i[op_slice_q];
+  assign take_ok = token && lb_free_any;
+  assign ctx_req = ctl_want | (take_want & {NUM_MIG_CTX{take_ok}});
+
+  tsp_rr_arb #(
+      .N(NUM_MIG_CTX)
+  ) u_ctx_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (ctx_req),
+      .accept_i   (ctx_fire),
+      .grant_o    (ctx_grant),
+      .grant_idx_o(ctx_grant_idx)
+  );
+
+  assign fwd_fire     = op_free && fwd_valid_q;
+  assign install_fire = op_free && !fwd_valid_q && (|lb_ready);
+  assign ctx_fire     = op_free && !fwd_valid_q && !(|lb_ready) && (|ctx_req);
+  assign ctl_grant    = ctx_fire ? (ctx_grant & ctl_want) : '0;
+  assign take_grant   = ctx_fire ? (ctx_grant & ~ctl_want) : '0;
+  assign take_fire    = |take_grant;
+  assign op_load      = fwd_fire || install_fire || ctx_fire;
+
+  always_comb begin
+    tsp_mig_ctx_t    lb_ctx;
+    tsp_mig_ctl_t    ctl;
+    tsp_mig_line_state_t part_only;
+
+    op_d           = '0;
+    op_slice_d     = '0;
+    lb_ctx         = lb_ctx_q[lb_install_idx];
+    ctl            = ctl_req[ctx_grant_idx];
+    part_only      = '0;
+    part_only.part = fwd_q.part;
+
+    if (fwd_valid_q) begin
+      op_d.op         = MIG_FORWARD;
+      op_d.ctx        = fwd_q.ctx;
+      op_d.role_dest  = 1'b1;
+      op_d.page       = dst_page[fwd_q.ctx];
+      op_d.new_color  = new_color[fwd_q.ctx];
+      op_d.line_index = fwd_q.line_index;
+      op_d.state      = part_only;
+      op_d.req        = fwd_q.req;
+      op_d.poison     = fwd_q.poison;
+      op_d.data       = fwd_q.data;
+      op_slice_d      = dst_slice[fwd_q.ctx];
+    end else if (|lb_ready) begin
+      op_d.op         = MIG_LINE_INSTALL;
+      op_d.ctx        = lb_ctx;
+      op_d.role_dest  = 1'b1;
+      op_d.page       = dst_page[lb_ctx];
+      op_d.new_color  = new_color[lb_ctx];
+      op_d.line_index = lb_line_q[lb_install_idx];
+      op_d.state      = lb_line_state_q[lb_install_idx];
+      op_d.poison     = lb_poison_q[lb_install_idx];
+      op_d.data       = lb_data_q[lb_install_idx];
+      op_slice_d      = dst_slice[lb_ctx];
+    end else if (ctl_want[ctx_grant_idx]) begin
+      op_d.op        = ctl.op;
+      op_d.ctx       = ctx_grant_idx;
+      op_d.role_dest = ctl.role_dest;
+      op_d.page      = ctl.page;
+      op_d.new_color = ctl.new_color;
+      op_slice_d     = ctl.slice;
+    end else begin
+      op_d.op         = MIG_LINE_TAKE;
+      op_d.ctx        = ctx_grant_idx;
+      op_d.page       = src_page[ctx_grant_idx];
+      op_d.new_color  = new_color[ctx_grant_idx];
+      op_d.line_index = take_line[ctx_grant_idx];
+      op_slice_d      = src_slice[ctx_grant_idx];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+      op_slice_q <= '0;
+    end else if (op_free) begin
+      op_valid_q <= op_load;
+      if (op_load) begin
+        op_slice_q <= op_slice_d;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_load) begin
+      op_q <= op_d;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_op_port
+    assign mig_valid_o[s] = op_valid_q && (op_slice_q == tsp_slice_id_t'(s));
+    assign mig_o[s]       = op_q;
+  end
+
+  // ==========================================================================
+  // Slice responses
+  // ==========================================================================
+
+  // A forward is taken only while the forward buffer is empty. Every other
+  // response is always taken, so a waiting forward never blocks D's answers.
+  logic [NUM_SLICES-1:0] rsp_req;
+  logic [NUM_SLICES-1:0] rsp_grant;
+  logic [   SLICE_W-1:0] rsp_grant_idx;
+  logic                  rsp_is_line;
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rsp_req
+    assign rsp_req[s] = mig_rsp_valid_i[s] && !((mig_rsp_i[s].op == MIG_FORWARD) && fwd_valid_q);
+  end
+
+  tsp_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_rsp_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (rsp_req),
+      .accept_i   (|rsp_req),
+      .grant_o    (rsp_grant),
+      .grant_idx_o(rsp_grant_idx)
+  );
+
+  assign mig_rsp_ready_o = rsp_grant;
+  assign rsp_take        = |rsp_req;
+  assign rsp             = mig_rsp_i[rsp_grant_idx];
+  assign rsp_ctx         = rsp.ctx;
+  assign rsp_is_line     = rsp.op inside {MIG_LINE_TAKE, MIG_LINE_INSTALL};
+  assign fwd_load        = rsp_take && (rsp.op == MIG_FORWARD);
+
+  for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_rsp_route
+    assign ctl_answer[k] = rsp_take && !rsp_is_line && (rsp.op != MIG_FORWARD) &&
+        (rsp_ctx == tsp_mig_ctx_t'(k));
+    assign line_done[k] = rsp_take && (rsp_ctx == tsp_mig_ctx_t'(k)) &&
+        (((rsp.op == MIG_LINE_TAKE) && !rsp.state.valid) ||
+         ((rsp.op == MIG_LINE_INSTALL) && rsp.done));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_valid_q <= 1'b0;
+    end else if (fwd_load) begin
+      fwd_valid_q <= 1'b1;
+    end else if (fwd_fire) begin
+      fwd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fwd_load) begin
+      fwd_q.ctx        <= rsp_ctx;
+      fwd_q.line_index <= rsp.line_index;
+      fwd_q.req        <= rsp.req;
+      fwd_q.part       <= rsp.state.part;
+      fwd_q.poison     <= rsp.poison;
+      fwd_q.data       <= rsp.data;
+    end
+  end
+
+  // ==========================================================================
+  // Line buffer state
+  // ==========================================================================
+
+  logic lb_rsp;
+
+  assign lb_rsp = rsp_take && rsp_is_line && (|lb_rsp_hit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lb_state_q <= '{default: LB_FREE};
+    end else begin
+      if (take_fire) begin
+        lb_state_q[lb_free_idx] <= LB_TAKING;
+      end
+      if (install_fire) begin
+        lb_state_q[lb_install_idx] <= LB_INSTALLING;
+      end
+      if (lb_rsp) begin
+        if (rsp.op == MIG_LINE_TAKE) begin
+          lb_state_q[lb_rsp_idx] <= rsp.state.valid ? LB_READY : LB_FREE;
+        end else begin
+          lb_state_q[lb_rsp_idx] <= rsp.done ? LB_FREE : LB_READY;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_fire) begin
+      lb_ctx_q[lb_free_idx]  <= ctx_grant_idx;
+      lb_line_q[lb_free_idx] <= take_line[ctx_grant_idx];
+    end
+    if (lb_rsp && (rsp.op == MIG_LINE_TAKE) && rsp.state.valid) begin
+      lb_line_state_q[lb_rsp_idx] <= rsp.state;
+      lb_poison_q[lb_rsp_idx]     <= rsp.poison;
+      lb_data_q[lb_rsp_idx]       <= rsp.data;
+    end
+  end
+
+  // ==========================================================================
+  // Translation table port
+  // ==========================================================================
+
+  logic                             tt_valid_q;
+  tsp_tt_update_t                   tt_upd_q;
+  logic                             tt_free;
+  logic                             tt_load;
+  logic           [NUM_MIG_CTX-1:0] tt_arb_grant;
+  logic           [  MIG_CTX_W-1:0] tt_grant_idx;
+  logic           [  MIG_CTX_W-1:0] tt_issue_ctx_q;
+  logic                             tt_order_ready;
+  logic                             tt_order_valid;
+  tsp_mig_ctx_t                     tt_answer_ctx;
+  logic           [   TT_CNT_W-1:0] tt_order_count;
+
+  assign tt_free  = !tt_valid_q || tt_upd_ready_i;
+  assign tt_load  = tt_free && (|tt_want);
+  assign tt_grant = tt_load ? tt_arb_grant : '0;
+
+  tsp_rr_arb #(
+      .N(NUM_MIG_CTX)
+  ) u_tt_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (tt_want),
+      .accept_i   (tt_load),
+      .grant_o    (tt_arb_grant),
+      .grant_idx_o(tt_grant_idx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tt_valid_q     <= 1'b0;
+      tt_issue_ctx_q <= '0;
+    end else if (tt_free) begin
+      tt_valid_q <= tt_load;
+      if (tt_load) begin
+        tt_issue_ctx_q <= tt_grant_idx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tt_load) begin
+      tt_upd_q <= tt_req[tt_grant_idx];
+    end
+  end
+
+  assign tt_upd_valid_o = tt_valid_q;
+  assign tt_upd_o       = tt_upd_q;
+
+  tsp_fifo #(
+      .T    (tsp_mig_ctx_t),
+      .DEPTH(NUM_MIG_CTX)
+  ) u_tt_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (tt_valid_q && tt_upd_ready_i),
+      .in_ready_o (tt_order_ready),
+      .in_data_i  (tt_issue_ctx_q),
+      .out_valid_o(tt_order_valid),
+      .out_ready_i(tt_upd_rsp_valid_i),
+      .out_data_o (tt_answer_ctx),
+      .count_o    (tt_order_count)
+  );
+
+  for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_tt_route
+    assign tt_answer[k] = tt_upd_rsp_valid_i && (tt_answer_ctx == tsp_mig_ctx_t'(k));
+  end
+
+  // ==========================================================================
+  // Rename notice
+  // ==========================================================================
+
+  logic                            notice_valid_q;
+  tsp_slice_id_t                   notice_slice_q;
+  tsp_mig_ctx_t                    notice_ctx_q;
+  logic                            notice_free;
+  logic                            notice_load;
+  logic          [NUM_MIG_CTX-1:0] notice_arb_grant;
+  logic          [  MIG_CTX_W-1:0] notice_grant_idx;
+
+  assign notice_free  = !notice_valid_q || rename_ready_i;
+  assign notice_load  = notice_free && (|notice_want);
+  assign notice_grant = notice_load ? notice_arb_grant : '0;
+
+  tsp_rr_arb #(
+      .N(NUM_MIG_CTX)
+  ) u_notice_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (notice_want),
+      .accept_i   (notice_load),
+      .grant_o    (notice_arb_grant),
+      .grant_idx_o(notice_grant_idx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notice_valid_q <= 1'b0;
+      notice_slice_q <= '0;
+      notice_ctx_q   <= '0;
+    end else if (notice_free) begin
+      notice_valid_q <= notice_load;
+      if (notice_load) begin
+        notice_slice_q <= src_slice[notice_grant_idx];
+        notice_ctx_q   <= notice_grant_idx;
+      end
+    end
+  end
+
+  assign rename_valid_o = notice_valid_q;
+  assign rename_slice_o = notice_slice_q;
+  assign rename_ctx_o   = notice_ctx_q;
+
+  // ==========================================================================
+  // Completions
+  // ==========================================================================
+
+  logic                       cpl_valid_q;
+  tsp_cpl_t                   cpl_q;
+  logic                       cpl_free;
+  logic                       cpl_load;
+  logic     [NUM_MIG_CTX-1:0] cpl_arb_grant;
+  logic     [  MIG_CTX_W-1:0] cpl_grant_idx;
+
+  assign cpl_free  = !cpl_valid_q || cpl_ready_i;
+  assign cpl_load  = cpl_free && (|cpl_want);
+  assign cpl_grant = cpl_load ? cpl_arb_grant : '0;
+
+  tsp_rr_arb #(
+      .N(NUM_MIG_CTX)
+  ) u_cpl_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (cpl_want),
+      .accept_i   (cpl_load),
+      .grant_o    (cpl_arb_grant),
+      .grant_idx_o(cpl_grant_idx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+    end else if (cpl_free) begin
+      cpl_valid_q <= cpl_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_load) begin
+      cpl_q <= cpl_req[cpl_grant_idx];
+    end
+  end
+
+  assign cpl_valid_o = cpl_valid_q;
+  assign cpl_o       = cpl_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_port_assert
+    `TSP_ASSERT_HANDSHAKE(OpHandshake_A, mig_valid_o[s], mig_ready_i[s], mig_o[s])
+    `TSP_ASSERT_HANDSHAKE(RspHandshake_A, mig_rsp_valid_i[s], mig_rsp_ready_o[s], mig_rsp_i[s])
+  end
+
+  // one context per moving page
+  for (genvar j = 0; j < NUM_MIG_CTX; j++) begin : g_page_assert
+    for (genvar k = j + 1; k < NUM_MIG_CTX; k++) begin : g_other
+      `TSP_ASSERT(OnePagePerContext_A,
+                  (move_valid[j] && move_valid[k]) |-> (move_page[j] != move_page[k]))
+    end
+  end
+
+  // line buffer entries belong to contexts in MOVE
+  for (genvar e = 0; e < NUM_LINE_BUF; e++) begin : g_lb_assert
+    `TSP_ASSERT(LineInMove_A, (lb_state_q[e] != LB_FREE) |-> (phase[lb_ctx_q[e]] == MC_MOVE))
+  end
+
+  `TSP_ASSERT_HANDSHAKE(CplHandshake_A, cpl_valid_o, cpl_ready_i, cpl_o)
+  `TSP_ASSERT_HANDSHAKE(TtUpdHandshake_A, tt_upd_valid_o, tt_upd_ready_i, tt_upd_o)
+  `TSP_ASSERT_HANDSHAKE(RenameHandshake_A, rename_valid_o, rename_ready_i, {rename_slice_o,
+                                                                            rename_ctx_o})
+  `TSP_ASSUME(CmdHandshake_M, (cmd_valid_i && !cmd_ready_o) |=> (cmd_valid_i && $stable(cmd_i)))
+  `TSP_ASSERT(StartOne_A, $onehot0(ctx_start))
+  `TSP_ASSERT(StartAccepted_A, (|ctx_start) |-> (cmd_valid_i && cmd_ready_o))
+  `TSP_ASSERT(OneOpSource_A, $onehot0({fwd_fire, install_fire, ctx_fire}))
+  `TSP_ASSERT(TakeHasEntry_A, take_fire |-> (lb_free_any && token))
+  `TSP_ASSERT(LineRspMatches_A, (rsp_take && rsp_is_line) |-> $onehot(lb_rsp_hit))
+  `TSP_ASSERT(TtOrderRoom_A, (tt_valid_q && tt_upd_ready_i) |-> tt_order_ready)
+  `TSP_ASSERT(TtAnswerExpected_A, tt_upd_rsp_valid_i |-> tt_order_valid)
+  `TSP_ASSERT(TtOneEach_A, 32'(tt_order_count) + 32'(tt_valid_q) <= NUM_MIG_CTX)
+  `TSP_ASSERT(FwdForMoving_A,
+              fwd_valid_q |-> (phase[fwd_q.ctx] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
+  `TSP_ASSERT(OpKnown_A, op_valid_q |-> !$isunknown({op_q.op, op_q.ctx, op_q.page}))
+  `TSP_ASSERT_KNOWN(ValidKnown_A, {mig_valid_o, mig_rsp_ready_o, tt_upd_valid_o, cpl_valid_o,
+                                   rename_valid_o, cmd_ready_o})
+
+endmodule
