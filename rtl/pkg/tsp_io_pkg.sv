@@ -82,6 +82,14 @@ package tsp_io_pkg;
     return rec;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the line bits below the page number are dropped
+  function automatic tsp_pa_page_t page_of(tsp_line_t line);
+    tsp_pa_line_t pa;
+    pa = line_to_pa(line);
+    return pa[PA_LINE_W-1:LINE_IN_PAGE_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // a good burst stays in its page, so the line index never wraps
   function automatic tsp_pa_line_t beat_pa(tsp_pa_page_t page, tsp_io_line_idx_t first,
                                            tsp_io_line_idx_t beat);

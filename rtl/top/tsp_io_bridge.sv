@@ -56,6 +56,13 @@ module tsp_io_bridge
     input  logic         tt_rsp_moving_i,
     input  tsp_color_t   tt_rsp_color_i,
 
+    // rename notice from the migration engine
+    input  logic                            rename_valid_i,
+    output logic                            rename_ready_o,
+    input  tsp_slice_id_t                   rename_slice_i,
+    input  logic          [  MIG_CTX_W-1:0] rename_ctx_i,
+    output logic          [NUM_MIG_CTX-1:0] rename_ack_o,
+
     // slices
     output logic        [NUM_SLICES-1:0] io_req_valid_o,
     input  logic        [NUM_SLICES-1:0] io_req_ready_i,
@@ -73,10 +80,22 @@ module tsp_io_bridge
   localparam int unsigned LK_CNT_W = $clog2(IO_TT_OUTSTANDING + 1);
   localparam logic [LK_CNT_W-1:0] LK_MAX = LK_CNT_W'(IO_TT_OUTSTANDING);
 
+  localparam int unsigned REF_IDX_W = (IO_SLOT_W > IO_BURST_IDX_W) ? IO_SLOT_W : IO_BURST_IDX_W;
+  localparam int unsigned NUM_SLOTS = IO_RD_SLOTS + IO_WR_SLOTS;
+
+  // slot: a retried line request's lookup, idx its slot; else a burst's
   typedef struct packed {
-    logic              write;
-    tsp_io_burst_idx_t idx;
+    logic                 slot;
+    logic                 write;
+    logic [REF_IDX_W-1:0] idx;
   } lookup_ref_t;
+
+  typedef enum logic [1:0] {
+    LK_RD_SLOT  = 2'd0,
+    LK_WR_SLOT  = 2'd1,
+    LK_RD_BURST = 2'd2,
+    LK_WR_BURST = 2'd3
+  } lookup_src_e;
 
   // ==========================================================================
   // Unsupported burst records
@@ -133,6 +152,17 @@ module tsp_io_bridge
   logic                                rd_answer;
   logic                                wr_answer;
   lookup_ref_t                         answer_ref;
+  logic                                rd_slk_want;
+  tsp_io_slot_t                        rd_slk_slot;
+  tsp_pa_page_t                        rd_slk_page;
+  logic                                wr_slk_want;
+  tsp_io_slot_t                        wr_slk_slot;
+  tsp_pa_page_t                        wr_slk_page;
+  logic                                rd_slk_take;
+  logic                                wr_slk_take;
+  logic                                rd_slot_answer;
+  logic                                wr_slot_answer;
+  logic                                renamed;
 
   tsp_pa_line_t                        rd_cand_pa;
   tsp_pa_line_t                        wr_cand_pa;
@@ -165,138 +195,191 @@ module tsp_io_bridge
   logic                                rsp_err;
 
   tsp_io_rd_path u_rd_path (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .init_done_i    (init_done_i),
-      .s_axi_arvalid_i(s_axi_arvalid_i),
-      .s_axi_arready_o(s_axi_arready_o),
-      .s_axi_arid_i   (s_axi_arid_i),
-      .s_axi_araddr_i (s_axi_araddr_i),
-      .s_axi_arlen_i  (s_axi_arlen_i),
-      .s_axi_arsize_i (s_axi_arsize_i),
-      .s_axi_arburst_i(s_axi_arburst_i),
-      .s_axi_aruser_i (s_axi_aruser_i),
-      .fault_valid_o  (rd_fault_valid),
-      .fault_take_i   (rd_fault_take),
-      .fault_o        (rd_fault),
-      .lookup_want_o  (rd_lk_want),
-      .lookup_idx_o   (rd_lk_idx),
-      .lookup_page_o  (rd_lk_page),
-      .lookup_take_i  (rd_lk_take),
-      .answer_valid_i (rd_answer),
-      .answer_idx_i   (answer_ref.idx),
-      .answer_moving_i(tt_rsp_moving_i),
-      .answer_color_i (tt_rsp_color_i),
-      .cand_pa_o      (rd_cand_pa),
-      .line_busy_i    (rd_line_busy),
-      .slot_state_o   (rd_state),
-      .slot_name_o    (rd_name),
-      .out_valid_o    (rd_out_valid),
-      .out_slot_o     (rd_out_slot),
-      .out_name_o     (rd_out_name),
-      .out_part_o     (rd_out_part),
-      .out_fire_i     (rd_out_fire),
-      .rsp_valid_i    (rsp_valid_q && !rsp_write),
-      .rsp_slot_i     (rsp_slot),
-      .rsp_retry_i    (rsp_retry),
-      .rsp_err_i      (rsp_err),
-      .rsp_poison_i   (rsp_q.poison),
-      .rsp_data_i     (rsp_q.data),
-      .s_axi_rvalid_o (s_axi_rvalid_o),
-      .s_axi_rready_i (s_axi_rready_i),
-      .s_axi_rid_o    (s_axi_rid_o),
-      .s_axi_rdata_o  (s_axi_rdata_o),
-      .s_axi_rresp_o  (s_axi_rresp_o),
-      .s_axi_rlast_o  (s_axi_rlast_o),
-      .s_axi_ruser_o  (s_axi_ruser_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_done_i        (init_done_i),
+      .s_axi_arvalid_i    (s_axi_arvalid_i),
+      .s_axi_arready_o    (s_axi_arready_o),
+      .s_axi_arid_i       (s_axi_arid_i),
+      .s_axi_araddr_i     (s_axi_araddr_i),
+      .s_axi_arlen_i      (s_axi_arlen_i),
+      .s_axi_arsize_i     (s_axi_arsize_i),
+      .s_axi_arburst_i    (s_axi_arburst_i),
+      .s_axi_aruser_i     (s_axi_aruser_i),
+      .fault_valid_o      (rd_fault_valid),
+      .fault_take_i       (rd_fault_take),
+      .fault_o            (rd_fault),
+      .lookup_want_o      (rd_lk_want),
+      .lookup_idx_o       (rd_lk_idx),
+      .lookup_page_o      (rd_lk_page),
+      .lookup_take_i      (rd_lk_take),
+      .answer_valid_i     (rd_answer),
+      .answer_idx_i       (tsp_io_burst_idx_t'(answer_ref.idx)),
+      .answer_moving_i    (tt_rsp_moving_i),
+      .answer_color_i     (tt_rsp_color_i),
+      .slot_lookup_want_o (rd_slk_want),
+      .slot_lookup_slot_o (rd_slk_slot),
+      .slot_lookup_page_o (rd_slk_page),
+      .slot_lookup_take_i (rd_slk_take),
+      .slot_answer_valid_i(rd_slot_answer),
+      .slot_answer_slot_i (tsp_io_slot_t'(answer_ref.idx)),
+      .renamed_i          (renamed),
+      .renamed_slice_i    (rename_slice_i),
+      .cand_pa_o          (rd_cand_pa),
+      .line_busy_i        (rd_line_busy),
+      .slot_state_o       (rd_state),
+      .slot_name_o        (rd_name),
+      .out_valid_o        (rd_out_valid),
+      .out_slot_o         (rd_out_slot),
+      .out_name_o         (rd_out_name),
+      .out_part_o         (rd_out_part),
+      .out_fire_i         (rd_out_fire),
+      .rsp_valid_i        (rsp_valid_q && !rsp_write),
+      .rsp_slot_i         (rsp_slot),
+      .rsp_retry_i        (rsp_retry),
+      .rsp_err_i          (rsp_err),
+      .rsp_poison_i       (rsp_q.poison),
+      .rsp_data_i         (rsp_q.data),
+      .s_axi_rvalid_o     (s_axi_rvalid_o),
+      .s_axi_rready_i     (s_axi_rready_i),
+      .s_axi_rid_o        (s_axi_rid_o),
+      .s_axi_rdata_o      (s_axi_rdata_o),
+      .s_axi_rresp_o      (s_axi_rresp_o),
+      .s_axi_rlast_o      (s_axi_rlast_o),
+      .s_axi_ruser_o      (s_axi_ruser_o)
   );
 
   tsp_io_wr_path u_wr_path (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .init_done_i    (init_done_i),
-      .s_axi_awvalid_i(s_axi_awvalid_i),
-      .s_axi_awready_o(s_axi_awready_o),
-      .s_axi_awid_i   (s_axi_awid_i),
-      .s_axi_awaddr_i (s_axi_awaddr_i),
-      .s_axi_awlen_i  (s_axi_awlen_i),
-      .s_axi_awsize_i (s_axi_awsize_i),
-      .s_axi_awburst_i(s_axi_awburst_i),
-      .s_axi_awuser_i (s_axi_awuser_i),
-      .fault_valid_o  (wr_fault_valid),
-      .fault_take_i   (wr_fault_take),
-      .fault_o        (wr_fault),
-      .lookup_want_o  (wr_lk_want),
-      .lookup_idx_o   (wr_lk_idx),
-      .lookup_page_o  (wr_lk_page),
-      .lookup_take_i  (wr_lk_take),
-      .answer_valid_i (wr_answer),
-      .answer_idx_i   (answer_ref.idx),
-      .answer_moving_i(tt_rsp_moving_i),
-      .answer_color_i (tt_rsp_color_i),
-      .cand_pa_o      (wr_cand_pa),
-      .line_busy_i    (wr_line_busy),
-      .load_new_o     (wr_load_new),
-      .slot_state_o   (wr_state),
-      .slot_name_o    (wr_name),
-      .s_axi_wvalid_i (s_axi_wvalid_i),
-      .s_axi_wready_o (s_axi_wready_o),
-      .s_axi_wdata_i  (s_axi_wdata_i),
-      .s_axi_wstrb_i  (s_axi_wstrb_i),
-      .s_axi_wlast_i  (s_axi_wlast_i),
-      .out_valid_o    (wr_out_valid),
-      .out_slot_o     (wr_out_slot),
-      .out_name_o     (wr_out_name),
-      .out_part_o     (wr_out_part),
-      .out_strb_o     (wr_out_strb),
-      .out_data_o     (wr_out_data),
-      .out_fire_i     (wr_out_fire),
-      .rsp_valid_i    (rsp_valid_q && rsp_write),
-      .rsp_slot_i     (rsp_slot),
-      .rsp_retry_i    (rsp_retry),
-      .rsp_err_i      (rsp_err),
-      .s_axi_bvalid_o (s_axi_bvalid_o),
-      .s_axi_bready_i (s_axi_bready_i),
-      .s_axi_bid_o    (s_axi_bid_o),
-      .s_axi_bresp_o  (s_axi_bresp_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_done_i        (init_done_i),
+      .s_axi_awvalid_i    (s_axi_awvalid_i),
+      .s_axi_awready_o    (s_axi_awready_o),
+      .s_axi_awid_i       (s_axi_awid_i),
+      .s_axi_awaddr_i     (s_axi_awaddr_i),
+      .s_axi_awlen_i      (s_axi_awlen_i),
+      .s_axi_awsize_i     (s_axi_awsize_i),
+      .s_axi_awburst_i    (s_axi_awburst_i),
+      .s_axi_awuser_i     (s_axi_awuser_i),
+      .fault_valid_o      (wr_fault_valid),
+      .fault_take_i       (wr_fault_take),
+      .fault_o            (wr_fault),
+      .lookup_want_o      (wr_lk_want),
+      .lookup_idx_o       (wr_lk_idx),
+      .lookup_page_o      (wr_lk_page),
+      .lookup_take_i      (wr_lk_take),
+      .answer_valid_i     (wr_answer),
+      .answer_idx_i       (tsp_io_burst_idx_t'(answer_ref.idx)),
+      .answer_moving_i    (tt_rsp_moving_i),
+      .answer_color_i     (tt_rsp_color_i),
+      .slot_lookup_want_o (wr_slk_want),
+      .slot_lookup_slot_o (wr_slk_slot),
+      .slot_lookup_page_o (wr_slk_page),
+      .slot_lookup_take_i (wr_slk_take),
+      .slot_answer_valid_i(wr_slot_answer),
+      .slot_answer_slot_i (tsp_io_slot_t'(answer_ref.idx)),
+      .renamed_i          (renamed),
+      .renamed_slice_i    (rename_slice_i),
+      .cand_pa_o          (wr_cand_pa),
+      .line_busy_i        (wr_line_busy),
+      .load_new_o         (wr_load_new),
+      .slot_state_o       (wr_state),
+      .slot_name_o        (wr_name),
+      .s_axi_wvalid_i     (s_axi_wvalid_i),
+      .s_axi_wready_o     (s_axi_wready_o),
+      .s_axi_wdata_i      (s_axi_wdata_i),
+      .s_axi_wstrb_i      (s_axi_wstrb_i),
+      .s_axi_wlast_i      (s_axi_wlast_i),
+      .out_valid_o        (wr_out_valid),
+      .out_slot_o         (wr_out_slot),
+      .out_name_o         (wr_out_name),
+      .out_part_o         (wr_out_part),
+      .out_strb_o         (wr_out_strb),
+      .out_data_o         (wr_out_data),
+      .out_fire_i         (wr_out_fire),
+      .rsp_valid_i        (rsp_valid_q && rsp_write),
+      .rsp_slot_i         (rsp_slot),
+      .rsp_retry_i        (rsp_retry),
+      .rsp_err_i          (rsp_err),
+      .s_axi_bvalid_o     (s_axi_bvalid_o),
+      .s_axi_bready_i     (s_axi_bready_i),
+      .s_axi_bid_o        (s_axi_bid_o),
+      .s_axi_bresp_o      (s_axi_bresp_o)
   );
 
   // ==========================================================================
   // Page lookups
   // ==========================================================================
 
-  logic                             lk_valid_q;
-  logic                             lk_write_q;
-  tsp_io_burst_idx_t                lk_idx_q;
-  tsp_pa_page_t                     lk_page_q;
-  logic              [LK_CNT_W-1:0] lk_inuse_q;
-  logic                             lk_prio_wr_q;
-  logic                             lk_fire;
-  logic                             lk_load;
-  logic                             lk_pick_wr;
-  logic                             order_valid;
-  logic                             order_push_ready;
+  // Retried requests, reads and writes take turns for the one lookup port.
+  logic                        lk_valid_q;
+  lookup_ref_t                 lk_ref_q;
+  tsp_pa_page_t                lk_page_q;
+  logic         [LK_CNT_W-1:0] lk_inuse_q;
+  logic                        lk_fire;
+  logic                        lk_load;
+  logic         [         3:0] lk_want;
+  logic         [         3:0] lk_grant;
+  logic         [         1:0] lk_grant_idx;
+  lookup_src_e                 lk_src;
+  lookup_ref_t                 lk_ref_d;
+  tsp_pa_page_t                lk_page_d;
+  logic                        order_valid;
+  logic                        order_push_ready;
 
+  assign lk_want = {wr_lk_want, rd_lk_want, wr_slk_want, rd_slk_want};
   assign lk_fire = lk_valid_q && tt_req_ready_i;
-  assign lk_pick_wr = wr_lk_want && (!rd_lk_want || lk_prio_wr_q);
-  assign lk_load    = (!lk_valid_q || tt_req_ready_i) && (lk_inuse_q < LK_MAX) &&
-                      (rd_lk_want || wr_lk_want);
-  assign rd_lk_take = lk_load && !lk_pick_wr;
-  assign wr_lk_take = lk_load && lk_pick_wr;
+  assign lk_load = (!lk_valid_q || tt_req_ready_i) && (lk_inuse_q < LK_MAX) && (|lk_want);
+  assign lk_src  = lookup_src_e'(lk_grant_idx);
+
+  tsp_rr_arb #(
+      .N(4)
+  ) u_lookup_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (lk_want),
+      .accept_i   (lk_load),
+      .grant_o    (lk_grant),
+      .grant_idx_o(lk_grant_idx)
+  );
+
+  assign rd_slk_take = lk_load && lk_grant[LK_RD_SLOT];
+  assign wr_slk_take = lk_load && lk_grant[LK_WR_SLOT];
+  assign rd_lk_take  = lk_load && lk_grant[LK_RD_BURST];
+  assign wr_lk_take  = lk_load && lk_grant[LK_WR_BURST];
+
+  always_comb begin
+    lk_ref_d  = '0;
+    lk_page_d = rd_lk_page;
+    unique case (lk_src)
+      LK_RD_SLOT: begin
+        lk_ref_d  = '{slot: 1'b1, write: 1'b0, idx: REF_IDX_W'(rd_slk_slot)};
+        lk_page_d = rd_slk_page;
+      end
+      LK_WR_SLOT: begin
+        lk_ref_d  = '{slot: 1'b1, write: 1'b1, idx: REF_IDX_W'(wr_slk_slot)};
+        lk_page_d = wr_slk_page;
+      end
+      LK_RD_BURST: begin
+        lk_ref_d  = '{slot: 1'b0, write: 1'b0, idx: REF_IDX_W'(rd_lk_idx)};
+        lk_page_d = rd_lk_page;
+      end
+      default: begin
+        lk_ref_d  = '{slot: 1'b0, write: 1'b1, idx: REF_IDX_W'(wr_lk_idx)};
+        lk_page_d = wr_lk_page;
+      end
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lk_valid_q   <= 1'b0;
-      lk_write_q   <= 1'b0;
-      lk_idx_q     <= '0;
-      lk_inuse_q   <= '0;
-      lk_prio_wr_q <= 1'b0;
+      lk_valid_q <= 1'b0;
+      lk_ref_q   <= '0;
+      lk_inuse_q <= '0;
     end else begin
       if (lk_load) begin
-        lk_valid_q   <= 1'b1;
-        lk_write_q   <= lk_pick_wr;
-        lk_idx_q     <= lk_pick_wr ? wr_lk_idx : rd_lk_idx;
-        lk_prio_wr_q <= !lk_pick_wr;
+        lk_valid_q <= 1'b1;
+        lk_ref_q   <= lk_ref_d;
       end else if (lk_fire) begin
         lk_valid_q <= 1'b0;
       end
@@ -310,7 +393,7 @@ module tsp_io_bridge
 
   always_ff @(posedge clk_i) begin
     if (lk_load) begin
-      lk_page_q <= lk_pick_wr ? wr_lk_page : rd_lk_page;
+      lk_page_q <= lk_page_d;
     end
   end
 
@@ -326,7 +409,7 @@ module tsp_io_bridge
       .rst_ni     (rst_ni),
       .in_valid_i (lk_fire),
       .in_ready_o (order_push_ready),
-      .in_data_i  ('{write: lk_write_q, idx: lk_idx_q}),
+      .in_data_i  (lk_ref_q),
       .out_valid_o(order_valid),
       .out_ready_i(tt_rsp_valid_i),
       .out_data_o (answer_ref),
@@ -335,8 +418,10 @@ module tsp_io_bridge
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign rd_answer = tt_rsp_valid_i && !answer_ref.write;
-  assign wr_answer = tt_rsp_valid_i && answer_ref.write;
+  assign rd_answer      = tt_rsp_valid_i && !answer_ref.slot && !answer_ref.write;
+  assign wr_answer      = tt_rsp_valid_i && !answer_ref.slot && answer_ref.write;
+  assign rd_slot_answer = tt_rsp_valid_i && answer_ref.slot && !answer_ref.write;
+  assign wr_slot_answer = tt_rsp_valid_i && answer_ref.slot && answer_ref.write;
 
   // ==========================================================================
   // Same-line check
@@ -462,6 +547,76 @@ module tsp_io_bridge
   assign rsp_err   = (rsp_q.status != IO_RSP_OKAY);
 
   // ==========================================================================
+  // Rename notices
+  // ==========================================================================
+
+  // A notice is answered once every line request that was sent to the old
+  // slice before it has its response. Its wait set is taken one cycle late,
+  // so that a line loaded in the notice's own cycle, before its burst was
+  // sent back for a lookup, is counted too. A request still waiting in the
+  // output stage counts as sent, because it already carries the old name.
+  logic                                           notice_valid_q;
+  tsp_slice_id_t                                  notice_slice_q;
+  logic          [  MIG_CTX_W-1:0]                notice_ctx_q;
+  logic          [  NUM_SLOTS-1:0]                to_renamed;
+  logic          [  NUM_SLOTS-1:0]                rsp_clear;
+  logic          [NUM_MIG_CTX-1:0][NUM_SLOTS-1:0] notice_wait_q;
+  logic          [NUM_MIG_CTX-1:0]                notice_open_q;
+  logic          [NUM_MIG_CTX-1:0]                rename_ack_q;
+
+  for (genvar i = 0; i < IO_RD_SLOTS; i++) begin : g_rd_renamed
+    assign to_renamed[i] = (rd_state[i] == SLOT_SENT) && (line_slice(rd_name[i]) == notice_slice_q);
+  end
+
+  for (genvar i = 0; i < IO_WR_SLOTS; i++) begin : g_wr_renamed
+    assign to_renamed[IO_RD_SLOTS+i] = (wr_state[i] == SLOT_SENT) && (line_slice(
+        wr_name[i]
+    ) == notice_slice_q);
+  end
+
+  always_comb begin
+    rsp_clear = '0;
+    if (rsp_valid_q) begin
+      rsp_clear[rsp_write?(IO_RD_SLOTS+32'(rsp_slot)) : 32'(rsp_slot)] = 1'b1;
+    end
+  end
+
+  assign rename_ready_o = 1'b1;
+  assign renamed        = rename_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notice_valid_q <= 1'b0;
+      notice_slice_q <= '0;
+      notice_ctx_q   <= '0;
+      notice_wait_q  <= '0;
+      notice_open_q  <= '0;
+      rename_ack_q   <= '0;
+    end else begin
+      notice_valid_q <= rename_valid_i;
+      if (rename_valid_i) begin
+        notice_slice_q <= rename_slice_i;
+        notice_ctx_q   <= rename_ctx_i;
+      end
+      for (int k = 0; k < NUM_MIG_CTX; k++) begin
+        rename_ack_q[k] <= 1'b0;
+        if (notice_valid_q && (notice_ctx_q == MIG_CTX_W'(k))) begin
+          notice_open_q[k] <= 1'b1;
+          notice_wait_q[k] <= to_renamed & ~rsp_clear;
+        end else if (notice_open_q[k]) begin
+          notice_wait_q[k] <= notice_wait_q[k] & ~rsp_clear;
+          if (notice_wait_q[k] == '0) begin
+            notice_open_q[k] <= 1'b0;
+            rename_ack_q[k]  <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign rename_ack_o = rename_ack_q;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -487,6 +642,8 @@ module tsp_io_bridge
   `TSP_ASSERT(LookupOrderRoom_A, lk_fire |-> order_push_ready)
   `TSP_ASSERT(AnswerExpected_A, tt_rsp_valid_i |-> order_valid)
   `TSP_ASSERT(LookupInUse_A, lk_inuse_q <= LK_MAX)
+  `TSP_ASSERT(NoticeWhileClosed_A, rename_valid_i |-> !notice_open_q[rename_ctx_i])
+  `TSP_ASSERT(AckAfterNotice_A, |rename_ack_o |-> $past(|notice_open_q))
   `TSP_ASSERT(
       RspWhileSent_A,
       rsp_valid_q |-> (rsp_write ? (wr_state[rsp_slot] == SLOT_SENT) : (rd_state[rsp_slot] == SLOT_SENT)))

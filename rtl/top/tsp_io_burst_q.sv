@@ -28,6 +28,10 @@ module tsp_io_burst_q
     input  logic              answer_moving_i,
     input  tsp_color_t        answer_color_i,
 
+    // rename notice: bursts not yet split to that slice look up again
+    input logic          renamed_i,
+    input tsp_slice_id_t renamed_slice_i,
+
     // split head
     output logic          split_valid_o,
     output tsp_io_burst_t split_burst_o,
@@ -106,6 +110,29 @@ module tsp_io_burst_q
   assign resp_split_done_o = (resp_q != split_q);
 
   // ==========================================================================
+  // Rename notice
+  // ==========================================================================
+
+  // A burst whose names were formed before the notice could still send a
+  // line under the old name after S has let the page go, so every unsplit
+  // burst bound for S takes a fresh lookup. The head that splits its last
+  // line in this cycle keeps its answer, which the response side still needs.
+  logic [DEPTH-1:0] relook;
+
+  always_comb begin
+    tsp_io_burst_idx_t idx;
+    relook = '0;
+    for (int k = 0; k < DEPTH; k++) begin
+      idx = split_idx + tsp_io_burst_idx_t'(k);
+      if (renamed_i && (PTR_W'(k) < PTR_W'(tail_q - split_q)) &&
+          (lookup_q[idx] == LOOKUP_READY) && !burst_q[idx].bad &&
+          (color_q[idx][COLOR_W-1-:SLICE_W] == renamed_slice_i) && !((k == 0) && split_pop_i)) begin
+        relook[idx] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Pointers and lookup state
   // ==========================================================================
 
@@ -135,6 +162,11 @@ module tsp_io_burst_q
       if (answer_valid_i) begin
         lookup_q[answer_idx_i] <= answer_moving_i ? LOOKUP_NEED : LOOKUP_READY;
         moved_q[answer_idx_i]  <= answer_moving_i;
+      end
+      for (int k = 0; k < DEPTH; k++) begin
+        if (relook[k]) begin
+          lookup_q[k] <= LOOKUP_NEED;
+        end
       end
       if (answer_valid_i && answer_moving_i) begin
         gap_q <= GAP_START;
@@ -170,6 +202,7 @@ module tsp_io_burst_q
   `TSP_ASSERT(AnswerPending_A, answer_valid_i |-> (lookup_q[answer_idx_i] == LOOKUP_PENDING))
   `TSP_ASSERT(NoTakeOfAnswered_A,
               (lookup_take_i && answer_valid_i) |-> (lookup_idx_o != answer_idx_i))
+  `TSP_ASSERT(RelookNotPending_A, answer_valid_i |-> !relook[answer_idx_i])
   `TSP_ASSERT_KNOWN(AllocKnown_A, alloc_i)
   `TSP_ASSERT_KNOWN(AnswerKnown_A, answer_valid_i)
 

@@ -40,6 +40,18 @@ module tsp_io_rd_path
     input  logic              answer_moving_i,
     input  tsp_color_t        answer_color_i,
 
+    // lookups of retried line requests
+    output logic         slot_lookup_want_o,
+    output tsp_io_slot_t slot_lookup_slot_o,
+    output tsp_pa_page_t slot_lookup_page_o,
+    input  logic         slot_lookup_take_i,
+    input  logic         slot_answer_valid_i,
+    input  tsp_io_slot_t slot_answer_slot_i,
+
+    // rename notice
+    input logic          renamed_i,
+    input tsp_slice_id_t renamed_slice_i,
+
     // same-line check
     output tsp_pa_line_t                   cand_pa_o,
     input  logic                           line_busy_i,
@@ -72,6 +84,8 @@ module tsp_io_rd_path
 );
 
   localparam int unsigned SLOT_PTR_W = IO_SLOT_W + 1;
+  localparam int unsigned GAP_W = $clog2(IO_RETRY_GAP + 1);
+  localparam logic [GAP_W-1:0] GAP_START = GAP_W'(IO_RETRY_GAP);
   localparam logic [SLOT_PTR_W-1:0] SLOTS_CNT = SLOT_PTR_W'(IO_RD_SLOTS);
 
   // ==========================================================================
@@ -147,6 +161,8 @@ module tsp_io_rd_path
       .answer_idx_i     (answer_idx_i),
       .answer_moving_i  (answer_moving_i),
       .answer_color_i   (answer_color_i),
+      .renamed_i        (renamed_i),
+      .renamed_slice_i  (renamed_slice_i),
       .split_valid_o    (head_valid),
       .split_burst_o    (head),
       .split_color_o    (head_color),
@@ -197,6 +213,64 @@ module tsp_io_rd_path
   assign cand_pa_o  = cand_pa;
 
   // ==========================================================================
+  // Retry lookups
+  // ==========================================================================
+
+  // A retried request is named again from a fresh lookup before it is resent,
+  // and looks up again, after a gap, while the page is moving. A rename notice
+  // for its slice sends it back for another lookup, because a name looked up
+  // before the move began may be resent only after S has let the page go.
+  logic         [IO_RD_SLOTS-1:0] relook_q;
+  logic         [IO_RD_SLOTS-1:0] relook_pend_q;
+  logic         [      GAP_W-1:0] relook_gap_q;
+  tsp_pa_line_t                   answer_pa;
+
+  always_comb begin
+    slot_lookup_want_o = 1'b0;
+    slot_lookup_slot_o = '0;
+    for (int i = IO_RD_SLOTS - 1; i >= 0; i--) begin
+      if (relook_q[i] && !relook_pend_q[i] && (relook_gap_q == '0)) begin
+        slot_lookup_want_o = 1'b1;
+        slot_lookup_slot_o = tsp_io_slot_t'(i);
+      end
+    end
+  end
+
+  assign slot_lookup_page_o = page_of(name_q[slot_lookup_slot_o]);
+  assign answer_pa          = line_to_pa(name_q[slot_answer_slot_i]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      relook_q      <= '0;
+      relook_pend_q <= '0;
+      relook_gap_q  <= '0;
+    end else begin
+      if (slot_lookup_take_i) begin
+        relook_pend_q[slot_lookup_slot_o] <= 1'b1;
+      end
+      if (slot_answer_valid_i) begin
+        relook_pend_q[slot_answer_slot_i] <= 1'b0;
+        relook_q[slot_answer_slot_i]      <= answer_moving_i;
+      end
+      if (rsp_valid_i && rsp_retry_i) begin
+        relook_q[rsp_slot_i] <= 1'b1;
+      end
+      for (int i = 0; i < IO_RD_SLOTS; i++) begin
+        if (renamed_i && (state_q[i] == SLOT_RESEND) && !relook_pend_q[i] && (line_slice(
+                name_q[i]
+            ) == renamed_slice_i)) begin
+          relook_q[i] <= 1'b1;
+        end
+      end
+      if (slot_answer_valid_i && answer_moving_i) begin
+        relook_gap_q <= GAP_START;
+      end else if (relook_gap_q != '0) begin
+        relook_gap_q <= relook_gap_q - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Resend choice
   // ==========================================================================
 
@@ -207,7 +281,7 @@ module tsp_io_rd_path
     resend_any  = 1'b0;
     resend_slot = '0;
     for (int i = IO_RD_SLOTS - 1; i >= 0; i--) begin
-      if (state_q[i] == SLOT_RESEND) begin
+      if ((state_q[i] == SLOT_RESEND) && !relook_q[i] && !relook_pend_q[i]) begin
         resend_any  = 1'b1;
         resend_slot = tsp_io_slot_t'(i);
       end
@@ -336,6 +410,9 @@ module tsp_io_rd_path
 
   // denied or failed reads return zero data
   always_ff @(posedge clk_i) begin
+    if (slot_answer_valid_i && !answer_moving_i) begin
+      name_q[slot_answer_slot_i] <= pa_to_line(answer_pa, answer_color_i);
+    end
     if (load_new) begin
       name_q[alloc_slot] <= pa_to_line(cand_pa, head_color);
       part_q[alloc_slot] <= head.part;
@@ -350,6 +427,12 @@ module tsp_io_rd_path
   // Assertions
   // ==========================================================================
 
+  logic [IO_RD_SLOTS-1:0] resend_mask;
+
+  for (genvar i = 0; i < IO_RD_SLOTS; i++) begin : g_resend_mask
+    assign resend_mask[i] = (state_q[i] == SLOT_RESEND);
+  end
+
   `TSP_ASSUME(
       ArHandshake_M,
       (s_axi_arvalid_i && !s_axi_arready_o) |=> (s_axi_arvalid_i && $stable
@@ -362,6 +445,9 @@ module tsp_io_rd_path
   `TSP_ASSERT(RdSlotsInRange_A, SLOT_PTR_W'(alloc_q - retire_q) <= SLOTS_CNT)
   `TSP_ASSERT(RdAllocFree_A, load_new |-> (state_q[alloc_slot] == SLOT_FREE))
   `TSP_ASSERT(RdRspWhileSent_A, rsp_valid_i |-> (state_q[rsp_slot_i] == SLOT_SENT))
+  `TSP_ASSERT(RelookTaken_A, slot_lookup_take_i |-> slot_lookup_want_o)
+  `TSP_ASSERT(RelookAnswered_A, slot_answer_valid_i |-> relook_pend_q[slot_answer_slot_i])
+  `TSP_ASSERT(RelookOnlyResend_A, ((relook_q | relook_pend_q) & ~resend_mask) == '0)
   `TSP_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
 
 endmodule

@@ -100,6 +100,11 @@ module tb;
   logic                                 fault_valid;
   logic                                 fault_ready = 0;
   tsp_fault_t                           fault;
+  logic                                 rename_valid = 0;
+  logic                                 rename_ready;
+  logic        [                   3:0] rename_slice = 0;
+  logic        [                   1:0] rename_ctx = 0;
+  logic        [                   3:0] rename_ack;
 
   tsp_io_bridge u_dut (
       .clk_i          (clk),
@@ -143,6 +148,11 @@ module tb;
       .tt_rsp_valid_i (tt_rsp_valid),
       .tt_rsp_moving_i(tt_rsp_moving),
       .tt_rsp_color_i (tt_rsp_color),
+      .rename_valid_i (rename_valid),
+      .rename_ready_o (rename_ready),
+      .rename_slice_i (rename_slice),
+      .rename_ctx_i   (rename_ctx),
+      .rename_ack_o   (rename_ack),
       .io_req_valid_o (req_valid),
       .io_req_ready_i (req_ready),
       .io_req_o       (req),
@@ -201,6 +211,13 @@ module tb;
   logic [7:0] moved_color[logic [35:0]];
   int moving_left[logic [35:0]];
   int lookups[logic [35:0]];
+  // one line answered with Retry while its page starts a move to move_to_color
+  bit move_armed = 0;
+  logic [41:0] move_on_pa;
+  logic [7:0] move_to_color;
+  int move_moving_lookups = 2;
+  // old color of a moved page, whose stale names a slice answers with Retry
+  logic [7:0] stale_color[logic [35:0]];
 
   // ==========================================================================
   // Translation table responder
@@ -263,6 +280,7 @@ module tb;
   logic [63:0]     strb_log[$];
   logic [49:0]     name_log[$];
   bit              rsp_busy[NUM_SLICES];
+  bit              pend_pa[NUM_SLICES][logic [41:0]];
   logic [41:0]     rsp_pa[NUM_SLICES];
 
   function automatic logic [511:0] line_of(logic [41:0] pa);
@@ -285,6 +303,7 @@ module tb;
         rsp_valid[s] <= 1'b0;
         rsp_busy[s] = 1'b0;
         busy_line.delete(rsp_pa[s]);
+        pend_pa[s].delete(rsp_pa[s]);
         inflight--;
       end
 
@@ -294,11 +313,14 @@ module tb;
         logic [41:0] pa;
         logic [35:0] page;
         logic [7:0]  color;
+        bit          stale;
         pa    = spec_pa(req[s].line);
         page  = pa[41:6];
         color = moved_color.exists(page) ? moved_color[page] : page[7:0];
         requests_seen++;
-        check(req[s].line == spec_name(pa, color), $sformatf(
+        stale = stale_color.exists(page) && !retry_tag.exists(pa) &&
+                (req[s].line == spec_name(pa, stale_color[page]));
+        check(stale || req[s].line == spec_name(pa, color), $sformatf(
               "name %h for PA line %h, color %h", req[s].line, pa, color));
         check(req[s].line[13:10] == 4'(s), $sformatf("line %h sent to slice %0d", req[s].line, s));
         check(!busy_line.exists(pa), $sformatf("second request for line %h while one is open", pa));
@@ -326,7 +348,20 @@ module tb;
         p.rsp.tag    = req[s].tag;
         p.rsp.poison = '0;
         p.rsp.data   = '0;
-        if ($urandom_range(0, 99) < retry_pct) begin
+        pend_pa[s][pa] = 1;
+        if (stale || (move_armed && pa == move_on_pa)) begin
+          if (!stale) begin
+            stale_color[page] = color;
+            moved_color[page] = move_to_color;
+            moving_left[page] = move_moving_lookups;
+          end
+          move_armed = 0;
+          p.rsp.status = IO_RSP_RETRY;
+          retries_given++;
+          retry_tag[pa] = int'(req[s].tag);
+          retry_data[pa] = req[s].data;
+          retry_strb[pa] = req[s].strb;
+        end else if ($urandom_range(0, 99) < retry_pct) begin
           p.rsp.status = IO_RSP_RETRY;
           retries_given++;
           retry_tag[pa]  = int'(req[s].tag);
@@ -486,6 +521,45 @@ module tb;
     rready      <= ($urandom_range(0, 99) < axi_ready_pct);
     fault_ready <= ($urandom_range(0, 99) < 70);
   end
+
+  // ==========================================================================
+  // Rename notices: a notice must be answered only once every line request
+  // that reached the slice before it has had its response taken.
+  // ==========================================================================
+
+  logic [3:0]  rename_slice_of[4];
+  bit          notice_wait[4][logic [41:0]];
+  bit          notice_open[4];
+  int          acks_seen[4];
+
+  always @(posedge clk) begin
+    for (int k = 0; k < 4; k++) begin
+      if (rename_ack[k]) begin
+        acks_seen[k]++;
+        check(notice_open[k], $sformatf("rename ack for context %0d without a notice", k));
+        foreach (notice_wait[k][pa]) begin
+          check(!pend_pa[rename_slice_of[k]].exists(pa),
+                $sformatf("context %0d acked while line %h sent before the notice is open", k, pa));
+        end
+        notice_open[k] = 0;
+        notice_wait[k].delete();
+      end
+    end
+  end
+
+  task automatic send_notice(logic [3:0] slice, logic [1:0] ctx);
+    @(posedge clk);
+    check(rename_ready, "notice refused");
+    rename_valid <= 1'b1;
+    rename_slice <= slice;
+    rename_ctx   <= ctx;
+    notice_wait[ctx].delete();
+    foreach (pend_pa[slice][pa]) notice_wait[ctx][pa] = 1;
+    rename_slice_of[ctx] = slice;
+    notice_open[ctx] = 1;
+    @(posedge clk);
+    rename_valid <= 1'b0;
+  endtask
 
   // ==========================================================================
   // Burst tasks (expected values from the reference model above)
@@ -792,6 +866,48 @@ module tb;
       end
     end
     retry_pct = 0;
+    end_case();
+
+    begin_case("retried request is named again from a fresh lookup");
+    lookups.delete();
+    retries_given = 0;
+    resends_seen = 0;
+    move_on_pa = 42'h0000_0abc_d040 >> 6;
+    move_to_color = 8'h5d;
+    move_moving_lookups = 2;
+    move_armed = 1;
+    full_write(8'h70, 48'h0000_0abc_d000, 8'd3, 4'd0);
+    wait_idle();
+    check(!move_armed && retries_given >= 1 && resends_seen == retries_given,
+          $sformatf("%0d retries, %0d resends", retries_given, resends_seen));
+    check(lookups.exists(36'h0_0abc_d) && lookups[36'h0_0abc_d] >= 4,
+          $sformatf("%0d lookups of the page, expected the burst's, two while moving and one after",
+                    lookups.exists(36'h0_0abc_d) ? lookups[36'h0_0abc_d] : 0));
+    read_burst(8'h71, 48'h0000_0abc_d000, 8'd3, 4'd0);
+    wait_idle();
+    end_case();
+
+    begin_case("rename notice waits for the line requests sent to the slice");
+    acks_seen = '{default: 0};
+    slice_min_lat = 60;
+    slice_max_lat = 90;
+    slice_ready_pct = 100;
+    for (int i = 0; i < 4; i++) begin
+      read_burst(8'h72, {20'h00031, 4'(i), 4'h7, 8'h70 + 8'(i), 12'h000}, 8'd3, 4'd0);
+    end
+    repeat (40) @(posedge clk);
+    check(pend_pa[7].size() > 0, "no request open in slice 7 at the notice");
+    send_notice(4'd7, 2'd2);
+    send_notice(4'd3, 2'd1);
+    repeat (10) @(posedge clk);
+    check(acks_seen[1] == 1, $sformatf("%0d acks for a notice with nothing open", acks_seen[1]));
+    check(acks_seen[2] == 0, "notice answered while its slice still has requests open");
+    wait_idle();
+    repeat (10) @(posedge clk);
+    check(acks_seen[2] == 1, $sformatf("%0d acks for context 2, expected 1", acks_seen[2]));
+    slice_min_lat = 2;
+    slice_max_lat = 12;
+    slice_ready_pct = 80;
     end_case();
 
     $display("%0d passed, %0d failed", passed, failed);
