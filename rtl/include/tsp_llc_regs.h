@@ -45,7 +45,7 @@
 /* ========================================================================== */
 
 #define TSP_ID_VALUE             0x54535001u
-#define TSP_TOKEN_RATE_RESET     0x00000010u
+#define TSP_TOKEN_RATE_RESET     0x00000033u
 #define TSP_TOKEN_DEPTH_RESET    0x00000010u
 #define TSP_ADV_WEIGHTS_RESET    0x00010001u
 #define TSP_PART_MASK_RESET      0xFFFFFFFFu
