@@ -83,6 +83,7 @@ module tsp_mig_ctx
   logic           [            1:0] filter_done_q;
   logic                             rename_done_q;
   logic                             ack_done_q;
+  logic                             commit_done_q;
   tsp_line_cnt_t                    next_take_q;
   tsp_line_cnt_t                    lines_done_q;
   logic           [DRAIN_GAP_W-1:0] gap_q;
@@ -97,16 +98,19 @@ module tsp_mig_ctx
   tsp_color_t                       from_color_d;
   tsp_color_t                       to_color_d;
 
-  assign free_o       = (phase_q == MC_IDLE);
-  assign phase_o      = phase_q;
-  assign cmd_page_o   = cmd_q.page;
-  assign move_valid_o = move_valid_q;
-  assign move_page_o  = move_page_q;
-  assign src_slice_o  = mig_page_slice(move_page_q, from_color_q);
-  assign dst_slice_o  = mig_page_slice(move_page_q, to_color_q);
-  assign src_page_o   = mig_page_name(move_page_q, from_color_q);
-  assign dst_page_o   = mig_page_name(move_page_q, to_color_q);
-  assign new_color_o  = to_color_q;
+  logic                             commit_answer;
+
+  assign commit_answer = tt_rsp_valid_i && (phase_q inside {MC_RENAME, MC_NOTICE, MC_RENAME_WAIT});
+  assign free_o        = (phase_q == MC_IDLE);
+  assign phase_o       = phase_q;
+  assign cmd_page_o    = cmd_q.page;
+  assign move_valid_o  = move_valid_q;
+  assign move_page_o   = move_page_q;
+  assign src_slice_o   = mig_page_slice(move_page_q, from_color_q);
+  assign dst_slice_o   = mig_page_slice(move_page_q, to_color_q);
+  assign src_page_o    = mig_page_name(move_page_q, from_color_q);
+  assign dst_page_o    = mig_page_name(move_page_q, to_color_q);
+  assign new_color_o   = to_color_q;
 
   // ==========================================================================
   // Phase decisions
@@ -211,12 +215,14 @@ module tsp_mig_ctx
       // MOVE
       MC_MOVE: if (lines_done_q == ALL_LINES) phase_d = MC_COMMIT;
 
-      // COMMIT
-      MC_COMMIT: if (tt_grant_i) phase_d = MC_COMMIT_WAIT;
-      MC_COMMIT_WAIT: if (tt_rsp_valid_i) phase_d = MC_RENAME;
+      // COMMIT: the table's new color, RENAME and the notice overlap, as the
+      // page stays marked moving until RELEASE has ended
+      MC_COMMIT: if (tt_grant_i) phase_d = MC_RENAME;
       MC_RENAME: if (ctl_grant_i) phase_d = MC_NOTICE;
       MC_NOTICE: if (notice_grant_i) phase_d = MC_RENAME_WAIT;
-      MC_RENAME_WAIT: if (rename_done_q && ack_done_q) phase_d = MC_RELEASE_S;
+      MC_RENAME_WAIT: begin
+        if (rename_done_q && ack_done_q && commit_done_q) phase_d = MC_RELEASE_S;
+      end
 
       // RELEASE
       MC_RELEASE_S: if (ctl_grant_i) phase_d = MC_RELEASE_S_WAIT;
@@ -281,6 +287,7 @@ module tsp_mig_ctx
       filter_done_q <= '0;
       rename_done_q <= 1'b0;
       ack_done_q    <= 1'b0;
+      commit_done_q <= 1'b0;
       next_take_q   <= '0;
       lines_done_q  <= '0;
       gap_q         <= '0;
@@ -301,14 +308,18 @@ module tsp_mig_ctx
         filter_done_q <= filter_done_q + 1'b1;
       end
 
-      if (phase_q == MC_COMMIT_WAIT && tt_rsp_valid_i && !tt_rsp_i.ok) begin
+      if (commit_answer && !tt_rsp_i.ok) begin
         tt_fail_q <= 1'b1;
       end
 
       if (phase_q == MC_COMMIT) begin
         rename_done_q <= 1'b0;
         ack_done_q    <= 1'b0;
+        commit_done_q <= 1'b0;
       end else begin
+        if (commit_answer) begin
+          commit_done_q <= 1'b1;
+        end
         if (ctl_rsp_valid_i && (ctl_rsp_op_i == MIG_RENAME) && ctl_rsp_done_i) begin
           rename_done_q <= 1'b1;
         end
@@ -424,12 +435,16 @@ module tsp_mig_ctx
   `TSP_ASSERT(TakeGrantWanted_A, take_grant_i |-> take_want_o)
   `TSP_ASSERT(NoticeGrantWanted_A, notice_grant_i |-> notice_want_o)
   `TSP_ASSERT(CplGrantWanted_A, cpl_grant_i |-> cpl_want_o)
-  `TSP_ASSERT(
-      TtAnswerExpected_A,
-      tt_rsp_valid_i |-> (phase_q inside {MC_SET_WAIT, MC_PICK_WAIT, MC_COMMIT_WAIT, MC_CLEAR_WAIT, MC_UNDO_WAIT}))
-  `TSP_ASSERT(
-      CtlAnswerExpected_A,
-      ctl_rsp_valid_i |-> (phase_q inside {MC_FILTER_D, MC_FILTER_WAIT, MC_DRAIN_WAIT, MC_NOTICE, MC_RENAME_WAIT, MC_RELEASE_S_WAIT, MC_RELEASE_D_WAIT}))
+  logic tt_expected;
+  logic ctl_expected;
+
+  assign tt_expected = (phase_q inside {MC_SET_WAIT, MC_PICK_WAIT, MC_CLEAR_WAIT, MC_UNDO_WAIT}) ||
+      (commit_answer && !commit_done_q);
+  assign ctl_expected = phase_q inside {MC_FILTER_D, MC_FILTER_WAIT, MC_DRAIN_WAIT, MC_NOTICE,
+                                        MC_RENAME_WAIT, MC_RELEASE_S_WAIT, MC_RELEASE_D_WAIT};
+
+  `TSP_ASSERT(TtAnswerExpected_A, tt_rsp_valid_i |-> tt_expected)
+  `TSP_ASSERT(CtlAnswerExpected_A, ctl_rsp_valid_i |-> ctl_expected)
   `TSP_ASSERT(LineDoneInMove_A, line_done_i |-> (phase_q == MC_MOVE))
   `TSP_ASSERT(LinesBounded_A, lines_done_q <= next_take_q && next_take_q <= ALL_LINES)
   `TSP_ASSERT(RenameAfterMove_A,
