@@ -2,6 +2,7 @@
 rtl/pkg/tsp_tt_pkg.sv
 rtl/pkg/tsp_io_pkg.sv
 rtl/pkg/tsp_ctrl_pkg.sv
+rtl/pkg/tsp_mig_pkg.sv
 rtl/top/tsp_mem_master.sv
 rtl/top/tsp_tt_arb.sv
 rtl/top/tsp_tt.sv
@@ -13,4 +14,7 @@ rtl/top/tsp_cmd_queue.sv
 rtl/top/tsp_fault_log.sv
 rtl/top/tsp_ctrl_regs.sv
 rtl/top/tsp_ctrl.sv
+rtl/top/tsp_token_bucket.sv
+rtl/top/tsp_mig_ctx.sv
+rtl/top/tsp_mig_engine.sv
 rtl/top/tsp_llc_top.sv

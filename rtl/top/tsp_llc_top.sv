@@ -183,12 +183,12 @@ module tsp_llc_top
   logic            [ NUM_PARTS-1:0][NUM_COLORS-1:0] part_mask;
   logic                                             snapshot;
 
-  // The migration engine is not built: its requests stay low and its answers are taken.
-  /* verilator lint_off UNUSEDSIGNAL */  // outputs of the migration class, unused until the engine exists
+  logic            [NUM_SLICES-1:0]                 mig_valid;
   logic            [NUM_SLICES-1:0]                 mig_ready;
+  tsp_mig_op_t     [NUM_SLICES-1:0]                 mig_op;
   logic            [NUM_SLICES-1:0]                 mig_rsp_valid;
+  logic            [NUM_SLICES-1:0]                 mig_rsp_ready;
   tsp_mig_rsp_t    [NUM_SLICES-1:0]                 mig_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_slice
     tsp_slice u_slice (
@@ -227,11 +227,11 @@ module tsp_llc_top
         .mem_wr_o          (mem_wr[k]),
         .mem_wr_rsp_valid_i(mem_wr_rsp_valid[k]),
         .mem_wr_rsp_i      (mem_wr_rsp[k]),
-        .mig_valid_i       (1'b0),
+        .mig_valid_i       (mig_valid[k]),
         .mig_ready_o       (mig_ready[k]),
-        .mig_i             ('0),
+        .mig_i             (mig_op[k]),
         .mig_rsp_valid_o   (mig_rsp_valid[k]),
-        .mig_rsp_ready_i   (1'b1),
+        .mig_rsp_ready_i   (mig_rsp_ready[k]),
         .mig_rsp_o         (mig_rsp[k]),
         .part_mask_i       (part_mask),
         .snapshot_i        (snapshot),
@@ -325,12 +325,11 @@ module tsp_llc_top
   logic               tt_cmd_rsp_present;
   tsp_color_t         tt_cmd_rsp_color;
 
-  // The migration engine is not built: no updates are sent.
-  /* verilator lint_off UNUSEDSIGNAL */  // update port outputs, unused until the engine exists
+  logic               tt_upd_valid;
   logic               tt_upd_ready;
+  tsp_tt_update_t     tt_upd;
   logic               tt_upd_rsp_valid;
   tsp_tt_update_rsp_t tt_upd_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   tsp_tt u_tt (
       .clk_i              (clk_i),
@@ -356,9 +355,9 @@ module tsp_llc_top
       .cmd_rsp_valid_o    (tt_cmd_rsp_valid),
       .cmd_rsp_present_o  (tt_cmd_rsp_present),
       .cmd_rsp_color_o    (tt_cmd_rsp_color),
-      .upd_valid_i        (1'b0),
+      .upd_valid_i        (tt_upd_valid),
       .upd_ready_o        (tt_upd_ready),
-      .upd_i              ('0),
+      .upd_i              (tt_upd),
       .upd_rsp_valid_o    (tt_upd_rsp_valid),
       .upd_rsp_o          (tt_upd_rsp)
   );
@@ -367,12 +366,17 @@ module tsp_llc_top
   // I/O bridge
   // ==========================================================================
 
-  logic       io_fault_valid;
-  logic       io_fault_ready;
-  tsp_fault_t io_fault;
-  logic       s_axi_awready;
-  logic       s_axi_wready;
-  logic       s_axi_arready;
+  logic                            io_fault_valid;
+  logic                            io_fault_ready;
+  tsp_fault_t                      io_fault;
+  logic                            rename_valid;
+  logic                            rename_ready;
+  tsp_slice_id_t                   rename_slice;
+  logic          [  MIG_CTX_W-1:0] rename_ctx;
+  logic          [NUM_MIG_CTX-1:0] rename_ack;
+  logic                            s_axi_awready;
+  logic                            s_axi_wready;
+  logic                            s_axi_arready;
 
   assign s_axi_awready_o = s_axi_awready && init_done_q;
   assign s_axi_wready_o  = s_axi_wready && init_done_q;
@@ -420,6 +424,11 @@ module tsp_llc_top
       .tt_rsp_valid_i (tt_io_rsp_valid),
       .tt_rsp_moving_i(tt_io_rsp_moving),
       .tt_rsp_color_i (tt_io_rsp_color),
+      .rename_valid_i (rename_valid),
+      .rename_ready_o (rename_ready),
+      .rename_slice_i (rename_slice),
+      .rename_ctx_i   (rename_ctx),
+      .rename_ack_o   (rename_ack),
       .io_req_valid_o (io_req_valid),
       .io_req_ready_i (io_req_ready),
       .io_req_o       (io_req),
@@ -435,19 +444,25 @@ module tsp_llc_top
   // Control
   // ==========================================================================
 
-  logic snapshot_pulse;
+  logic                              snapshot_pulse;
 
   // The table has no error check, so it raises no fault records.
   /* verilator lint_off UNUSEDSIGNAL */  // the table's fault input is tied off
-  logic tt_fault_ready;
+  logic                              tt_fault_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Migration and advisor settings wait for the units that use them.
-  /* verilator lint_off UNUSEDSIGNAL */  // settings of units not built yet
-  logic [31:0] token_rate;
-  logic [31:0] token_depth;
-  logic [31:0] adv_weights;
+  logic                       [31:0] token_rate;
+  logic                       [31:0] token_depth;
+  // The advisor settings wait for the unit that uses them.
+  /* verilator lint_off UNUSEDSIGNAL */  // settings of a unit not built yet
+  logic                       [31:0] adv_weights;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                              mig_cmd_valid;
+  logic                              mig_cmd_ready;
+  tsp_ctrl_pkg::tsp_mig_cmd_t        mig_cmd;
+  logic                              mig_cpl_valid;
+  logic                              mig_cpl_ready;
+  tsp_ctrl_pkg::tsp_cpl_t            mig_cpl;
 
   tsp_ctrl u_ctrl (
       .clk_i               (clk_i),
@@ -482,6 +497,12 @@ module tsp_llc_top
       .tt_cmd_rsp_valid_i  (tt_cmd_rsp_valid),
       .tt_cmd_rsp_present_i(tt_cmd_rsp_present),
       .tt_cmd_rsp_color_i  (tt_cmd_rsp_color),
+      .mig_cmd_valid_o     (mig_cmd_valid),
+      .mig_cmd_ready_i     (mig_cmd_ready),
+      .mig_cmd_o           (mig_cmd),
+      .mig_cpl_valid_i     (mig_cpl_valid),
+      .mig_cpl_ready_o     (mig_cpl_ready),
+      .mig_cpl_i           (mig_cpl),
       .mon_rd_valid_o      (mon_rd_valid),
       .mon_rd_addr_o       (mon_rd_addr),
       .mon_rd_data_i       (mon_rd_data),
@@ -495,6 +516,39 @@ module tsp_llc_top
   assign snapshot = snapshot_pulse;
 
   // ==========================================================================
+  // Migration engine
+  // ==========================================================================
+
+  tsp_mig_engine u_mig_engine (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cmd_valid_i       (mig_cmd_valid),
+      .cmd_ready_o       (mig_cmd_ready),
+      .cmd_i             (mig_cmd),
+      .cpl_valid_o       (mig_cpl_valid),
+      .cpl_ready_i       (mig_cpl_ready),
+      .cpl_o             (mig_cpl),
+      .token_rate_i      (token_rate),
+      .token_depth_i     (token_depth),
+      .mig_valid_o       (mig_valid),
+      .mig_ready_i       (mig_ready),
+      .mig_o             (mig_op),
+      .mig_rsp_valid_i   (mig_rsp_valid),
+      .mig_rsp_ready_o   (mig_rsp_ready),
+      .mig_rsp_i         (mig_rsp),
+      .tt_upd_valid_o    (tt_upd_valid),
+      .tt_upd_ready_i    (tt_upd_ready),
+      .tt_upd_o          (tt_upd),
+      .tt_upd_rsp_valid_i(tt_upd_rsp_valid),
+      .tt_upd_rsp_i      (tt_upd_rsp),
+      .rename_valid_o    (rename_valid),
+      .rename_ready_i    (rename_ready),
+      .rename_slice_o    (rename_slice),
+      .rename_ctx_o      (rename_ctx),
+      .rename_ack_i      (rename_ack)
+  );
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -505,8 +559,6 @@ module tsp_llc_top
       NothingBeforeInit_A,
       !init_done_q |-> !(|{mesh_req_ready_o, mesh_srsp_ready_o, mesh_dn_valid_o, m_axi_arvalid_o, m_axi_awvalid_o, m_axi_wvalid_o, m_axi_rready_o, m_axi_bready_o, s_axi_awready_o, s_axi_wready_o, s_axi_arready_o}),
       clk_i, rst_n)
-  `TSP_ASSERT(NoTtUpdate_A, !tt_upd_rsp_valid, clk_i, rst_n)
-  `TSP_ASSERT(NoMigrationAnswer_A, !(|mig_rsp_valid), clk_i, rst_n)
   `TSP_ASSERT_KNOWN(InitDoneKnown_A, init_done_q, clk_i, rst_n)
   `TSP_ASSERT_KNOWN(MeshValidKnown_A, {mesh_req_valid_i, mesh_srsp_valid_i, mesh_dn_ready_i},
                     clk_i, rst_n)
