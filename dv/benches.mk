@@ -21,3 +21,4 @@ $(eval $(call bench,slice,dv/slice_tb/slice_tb.f,tb_slice,dv/slice_tb/tests.list
 $(eval $(call bench,slice_layout,dv/slice_tb/slice_tb_layout.f,tb_slice,dv/slice_tb/tests_layout.list,tsp_slice,-CFLAGS -O0))
 $(eval $(call bench,top,dv/tb/tb.f,tb_top,dv/tests/tests.list,tsp_llc_top))
 $(eval $(call bench,top_smoke,dv/unit/top_units/tb_llc_top_smoke.f,tb_llc_top_smoke,dv/unit/default.list,tsp_llc_top))
+$(eval $(call bench,mig_engine,dv/unit/mig_engine/tb_mig_engine.f,tb_mig_engine,dv/unit/mig_engine/tb_mig_engine.list,tsp_mig_engine))

@@ -1,0 +1,11 @@
+-Irtl/include
+rtl/pkg/tsp_pkg.sv
+rtl/pkg/tsp_tt_pkg.sv
+rtl/pkg/tsp_ctrl_pkg.sv
+rtl/pkg/tsp_mig_pkg.sv
+rtl/common/tsp_fifo.sv
+rtl/common/tsp_rr_arb.sv
+rtl/top/tsp_token_bucket.sv
+rtl/top/tsp_mig_ctx.sv
+rtl/top/tsp_mig_engine.sv
+dv/unit/mig_engine/tb_mig_engine.sv

@@ -1,0 +1,994 @@
+// ============================================================================
+// tb_mig_engine.sv : migration engine unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_mig_engine;
+
+  import tsp_pkg::*;
+  import tsp_ctrl_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned TT_WAYS_MODEL = 8;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1.3 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Names as the specification defines them
+  // ==========================================================================
+
+  // name [55:48] = PA [19:12], [47:20] = PA [47:20], [19:12] = color
+  function automatic logic [43:0] name_of(logic [35:0] page, logic [7:0] color);
+    return {page[7:0], page[35:8], color};
+  endfunction
+
+  function automatic logic [35:0] page_of(logic [43:0] name);
+    return {name[35:8], name[43:36]};
+  endfunction
+
+  function automatic logic [3:0] slice_of(logic [7:0] color);
+    return color[7:4];
+  endfunction
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic                                cmd_valid;
+  logic                                cmd_ready;
+  tsp_mig_cmd_t                        cmd = '0;
+  logic                                cpl_valid;
+  logic                                cpl_ready = 0;
+  tsp_cpl_t                            cpl;
+  logic         [                31:0] token_rate = 32'(TOKEN_RATE_RESET);
+  logic         [                31:0] token_depth = 32'(TOKEN_DEPTH_RESET);
+  logic         [      NUM_SLICES-1:0] op_valid;
+  logic         [      NUM_SLICES-1:0] op_ready = '0;
+  tsp_mig_op_t  [      NUM_SLICES-1:0] op;
+  logic         [      NUM_SLICES-1:0] rsp_valid = '0;
+  logic         [      NUM_SLICES-1:0] rsp_ready;
+  tsp_mig_rsp_t [      NUM_SLICES-1:0] rsp = '0;
+  logic                                upd_valid;
+  logic                                upd_ready = 0;
+  tsp_tt_update_t                      upd;
+  logic                                upd_rsp_valid = 0;
+  tsp_tt_update_rsp_t                  upd_rsp = '0;
+  logic                                ren_valid;
+  logic                                ren_ready = 0;
+  logic         [                 3:0] ren_slice;
+  logic         [                 1:0] ren_ctx;
+  logic         [                 3:0] ren_ack = '0;
+
+  tsp_mig_engine u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cmd_valid_i       (cmd_valid),
+      .cmd_ready_o       (cmd_ready),
+      .cmd_i             (cmd),
+      .cpl_valid_o       (cpl_valid),
+      .cpl_ready_i       (cpl_ready),
+      .cpl_o             (cpl),
+      .token_rate_i      (token_rate),
+      .token_depth_i     (token_depth),
+      .mig_valid_o       (op_valid),
+      .mig_ready_i       (op_ready),
+      .mig_o             (op),
+      .mig_rsp_valid_i   (rsp_valid),
+      .mig_rsp_ready_o   (rsp_ready),
+      .mig_rsp_i         (rsp),
+      .tt_upd_valid_o    (upd_valid),
+      .tt_upd_ready_i    (upd_ready),
+      .tt_upd_o          (upd),
+      .tt_upd_rsp_valid_i(upd_rsp_valid),
+      .tt_upd_rsp_i      (upd_rsp),
+      .rename_valid_o    (ren_valid),
+      .rename_ready_i    (ren_ready),
+      .rename_slice_o    (ren_slice),
+      .rename_ctx_o      (ren_ctx),
+      .rename_ack_i      (ren_ack)
+  );
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+
+  function automatic void check(bit ok, string what);
+    if (!ok) begin
+      errors++;
+      $display("[%0d] FAIL: %s", cycle, what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Knobs
+  // ==========================================================================
+
+  int unsigned op_ready_pct = 80;
+  int unsigned rsp_min_lat = 2;
+  int unsigned rsp_max_lat = 14;
+  int unsigned rename_lat = 30;
+  int unsigned install_busy_pct = 10;
+  int unsigned max_polls = 2;
+  int unsigned max_forwards = 3;
+  int unsigned tt_ready_pct = 80;
+  int unsigned cpl_ready_pct = 80;
+  int unsigned ack_max_lat = 20;
+
+  // ==========================================================================
+  // Moves seen by the models
+  // ==========================================================================
+
+  typedef struct packed {
+    tsp_mig_line_state_t state;
+    tsp_poison_t         poison;
+    tsp_line_data_t      data;
+  } line_t;
+
+  typedef struct {
+    logic [35:0]  page;
+    logic [7:0]   from;
+    logic [7:0]   to;
+    bit           victim;
+    int           ctx;
+    bit           filter_s;
+    bit           filter_d;
+    bit           drained;
+    bit           taken[64];
+    bit           installed[64];
+    int           lines_done;
+    bit           renamed;
+    bit           released_s;
+    bit           released_d;
+    tsp_mig_req_t fwd_req[$];
+    int           fwd_seen;
+    longint unsigned start;
+  } move_t;
+
+  line_t           store      [logic [49:0]];
+  line_t           orig       [logic [41:0]];
+  bit              orig_valid [logic [41:0]];
+  move_t           moves      [logic [35:0]];
+  logic [35:0]     ctx_page   [4];
+  bit              ctx_busy   [4];
+  int              moves_done = 0;
+  int              takes = 0;
+  int              slice_passes[NUM_SLICES];
+
+  // pending commands: page -> destination
+  logic [7:0]      dest_of    [logic [35:0]];
+  longint unsigned release_at [logic [35:0]];
+
+  function automatic logic [49:0] key(logic [43:0] name, logic [5:0] idx);
+    return {name, idx};
+  endfunction
+
+  // resident lines, dirty lines first among the resident ones
+  function automatic void fill_page(logic [35:0] page, logic [7:0] color, int resident, int dirty);
+    int order[64];
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    for (int i = 0; i < 64; i++) begin
+      orig_valid[{page, 6'(i)}] = 0;
+      store.delete(key(name_of(page, color), 6'(i)));
+    end
+    for (int n = 0; n < resident; n++) begin
+      line_t l;
+      int    i;
+      i                   = order[n];
+      l.state             = '0;
+      l.state.valid       = 1'b1;
+      l.state.dirty       = (n < dirty);
+      l.state.sharers     = 16'($urandom);
+      l.state.owner_valid = 1'($urandom);
+      l.state.owner       = 4'($urandom);
+      l.state.rrpv        = 2'($urandom);
+      l.state.part        = 4'($urandom);
+      l.poison            = ($urandom_range(0, 9) == 0) ? 8'($urandom) : 8'h0;
+      for (int w = 0; w < 16; w++) l.data[w*32+:32] = $urandom;
+      orig[{page, 6'(i)}] = l;
+      orig_valid[{page, 6'(i)}] = 1;
+      store[key(name_of(page, color), 6'(i))] = l;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Translation table model
+  // ==========================================================================
+
+  typedef struct {
+    bit         valid;
+    logic [35:0] page;
+    logic [7:0] color;
+    bit         moving;
+    bit         permitted;
+  } tt_entry_t;
+
+  tt_entry_t tt[logic [9:0]][TT_WAYS_MODEL];
+  bit        tt_err_set[logic [9:0]];
+
+  typedef struct {
+    longint unsigned    due;
+    tsp_tt_update_rsp_t rsp;
+  } tt_pend_t;
+  tt_pend_t tt_q[$];
+
+  function automatic int tt_hit(logic [35:0] page);
+    logic [9:0] set;
+    set = page[9:0];
+    if (!tt.exists(set)) return -1;
+    for (int w = 0; w < TT_WAYS_MODEL; w++) begin
+      if (tt[set][w].valid && tt[set][w].page == page) return w;
+    end
+    return -1;
+  endfunction
+
+  function automatic int tt_free(logic [9:0] set);
+    for (int w = 0; w < TT_WAYS_MODEL; w++) begin
+      if (!tt.exists(set) || !tt[set][w].valid) return w;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [7:0] tt_color(logic [35:0] page);
+    int w;
+    w = tt_hit(page);
+    return (w >= 0) ? tt[page[9:0]][w].color : page[7:0];
+  endfunction
+
+  function automatic void tt_put(logic [35:0] page, logic [7:0] color, bit permitted);
+    int w;
+    w = tt_hit(page);
+    if (w < 0) w = tt_free(page[9:0]);
+    tt[page[9:0]][w] = '{1, page, color, 0, permitted};
+  endfunction
+
+  function automatic void start_move(logic [35:0] page, logic [7:0] from, logic [7:0] to,
+                                     bit victim);
+    move_t m;
+    m.page = page;
+    m.from = from;
+    m.to = to;
+    m.victim = victim;
+    m.ctx = -1;
+    m.start = cycle;
+    moves[page] = m;
+  endfunction
+
+  function automatic tsp_tt_update_rsp_t tt_apply(tsp_tt_update_t u);
+    tsp_tt_update_rsp_t r;
+    logic [9:0]         set;
+    int                 w;
+    r   = '0;
+    set = u.page[9:0];
+    if (tt_err_set.exists(set)) begin
+      r.err = 1'b1;
+      return r;
+    end
+    w = tt_hit(u.page);
+    unique case (u.op)
+      TT_UPD_SET_MOVING: begin
+        if (w >= 0 && tt[set][w].moving) begin
+          r.busy = 1'b1;
+        end else if (w >= 0 || tt_free(set) >= 0) begin
+          if (w < 0) begin
+            w = tt_free(set);
+            tt[set][w] = '{1, u.page, u.page[7:0], 0, 0};
+          end
+          tt[set][w].moving = 1;
+          r.ok    = 1'b1;
+          r.color = tt[set][w].color;
+          if (dest_of.exists(u.page) && dest_of[u.page] != r.color) begin
+            start_move(u.page, r.color, dest_of[u.page], 0);
+          end
+        end
+      end
+      TT_UPD_PICK_VICTIM: begin
+        if (w >= 0 || tt_free(set) >= 0) begin
+          r.ok = 1'b1;
+        end else begin
+          for (int v = 0; v < TT_WAYS_MODEL; v++) begin
+            if (!r.ok && tt[set][v].valid && !tt[set][v].moving && tt[set][v].permitted) begin
+              tt[set][v].moving = 1;
+              r.ok           = 1'b1;
+              r.victim_valid = 1'b1;
+              r.victim_page  = tt[set][v].page;
+              r.victim_color = tt[set][v].color;
+              start_move(tt[set][v].page, tt[set][v].color, tt[set][v].page[7:0], 1);
+            end
+          end
+        end
+      end
+      TT_UPD_COMMIT: begin
+        check(moves.exists(u.page), $sformatf("COMMIT of page %h with no move", u.page));
+        if (moves.exists(u.page)) begin
+          check(moves[u.page].lines_done == 64,
+                $sformatf("COMMIT of page %h after %0d of 64 lines", u.page, moves[u.page].lines_done));
+          check(u.color == moves[u.page].to, $sformatf("COMMIT of page %h to color %h", u.page, u.color));
+        end
+        if (w >= 0 && tt[set][w].moving) begin
+          tt[set][w].color = u.color;
+          r.ok = 1'b1;
+        end
+      end
+      default: begin
+        if (moves.exists(u.page)) begin
+          check(moves[u.page].released_d, $sformatf("CLEAR_MOVING of page %h before D's release", u.page));
+          finish_move(u.page);
+        end
+        if (w >= 0 && tt[set][w].moving) begin
+          tt[set][w].moving = 0;
+          if (tt[set][w].color == u.page[7:0]) tt[set][w].valid = 0;
+          r.ok = 1'b1;
+        end
+      end
+    endcase
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    upd_rsp_valid <= 1'b0;
+    if (rst_n && upd_valid && upd_ready) begin
+      tt_pend_t p;
+      p.rsp = tt_apply(upd);
+      p.due = cycle + 1 + longint'($urandom_range(0, 3));
+      if (tt_q.size() > 0 && p.due < tt_q[$].due) p.due = tt_q[$].due;
+      tt_q.push_back(p);
+    end
+    if (tt_q.size() > 0 && tt_q[0].due <= cycle) begin
+      tt_pend_t p;
+      p = tt_q.pop_front();
+      upd_rsp_valid <= 1'b1;
+      upd_rsp       <= p.rsp;
+    end
+    upd_ready <= ($urandom_range(0, 99) < tt_ready_pct);
+  end
+
+  // ==========================================================================
+  // End of a move
+  // ==========================================================================
+
+  function automatic void finish_move(logic [35:0] page);
+    move_t m;
+    m = moves[page];
+    for (int i = 0; i < 64; i++) begin
+      logic [49:0] ks;
+      logic [49:0] kd;
+      ks = key(name_of(page, m.from), 6'(i));
+      kd = key(name_of(page, m.to), 6'(i));
+      check(!store.exists(ks), $sformatf("page %h line %0d still in S", page, i));
+      if (orig_valid.exists({page, 6'(i)}) && orig_valid[{page, 6'(i)}]) begin
+        line_t now;
+        line_t was;
+        bit    same;
+        now  = store.exists(kd) ? store[kd] : '0;
+        was  = orig[{page, 6'(i)}];
+        same = store.exists(kd);
+        if (now != was) same = 0;
+        check(same, $sformatf("page %h line %0d not in D as it was in S", page, i));
+      end else begin
+        check(!store.exists(kd), $sformatf("page %h absent line %0d appeared in D", page, i));
+      end
+      check(m.taken[i], $sformatf("page %h line %0d never taken", page, i));
+    end
+    check(m.fwd_seen == 0 && m.fwd_req.size() == 0, $sformatf("page %h forwards left", page));
+    moves.delete(page);
+    if (m.ctx >= 0) ctx_busy[m.ctx] = 0;
+    moves_done++;
+  endfunction
+
+  // ==========================================================================
+  // Slice models
+  // ==========================================================================
+
+  typedef struct {
+    longint unsigned due;
+    tsp_mig_rsp_t    rsp;
+  } sl_pend_t;
+
+  sl_pend_t sl_q[NUM_SLICES][4][$];
+  int       polls[logic [35:0]];
+
+  function automatic bit find_move(tsp_mig_op_t o, int s, output logic [35:0] page);
+    if (o.op == MIG_FILTER_SET) begin
+      page = page_of(o.page);
+      if (!moves.exists(page)) return 0;
+      check(ctx_busy[o.ctx] == 0 || ctx_page[o.ctx] == page,
+            $sformatf("context %0d takes page %h while it moves %h", o.ctx, page, ctx_page[o.ctx]));
+      ctx_page[o.ctx] = page;
+      ctx_busy[o.ctx] = 1;
+      moves[page].ctx = o.ctx;
+      return 1;
+    end
+    page = ctx_page[o.ctx];
+    return ctx_busy[o.ctx] && moves.exists(page);
+  endfunction
+
+  function automatic void slice_op(int s, tsp_mig_op_t o);
+    logic [35:0] page;
+    sl_pend_t    p;
+    bit          respond;
+    logic [43:0] sname;
+    logic [43:0] dname;
+    slice_passes[s]++;
+    respond       = 1;
+    p.rsp         = '0;
+    p.rsp.op      = o.op;
+    p.rsp.ctx     = o.ctx;
+    p.rsp.done    = 1'b1;
+    p.rsp.line_index = o.line_index;
+    p.due         = cycle + longint'($urandom_range(rsp_min_lat, rsp_max_lat));
+    if (!find_move(o, s, page)) begin
+      check(0, $sformatf("slice %0d: op %s of context %0d belongs to no move", s, o.op.name(), o.ctx));
+      return;
+    end
+    sname = name_of(page, moves[page].from);
+    dname = name_of(page, moves[page].to);
+    check(s == (o.role_dest ? slice_of(moves[page].to) : slice_of(moves[page].from)),
+          $sformatf("op %s for page %h sent to slice %0d", o.op.name(), page, s));
+    check(o.page == (o.role_dest ? dname : sname),
+          $sformatf("op %s names %h for page %h", o.op.name(), o.page, page));
+    unique case (o.op)
+      MIG_FILTER_SET: begin
+        check(o.new_color == moves[page].to, "FILTER_SET carries another new color");
+        if (o.role_dest) moves[page].filter_d = 1;
+        else begin
+          moves[page].filter_s = 1;
+          moves[page].fwd_req.delete();
+          for (int n = $urandom_range(0, max_forwards); n > 0; n--) begin
+            moves[page].fwd_req.push_back(tsp_mig_req_t'($urandom));
+          end
+        end
+      end
+      MIG_DRAIN_POLL: begin
+        check(!o.role_dest && moves[page].filter_s && moves[page].filter_d,
+              "DRAIN_POLL before both filters are set");
+        if (!polls.exists(page)) polls[page] = $urandom_range(0, max_polls);
+        p.rsp.done = (polls[page] == 0);
+        if (polls[page] == 0) begin
+          polls.delete(page);
+          moves[page].drained = 1;
+        end else begin
+          polls[page]--;
+        end
+      end
+      MIG_LINE_TAKE: begin
+        logic [49:0] k;
+        check(moves[page].drained, $sformatf("take of page %h before the drain ended", page));
+        check(!moves[page].taken[o.line_index],
+              $sformatf("page %h line %0d taken twice", page, o.line_index));
+        moves[page].taken[o.line_index] = 1;
+        takes++;
+        k = key(sname, o.line_index);
+        if (store.exists(k)) begin
+          p.rsp.state  = store[k].state;
+          p.rsp.poison = store[k].poison;
+          p.rsp.data   = store[k].data;
+          store.delete(k);
+        end else begin
+          p.rsp.state = '0;
+          moves[page].lines_done++;
+        end
+      end
+      MIG_LINE_INSTALL: begin
+        logic [49:0] k;
+        check(moves[page].filter_d, $sformatf("install of page %h before D's filter", page));
+        check(moves[page].taken[o.line_index] && !moves[page].installed[o.line_index],
+              $sformatf("page %h line %0d installed without a take, or twice", page, o.line_index));
+        check(o.state.valid, "install of an absent line");
+        if ($urandom_range(0, 99) < install_busy_pct) begin
+          p.rsp.done = 1'b0;
+        end else begin
+          k = key(dname, o.line_index);
+          check(!store.exists(k), "install meets a line already in D");
+          store[k] = '{o.state, o.poison, o.data};
+          moves[page].installed[o.line_index] = 1;
+          moves[page].lines_done++;
+        end
+      end
+      MIG_RENAME: begin
+        check(!o.role_dest && moves[page].lines_done == 64,
+              $sformatf("RENAME of page %h after %0d of 64 lines", page, moves[page].lines_done));
+        check(o.new_color == moves[page].to, "RENAME carries another new color");
+        moves[page].renamed = 1;
+        p.due = cycle + longint'(rename_lat) + longint'($urandom_range(0, rsp_max_lat));
+      end
+      MIG_RELEASE: begin
+        if (!o.role_dest) begin
+          check(moves[page].renamed, $sformatf("RELEASE in S of page %h before RENAME", page));
+          foreach (moves[page].fwd_req[i]) begin
+            sl_pend_t f;
+            f.due            = p.due;
+            f.rsp            = '0;
+            f.rsp.op         = MIG_FORWARD;
+            f.rsp.ctx        = o.ctx;
+            f.rsp.line_index = 6'(i * 7);
+            f.rsp.req        = moves[page].fwd_req[i];
+            f.rsp.state.part = 4'(i);
+            f.rsp.data       = {16{32'(i) ^ 32'(page)}};
+            sl_q[s][o.ctx].push_back(f);
+          end
+          moves[page].released_s = 1;
+        end else begin
+          check(moves[page].released_s, $sformatf("RELEASE in D of page %h before S's", page));
+          check(moves[page].fwd_seen == moves[page].fwd_req.size(),
+                $sformatf("RELEASE in D of page %h after %0d of %0d forwards", page,
+                          moves[page].fwd_seen, moves[page].fwd_req.size()));
+          moves[page].fwd_req.delete();
+          moves[page].fwd_seen = 0;
+          moves[page].released_d = 1;
+          release_at[page] = p.due;
+        end
+      end
+      MIG_FORWARD: begin
+        int i;
+        respond = 0;
+        i = moves[page].fwd_seen;
+        check(o.role_dest && i < moves[page].fwd_req.size(), "unexpected forward");
+        if (i < moves[page].fwd_req.size()) begin
+          check(o.req == moves[page].fwd_req[i] && o.line_index == 6'(i * 7) &&
+                o.state.part == 4'(i) && o.data == {16{32'(i) ^ 32'(page)}},
+                $sformatf("forward %0d of page %h changed on its way", i, page));
+        end
+        moves[page].fwd_seen++;
+      end
+      default: check(0, $sformatf("unexpected op %s", o.op.name()));
+    endcase
+    if (respond) sl_q[s][o.ctx].push_back(p);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= '0;
+      op_ready  <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        bit busy;
+        busy = rsp_valid[s] && !rsp_ready[s];
+        if (op_valid[s] && op_ready[s]) slice_op(s, op[s]);
+        if (!busy) begin
+          int pick;
+          pick = -1;
+          for (int c = 0; c < 4; c++) begin
+            if (sl_q[s][c].size() > 0 && sl_q[s][c][0].due <= cycle &&
+                (pick < 0 || $urandom_range(0, 1) == 1)) pick = c;
+          end
+          rsp_valid[s] <= (pick >= 0);
+          if (pick >= 0) begin
+            sl_pend_t head;
+            head = sl_q[s][pick].pop_front();
+            rsp[s] <= head.rsp;
+          end
+        end
+        op_ready[s] <= ($urandom_range(0, 99) < op_ready_pct);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // I/O port model
+  // ==========================================================================
+
+  longint unsigned ack_due[4];
+  bit              ack_pend[4];
+
+  always @(posedge clk) begin
+    ren_ack <= '0;
+    if (rst_n && ren_valid && ren_ready) begin
+      check(!ack_pend[ren_ctx], "second notice before the ack");
+      check(ctx_busy[ren_ctx] && moves.exists(ctx_page[ren_ctx]) &&
+            slice_of(moves[ctx_page[ren_ctx]].from) == ren_slice &&
+            moves[ctx_page[ren_ctx]].lines_done == 64, "notice with another slice or before the move");
+      ack_pend[ren_ctx] = 1;
+      ack_due[ren_ctx]  = cycle + 1 + longint'($urandom_range(0, ack_max_lat));
+    end
+    for (int k = 0; k < 4; k++) begin
+      if (ack_pend[k] && ack_due[k] <= cycle) begin
+        ack_pend[k] = 0;
+        ren_ack[k] <= 1'b1;
+      end
+    end
+    ren_ready <= ($urandom_range(0, 99) < 70);
+  end
+
+  // ==========================================================================
+  // Commands and completions
+  // ==========================================================================
+
+  tsp_cpl_t        cpls[$];
+  longint unsigned cpl_cycle[$];
+  longint unsigned accept_cycle[logic [7:0]];
+
+  always @(posedge clk) begin
+    if (rst_n && cpl_valid && cpl_ready) begin
+      cpls.push_back(cpl);
+      cpl_cycle.push_back(cycle);
+    end
+    if (rst_n && cmd_valid && cmd_ready) begin
+      accept_cycle[cmd.tag] = cycle;
+      if ($test$plusargs("PHASES")) $display("[%0d] accepted tag %h page %h", cycle, cmd.tag, cmd.page);
+    end
+    cpl_ready <= ($urandom_range(0, 99) < cpl_ready_pct);
+  end
+
+  // commands wait in a queue that one process drives onto the port
+  tsp_mig_cmd_t cmd_q[$];
+  int           cmds_accepted = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        void'(cmd_q.pop_front());
+        cmds_accepted++;
+      end
+      cmd_valid <= (cmd_q.size() > 0);
+      if (cmd_q.size() > 0) cmd <= cmd_q[0];
+    end
+  end
+
+  task automatic push(logic [7:0] tag, logic [35:0] page, logic [7:0] color);
+    tsp_mig_cmd_t c;
+    int           target;
+    dest_of[page] = color;
+    c.tag   = tag;
+    c.page  = page;
+    c.color = color;
+    target  = cmds_accepted + cmd_q.size() + 1;
+    cmd_q.push_back(c);
+    while (cmds_accepted < target) @(posedge clk);
+  endtask
+
+  task automatic wait_cpls(int n, int limit = 100000);
+    int k;
+    k = 0;
+    while (cpls.size() < n && k < limit) begin
+      @(posedge clk);
+      k++;
+    end
+    check(cpls.size() >= n, $sformatf("%0d of %0d completions", cpls.size(), n));
+  endtask
+
+  function automatic int find_cpl(logic [7:0] tag, tsp_cpl_status_e status);
+    foreach (cpls[i]) if (cpls[i].tag == tag && cpls[i].status == status) return i;
+    return -1;
+  endfunction
+
+  function automatic void expect_cpl(logic [7:0] tag, tsp_cpl_status_e status, logic [31:0] result);
+    int i;
+    i = find_cpl(tag, status);
+    check(i >= 0, $sformatf("no completion of tag %h with status %s", tag, status.name()));
+    if (i >= 0) begin
+      check(cpls[i].opcode == 4'(CMD_MIGRATE) && cpls[i].result == result &&
+            (status == CPL_VICTIM_MOVED || cpls[i].result2 == 0),
+            $sformatf("tag %h: opcode %0d result %h result2 %h, expected result %h", tag,
+                      cpls[i].opcode, cpls[i].result, cpls[i].result2, result));
+    end
+  endfunction
+
+  // a page in slice-spread position k with its original color
+  function automatic logic [35:0] pick_page(int k, logic [7:0] color);
+    return {16'h0123 + 16'(k), 12'($urandom), color};
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic single_move(logic [7:0] tag, logic [35:0] page, logic [7:0] to, int resident,
+                             int dirty);
+    fill_page(page, tt_color(page), resident, dirty);
+    push(tag, page, to);
+  endtask
+
+  task automatic test_basic();
+    logic [35:0] page;
+    page = pick_page(0, 8'h35);
+    single_move(8'h01, page, 8'hc7, 40, 10);
+    wait_cpls(1);
+    expect_cpl(8'h01, CPL_OK, 32'h35);
+    check(tt_color(page) == 8'hc7 && tt_hit(page) >= 0, "TT entry after the move");
+    // and back, which frees the entry
+    cpls.delete();
+    single_move(8'h02, page, 8'h35, 64, 64);
+    wait_cpls(1);
+    expect_cpl(8'h02, CPL_OK, 32'hc7);
+    check(tt_hit(page) < 0, "entry left after the page went back to its original color");
+  endtask
+
+  task automatic test_concurrent(int rounds);
+    int n;
+    n = 0;
+    for (int r = 0; r < rounds; r++) begin
+      for (int k = 0; k < 4; k++) begin
+        logic [35:0] page;
+        logic [7:0]  to;
+        page = pick_page(r * 4 + k, 8'($urandom));
+        do to = 8'($urandom); while (to == page[7:0]);
+        single_move(8'(n), page, to, $urandom_range(0, 64), $urandom_range(0, 16));
+        n++;
+      end
+    end
+    wait_cpls(n, 400000);
+    for (int i = 0; i < n; i++) check(find_cpl(8'(i), CPL_OK) >= 0, $sformatf("tag %0d not OK", i));
+    check(moves.size() == 0, $sformatf("%0d moves never ended", moves.size()));
+  endtask
+
+  task automatic test_swap();
+    logic [35:0] a;
+    logic [35:0] b;
+    a = pick_page(1, 8'h24);
+    b = pick_page(2, 8'h93);
+    fill_page(a, 8'h24, 64, 16);
+    fill_page(b, 8'h93, 64, 16);
+    push(8'h10, a, 8'h93);
+    push(8'h11, b, 8'h24);
+    wait_cpls(2);
+    expect_cpl(8'h10, CPL_OK, 32'h24);
+    expect_cpl(8'h11, CPL_OK, 32'h93);
+  endtask
+
+  task automatic test_one_slice();
+    logic [35:0] page;
+    page = pick_page(3, 8'h51);
+    single_move(8'h20, page, 8'h5e, 64, 16);
+    wait_cpls(1);
+    expect_cpl(8'h20, CPL_OK, 32'h51);
+  endtask
+
+  task automatic test_victim();
+    logic [35:0] page;
+    logic [35:0] victim[$];
+    page = pick_page(4, 8'h42);
+    // fill the set: way 3 is the only return-permitted entry
+    for (int w = 0; w < TT_WAYS_MODEL; w++) begin
+      logic [35:0] other;
+      other = {page[35:10] + 26'(w + 1), page[9:0]};
+      tt_put(other, 8'h70 + 8'(w), w == 3);
+      fill_page(other, 8'h70 + 8'(w), 20, 5);
+      victim.push_back(other);
+    end
+    single_move(8'h30, page, 8'hd2, 32, 8);
+    wait_cpls(2);
+    check(cpls.size() == 2 && cpls[0].status == CPL_VICTIM_MOVED && cpls[1].status == CPL_OK,
+          "VICTIM_MOVED does not come first");
+    expect_cpl(8'h30, CPL_VICTIM_MOVED, victim[3][31:0]);
+    expect_cpl(8'h30, CPL_OK, 32'(page[7:0]));
+    if (find_cpl(8'h30, CPL_VICTIM_MOVED) >= 0) begin
+      check(cpls[find_cpl(8'h30, CPL_VICTIM_MOVED)].result2 ==
+            {16'd0, 8'h73, 4'd0, victim[3][35:32]}, "VICTIM_MOVED result2");
+    end
+    check(tt_hit(victim[3]) < 0, "victim entry not freed");
+    // no victim left now: every other entry is not return-permitted
+    cpls.delete();
+    single_move(8'h31, {page[35:10] + 26'h100, page[9:0]}, 8'h11, 4, 1);
+    wait_cpls(1);
+    expect_cpl(8'h31, CPL_NO_VICTIM, 0);
+  endtask
+
+  task automatic test_errors();
+    logic [35:0] page;
+    page = pick_page(5, 8'h66);
+    // destination equals the current color
+    single_move(8'h40, page, 8'h66, 10, 2);
+    wait_cpls(1);
+    expect_cpl(8'h40, CPL_BAD_ARG, 0);
+    check(tt_hit(page) < 0, "BAD_ARG left an entry");
+    // a page already moving in the engine, and one the table reports busy
+    cpls.delete();
+    rename_lat = 2000;
+    single_move(8'h41, page, 8'h67, 64, 4);
+    repeat (50) @(posedge clk);
+    push(8'h42, page, 8'h68);
+    wait_cpls(1);
+    expect_cpl(8'h42, CPL_BUSY_PAGE, 0);
+    rename_lat = 30;
+    wait_cpls(2);
+    expect_cpl(8'h41, CPL_OK, 32'h66);
+    // uncorrectable set
+    cpls.delete();
+    tt_err_set[10'h2a5] = 1;
+    push(8'h43, {26'h155, 10'h2a5}, 8'h01);
+    wait_cpls(1);
+    expect_cpl(8'h43, CPL_TT_ERROR, 0);
+    tt_err_set.delete();
+  endtask
+
+  task automatic test_tt_busy();
+    logic [35:0] page;
+    page = pick_page(6, 8'h12);
+    tt_put(page, 8'h13, 0);
+    tt[page[9:0]][tt_hit(page)].moving = 1;
+    push(8'h44, page, 8'h20);
+    wait_cpls(1);
+    expect_cpl(8'h44, CPL_BUSY_PAGE, 0);
+  endtask
+
+  task automatic test_rate(int unsigned rate, int unsigned depth, int moves_n);
+    longint unsigned t0;
+    int              k0;
+    real             measured;
+    token_rate  = 32'(rate);
+    token_depth = 32'(depth);
+    rsp_max_lat = 4;
+    rename_lat  = 4;
+    op_ready_pct = 100;
+    fork
+      begin
+        for (int i = 0; i < moves_n; i++) begin
+          logic [35:0] page;
+          page = pick_page(20 + i, 8'($urandom));
+          single_move(8'(i), page, page[7:0] ^ 8'h80, 0, 0);
+        end
+      end
+      begin
+        // measure once the bucket has been emptied
+        while (takes < 2 * depth + 64) @(posedge clk);
+        t0 = cycle;
+        k0 = takes;
+        while (takes < k0 + (moves_n - 3) * 64) @(posedge clk);
+        measured = real'(takes - k0) / real'(cycle - t0);
+        $display("  %0d line moves in %0d cycles: %f per cycle, TOKEN_RATE/256 = %f",
+                 takes - k0, cycle - t0, measured, real'(rate) / 256.0);
+        check(measured * 256.0 <= real'(rate) + 1.0 && measured * 256.0 >= real'(rate) - 1.0,
+              "line move rate outside TOKEN_RATE/256 +- 1/256");
+      end
+    join
+    wait_cpls(moves_n, 400000);
+  endtask
+
+  task automatic test_stop();
+    logic [35:0] page;
+    int          k0;
+    token_rate = 0;
+    page = pick_page(9, 8'h3a);
+    single_move(8'h50, page, 8'hb1, 8, 1);
+    repeat (2000) @(posedge clk);
+    k0 = takes;
+    check(k0 <= TOKEN_DEPTH_RESET, $sformatf("%0d line moves with rate 0", k0));
+    repeat (2000) @(posedge clk);
+    check(takes == k0, "line moves continue with rate 0");
+    token_depth = 0;
+    token_rate  = 32'(TOKEN_RATE_RESET);
+    repeat (500) @(posedge clk);
+    check(takes == k0, "line moves continue with depth 0");
+    token_depth = 32'(TOKEN_DEPTH_RESET);
+    wait_cpls(1);
+    expect_cpl(8'h50, CPL_OK, 32'h3a);
+  endtask
+
+  // 64 resident lines, 16 dirty, at the reset rate and depth, with the
+  // slice model's latencies: operations 10 cycles, RENAME 40, the I/O port 10
+  task automatic test_budget();
+    logic [35:0]     page;
+    longint unsigned t;
+    longint unsigned rel;
+    int              ps;
+    int              pd;
+    int              budget_rate;
+    rsp_min_lat = 10;
+    rsp_max_lat = 10;
+    rename_lat  = 40;
+    ack_max_lat = 10;
+    install_busy_pct = 0;
+    max_polls = 0;
+    max_forwards = 0;
+    op_ready_pct = 100;
+    if ($value$plusargs("RATE=%d", budget_rate)) token_rate = 32'(budget_rate);
+    page = pick_page(10, 8'h17);
+    fill_page(page, 8'h17, 64, 16);
+    slice_passes = '{default: 0};
+    push(8'h60, page, 8'hea);
+    t = accept_cycle[8'h60];
+    while (!release_at.exists(page)) @(posedge clk);
+    rel = release_at[page];
+    ps = slice_passes[1];
+    pd = slice_passes[14];
+    wait_cpls(1);
+    expect_cpl(8'h60, CPL_OK, 32'h17);
+    $display("  MIGRATE accepted to RELEASE done: %0d cycles (limit 400)", rel - t);
+    $display("  migration passes: S %0d, D %0d over %0d cycles (%f, %f of the pipeline)", ps, pd,
+             rel - t, real'(ps) / real'(rel - t), real'(pd) / real'(rel - t));
+    check(rel - t <= 400, "move takes longer than 400 cycles");
+    check(real'(ps) / real'(rel - t) <= 0.2 && real'(pd) / real'(rel - t) <= 0.2,
+          "migration takes more than 20% of the S or D pipeline");
+  endtask
+
+  task automatic test_reset_mid();
+    for (int k = 0; k < 4; k++) begin
+      logic [35:0] page;
+      page = pick_page(30 + k, 8'($urandom));
+      single_move(8'(k), page, page[7:0] ^ 8'h44, 64, 16);
+    end
+    while (takes <= 60) @(posedge clk);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    // the models start again with an empty table, as the block does after reset
+    tt.delete();
+    moves.delete();
+    store.delete();
+    tt_q.delete();
+    foreach (sl_q[s, c]) sl_q[s][c].delete();
+    ctx_busy = '{default: 0};
+    ack_pend = '{default: 0};
+    polls.delete();
+    cpls.delete();
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    check(!cpl_valid && !(|op_valid) && !upd_valid && !ren_valid, "outputs active after reset");
+    test_concurrent(1);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    string test;
+    if (!$value$plusargs("TEST=%s", test)) test = "basic";
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    unique case (test)
+      "basic":      test_basic();
+      "concurrent": test_concurrent(6);
+      "swap":       test_swap();
+      "one_slice":  test_one_slice();
+      "victim":     test_victim();
+      "errors": begin
+        test_errors();
+        cpls.delete();
+        test_tt_busy();
+      end
+      "rate":       test_rate(20, 16, 16);
+      "rate_reset": test_rate(TOKEN_RATE_RESET, TOKEN_DEPTH_RESET, 12);
+      "stop":       test_stop();
+      "budget":     test_budget();
+      "reset_mid":  test_reset_mid();
+      default:      check(0, {"unknown test ", test});
+    endcase
+
+    repeat (20) @(posedge clk);
+    check(cpl_valid == 0, "completion left over");
+    if (errors == 0) passed = 1;
+    else failed = 1;
+    $display("%s: %0d passed, %0d failed", test, passed, failed);
+    if (failed != 0) $fatal(1, "failures");
+    $finish;
+  end
+
+  // phase trace of context 0 with +PHASES
+  always @(posedge clk) begin
+    if ($test$plusargs("PHASES") && u_dut.g_ctx[0].u_ctx.phase_q != u_dut.g_ctx[0].u_ctx.phase_d) begin
+      $display("[%0d] context 0 %s -> %s", cycle, u_dut.g_ctx[0].u_ctx.phase_q.name(),
+               u_dut.g_ctx[0].u_ctx.phase_d.name());
+    end
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("watchdog: %0d cycles", WATCHDOG_CYCLES);
+    $display("  phases %s %s %s %s, %0d moves open, %0d completions", u_dut.phase[0].name(),
+             u_dut.phase[1].name(), u_dut.phase[2].name(), u_dut.phase[3].name(), moves.size(),
+             cpls.size());
+    foreach (moves[p]) begin
+      $display("  page %h ctx %0d lines %0d drained %0d", p, moves[p].ctx, moves[p].lines_done,
+               moves[p].drained);
+    end
+    $display("0 passed, 1 failed");
+    $fatal(1, "watchdog");
+  end
+
+endmodule
