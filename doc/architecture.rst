@@ -10,7 +10,7 @@ Block structure
 Transept-LLC is built from 16 identical slices, one per mesh position, and a set of shared units.
 A slice is a 1 MB static-NUCA bank that holds 16 of the 256 page colors.
 It keeps the inclusive MESI directory of its lines and owns their misses, writebacks and snoops.
-The shared units are four AXI4 memory masters, the I/O bridge with the translation table (TT), the APB control block, and, in later work, the migration engine and the placement advisor.
+The shared units are four AXI4 memory masters, the I/O bridge with the translation table (TT), the APB control block, the migration engine and, in later work, the placement advisor.
 
 ::
 
@@ -25,8 +25,12 @@ The shared units are four AXI4 memory masters, the I/O bridge with the translati
      +----+---------+  +-+----------------+  +----+-------------+
      | tsp_mem_     |  | tsp_tt           |--| tsp_io_bridge    |-- AXI4 slave
      | master x 4   |  | 8,192 entries    |  +------------------+
-     | AXI4 master  |  +------------------+  | tsp_ctrl         |-- APB4, irq
-     +--------------+                        +------------------+
+     | AXI4 master  |  +--------+---------+  | tsp_ctrl         |-- APB4, irq
+     +--------------+           |            +--------+---------+
+                       +--------+-------------------+ | MIGRATE
+                       | tsp_mig_engine, 4 contexts |-+
+                       | migration class of slices  |
+                       +----------------------------+
 
 The design runs on one clock, ``clk_i``, with a 2.60 ns period (384 MHz).
 The asynchronous active-low reset ``rst_ni`` is deasserted through the synchronizer wrapper ``tsp_rst_sync``.
@@ -188,6 +192,13 @@ I/O bridge and translation table
 The I/O bridge splits each AXI4 burst into line requests.
 One TT lookup per burst gives the page's current color, and so the names of its lines.
 Line requests enter the home slice's request class on an ordered path per slice, and responses are returned in acceptance order.
+A line request answered with Retry keeps its slot and is named again from a new TT lookup before it is resent, and the lookup is repeated every 16 cycles while the page is moving.
+Retried requests, read bursts and write bursts take turns at the one lookup port.
+
+At COMMIT the migration engine sends a rename notice with the old slice and the context.
+The bridge answers it once every line request that was sent to that slice before the notice has its response, counting a request that waits in the output stage as sent.
+The notice also sends back for a new lookup every burst bound for that slice that has lines left to split, and every retried request for that slice that waits to be resent.
+Without this, a name looked up before the move began could reach S after S has let the page go.
 An I/O write invalidates all L1 copies, merges its strobed bytes and leaves the line dirty in the cache.
 A partial write that misses fetches the line first.
 
@@ -206,7 +217,6 @@ Page migration
 ==============
 
 Migration moves a page from source slice S (old name) to destination slice D (new name) without copying it in memory.
-It is specified here and is not built yet.
 The phases are given below.
 
 =========  ===================================================================  =============================================
@@ -231,6 +241,78 @@ A core's TtLookup of a moving page is answered with Retry.
 No core can therefore learn the new name before S holds every RenameAck, which is the point after which D may snoop and serve the page.
 A request that finds the hold buffer full gets Retry, which changes nothing.
 A core or the I/O bridge never sends a second request for a line before the first has a final response, so a retried request cannot take effect after a newer one.
+
+Migration engine
+----------------
+
+The migration engine (``tsp_mig_engine``) runs up to four moves at once, one in each context (``tsp_mig_ctx``).
+The command queue hands a ``MIGRATE`` to the engine while a context is free, and the lowest free context takes it.
+The contexts share one operation port to the 16 slices, the TT update port, the rename notice to the I/O bridge and the completion port.
+The steps of a context in each phase are given below.
+
+=========  ==========================================================================================================
+Phase      Steps of a context
+=========  ==========================================================================================================
+HOLD       ``TT_UPD_SET_MOVING``, which returns the current color; ``MIG_FILTER_SET`` to S and to D, and the wait for
+           both answers; ``MIG_DRAIN_POLL`` to S, repeated 8 cycles after each answer with ``done`` = 0
+MOVE       ``MIG_LINE_TAKE`` of lines 0 to 63 in S, paced by the token bucket; ``MIG_LINE_INSTALL`` in D of every line
+           taken with valid state, issued again after ``done`` = 0
+COMMIT     ``TT_UPD_COMMIT`` with the new color, ``MIG_RENAME`` to S and the rename notice, issued together, and the wait
+           for all three answers
+RELEASE    ``MIG_RELEASE`` to S, each ``MIG_FORWARD`` response passed to D, ``MIG_RELEASE`` to D once the last forward
+           has left the engine, ``TT_UPD_CLEAR_MOVING``, and the completion
+=========  ==========================================================================================================
+
+The TT answers ``TT_UPD_SET_MOVING`` with ``ok`` = 0, ``busy`` = 0 and ``err`` = 0 when the page needs a new entry in a full set.
+The context then sends ``TT_UPD_PICK_VICTIM``, which marks the chosen victim moving.
+The context moves the victim back to its original color through the same phases, completes it with ``VICTIM_MOVED`` and sends ``TT_UPD_SET_MOVING`` for its own page again.
+The completions that end a ``MIGRATE`` early are given below.
+
+==================================================  ==============  ============================================
+Condition                                           Status          Context action before the completion
+==================================================  ==============  ============================================
+page held by another busy context                   ``BUSY_PAGE``   none
+``TT_UPD_SET_MOVING`` answers ``busy``              ``BUSY_PAGE``   none
+current color equals the destination                ``BAD_ARG``     ``TT_UPD_CLEAR_MOVING`` of the new mark
+``TT_UPD_PICK_VICTIM`` finds no victim              ``NO_VICTIM``   none
+``SET_MOVING`` or ``PICK_VICTIM`` answers ``err``   ``TT_ERROR``    none
+==================================================  ==============  ============================================
+
+Line moves overlap, within a move and across contexts.
+A take claims one of 7 entries of a shared line buffer when it is issued, so that its answer always finds room.
+A taken line with valid state waits in its entry for the install and leaves when D answers ``done`` = 1, and an absent line frees its entry at once.
+An entry holds the line's state, poison and data in 548 bits, so the buffer is 3,836 bits of flops.
+With take and install answers about 10 cycles after issue, 7 entries carry about 0.3 line moves per cycle, above the token rate.
+
+One operation leaves the engine per cycle, from a register that drives all 16 ports with valid raised for the target slice only.
+The register is loaded first with a forward from the one-entry forward buffer, then with an install chosen round-robin among the waiting buffer entries, and then with an operation or take of a context, chosen round-robin among the contexts.
+Forwards go first because a waiting forward stops S's response channel, and installs go before takes because they free buffer entries.
+A slice that holds its ready low keeps the register, and delays the operations of other slices meanwhile.
+Responses are taken round-robin from the 16 slices, one per cycle.
+A forward is taken only while the forward buffer is empty, and every other response is always taken, so D's answers never wait behind a forward.
+TT updates are chosen round-robin among the contexts, with at most one in flight per context, and a FIFO of context numbers routes the in-order answers.
+
+Token bucket
+------------
+
+The bucket holds its level in units of 1/256 line move.
+The level is set to all ones by reset and clipped to ``TOKEN_DEPTH`` x 256 before use, so the bucket is full after reset.
+Each cycle adds ``TOKEN_RATE`` to the level, and each take removes 256.
+A take needs a level of at least 256, a nonzero rate and a nonzero depth.
+Every take uses a token, of a resident or an absent line, because each uses a pipeline pass in S.
+An install sent again after ``done`` = 0 uses none.
+
+``TOKEN_RATE`` resets to 0x33, which is 0.199 line moves per cycle.
+A line move uses one issue slot in S for the take and one in D for the install.
+At this rate demand requests to other pages keep at least 80% of the issue slots of S and of D, even when they alone could fill every slot.
+A move between two colors of one slice uses two slots per line move there and leaves demand 60% of that slice, and software lowers ``TOKEN_RATE`` during such moves where that matters.
+With the bucket full at its reset depth of 16, the remaining 48 of 64 resident lines take 241 cycles at this rate, which leaves about 160 cycles of the 400-cycle budget for the other phases.
+
+The budget test of ``make test-mig_engine-vl`` moves a page with 64 resident lines, 16 of them dirty, at the reset rate and depth.
+Its slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, and the bridge model answers the notice within 10 cycles.
+It measures 387 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, and migration operations in 17.6% of the cycles of S and 17.1% of D.
+A rate of 0x30 measured 399 cycles in the same test.
+These figures come from the testbench's slice models, not from the slices, and depend on their answer latencies.
 
 Budgets
 =======
