@@ -23,3 +23,4 @@ $(eval $(call bench,slice_layout,dv/slice_tb/slice_tb_layout.f,tb_slice,dv/slice
 $(eval $(call bench,top,dv/tb/tb.f,tb_top,dv/tests/tests.list,tsp_llc_top,$(VL_OPT) $(COV_BUILD_FLAGS),$(COV_RUN_ARGS)))
 $(eval $(call bench,top_smoke,dv/unit/top_units/tb_llc_top_smoke.f,tb_llc_top_smoke,dv/unit/default.list,tsp_llc_top))
 $(eval $(call bench,advisor,dv/unit/advisor/tb_advisor.f,tb_advisor,dv/unit/advisor/tb_advisor.list,tsp_advisor))
+$(eval $(call bench,mig_engine,dv/unit/mig_engine/tb_mig_engine.f,tb_mig_engine,dv/unit/mig_engine/tb_mig_engine.list,tsp_mig_engine))

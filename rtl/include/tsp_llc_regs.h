@@ -52,7 +52,7 @@
 /* ========================================================================== */
 
 #define TSP_ID_VALUE             0x54535001u
-#define TSP_TOKEN_RATE_RESET     0x00000010u
+#define TSP_TOKEN_RATE_RESET     0x00000033u
 #define TSP_TOKEN_DEPTH_RESET    0x00000010u
 #define TSP_ADV_WEIGHTS_RESET    0x10001000u
 #define TSP_ADV_MASK_RESET       0xFFFFFFFFu
