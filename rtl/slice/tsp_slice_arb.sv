@@ -343,8 +343,11 @@ module tsp_slice_arb
       logic same_set;
       assign same_set = flight_q[older].valid && flight_q[younger].valid &&
           flight_q[older].set == flight_q[younger].set;
-      `TSP_ASSERT(NoYoungerBeforeWrites_A,
-                  same_set |-> !(older <= LAST_TAG_STAGE || flight_q[older].data_wr))
+      if (older <= LAST_TAG_STAGE) begin : g_tag_write
+        `TSP_ASSERT(NoYoungerBeforeTagWrite_A, !same_set)
+      end else begin : g_data_write
+        `TSP_ASSERT(NoYoungerBeforeDataWrite_A, same_set |-> !flight_q[older].data_wr)
+      end
       if (younger == LAST_TAG_STAGE && older < NUM_STAGES - 1) begin : g_order
         `TSP_ASSERT(ResponseBeforeYoungerT3_A, !same_set)
       end
