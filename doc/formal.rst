@@ -196,7 +196,7 @@ The task is given below.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-lines_n4        4 entries                        prove, k-induction, depth 3                26 s
+lines_n4        4 entries                        prove, k-induction, depth 3               613 s
 ==============  ===============================  ========================================  ========
 
 Left out: the written data and poison, the write error record and progress.
