@@ -716,7 +716,7 @@ Every operation except ``MIG_FORWARD`` and ``MIG_FILTER_CLEAR`` is answered by e
 ====================  ======  ========================================================  ==============================================
 Operation             Role    Action in the slice                                       Response
 ====================  ======  ========================================================  ==============================================
-``MIG_FILTER_SET``    S, D    set the filter entry of ``ctx`` for ``page`` and keep    ``done`` = 1 once set
+``MIG_FILTER_SET``    S, D    set the filter entry of ``ctx`` for ``page`` and keep     ``done`` = 1 once set
                               ``new_color`` for the rename; S frees the page's tracker
                               entry
 ``MIG_DRAIN_POLL``    S       none                                                      ``done`` = 1 when the HOLD drain condition holds
