@@ -59,6 +59,13 @@ class tsp_ref_set;
   endfunction
 endclass
 
+// one lookup counted as a hit or a miss
+typedef struct {
+  tsp_line_t line;
+  bit        hit;
+  longint    cycle;
+} tsp_lookup_rec_t;
+
 // writeback of a victim that may still receive dirty data from a snoop
 typedef struct {
   tsp_pa_line_t pa;
@@ -111,6 +118,10 @@ class tsp_ref_model;
   // hit and miss sequence per (slice, partition), for isolation
   bit              hit_log[NUM_SLICES][NUM_PARTS][$];
 
+  // every counted lookup per slice, in order, while enabled
+  bit              log_lookups;
+  tsp_lookup_rec_t lookup_log[NUM_SLICES][$];
+
   function new();
     reset();
   endfunction
@@ -138,6 +149,7 @@ class tsp_ref_model;
     viol_count = 0;
     exp_faults.delete();
     foreach (hit_log[s, p]) hit_log[s][p].delete();
+    foreach (lookup_log[s]) lookup_log[s].delete();
   endfunction
 
   // --------------------------------------------------------------------------
@@ -319,6 +331,7 @@ class tsp_ref_model;
       e.hit = 1'b1;
       hits[slice][lcolor]++;
       hit_log[slice][req.part].push_back(1'b1);
+      if (log_lookups) lookup_log[slice].push_back('{req.line, 1'b1, cycle});
       way = set.ways[w];
       way.rrpv = RRPV_HIT;
       others = way.sharers;
@@ -367,6 +380,7 @@ class tsp_ref_model;
     e.hit = 1'b0;
     misses[slice][lcolor]++;
     hit_log[slice][req.part].push_back(1'b0);
+    if (log_lookups) lookup_log[slice].push_back('{req.line, 1'b0, cycle});
     w = set.victim();
     way = set.ways[w];
     if (way.fill_err) end_fill(slice, way);
