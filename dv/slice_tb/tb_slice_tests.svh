@@ -1004,6 +1004,48 @@
     end
   endfunction
 
+  bit        rd_err_wait[tsp_pa_line_t];
+  int        rd_err_armed;
+
+  // A planned error belongs to the line's next miss lookup, so the memory
+  // is armed only once that lookup has taken the plan, and fails the read
+  // after those of misses looked up before it. In a set the model no longer
+  // tracks exactly every later lookup may fail, so there the memory is armed
+  // once the requests for the line that were open at the plan are answered.
+  task automatic arm_read_error(tsp_line_t line);
+    tsp_pa_line_t pa = pa_of(line);
+    tb_slice_pkg::u64_t key = tb_slice_pkg::pa_key(pa);
+    txn_key_t     earlier[$];
+    foreach (txns[k])
+      if (txns[k].line == line && txns[k].accept_cyc >= 0 && !txns[k].done) earlier.push_back(k);
+    rd_err_wait[pa] = 1'b1;
+    fork
+      begin
+        int skip;
+        int mark;
+        skip = -1;
+        while (rd_err_wait.exists(pa) && skip < 0) begin
+          @(posedge clk);
+          if (model.rd_err_plan[key] == 0) begin
+            skip = model.exp_mem_rd.exists(key) ? model.exp_mem_rd[key] - 1 : 0;
+          end else if (!model.pa_exact(pa)) begin
+            bit waiting;
+            waiting = 1'b0;
+            foreach (earlier[i]) if (txns.exists(earlier[i]) && !txns[earlier[i]].done) waiting = 1'b1;
+            if (!waiting) skip = 0;
+          end
+        end
+        mark = mem_rd_log.size();
+        while (rd_err_wait.exists(pa) && reads_of(line, mark) < skip) @(posedge clk);
+        if (rd_err_wait.exists(pa)) begin
+          rd_err_wait.delete(pa);
+          rd_err_once[pa] = 1'b1;
+          rd_err_armed++;
+        end
+      end
+    join_none
+  endtask
+
   task automatic random_core(int core, int ops, int epoch);
     for (int i = 0; i < ops; i++) begin
       tsp_line_t line;
@@ -1021,10 +1063,11 @@
       if (core_pending(core, line)) continue;
       r = $urandom_range(99);
       // memory read error planned for this line's next miss
-      if (rd_err_pct != 0 && $urandom_range(999) < rd_err_pct && !rd_err_once.exists(pa_of(line))) begin
-        rd_err_once[pa_of(line)] = 1'b1;
+      if (rd_err_pct != 0 && $urandom_range(999) < rd_err_pct && !rd_err_once.exists(pa_of(line)) &&
+          !rd_err_wait.exists(pa_of(line))) begin
         model.plan_read_error(pa_of(line));
         rd_err_planned++;
+        arm_read_error(line);
       end
       case (l1_get(core, line))
         L1_I: begin
@@ -1150,7 +1193,7 @@
     foreach (pool[i]) check_directory(pool[i]);
     // reads still planned to fail are spent before the read back
     foreach (pool[i]) begin
-      if (rd_err_once.exists(pa_of(pool[i]))) begin
+      if (rd_err_once.exists(pa_of(pool[i])) || rd_err_wait.exists(pa_of(pool[i]))) begin
         tsp_dn_msg_t rsp;
         int          core = 15;
         if (l1_get(core, pool[i]) == L1_I && !core_pending(core, pool[i])) begin
@@ -1170,9 +1213,10 @@
     end
     $display("random_stress: %0d stores, %0d read errors planned, %0d records, %0d Error responses, %0d retries",
              store_count, rd_err_planned, rd_errors, error_count, retry_count);
-    check(rd_errors == rd_err_planned - rd_err_once.size(),
+    $display("random_stress: %0d planned errors armed, %0d never met a miss", rd_err_armed, rd_err_wait.size());
+    check(rd_errors == rd_err_armed - rd_err_once.size(),
           $sformatf("%0d MEM_RD_ERR records for %0d failed reads", rd_errors,
-                    rd_err_planned - rd_err_once.size()));
+                    rd_err_armed - rd_err_once.size()));
   endtask
 
   // ==========================================================================
