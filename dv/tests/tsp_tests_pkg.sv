@@ -7,6 +7,188 @@ package tsp_tests_pkg;
   import tsp_tb_pkg::*;
 
   // ==========================================================================
+  // Port monitor: mesh and memory activity, sampled at the rising edge
+  // ==========================================================================
+  // one request of the watched core and whether memory was read for it
+  typedef struct {
+    tsp_pa_line_t pa;
+    tsp_req_op_e  op;
+    int unsigned  part;
+    longint       accept;
+    longint       done;
+    int unsigned  reads;
+  } tsp_watch_t;
+
+  class tsp_port_monitor;
+    virtual tsp_tb_if vif;
+    bit     on;
+    longint cycles;
+
+    // mesh, per slice
+    longint req_fire[NUM_SLICES];
+    longint req_stall[NUM_SLICES];
+    longint req_empty[NUM_SLICES];
+    longint dn_fire[NUM_SLICES];
+    longint dn_data[NUM_SLICES];
+    longint dn_idle[NUM_SLICES];
+    longint dn_stall[NUM_SLICES];
+    longint lat_sum[NUM_SLICES];
+    longint lat_count[NUM_SLICES];
+    int     lat_max[NUM_SLICES];
+    longint lat_late[NUM_SLICES];
+    longint accept_at[bit [15:0]];
+    bit     dn_held[NUM_SLICES];
+
+    // memory, per port
+    int     rd_open[NUM_MEM_PORTS];
+    longint ar_fire[NUM_MEM_PORTS];
+    longint ar_stall[NUM_MEM_PORTS];
+    longint r_fire[NUM_MEM_PORTS];
+    longint aw_fire[NUM_MEM_PORTS];
+    longint w_fire[NUM_MEM_PORTS];
+    longint rd_open_sum[NUM_MEM_PORTS];
+    int     rd_open_max[NUM_MEM_PORTS];
+    longint rd_full[NUM_MEM_PORTS];
+
+    // reads of one core, with the memory reads of their line while open
+    int          watch_core = -1;
+    tsp_watch_t  watched[$];
+    int          watch_txn[bit [11:0]];
+    int          watch_pa[u64_t];
+
+    function new(virtual tsp_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void clear();
+      cycles = 0;
+      foreach (req_fire[s]) begin
+        req_fire[s] = 0;
+        req_stall[s] = 0;
+        req_empty[s] = 0;
+        dn_fire[s] = 0;
+        dn_data[s] = 0;
+        dn_idle[s] = 0;
+        dn_stall[s] = 0;
+        lat_sum[s] = 0;
+        lat_count[s] = 0;
+        lat_max[s] = 0;
+        lat_late[s] = 0;
+      end
+      foreach (ar_fire[p]) begin
+        ar_fire[p] = 0;
+        ar_stall[p] = 0;
+        r_fire[p] = 0;
+        aw_fire[p] = 0;
+        w_fire[p] = 0;
+        rd_open_sum[p] = 0;
+        rd_open_max[p] = 0;
+        rd_full[p] = 0;
+      end
+    endfunction
+
+    // reads in flight are counted from reset on
+    function void reset_open();
+      foreach (rd_open[p]) rd_open[p] = 0;
+      watch_txn.delete();
+      watch_pa.delete();
+      accept_at.delete();
+      foreach (dn_held[s]) dn_held[s] = 1'b0;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n !== 1'b1) reset_open();
+        else sample();
+      end
+    endtask
+
+    local function void sample();
+      if (on) cycles++;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        tsp_req_msg_t req;
+        tsp_dn_msg_t  dn;
+        if (vif.mesh_req_valid[s] && vif.mesh_req_ready[s]) begin
+          req = vif.mesh_req[s];
+          accept_at[{4'(s), req.src, req.txn_id}] = tsp_log::cycle;
+          if (on) req_fire[s]++;
+          if (int'(req.src) == watch_core && req_is_checked(req.op)) begin
+            tsp_watch_t w;
+            w.pa = line_to_pa(req.line);
+            w.op = req.op;
+            w.part = req.part;
+            w.accept = tsp_log::cycle;
+            w.done = -1;
+            w.reads = 0;
+            watch_txn[{4'(s), req.txn_id}] = watched.size();
+            watch_pa[pa_key(w.pa)] = watched.size();
+            watched.push_back(w);
+          end
+        end else if (on) begin
+          if (vif.mesh_req_valid[s]) req_stall[s]++;
+          else req_empty[s]++;
+        end
+        if (!vif.mesh_dn_valid[s]) begin
+          if (on) dn_idle[s]++;
+          dn_held[s] = 1'b0;
+          continue;
+        end
+        dn = vif.mesh_dn[s];
+        // first cycle this message is offered
+        if (!dn_held[s] && dn.op == DN_DATA && $onehot(dn.target)) begin
+          bit [15:0] key;
+          key = {4'(s), 4'($clog2(dn.target)), dn.txn_id};
+          if (accept_at.exists(key)) begin
+            int lat;
+            lat = int'(tsp_log::cycle - accept_at[key]);
+            accept_at.delete(key);
+            if (on) begin
+              lat_sum[s] += lat;
+              lat_count[s]++;
+              if (lat > lat_max[s]) lat_max[s] = lat;
+              if (lat > 12) lat_late[s]++;
+            end
+          end
+        end
+        dn_held[s] = !vif.mesh_dn_ready[s];
+        if (vif.mesh_dn_ready[s] && !dn_is_snoop(dn.op) && watch_core >= 0 && dn.target[watch_core] &&
+            watch_txn.exists({4'(s), dn.txn_id})) begin
+          int i;
+          i = watch_txn[{4'(s), dn.txn_id}];
+          watched[i].done = tsp_log::cycle;
+          watch_txn.delete({4'(s), dn.txn_id});
+          watch_pa.delete(pa_key(watched[i].pa));
+        end
+        if (on) begin
+          if (vif.mesh_dn_ready[s]) begin
+            dn_fire[s]++;
+            if (dn.op == DN_DATA) dn_data[s]++;
+          end else dn_stall[s]++;
+        end
+      end
+      for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+        if (vif.m_arvalid[p] && vif.m_arready[p]) rd_open[p]++;
+        if (vif.m_rvalid[p] && vif.m_rready[p]) rd_open[p]--;
+        if (vif.m_arvalid[p] && vif.m_arready[p] && watch_core >= 0) begin
+          tsp_pa_line_t pa;
+          pa = tsp_pa_line_t'(vif.m_araddr[p] >> LINE_OFFSET_W);
+          if (watch_pa.exists(pa_key(pa))) watched[watch_pa[pa_key(pa)]].reads++;
+        end
+        if (!on) continue;
+        if (vif.m_arvalid[p] && vif.m_arready[p]) ar_fire[p]++;
+        if (vif.m_arvalid[p] && !vif.m_arready[p]) ar_stall[p]++;
+        if (vif.m_rvalid[p] && vif.m_rready[p]) r_fire[p]++;
+        if (vif.m_awvalid[p] && vif.m_awready[p]) aw_fire[p]++;
+        if (vif.m_wvalid[p] && vif.m_wready[p]) w_fire[p]++;
+        rd_open_sum[p] += rd_open[p];
+        if (rd_open[p] > rd_open_max[p]) rd_open_max[p] = rd_open[p];
+        if (rd_open[p] >= NUM_MSHR * SLICES_PER_PORT) rd_full[p]++;
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
   // Base test
   // ==========================================================================
   class tsp_test;
@@ -82,6 +264,30 @@ package tsp_tests_pkg;
         tsp_log::check(value == env.model.occ_part[slice][p],
                        $sformatf("slice %0d partition %0d: occupancy %0d, model %0d", slice, p, value, env.model.occ_part[slice][p]));
       end
+    endtask
+
+    task push_cmd(int unsigned opcode, int unsigned tag, bit [31:0] arg0, bit [31:0] arg1, bit [31:0] arg2,
+                  output bit refused);
+      env.apb.wr(16'h0060, arg0);
+      env.apb.wr(16'h0064, arg1);
+      env.apb.wr(16'h0068, arg2);
+      env.apb.write(16'h006C, {16'd0, 8'(tag), 4'd0, 4'(opcode)}, refused);
+    endtask
+
+    task expect_cpl(int unsigned opcode, int unsigned tag, int unsigned status, bit [31:0] result, bit check_result);
+      bit [31:0] cpl0;
+      bit [31:0] cpl1;
+      longint start;
+      start = tsp_log::cycle;
+      do begin
+        env.apb.rd(16'h0070, cpl0);
+      end while (!cpl0[31] && tsp_log::cycle - start < 2000);
+      env.apb.rd(16'h0074, cpl1);
+      tsp_log::check(cpl0[31] && cpl0[11:8] == opcode && cpl0[7:0] == tag && cpl0[19:16] == status,
+                     $sformatf("completion %h, expected opcode %0d tag %0d status %0d", cpl0, opcode, tag, status));
+      if (check_result)
+        tsp_log::check(cpl1 == result, $sformatf("opcode %0d result %h, expected %h", opcode, cpl1, result));
+      env.apb.wr(16'h0078, 32'h1);
     endtask
 
     task check_reg(bit [15:0] addr, bit [31:0] expected, string name);
@@ -197,90 +403,169 @@ package tsp_tests_pkg;
   // hit_rate: lookups per cycle and first-data latency of plain hits
   // ==========================================================================
   class test_hit_rate extends tsp_test;
+    localparam int unsigned Tag = 1;
+    int unsigned     window = 2000;
+    int unsigned     ramp = 600;
+    int unsigned     outstanding;
+    tsp_port_monitor mon;
+
     function new(tsp_env env);
       super.new(env);
+      read_back = 1'b0;
     endfunction
 
-    // Cores 2 and up read the pool at full rate; returns the lowest slice rate.
-    task automatic stream(string name, tsp_pa_line_t pool[$], int unsigned window, output real worst);
-      longint base[NUM_SLICES];
-      longint offered[NUM_SLICES];
+    function tsp_pa_line_t set_line(int unsigned s, int unsigned set, int unsigned t);
+      return line_at(s, set / LINES_PER_PAGE, t, set % LINES_PER_PAGE);
+    endfunction
+
+    // Two cores read every line of every set, so each line ends with two
+    // sharers and no owner, and a later RdShared needs no snoop.
+    task share_all();
+      foreach (env.cores[c]) begin
+        env.cores[c].capacity = 4096;
+        env.cores[c].max_outstanding = 64;
+        for (int s = 0; s < NUM_SLICES; s++)
+          for (int lc = 0; lc < COLORS_PER_SLICE; lc++)
+            env.cores[c].prefill_tlb(line_at(s, lc, Tag, 0), tsp_color_t'(s * COLORS_PER_SLICE + lc));
+      end
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int set = 0; set < NUM_SETS; set++)
+          for (int s = 0; s < NUM_SLICES; s++)
+            env.core_op((s + set + pass) % NUM_CORES, CORE_LOAD, set_line(s, set, Tag));
+        foreach (env.cores[c]) env.wait_core(c, 400000);
+        env.wait_quiet();
+      end
+      foreach (env.cores[c]) begin
+        u64_t keys[$];
+        foreach (env.cores[c].lines[k]) keys.push_back(k);
+        foreach (keys[i]) void'(env.cores[c].evict_line(key_pa(keys[i])));
+      end
+      env.wait_quiet();
+    endtask
+
+    // Core c sends its i-th read to slice (c + i) mod 16, so every slice is
+    // offered exactly one read per step. Each slice hands out its sets from a
+    // fresh random permutation every NUM_SETS reads, so a core never meets its
+    // own open read of a line.
+    task automatic stream(string name, bit one_bank, int unsigned steps);
+      int unsigned perm[NUM_SLICES][$];
+      int unsigned sets[$];
+      for (int set = 0; set < NUM_SETS; set++)
+        if (!one_bank || set % NUM_BANKS == 0) sets.push_back(set);
+      for (int i = 0; i < steps; i++)
+        for (int c = 0; c < NUM_CORES; c++) begin
+          int unsigned s;
+          s = (c + i) % NUM_SLICES;
+          if (perm[s].size() == 0) begin
+            perm[s] = sets;
+            perm[s].shuffle();
+          end
+          env.core_op(c, CORE_LOAD, set_line(s, perm[s].pop_front(), Tag));
+        end
+      foreach (env.cores[c]) begin
+        env.cores[c].drop_after_load = 1'b1;
+        env.cores[c].max_outstanding = outstanding;
+      end
+      env.wait_cycles(ramp);
+
+      // measured window
       env.sb.plain_hits = 0;
       env.sb.plain_hit_lat_sum = 0;
       env.sb.plain_hit_lat_max = 0;
       env.sb.late_hits = 0;
-      for (int c = 2; c < NUM_CORES; c++) begin
-        env.cores[c].pool = pool;
-        env.cores[c].store_pct = 0;
-        env.cores[c].rate_pct = 100;
-        env.cores[c].drop_after_load = 1'b1;
-        env.cores[c].max_outstanding = 64;
-        env.cores[c].capacity = 4096;
-        env.cores[c].random_on = 1'b1;
-      end
-      env.wait_cycles(2000);
-
+      env.sb.snoop_hits = 0;
+      env.sb.miss_count = 0;
       env.sb.measure = 1'b1;
-      foreach (base[s]) begin
-        base[s] = env.mesh.req_accepted[s];
-        offered[s] = env.mesh.req_offered[s];
-      end
+      mon.clear();
+      mon.on = 1'b1;
       env.wait_cycles(window);
+      mon.on = 1'b0;
       env.sb.measure = 1'b0;
-      worst = 2.0;
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        real rate;
-        real busy;
-        rate = real'(env.mesh.req_accepted[s] - base[s]) / window;
-        busy = real'(env.mesh.req_offered[s] - offered[s]) / window;
-        tsp_log::info($sformatf("%s, slice %0d: %0.3f lookups per cycle, request offered in %0.3f of cycles", name, s,
-                                rate, busy));
-        if (rate < worst) worst = rate;
-      end
-      foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
+      foreach (env.cores[c]) tsp_log::check(env.cores[c].ops.size() > 0,
+                                            $sformatf("%s: core %0d ran out of reads before the window ended", name, c));
+      foreach (env.cores[c]) env.cores[c].ops.delete();
       env.wait_quiet();
-      tsp_log::info($sformatf("MEASURED %s plain read hits: %0d, lowest slice rate %0.3f lookups per cycle", name,
-                              env.sb.plain_hits, worst));
-      if (env.sb.plain_hits > 0)
-        tsp_log::info($sformatf("MEASURED %s plain read hit first data: average %0.2f, max %0d cycles after REQ acceptance",
-                                name, real'(env.sb.plain_hit_lat_sum) / env.sb.plain_hits, env.sb.plain_hit_lat_max));
     endtask
 
+    // per slice figures of the last window; returns the lowest rate
+    function void report(string name, output real worst_rate, output int worst_slice, output int worst_lat,
+                         output int lat_slice);
+      longint lat_sum;
+      longint lat_count;
+      longint late;
+      worst_rate = 2.0;
+      worst_slice = -1;
+      worst_lat = -1;
+      lat_slice = -1;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        real rate;
+        rate = real'(mon.req_fire[s]) / mon.cycles;
+        tsp_log::info($sformatf("%s slice %2d: %0.3f lookups/cycle, REQ ready low %0.3f, REQ idle %0.3f, DN data %0.3f/cycle, DN idle %0.3f, first data avg %0.2f max %0d",
+                                name, s, rate, real'(mon.req_stall[s]) / mon.cycles, real'(mon.req_empty[s]) / mon.cycles,
+                                real'(mon.dn_data[s]) / mon.cycles, real'(mon.dn_idle[s]) / mon.cycles,
+                                mon.lat_count[s] ? real'(mon.lat_sum[s]) / mon.lat_count[s] : 0.0, mon.lat_max[s]));
+        if (rate < worst_rate) begin
+          worst_rate = rate;
+          worst_slice = s;
+        end
+        if (mon.lat_max[s] > worst_lat) begin
+          worst_lat = mon.lat_max[s];
+          lat_slice = s;
+        end
+        lat_sum += mon.lat_sum[s];
+        lat_count += mon.lat_count[s];
+        late += mon.lat_late[s];
+      end
+      tsp_log::info($sformatf("MEASURED %s: lowest %0.3f lookups per cycle in slice %0d, window %0d cycles, hop latency %0d, %0d reads open per core",
+                              name, worst_rate, worst_slice, mon.cycles, env.mesh.hop_latency, outstanding));
+      tsp_log::info($sformatf("MEASURED %s: first data after REQ acceptance average %0.2f, most %0d cycles in slice %0d, %0d of %0d later than 12",
+                              name, lat_count ? real'(lat_sum) / lat_count : 0.0, worst_lat, lat_slice, late, lat_count));
+    endfunction
+
     virtual task body();
-      tsp_pa_line_t pool[$];
-      tsp_pa_line_t one_bank[$];
-      int unsigned window = 3000;
       real worst;
-      real one_bank_worst;
-      env.mesh.hop_latency = 1;
+      int  worst_slice;
+      int  worst_lat;
+      int  lat_slice;
+      int unsigned hop = 1;
+      int unsigned round_trip;
+      void'($value$plusargs("HOP=%d", hop));
+      void'($value$plusargs("WINDOW=%d", window));
+      env.mesh.hop_latency = hop;
+      env.mesh.jitter = 0;
+      env.mesh.req_bp_pct = 0;
+      env.mesh.dn_bp_pct = 0;
       env.mem.jitter = 0;
+      env.watchdog_limit = 400000;
+      // two farthest mesh crossings and the 12-cycle budget, twice over for queueing
+      round_trip = 2 * (6 * hop + 1) + 12;
+      outstanding = 2 * round_trip + 16;
+      if (outstanding > 255) outstanding = 255;
+      mon = new(env.vif);
+      fork
+        mon.run();
+      join_none
 
-      // every set of four colors per slice, so hits spread over all banks
-      for (int s = 0; s < NUM_SLICES; s++)
-        for (int lc = 0; lc < 4; lc++)
-          for (int l = 0; l < LINES_PER_PAGE; l++) begin
-            pool.push_back(line_at(s, lc, 1, l));
-            if (l % NUM_BANKS == 0) one_bank.push_back(line_at(s, lc, 1, l));
-          end
-
-      // every line shared by cores 0 and 1, so that later reads need no snoop
-      env.cores[0].capacity = 4096;
-      env.cores[1].capacity = 4096;
-      foreach (pool[i]) env.core_op(0, CORE_LOAD, pool[i]);
-      env.wait_core(0, 400000);
-      foreach (pool[i]) env.core_op(1, CORE_LOAD, pool[i]);
-      env.wait_core(1, 400000);
+      share_all();
 
       // uniform hits: the target case
-      stream("uniform", pool, window, worst);
-      tsp_log::check(env.sb.plain_hits > window, "too few plain hits measured");
-      tsp_log::check(worst >= 0.9, $sformatf("a slice sustained only %0.3f lookups per cycle (target 0.9)", worst));
-      tsp_log::check(env.sb.plain_hit_lat_max <= 12,
-                     $sformatf("%0d plain hits gave first data later than 12 cycles (max %0d)", env.sb.late_hits,
-                               env.sb.plain_hit_lat_max));
+      stream("uniform", 1'b0, ramp + window + 1000);
+      report("uniform", worst, worst_slice, worst_lat, lat_slice);
+      tsp_log::check(env.sb.plain_hits > window * NUM_SLICES / 2, $sformatf("only %0d plain hits measured", env.sb.plain_hits));
+      tsp_log::check(env.sb.snoop_hits == 0 && env.sb.miss_count == 0,
+                     $sformatf("%0d snooping hits and %0d misses in a stream of plain hits", env.sb.snoop_hits,
+                               env.sb.miss_count));
+      tsp_log::check(worst >= 0.9, $sformatf("slice %0d sustained only %0.3f lookups per cycle (target 0.9)", worst_slice, worst));
+      tsp_log::check(worst_lat >= 0 && worst_lat <= 12,
+                     $sformatf("first data of a plain hit %0d cycles after REQ acceptance in slice %0d (target 12)",
+                               worst_lat, lat_slice));
+      tsp_log::info($sformatf("scoreboard: %0d plain hits answered in the window, first data average %0.2f, most %0d cycles",
+                              env.sb.plain_hits, real'(env.sb.plain_hit_lat_sum) / env.sb.plain_hits,
+                              env.sb.plain_hit_lat_max));
 
       // every hit in bank 0: a bank-conflict stream, reported only
-      stream("one-bank", one_bank, window, one_bank_worst);
+      stream("one-bank", 1'b1, ramp + window + 1000);
+      report("one-bank", worst, worst_slice, worst_lat, lat_slice);
       tsp_log::check(env.sb.plain_hits > 0, "no one-bank plain hits measured");
 
       // single plain hits on an idle cache
@@ -290,21 +575,24 @@ package tsp_tests_pkg;
       env.sb.late_hits = 0;
       env.sb.measure = 1'b1;
       for (int i = 0; i < 32; i++) begin
-        env.core_op(2 + i % 14, CORE_LOAD, pool[i * 31 % pool.size()]);
-        env.wait_core(2 + i % 14);
+        env.core_op(i % NUM_CORES, CORE_LOAD, set_line(i % NUM_SLICES, i * 37 % NUM_SETS, Tag));
+        env.wait_core(i % NUM_CORES);
         env.wait_quiet();
       end
       env.sb.measure = 1'b0;
       if (env.sb.plain_hits > 0)
-        tsp_log::info($sformatf("MEASURED unloaded plain read hit first data: %0d hits, average %0.2f, max %0d cycles",
+        tsp_log::info($sformatf("MEASURED unloaded plain read hit first data: %0d hits, average %0.2f, most %0d cycles",
                                 env.sb.plain_hits, real'(env.sb.plain_hit_lat_sum) / env.sb.plain_hits,
                                 env.sb.plain_hit_lat_max));
       tsp_log::check(env.sb.plain_hits == 32, $sformatf("%0d unloaded plain hits measured, expected 32", env.sb.plain_hits));
       tsp_log::check(env.sb.plain_hit_lat_max <= 12,
                      $sformatf("unloaded plain hit first data after %0d cycles (target 12)", env.sb.plain_hit_lat_max));
 
-      // hits that must snoop an owner, measured separately
+      // hits that must snoop an owner, one at a time, reported only
       foreach (env.cores[c]) env.cores[c].drop_after_load = 1'b0;
+      env.sb.snoop_hits = 0;
+      env.sb.snoop_hit_lat_sum = 0;
+      env.sb.snoop_hit_lat_max = 0;
       env.sb.measure = 1'b1;
       for (int i = 0; i < 64; i++) begin
         tsp_pa_line_t pa;
@@ -324,7 +612,7 @@ package tsp_tests_pkg;
       end
       env.sb.measure = 1'b0;
       if (env.sb.snoop_hits > 0)
-        tsp_log::info($sformatf("MEASURED snooping read hits: %0d, first data average %0.2f, max %0d cycles (hop latency %0d)",
+        tsp_log::info($sformatf("MEASURED snooping read hits: %0d, first data average %0.2f, most %0d cycles (hop latency %0d)",
                                 env.sb.snoop_hits, real'(env.sb.snoop_hit_lat_sum) / env.sb.snoop_hits,
                                 env.sb.snoop_hit_lat_max, env.mesh.hop_latency));
       tsp_log::check(env.sb.snoop_hits == 64, $sformatf("%0d snooping hits measured, expected 64", env.sb.snoop_hits));
@@ -822,20 +1110,24 @@ package tsp_tests_pkg;
   // ==========================================================================
   class test_isolation extends tsp_test;
     localparam int unsigned S = 5;
-    int unsigned accesses = 240;
+    int unsigned     accesses = 2000;
+    tsp_port_monitor mon;
 
     function new(tsp_env env);
       super.new(env);
     endfunction
 
-    // the victim's sequence, the same in every run
+    // 8 sets of the two victim colors, 24 tags each over 16 ways; half the
+    // accesses go to 10 hot tags so that hits and misses both occur
     function void victim_sequence(output tsp_pa_line_t seq[$]);
       int unsigned x;
       x = 32'h1234_5678;
       seq.delete();
       for (int i = 0; i < accesses; i++) begin
+        int unsigned tag;
         x = x * 1103515245 + 12345;
-        seq.push_back(line_at(S, (x >> 8) % 2, 1 + (x >> 12) % 22, 8 * ((x >> 20) % 2)));
+        tag = (x >> 24) % 2 ? 1 + (x >> 12) % 10 : 1 + (x >> 12) % 24;
+        seq.push_back(line_at(S, (x >> 8) % 2, tag, 16 * ((x >> 20) % 4) + (x >> 9) % 4));
       end
     endfunction
 
@@ -853,49 +1145,85 @@ package tsp_tests_pkg;
       foreach (env.cores[c]) env.cores[c].part = c;
     endtask
 
+    // Each aggressor streams 48 tags through one set of its own color in
+    // every slice and two in slice S, half stores, so most reads miss and L1
+    // and LLC evictions write dirty lines back. Slice S lines are listed four
+    // times, which gives them about a third of the accesses.
     task aggressors_on(bit shared);
       for (int c = 1; c < NUM_CORES; c++) begin
         tsp_pa_line_t pool[$];
-        for (int i = 0; i < 96; i++) begin
-          int unsigned lc;
-          lc = 3 + (c + i) % (COLORS_PER_SLICE - 3);
-          pool.push_back(line_at(i % 3 == 0 ? S : (c + i) % NUM_SLICES, lc, 40 + c * 8 + i / 24, i % 64));
+        int unsigned lc;
+        lc = 3 + c % (COLORS_PER_SLICE - 3);
+        for (int t = 0; t < 48; t++) begin
+          for (int k = 0; k < 8; k++) pool.push_back(line_at(S, lc, 40 + c * 48 + t, 8 * (k % 2) + c % 4));
+          for (int s = 0; s < NUM_SLICES; s++)
+            if (s != S) pool.push_back(line_at(s, lc, 40 + c * 48 + t, 32 + c % 4));
         end
         if (shared && c == 1)
-          for (int t = 1; t <= 20; t++) pool.push_back(line_at(S, 2, 60 + t, 3));
+          for (int k = 0; k < 20; k++)
+            for (int t = 1; t <= 20; t++) pool.push_back(line_at(S, 2, 60 + t, 3));
         env.cores[c].pool = pool;
         env.cores[c].random_on = 1'b1;
-        env.cores[c].rate_pct = 60;
+        env.cores[c].rate_pct = 70;
         env.cores[c].store_pct = 50;
         env.cores[c].capacity = 16;
+        env.cores[c].evict_permille = 20;
         env.cores[c].max_outstanding = 12;
       end
     endtask
 
-    task victim_run(output bit seen[$]);
+    // The victim's reads in order of acceptance, each a hit unless memory
+    // was read for its line while it was open.
+    task victim_run(output bit seen[$], output int unsigned reads);
       tsp_pa_line_t seq[$];
       victim_sequence(seq);
-      env.cores[0].max_outstanding = 1;
+      env.cores[0].max_outstanding = 8;
       env.cores[0].drop_after_load = 1'b1;
-      env.mem.log_reads = 1'b1;
+      env.cores[0].capacity = 64;
+      mon.watched.delete();
+      mon.watch_core = 0;
       seen.delete();
-      foreach (seq[i]) begin
-        int unsigned mark;
-        bit miss;
-        mark = env.mem.read_log.size();
-        env.core_op(0, CORE_LOAD, seq[i]);
-        env.wait_core(0);
-        miss = 1'b0;
-        for (int j = mark; j < env.mem.read_log.size(); j++) if (env.mem.read_log[j] == seq[i]) miss = 1'b1;
-        seen.push_back(!miss);
+      foreach (seq[i]) env.core_op(0, CORE_LOAD, seq[i]);
+      env.wait_core(0, 1000000);
+      mon.watch_core = -1;
+      reads = 0;
+      foreach (mon.watched[i]) begin
+        tsp_log::check(mon.watched[i].done >= 0 && mon.watched[i].reads <= 1 && mon.watched[i].pa == seq[i],
+                       $sformatf("victim access %0d of %h: answered at %0d with %0d memory reads, sequence line %h",
+                                 i, mon.watched[i].pa, mon.watched[i].done, mon.watched[i].reads, seq[i]));
+        seen.push_back(mon.watched[i].reads == 0);
+        reads += mon.watched[i].reads;
       end
-      env.mem.read_log.delete();
-      env.mem.log_reads = 1'b0;
+    endtask
+
+    // the victim colors' epoch counters against its own sequence
+    task check_victim_counters(bit seen[$], string what);
+      tsp_pa_line_t seq[$];
+      int unsigned hits[2];
+      int unsigned misses[2];
+      bit [31:0] value;
+      victim_sequence(seq);
+      foreach (seen[i]) begin
+        int unsigned lc;
+        lc = line_local_color(pa_to_line(seq[i], pa_color(seq[i])));
+        if (seen[i]) hits[lc]++;
+        else misses[lc]++;
+      end
+      for (int lc = 0; lc < 2; lc++) begin
+        env.mon_read(S, 0, lc, 1'b0, value);
+        tsp_log::check(value == hits[lc] && value == env.model.hits[S][lc],
+                       $sformatf("%s: color %0d hit counter %0d, sequence %0d, model %0d", what, lc, value, hits[lc],
+                                 env.model.hits[S][lc]));
+        env.mon_read(S, 1, lc, 1'b0, value);
+        tsp_log::check(value == misses[lc] && value == env.model.misses[S][lc],
+                       $sformatf("%s: color %0d miss counter %0d, sequence %0d, model %0d", what, lc, value, misses[lc],
+                                 env.model.misses[S][lc]));
+      end
     endtask
 
     task fresh_start();
       foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
-      env.wait_quiet();
+      env.wait_quiet(400000);
       env.apply_reset();
       env.rebase_on_memory();
       env.wait_init();
@@ -908,30 +1236,88 @@ package tsp_tests_pkg;
       return n;
     endfunction
 
+    function void report_ports(string what);
+      for (int p = 0; p < NUM_MEM_PORTS; p++)
+        tsp_log::info($sformatf("MEASURED %s, port %0d: %0.3f reads and %0.3f writes per cycle, %0.1f reads in flight on average",
+                                what, p, real'(mon.ar_fire[p]) / mon.cycles, real'(mon.aw_fire[p]) / mon.cycles,
+                                real'(mon.rd_open_sum[p]) / mon.cycles));
+      tsp_log::info($sformatf("MEASURED %s, slice %0d: %0.3f requests accepted per cycle, REQ ready low %0.3f",
+                              what, S, real'(mon.req_fire[S]) / mon.cycles, real'(mon.req_stall[S]) / mon.cycles));
+    endfunction
+
+    // shared color: occupancy counters of slice S against the model at a quiet point
+    task check_shared(int unsigned point);
+      bit [31:0] value;
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        env.mon_read(S, 4, p, 1'b0, value);
+        tsp_log::check(value == env.model.occ_part[S][p],
+                       $sformatf("point %0d: partition %0d occupancy %0d, model %0d", point, p, value,
+                                 env.model.occ_part[S][p]));
+      end
+      for (int lc = 0; lc < COLORS_PER_SLICE; lc++) begin
+        env.mon_read(S, 3, lc, 1'b0, value);
+        tsp_log::check(value == env.model.occ_color[S][lc],
+                       $sformatf("point %0d: color %0d occupancy %0d, model %0d", point, lc, value,
+                                 env.model.occ_color[S][lc]));
+      end
+      env.mon_read(S, 0, 2, 1'b0, value);
+      tsp_log::check(value == env.model.hits[S][2], $sformatf("point %0d: shared color hits %0d, model %0d", point, value,
+                                                              env.model.hits[S][2]));
+      env.mon_read(S, 1, 2, 1'b0, value);
+      tsp_log::check(value == env.model.misses[S][2], $sformatf("point %0d: shared color misses %0d, model %0d", point,
+                                                                value, env.model.misses[S][2]));
+      tsp_log::info($sformatf("MEASURED shared color, point %0d: victim occupancy %0d, aggressor 1 occupancy %0d, color 2 occupancy %0d",
+                              point, env.model.occ_part[S][0], env.model.occ_part[S][1], env.model.occ_color[S][2]));
+    endtask
+
     virtual task body();
       bit alone[$];
       bit loaded[$];
       bit model_alone[$];
       bit model_loaded[$];
+      int unsigned reads_alone;
+      int unsigned reads_loaded;
       int unsigned differ;
-      bit [31:0] value;
+      int first_differ;
+      void'($value$plusargs("ACCESSES=%d", accesses));
+      env.watchdog_limit = 2000000;
+      mon = new(env.vif);
+      fork
+        mon.run();
+      join_none
 
       setup_masks();
-      victim_run(alone);
+      victim_run(alone, reads_alone);
       model_alone = env.model.hit_log[S][0];
+      check_victim_counters(alone, "victim alone");
 
       fresh_start();
       aggressors_on(1'b0);
       env.wait_cycles(500);
-      victim_run(loaded);
+      mon.clear();
+      mon.on = 1'b1;
+      victim_run(loaded, reads_loaded);
+      mon.on = 1'b0;
+      report_ports("isolation load");
       model_loaded = env.model.hit_log[S][0];
+      foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
+      env.wait_quiet(400000);
+      check_victim_counters(loaded, "victim with aggressors");
 
       differ = 0;
-      foreach (alone[i]) if (i >= loaded.size() || alone[i] != loaded[i]) differ++;
-      tsp_log::info($sformatf("MEASURED victim alone: %0d hits of %0d; with 15 aggressors: %0d hits; %0d accesses differ",
-                              count_hits(alone), alone.size(), count_hits(loaded), differ));
+      first_differ = -1;
+      foreach (alone[i])
+        if (i >= loaded.size() || alone[i] != loaded[i]) begin
+          differ++;
+          if (first_differ < 0) first_differ = i;
+        end
+      tsp_log::info($sformatf("MEASURED victim alone: %0d hits of %0d; with 15 aggressors: %0d hits of %0d; %0d accesses differ",
+                              count_hits(alone), alone.size(), count_hits(loaded), loaded.size(), differ));
       tsp_log::check(alone.size() == accesses && loaded.size() == accesses && differ == 0,
-                     "victim hit and miss sequence changed under aggressor traffic");
+                     $sformatf("victim hit and miss sequence changed under aggressor traffic, first at access %0d", first_differ));
+      tsp_log::check(count_hits(alone) > accesses / 10 && count_hits(alone) < accesses * 9 / 10,
+                     $sformatf("victim sequence has %0d hits of %0d, too few of one kind to show replacement", count_hits(alone),
+                               accesses));
       tsp_log::check(model_alone == alone, "victim sequence alone differs from the model's replacement");
       tsp_log::check(model_loaded == loaded, "victim sequence under load differs from the model's replacement");
 
@@ -946,26 +1332,14 @@ package tsp_tests_pkg;
         env.cores[0].drop_after_load = 1'b1;
         env.cores[0].store_pct = 30;
         env.cores[0].rate_pct = 50;
-        env.cores[0].random_on = 1'b1;
       end
-      env.wait_cycles(4000);
-      foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
-      env.wait_quiet();
-      env.mon_read(S, 4, 0, 1'b0, value);
-      tsp_log::check(value == env.model.occ_part[S][0], $sformatf("victim partition occupancy %0d, expected %0d", value,
-                                                               env.model.occ_part[S][0]));
-      env.mon_read(S, 4, 1, 1'b0, value);
-      tsp_log::check(value == env.model.occ_part[S][1], $sformatf("aggressor partition occupancy %0d, expected %0d", value,
-                                                               env.model.occ_part[S][1]));
-      env.mon_read(S, 3, 2, 1'b0, value);
-      tsp_log::check(value == env.model.occ_color[S][2], $sformatf("shared color occupancy %0d, expected %0d", value,
-                                                                env.model.occ_color[S][2]));
-      env.mon_read(S, 0, 2, 1'b0, value);
-      tsp_log::check(value == env.model.hits[S][2], $sformatf("shared color hits %0d, expected %0d", value, env.model.hits[S][2]));
-      env.mon_read(S, 1, 2, 1'b0, value);
-      tsp_log::check(value == env.model.misses[S][2], $sformatf("shared color misses %0d, expected %0d", value, env.model.misses[S][2]));
-      tsp_log::info($sformatf("MEASURED shared color: victim occupancy %0d, aggressor occupancy %0d (model)",
-                              env.model.occ_part[S][0], env.model.occ_part[S][1]));
+      for (int point = 0; point < 4; point++) begin
+        foreach (env.cores[c]) env.cores[c].random_on = 1'b1;
+        env.wait_cycles(1500);
+        foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
+        env.wait_quiet(400000);
+        check_shared(point);
+      end
       setup_masks_open();
     endtask
 
@@ -975,54 +1349,106 @@ package tsp_tests_pkg;
   endclass
 
   // ==========================================================================
-  // mem_stream: reads in flight per memory port, also with dirty victims
+  // mem_stream: read data rate and reads in flight per memory port, also
+  // with dirty victims
   // ==========================================================================
   class test_mem_stream extends tsp_test;
+    int unsigned     window = 2500;
+    int unsigned     ramp = 1000;
+    int unsigned     next_line[NUM_SLICES];
+    tsp_port_monitor mon;
+
     function new(tsp_env env);
       super.new(env);
     endfunction
 
-    task stream(bit stores, int unsigned per_core, int unsigned base_tag, int unsigned colors);
-      foreach (env.cores[c]) begin
-        for (int i = 0; i < per_core; i++) begin
-          int unsigned page;
-          page = c * per_core / 64 + i / 64;
-          env.core_op(c, stores ? CORE_STORE : CORE_LOAD,
-                      make_pa(base_tag + page, (page * 7 + c * 3) % NUM_SLICES * COLORS_PER_SLICE + (page % colors),
-                              i % 64), i % 8);
+    // The n-th new line of slice s, spread over the first `colors` local
+    // colors of the slice; tags grow once every set of those colors is used.
+    function tsp_pa_line_t new_line(int unsigned s, int unsigned base_tag, int unsigned colors);
+      int unsigned n;
+      n = next_line[s]++;
+      return line_at(s, (n / LINES_PER_PAGE) % colors, base_tag + n / (LINES_PER_PAGE * colors), n % LINES_PER_PAGE);
+    endfunction
+
+    // Core c sends its i-th access to slice (c + i) mod 16, every access to a
+    // line not used before, so every slice is offered misses at the same rate.
+    // The TLBs are filled ahead, because a core waits for each TtLookup and
+    // the stream would change page every few accesses.
+    task plan(bit stores, int unsigned per_core, int unsigned base_tag, int unsigned colors);
+      foreach (next_line[s]) next_line[s] = 0;
+      for (int i = 0; i < per_core; i++)
+        foreach (env.cores[c]) begin
+          tsp_pa_line_t pa;
+          pa = new_line((c + i) % NUM_SLICES, base_tag, colors);
+          env.cores[c].prefill_tlb(pa, pa_color(pa));
+          env.core_op(c, stores ? CORE_STORE : CORE_LOAD, pa, i % 8);
         end
-        env.cores[c].capacity = stores ? 8 : 8192;
-        env.cores[c].max_outstanding = 40;
+      foreach (env.cores[c]) begin
+        env.cores[c].capacity = stores ? 8 : 16384;
+        env.cores[c].max_outstanding = 64;
       end
-      foreach (env.cores[c]) env.wait_core(c, 400000);
-      env.wait_quiet();
+    endtask
+
+    task measure(string name, bit stores, int unsigned base_tag, int unsigned colors);
+      plan(stores, (ramp + window) / 2, base_tag, colors);
+      env.wait_cycles(ramp);
+      mon.clear();
+      mon.on = 1'b1;
+      env.wait_cycles(window);
+      mon.on = 1'b0;
+      foreach (env.cores[c]) tsp_log::check(env.cores[c].ops.size() > 0,
+                                            $sformatf("%s: core %0d ran out of accesses in the window", name, c));
+      foreach (env.cores[c]) env.cores[c].ops.delete();
+      env.wait_quiet(400000);
+      report(name);
     endtask
 
     function void report(string what);
       for (int p = 0; p < NUM_MEM_PORTS; p++) begin
-        tsp_log::info($sformatf("MEASURED %s port %0d: %0d reads, %0d writes, max %0d reads in flight, average %0.1f",
-                                what, p, env.mem.reads[p], env.mem.writes[p], env.mem.max_in_flight[p],
-                                real'(env.mem.in_flight_sum[p]) / env.mem.stat_cycles));
-        tsp_log::check(env.mem.max_in_flight[p] >= 58,
-                       $sformatf("%s: port %0d reached only %0d reads in flight (target 58)", what, p, env.mem.max_in_flight[p]));
+        real average;
+        longint req;
+        longint stall;
+        longint idle;
+        average = real'(mon.rd_open_sum[p]) / mon.cycles;
+        req = 0;
+        stall = 0;
+        idle = 0;
+        for (int s = p * SLICES_PER_PORT; s < (p + 1) * SLICES_PER_PORT; s++) begin
+          req += mon.req_fire[s];
+          stall += mon.req_stall[s];
+          idle += mon.req_empty[s];
+        end
+        tsp_log::info($sformatf("MEASURED %s port %0d: read data %0.3f lines per cycle, reads in flight average %0.1f, most %0d, AR %0.3f per cycle (ready low %0.3f), W %0.3f per cycle",
+                                what, p, real'(mon.r_fire[p]) / mon.cycles, average, mon.rd_open_max[p],
+                                real'(mon.ar_fire[p]) / mon.cycles, real'(mon.ar_stall[p]) / mon.cycles,
+                                real'(mon.w_fire[p]) / mon.cycles));
+        tsp_log::info($sformatf("%s port %0d: its four slices accept %0.3f requests per cycle, REQ ready low %0.3f and REQ idle %0.3f of slice cycles, %0.3f of cycles with all 128 reads open",
+                                what, p, real'(req) / mon.cycles, real'(stall) / (mon.cycles * SLICES_PER_PORT),
+                                real'(idle) / (mon.cycles * SLICES_PER_PORT), real'(mon.rd_full[p]) / mon.cycles));
+        tsp_log::check(average >= 58.0,
+                       $sformatf("%s: port %0d kept only %0.1f reads in flight on average (target 58)", what, p, average));
       end
     endfunction
 
     virtual task body();
-      int unsigned per_core = 384;
       env.watchdog_limit = 600000;
       env.mem.jitter = 0;
-      void'($value$plusargs("PER_CORE=%d", per_core));
-      env.mem.clear_stats();
-      stream(1'b0, per_core, 1000, COLORS_PER_SLICE);
-      report("clean stream");
+      void'($value$plusargs("WINDOW=%d", window));
+      mon = new(env.vif);
+      fork
+        mon.run();
+      join_none
+      tsp_log::info($sformatf("memory latency %0d cycles, window %0d cycles after %0d cycles of ramp", env.mem.latency,
+                              window, ramp));
+
+      measure("clean stream", 1'b0, 1000, COLORS_PER_SLICE);
 
       // stores into one color per slice fill its 64 sets with dirty lines,
       // then every further miss there evicts a dirty victim
-      stream(1'b1, 1024, 3000, 1);
-      env.mem.clear_stats();
-      stream(1'b1, per_core, 5000, 1);
-      report("dirty-victim stream");
+      plan(1'b1, NUM_WAYS * LINES_PER_PAGE, 3000, 1);
+      foreach (env.cores[c]) env.wait_core(c, 400000);
+      env.wait_quiet(400000);
+      measure("dirty-victim stream", 1'b1, 5000, 1);
       read_back = 1'b0;
     endtask
   endclass
@@ -1265,30 +1691,6 @@ package tsp_tests_pkg;
       super.new(env);
     endfunction
 
-    task push_cmd(int unsigned opcode, int unsigned tag, bit [31:0] arg0, bit [31:0] arg1, bit [31:0] arg2,
-                  output bit refused);
-      env.apb.wr(16'h0060, arg0);
-      env.apb.wr(16'h0064, arg1);
-      env.apb.wr(16'h0068, arg2);
-      env.apb.write(16'h006C, {16'd0, 8'(tag), 4'd0, 4'(opcode)}, refused);
-    endtask
-
-    task expect_cpl(int unsigned opcode, int unsigned tag, int unsigned status, bit [31:0] result, bit check_result);
-      bit [31:0] cpl0;
-      bit [31:0] cpl1;
-      longint start;
-      start = tsp_log::cycle;
-      do begin
-        env.apb.rd(16'h0070, cpl0);
-      end while (!cpl0[31] && tsp_log::cycle - start < 2000);
-      env.apb.rd(16'h0074, cpl1);
-      tsp_log::check(cpl0[31] && cpl0[11:8] == opcode && cpl0[7:0] == tag && cpl0[19:16] == status,
-                     $sformatf("completion %h, expected opcode %0d tag %0d status %0d", cpl0, opcode, tag, status));
-      if (check_result)
-        tsp_log::check(cpl1 == result, $sformatf("opcode %0d result %h, expected %h", opcode, cpl1, result));
-      env.apb.wr(16'h0078, 32'h1);
-    endtask
-
     virtual task body();
       bit refused;
       bit [31:0] value;
@@ -1407,6 +1809,394 @@ package tsp_tests_pkg;
   endclass
 
   // ==========================================================================
+  // snapshot_edge: SNAPSHOT and automatic snapshots while every slice counts
+  // a hit or a miss nearly every cycle; counters read exactly, and read under
+  // traffic within the model's range
+  // ==========================================================================
+  class test_snapshot_edge extends tsp_test;
+    localparam int unsigned HitColor = 4;
+    localparam int unsigned MissColor = 9;
+    localparam int unsigned MissTag = 100;
+    // cycles from REQ acceptance to the counter update, at most
+    localparam int unsigned Lag = 64;
+    int unsigned next_miss[NUM_SLICES];
+    int unsigned epoch_start[NUM_SLICES];
+    int unsigned hit_perm[NUM_SLICES][$];
+    longint      occ_seen[$];
+    bit          sampling;
+
+    function new(tsp_env env);
+      super.new(env);
+      read_back = 1'b0;
+    endfunction
+
+    // hits, misses and lines hit of one local color in log entries [from, to)
+    function void count(int unsigned s, int unsigned from, int unsigned to, int unsigned lc,
+                        output int unsigned hits, output int unsigned misses, output int unsigned usage);
+      bit touched[tsp_line_t];
+      hits = 0;
+      misses = 0;
+      usage = 0;
+      for (int i = from; i < to; i++) begin
+        tsp_lookup_rec_t r;
+        r = env.model.lookup_log[s][i];
+        if (line_local_color(r.line) != lc) continue;
+        if (!r.hit) misses++;
+        else begin
+          hits++;
+          if (!touched.exists(r.line)) begin
+            touched[r.line] = 1'b1;
+            usage++;
+          end
+        end
+      end
+    endfunction
+
+    // log entries of slice s accepted before cycle t
+    function int unsigned accepted_before(int unsigned s, longint t);
+      int unsigned n;
+      n = 0;
+      while (n < env.model.lookup_log[s].size() && env.model.lookup_log[s][n].cycle < t) n++;
+      return n;
+    endfunction
+
+    // every line of the hit color shared by two cores, with no owner
+    task share_hit_lines();
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int s = 0; s < NUM_SLICES; s++)
+          for (int l = 0; l < LINES_PER_PAGE; l++)
+            env.core_op((s + l + pass) % NUM_CORES, CORE_LOAD, line_at(s, HitColor, 1, l));
+        env.wait_quiet();
+      end
+      foreach (env.cores[c]) begin
+        u64_t keys[$];
+        foreach (env.cores[c].lines[k]) keys.push_back(k);
+        foreach (keys[i]) void'(env.cores[c].evict_line(key_pa(keys[i])));
+      end
+      env.wait_quiet();
+    endtask
+
+    // Core c reads slice (c + i) mod 16 at step i; every eighth read is a
+    // miss to a new line, the others hit lines handed out from a shuffled
+    // list per slice, so no core meets its own open read.
+    task plan(int unsigned steps);
+      for (int i = 0; i < steps; i++)
+        foreach (env.cores[c]) begin
+          int unsigned s;
+          s = (c + i) % NUM_SLICES;
+          if ((i + c) % 8 == 0) begin
+            int unsigned n;
+            n = next_miss[s]++;
+            env.core_op(c, CORE_LOAD, line_at(s, MissColor, MissTag + n / LINES_PER_PAGE, n % LINES_PER_PAGE));
+          end else begin
+            if (hit_perm[s].size() == 0) begin
+              for (int l = 0; l < LINES_PER_PAGE; l++) hit_perm[s].push_back(l);
+              hit_perm[s].shuffle();
+            end
+            env.core_op(c, CORE_LOAD, line_at(s, HitColor, 1, hit_perm[s].pop_front()));
+          end
+        end
+    endtask
+
+    task stop_traffic();
+      foreach (env.cores[c]) env.cores[c].ops.delete();
+      env.wait_quiet();
+    endtask
+
+    // A counter read under traffic lies between the model's values from Lag
+    // cycles before the read began until it ended.
+    task window_read(int unsigned s, int unsigned kind, int unsigned index);
+      bit [31:0] value;
+      longint t0;
+      longint t1;
+      longint low;
+      longint high;
+      occ_seen.delete();
+      sampling = 1'b1;
+      fork
+        while (sampling) begin
+          occ_seen.push_back(kind == 3 ? env.model.occ_color[s][index] : env.model.occ_part[s][index]);
+          @(negedge env.vif.clk);
+        end
+      join_none
+      env.wait_cycles(Lag);
+      t0 = tsp_log::cycle;
+      env.mon_read(s, kind, index, 1'b0, value);
+      t1 = tsp_log::cycle;
+      sampling = 1'b0;
+      env.wait_cycles(2);
+      if (kind <= 2) begin
+        int unsigned h;
+        int unsigned m;
+        int unsigned u;
+        count(s, epoch_start[s], accepted_before(s, t0 - Lag), index, h, m, u);
+        low = kind == 0 ? h : kind == 1 ? m : u;
+        count(s, epoch_start[s], accepted_before(s, t1 + 1), index, h, m, u);
+        high = kind == 0 ? h : kind == 1 ? m : u;
+      end else begin
+        low = occ_seen[0];
+        high = occ_seen[0];
+        foreach (occ_seen[i]) begin
+          if (occ_seen[i] < low) low = occ_seen[i];
+          if (occ_seen[i] > high) high = occ_seen[i];
+        end
+      end
+      tsp_log::info($sformatf("under traffic: slice %0d kind %0d index %0d reads %0d, model between %0d and %0d",
+                              s, kind, index, value, low, high));
+      tsp_log::check(value >= low && value <= high,
+                     $sformatf("slice %0d counter kind %0d index %0d read %0d under traffic, model between %0d and %0d",
+                               s, kind, index, value, low, high));
+    endtask
+
+    // Reads both copies after traffic has drained. The snapshot ends the
+    // epoch after some lookup k of each slice; k follows from the snapshot's
+    // hits and misses, and every counter of both copies must then match.
+    task check_cut(string what, longint t0, longint t1);
+      int unsigned adjacent;
+      adjacent = 0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        bit [31:0] snap[2][3];
+        bit [31:0] now[2][3];
+        int unsigned lcs[2];
+        int unsigned cut;
+        int unsigned size;
+        lcs[0] = HitColor;
+        lcs[1] = MissColor;
+        for (int c = 0; c < 2; c++)
+          for (int kind = 0; kind < 3; kind++) begin
+            env.mon_read(s, kind, lcs[c], 1'b1, snap[c][kind]);
+            env.mon_read(s, kind, lcs[c], 1'b0, now[c][kind]);
+          end
+        size = env.model.lookup_log[s].size();
+        cut = epoch_start[s] + snap[0][0] + snap[0][1] + snap[1][0] + snap[1][1];
+        if (cut > size) begin
+          tsp_log::fail($sformatf("%s, slice %0d: snapshot holds %0d lookups, the model has %0d in the epoch", what, s,
+                                  cut - epoch_start[s], size - epoch_start[s]));
+          continue;
+        end
+        for (int c = 0; c < 2; c++) begin
+          int unsigned h;
+          int unsigned m;
+          int unsigned u;
+          count(s, epoch_start[s], cut, lcs[c], h, m, u);
+          tsp_log::check(snap[c][0] == h && snap[c][1] == m && snap[c][2] == u,
+                         $sformatf("%s, slice %0d color %0d snapshot: hits %0d misses %0d usage %0d, model %0d %0d %0d",
+                                   what, s, lcs[c], snap[c][0], snap[c][1], snap[c][2], h, m, u));
+          count(s, cut, size, lcs[c], h, m, u);
+          tsp_log::check(now[c][0] == h && now[c][1] == m && now[c][2] == u,
+                         $sformatf("%s, slice %0d color %0d epoch: hits %0d misses %0d usage %0d, model %0d %0d %0d",
+                                   what, s, lcs[c], now[c][0], now[c][1], now[c][2], h, m, u));
+        end
+        tsp_log::check(cut == epoch_start[s] || env.model.lookup_log[s][cut - 1].cycle <= t1,
+                       $sformatf("%s, slice %0d: last lookup of the ended epoch accepted at %0d, after the snapshot was seen at %0d",
+                                 what, s, env.model.lookup_log[s][cut - 1].cycle, t1));
+        tsp_log::check(cut == size || env.model.lookup_log[s][cut].cycle + Lag >= t0,
+                       $sformatf("%s, slice %0d: first lookup of the new epoch accepted at %0d, before the snapshot was started at %0d",
+                                 what, s, env.model.lookup_log[s][cut].cycle, t0));
+        if (cut > epoch_start[s] && cut < size &&
+            env.model.lookup_log[s][cut].cycle - env.model.lookup_log[s][cut - 1].cycle <= 1)
+          adjacent++;
+        epoch_start[s] = cut;
+      end
+      tsp_log::info($sformatf("MEASURED %s: %0d of 16 slices accepted the lookups on both sides of the cut in one or adjacent cycles",
+                              what, adjacent));
+    endtask
+
+    virtual task body();
+      bit refused;
+      longint t0;
+      longint t1;
+      env.mesh.hop_latency = 1;
+      env.mem.jitter = 0;
+      env.watchdog_limit = 400000;
+      env.model.log_lookups = 1'b1;
+      foreach (env.cores[c]) begin
+        env.cores[c].capacity = 4096;
+        env.cores[c].max_outstanding = 64;
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          env.cores[c].prefill_tlb(line_at(s, HitColor, 1, 0), tsp_color_t'(s * COLORS_PER_SLICE + HitColor));
+          for (int t = 0; t < 16; t++)
+            env.cores[c].prefill_tlb(line_at(s, MissColor, MissTag + t, 0), tsp_color_t'(s * COLORS_PER_SLICE + MissColor));
+        end
+      end
+      share_hit_lines();
+      foreach (env.cores[c]) env.cores[c].drop_after_load = 1'b1;
+
+      // SNAPSHOT command, with counters read under traffic before it
+      plan(2400);
+      env.wait_cycles(500);
+      window_read(3, 0, HitColor);
+      window_read(7, 1, MissColor);
+      window_read(11, 2, HitColor);
+      window_read(12, 3, MissColor);
+      window_read(14, 4, 14);
+      t0 = tsp_log::cycle;
+      push_cmd(4, 8'h51, 0, 0, 0, refused);
+      tsp_log::check(!refused, "SNAPSHOT push refused");
+      expect_cpl(4, 8'h51, 0, 0, 1'b1);
+      t1 = tsp_log::cycle;
+      env.wait_cycles(400);
+      stop_traffic();
+      check_cut("SNAPSHOT command", t0, t1);
+
+      // automatic snapshot: one falls within the 1,500 cycles of EPOCH_LEN 1,000
+      plan(2400);
+      env.wait_cycles(300);
+      t0 = tsp_log::cycle;
+      env.apb.wr(16'h0030, 32'd1000);
+      env.wait_cycles(1500);
+      env.apb.wr(16'h0030, 32'd0);
+      t1 = tsp_log::cycle;
+      env.wait_cycles(200);
+      stop_traffic();
+      check_cut("EPOCH_LEN snapshot", t0, t1);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // reset_cmd: reset with commands queued, reset just after a SNAPSHOT, and
+  // an APB access set up in the first cycle after reset
+  // ==========================================================================
+  class test_reset_cmd extends tsp_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    // Resets the block and sets up one APB access in the first cycle after
+    // the reset input rises.
+    task reset_with_access(bit write, bit [15:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                           output bit slverr, output bit done, input int unsigned delay = 0);
+      int unsigned waited;
+      @(negedge env.vif.clk);
+      env.in_reset = 1'b1;
+      env.vif.rst_n = 1'b0;
+      env.drive_idle();
+      env.reset_state();
+      env.rebase_on_memory();
+      repeat (4) @(negedge env.vif.clk);
+      env.vif.rst_n = 1'b1;
+      env.in_reset = 1'b0;
+      env.reset_release_cycle = tsp_log::cycle;
+      repeat (delay) @(negedge env.vif.clk);
+      env.vif.psel = 1'b1;
+      env.vif.penable = 1'b0;
+      env.vif.pwrite = write;
+      env.vif.paddr = addr;
+      env.vif.pwdata = wdata;
+      @(negedge env.vif.clk);
+      env.vif.penable = 1'b1;
+      done = 1'b0;
+      rdata = '0;
+      slverr = 1'b0;
+      for (waited = 0; waited < 200 && !done; waited++) begin
+        @(posedge env.vif.clk);
+        if (env.vif.pready === 1'b1) begin
+          rdata = env.vif.prdata;
+          slverr = env.vif.pslverr;
+          done = 1'b1;
+        end
+      end
+      @(negedge env.vif.clk);
+      env.apb.drive_idle();
+    endtask
+
+    task expect_counter(int unsigned s, int unsigned kind, int unsigned lc, bit snapshot, string what);
+      bit [31:0] value;
+      env.mon_read(s, kind, lc, snapshot, value);
+      tsp_log::check(value == 0, $sformatf("%s: slice %0d kind %0d color %0d %s reads %0d after reset", what, s, kind, lc,
+                                           snapshot ? "snapshot" : "epoch", value));
+    endtask
+
+    virtual task body();
+      bit refused;
+      bit [31:0] value;
+      bit slverr;
+      bit done;
+      tsp_pa_line_t pa;
+      pa = line_at(3, 9, 77, 0);
+
+      // eight completions fill their queue and four commands wait behind them
+      for (int i = 0; i < 8; i++) push_cmd(2, i, 32'(pa_page(pa)), 0, 0, refused);
+      env.wait_cycles(40);
+      push_cmd(4, 8'h30, 0, 0, 0, refused);
+      for (int i = 0; i < 3; i++) push_cmd(2, 8'h31 + i, 32'(pa_page(pa)), 0, 0, refused);
+      env.apb.rd(16'h0004, value);
+      tsp_log::check(value[2], $sformatf("STATUS %h: CPL_VALID expected with eight completions", value));
+
+      // reset in mid-command, with a read of ID set up in the first cycle after it
+      reset_with_access(1'b0, 16'h0000, 0, value, slverr, done);
+      tsp_log::check(done && !slverr && value == 32'h5453_5001,
+                     $sformatf("ID read set up in the first cycle after reset: done %0b, PSLVERR %0b, data %h", done, slverr,
+                               value));
+      env.wait_init();
+      check_reg(16'h0004, 32'h0000_0001, "STATUS after a reset with commands queued");
+      check_reg(16'h0070, 0, "CPL0 after a reset with commands queued");
+      push_cmd(2, 8'h77, 32'(pa_page(pa)), 0, 32'(pa_page(pa) >> 32), refused);
+      tsp_log::check(!refused, "TT_LOOKUP push refused after reset");
+      expect_cpl(2, 8'h77, 0, {23'd0, 1'b0, pa_color(pa)}, 1'b1);
+      check_reg(16'h0070, 0, "CPL0 after the only completion was popped");
+
+      // counts, then SNAPSHOT, then reset while the command may still run
+      for (int i = 0; i < 24; i++) begin
+        env.core_op(i % NUM_CORES, CORE_LOAD, line_at(4, 6, 1 + i % 6, i % 3));
+        env.wait_core(i % NUM_CORES);
+      end
+      env.wait_quiet();
+      env.apb.wr(16'h0060, 0);
+      env.apb.wr(16'h0064, 0);
+      env.apb.wr(16'h0068, 0);
+      env.apb.write(16'h006C, {16'd0, 8'h41, 4'd0, 4'd4}, refused);
+      tsp_log::check(!refused, "SNAPSHOT push refused");
+
+      // a write of IRQ_MASK set up in the first cycle after reset
+      reset_with_access(1'b1, 16'h0014, 32'h0000_0015, value, slverr, done);
+      tsp_log::check(done && !slverr, $sformatf("IRQ_MASK write set up in the first cycle after reset: done %0b, PSLVERR %0b",
+                                                done, slverr));
+      check_reg(16'h0014, 32'h0000_0015, "IRQ_MASK written in the first cycle after reset");
+      env.apb.rd(16'h0004, value);
+      tsp_log::check(value[3:1] == 0, $sformatf("STATUS %h during initialization after reset", value));
+      env.wait_init();
+      check_reg(16'h0070, 0, "CPL0 after a reset just after SNAPSHOT");
+      for (int kind = 0; kind < 3; kind++) begin
+        expect_counter(4, kind, 6, 1'b0, "reset after SNAPSHOT");
+        expect_counter(4, kind, 6, 1'b1, "reset after SNAPSHOT");
+      end
+      expect_counter(4, 3, 6, 1'b0, "reset after SNAPSHOT");
+      expect_counter(4, 4, 0, 1'b0, "reset after SNAPSHOT");
+      env.apb.wr(16'h0014, 32'h0);
+
+      // the same write set up one to three cycles later, reported
+      for (int delay = 1; delay <= 3; delay++) begin
+        reset_with_access(1'b1, 16'h0014, 32'(delay), value, slverr, done, delay);
+        env.apb.rd(16'h0014, value);
+        tsp_log::info($sformatf("IRQ_MASK write set up %0d cycles after the reset input rose: done %0b, PSLVERR %0b, reads back %h",
+                                delay, done, slverr, value));
+        env.wait_init();
+      end
+      env.apb.wr(16'h0014, 32'h0);
+
+      // STATUS read set up in the first cycle after reset, during initialization
+      reset_with_access(1'b0, 16'h0004, 0, value, slverr, done);
+      tsp_log::check(done && !slverr && value == 0,
+                     $sformatf("STATUS read set up in the first cycle after reset: done %0b, PSLVERR %0b, data %h", done,
+                               slverr, value));
+      env.wait_init();
+
+      // the block works after all this
+      for (int i = 0; i < 16; i++) begin
+        env.core_op(i, CORE_LOAD, line_at(i, 2, 5, i));
+        env.core_op(i, CORE_STORE, line_at(i, 2, 5, i), 1);
+      end
+      env.wait_quiet();
+      begin
+        int unsigned colors[$];
+        colors.push_back(2);
+        check_counters(0, colors);
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   function automatic tsp_test create_test(string name, tsp_env env);
@@ -1427,6 +2217,8 @@ package tsp_tests_pkg;
       "rand_dma":       begin test_rand_dma t = new(env);       return t; end
       "regs_cmd":       begin test_regs_cmd t = new(env);       return t; end
       "epoch":          begin test_epoch t = new(env);          return t; end
+      "snapshot_edge":  begin test_snapshot_edge t = new(env);  return t; end
+      "reset_cmd":      begin test_reset_cmd t = new(env);      return t; end
       default:          return null;
     endcase
   endfunction
