@@ -1884,7 +1884,7 @@ package tsp_tests_pkg;
         foreach (env.cores[c]) begin
           int unsigned s;
           s = (c + i) % NUM_SLICES;
-          if ((i + c) % 8 == 0) begin
+          if ((i / NUM_SLICES + c) % 8 == 0) begin
             int unsigned n;
             n = next_miss[s]++;
             env.core_op(c, CORE_LOAD, line_at(s, MissColor, MissTag + n / LINES_PER_PAGE, n % LINES_PER_PAGE));
