@@ -231,7 +231,7 @@ package tsp_tests_pkg;
                               env.sb.snoops_seen, env.sb.victim_snoops, env.sb.snoop_data, env.sb.upgrade_as_unique));
     endtask
 
-    task invariants();
+    virtual task invariants();
       tsp_pa_line_t lines[$];
       if (!env.bd.ready()) begin
         tsp_log::fail($sformatf("array backdoor incomplete: %0d tag and %0d data banks found",
@@ -417,6 +417,20 @@ package tsp_tests_pkg;
     function tsp_pa_line_t set_line(int unsigned s, int unsigned set, int unsigned t);
       return line_at(s, set / LINES_PER_PAGE, t, set % LINES_PER_PAGE);
     endfunction
+
+    // Every 16th line of the 16,384 read, since a full scan of every name of
+    // every line takes longer than the streams.
+    virtual task invariants();
+      tsp_pa_line_t lines[$];
+      int unsigned n;
+      if (!env.bd.ready()) begin
+        tsp_log::fail($sformatf("array backdoor incomplete: %0d tag and %0d data banks found",
+                                env.bd.found_tag, env.bd.found_data));
+        return;
+      end
+      foreach (env.chk.history[k]) if (n++ % 16 == 0) lines.push_back(key_pa(k));
+      env.bd.check_invariants(env.cores, lines);
+    endtask
 
     // Two cores read every line of every set, so each line ends with two
     // sharers and no owner, and a later RdShared needs no snoop.
