@@ -50,6 +50,7 @@ class tsp_axi_mem;
   tsp_poison_t    mem_poison[u64_t];
   int unsigned    rd_err[u64_t];
   int unsigned    wr_err[u64_t];
+  bit             rd_hold[u64_t];      // reads of these PA lines are not answered until cleared
 
   // --------------------------------------------------------------------------
   // Transactions
@@ -86,6 +87,8 @@ class tsp_axi_mem;
   int unsigned     max_in_flight[NUM_MEM_PORTS];
   longint unsigned in_flight_sum[NUM_MEM_PORTS];
   longint unsigned stat_cycles;
+  longint unsigned page_reads[u64_t];
+  longint unsigned page_writes[u64_t];
   tsp_pa_line_t    read_log[$];
   bit              log_reads;
 
@@ -181,8 +184,10 @@ class tsp_axi_mem;
                    cache == 4'b0011 && prot == 3'b000 && qos == 4'd0,
                    $sformatf("port %0d %s attributes: addr %h len %0d size %0d burst %0d cache %b prot %b qos %0d",
                              p, ch, addr, len, size, burst, cache, prot, qos));
-    tsp_log::check(slice / SLICES_PER_PORT == p && id[MEM_AXI_ID_W-1 -: SLICE_IN_PORT_W] == slice % SLICES_PER_PORT,
-                   $sformatf("port %0d %s id %h for PA %h of slice %0d", p, ch, id, addr, slice));
+    // a page that has moved may be written or read by its old or new home
+    slice = p * SLICES_PER_PORT + int'(id[MEM_AXI_ID_W-1 -: SLICE_IN_PORT_W]);
+    tsp_log::check(model.home_ok(pa, slice),
+                   $sformatf("port %0d %s id %h for PA %h: slice %0d, home %0d", p, ch, id, addr, slice, model.home_slice(pa)));
   endfunction
 
   // --------------------------------------------------------------------------
@@ -208,6 +213,7 @@ class tsp_axi_mem;
         u64_t k;
         k = pa_key(ar_s[p].pa);
         reads[p]++;
+        page_reads[pa_page(ar_s[p].pa)]++;
         if (log_reads) read_log.push_back(ar_s[p].pa);
         if (wr_open.exists(k) && wr_open[k] > 0)
           tsp_log::fail($sformatf("port %0d: read of PA line %h while its write has no response", p, ar_s[p].pa));
@@ -240,6 +246,7 @@ class tsp_axi_mem;
         w = w_q[p].pop_front();
         k = pa_key(a.pa);
         writes[p]++;
+        page_writes[pa_page(a.pa)]++;
         tsp_log::check(w.strb == '1 && w.last, $sformatf("port %0d: write of %h strb %h last %b", p, a.pa, w.strb, w.last));
         if (check_expected && !model.mem_write(a.pa))
           tsp_log::fail($sformatf("port %0d: unexpected write of PA line %h", p, a.pa));
@@ -271,7 +278,7 @@ class tsp_axi_mem;
         longint best;
         best = -1;
         for (int i = 0; i < rd_q[p].size(); i++)
-          if (rd_q[p][i].at <= tsp_log::cycle && (best < 0 || rd_q[p][i].at < rd_q[p][best].at)) best = i;
+          if (rd_q[p][i].at <= tsp_log::cycle && !rd_hold.exists(pa_key(rd_q[p][i].pa)) && (best < 0 || rd_q[p][i].at < rd_q[p][best].at)) best = i;
         if (best >= 0) begin
           tsp_poison_t poison;
           tsp_line_data_t data;

@@ -135,6 +135,18 @@ class tsp_backdoor;
     entry = tsp_tag_entry_t'(row[way*TAG_CODE_W +: TAG_ENTRY_W]);
   endtask
 
+  // number of ways holding the line's tag in its set
+  task automatic count_ways(tsp_line_t line, output int count);
+    tsp_ram_word_t row;
+    tag_row(line_slice(line), line_set(line), row);
+    count = 0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      tsp_tag_entry_t e;
+      e = tsp_tag_entry_t'(row[w*TAG_CODE_W +: TAG_ENTRY_W]);
+      if (e.valid && e.tag == line_tag(line)) count++;
+    end
+  endtask
+
   // way holding the line, -1 if none
   task automatic find_way(tsp_line_t line, output int way);
     tsp_ram_word_t row;
@@ -199,23 +211,33 @@ class tsp_backdoor;
   // Invariant: each physical line under at most one name in one set, and the
   // directory's sharers a superset of the L1 copies
   // --------------------------------------------------------------------------
-  task automatic check_invariants(tsp_l1_agent cores[NUM_CORES], tsp_pa_line_t lines[$]);
+  // holders_named: the L1 copies are also checked against the name of the LLC copy
+  task automatic check_invariants(tsp_l1_agent cores[NUM_CORES], tsp_pa_line_t lines[$], bit holders_named = 1'b0);
     row_cache.delete();
     use_cache = 1'b1;
     foreach (lines[i]) begin
       int copies;
       tsp_core_vec_t holders;
       tsp_core_vec_t sharers;
+      tsp_line_t     held_name;
       copies = 0;
       holders = '0;
       sharers = '0;
+      held_name = '0;
       for (int c = 0; c < NUM_COLORS; c++) begin
         tsp_line_t name;
         int w;
+        int n;
         name = pa_to_line(lines[i], tsp_color_t'(c));
+        count_ways(name, n);
         find_way(name, w);
+        if (n > 1) begin
+          tsp_log::fail($sformatf("PA line %h in %0d ways of one set under color %h", lines[i], n, c));
+          copies += n - 1;
+        end
         if (w >= 0) begin
           tsp_tag_entry_t e;
+          held_name = name;
           copies++;
           tag_entry(line_slice(name), line_set(name), w, e);
           sharers = e.sharers;
@@ -223,7 +245,12 @@ class tsp_backdoor;
         end
       end
       for (int c = 0; c < NUM_CORES; c++)
-        if (cores[c].lines.exists(pa_key(lines[i]))) holders[c] = 1'b1;
+        if (cores[c].lines.exists(pa_key(lines[i]))) begin
+          holders[c] = 1'b1;
+          if (holders_named && copies == 1 && cores[c].lines[pa_key(lines[i])].name != held_name)
+            tsp_log::fail($sformatf("core %0d holds PA line %h as %h, the LLC as %h", c, lines[i],
+                                    cores[c].lines[pa_key(lines[i])].name, held_name));
+        end
       tsp_log::check(copies <= 1, $sformatf("PA line %h held under %0d names", lines[i], copies));
       tsp_log::check((holders & ~sharers) == '0,
                      $sformatf("PA line %h held by cores %h, directory sharers %h", lines[i], holders, sharers));

@@ -59,6 +59,8 @@ class tsp_dma_agent;
   tsp_poison_t            r_user;
 
   longint unsigned slverr_beats;
+  longint unsigned move_bursts;
+  longint unsigned move_latency_max;
   bit              w_valid_q;
 
   function new(virtual tsp_tb_if vif, tsp_ref_model model, tsp_data_checker chk);
@@ -140,6 +142,7 @@ class tsp_dma_agent;
         b.resp.push_back(b_resp);
         b.done = 1'b1;
         b.done_cycle = tsp_log::cycle;
+        check_move(b, b_resp, 1'b0);
         if (b.supported())
           for (int i = 0; i <= b.len; i++) chk.dma_write_done(b.beat_pa(i), b.uid, b_resp == 2'b00);
       end
@@ -153,6 +156,7 @@ class tsp_dma_agent;
         tsp_log::check(r_id == b.id, $sformatf("I/O port: R id %h, expected %h (acceptance order)", r_id, b.id));
         tsp_log::check(r_last == (r_beat == b.len), $sformatf("I/O port: RLAST %b on beat %0d of %0d", r_last, r_beat, b.len + 1));
         b.resp.push_back(r_resp);
+        check_move(b, r_resp, r_user != '0);
         b.rdata.push_back(r_data);
         b.ruser.push_back(r_user);
         if (r_resp != 2'b00) slverr_beats++;
@@ -171,6 +175,21 @@ class tsp_dma_agent;
         end
       end
     end
+  endfunction
+
+  // A burst to a page in a move is delayed, never refused.
+  local function void check_move(tsp_dma_burst b, logic [1:0] resp, bit poisoned);
+    tsp_ref_move m;
+    if (!b.supported()) return;
+    m = model.move_for(b.beat_pa(0), b.issued, tsp_log::cycle);
+    if (m == null) return;
+    if (b.resp.size() == 1) begin
+      move_bursts++;
+      if (tsp_log::cycle - b.issued > move_latency_max) move_latency_max = tsp_log::cycle - b.issued;
+    end
+    if (!poisoned && model.part_allowed(b.part, model.current_color(b.beat_pa(0))))
+      tsp_log::check(resp == 2'b00, $sformatf("I/O %s burst id %h to PA %h got %0d during the %s", b.write ? "write" : "read",
+                                             b.id, b.addr, resp, m.describe()));
   endfunction
 
   function void drive();

@@ -273,6 +273,31 @@ class tsp_env;
     model.exp_faults.delete();
   endtask
 
+  // Every L1 line, writeback entry and TLB entry of a page names its current
+  // color. Called with no move open.
+  function void check_names();
+    int unsigned wrong;
+    foreach (cores[c]) begin
+      foreach (cores[c].lines[k])
+        if (cores[c].lines[k].name != model.name_of(key_pa(k))) begin
+          wrong++;
+          tsp_log::fail($sformatf("core %0d holds PA line %h as %h, current name %h", c, key_pa(k),
+                                  cores[c].lines[k].name, model.name_of(key_pa(k))));
+        end
+      foreach (cores[c].wbuf[k])
+        if (cores[c].wbuf[k].name != model.name_of(key_pa(k))) begin
+          wrong++;
+          tsp_log::fail($sformatf("core %0d writeback buffer names PA line %h as %h", c, key_pa(k), cores[c].wbuf[k].name));
+        end
+      foreach (cores[c].tlb[p])
+        if (cores[c].tlb[p] != model.page_color(p)) begin
+          wrong++;
+          tsp_log::fail($sformatf("core %0d TLB gives page %h color %h, current %h", c, p, cores[c].tlb[p], model.page_color(p)));
+        end
+    end
+    tsp_log::check(wrong == 0, $sformatf("%0d core structures hold a name that is not current", wrong));
+  endfunction
+
   // --------------------------------------------------------------------------
   // End of test: every line ever touched read back coherently over I/O
   // --------------------------------------------------------------------------

@@ -22,6 +22,7 @@ class tsp_miss;
   tsp_pa_line_t pa;
   u64_t         page;
   int unsigned  slice;
+  int unsigned  sent_slice;
   bit           store;
   int unsigned  word;
   longint       issued;
@@ -53,6 +54,8 @@ class tsp_l1_agent;
   bit           drop_after_load;
   int unsigned  evict_permille;
   int unsigned  retry_delay     = 8;
+  int unsigned  rename_ack_delay;
+  bit           hold_rename_ack;
   // random traffic
   bit           random_on;
   int unsigned  rate_pct        = 50;
@@ -74,6 +77,8 @@ class tsp_l1_agent;
   int unsigned     next_txn;
   tsp_miss         retry_q[$];
   longint          retry_at[$];
+  tsp_req_item_t   ack_q[$];
+  longint          ack_at[$];
 
   // to the mesh
   tsp_req_item_t   req_out[$];
@@ -88,6 +93,7 @@ class tsp_l1_agent;
   longint unsigned requests;
   longint unsigned retries;
   longint unsigned snoops;
+  longint unsigned renames;
   tsp_core_error_t errors[$];
 
   function new(int unsigned id, tsp_data_checker chk);
@@ -108,12 +114,14 @@ class tsp_l1_agent;
     wbuf.delete();
     retry_q.delete();
     retry_at.delete();
+    ack_q.delete();
+    ack_at.delete();
     req_out.delete();
     srsp_out.delete();
   endfunction
 
   function bit idle();
-    return ops.size() == 0 && miss.num() == 0 && retry_q.size() == 0 && req_out.size() == 0;
+    return ops.size() == 0 && miss.num() == 0 && retry_q.size() == 0 && req_out.size() == 0 && ack_q.size() == 0;
   endfunction
 
   function int unsigned outstanding();
@@ -141,6 +149,7 @@ class tsp_l1_agent;
 
   local function void send(tsp_miss m);
     tsp_req_item_t item;
+    m.sent_slice = m.slice;
     item.slice = m.slice;
     item.msg = m.msg;
     req_out.push_back(item);
@@ -255,6 +264,8 @@ class tsp_l1_agent;
       return 1'b0;
     end
     l = lines.exists(k) ? lines[k] : null;
+    if (l != null && l.name != name_of(op.pa))
+      tsp_log::fail($sformatf("core %0d: TLB names %h as %h, its L1 line as %h", id, op.pa, name_of(op.pa), l.name));
     case (op.kind)
       CORE_LOAD: begin
         if (l != null) begin
@@ -288,6 +299,12 @@ class tsp_l1_agent;
   // One cycle
   // --------------------------------------------------------------------------
   function void tick();
+    while (ack_q.size() > 0 && !hold_rename_ack && ack_at[0] <= tsp_log::cycle) begin
+      req_out.push_back(ack_q.pop_front());
+      void'(ack_at.pop_front());
+      requests++;
+    end
+
     // retried requests go out again under the name now held
     while (retry_q.size() > 0 && retry_at[0] <= tsp_log::cycle) begin
       tsp_miss m;
@@ -354,7 +371,10 @@ class tsp_l1_agent;
       return;
     end
     m = miss[t];
-    if (slice != m.slice) tsp_log::fail($sformatf("core %0d: txn %0d answered by slice %0d, sent to %0d", id, t, slice, m.slice));
+    // a held request is answered by the slice of the name it was renamed to
+    if (msg.op == DN_RETRY ? slice != m.sent_slice : slice != m.slice)
+      tsp_log::fail($sformatf("core %0d: txn %0d %s from slice %0d, sent to %0d, expected from %0d", id, t, msg.op.name(),
+                              slice, m.sent_slice, m.slice));
 
     if (msg.op == DN_RETRY) begin
       retries++;
@@ -428,22 +448,24 @@ class tsp_l1_agent;
     pa = line_to_pa(msg.line);
     k = pa_key(pa);
 
+    // RenameAck queues behind every request already sent to the slice
     if (msg.op == DN_SNP_RENAME) begin
+      tsp_req_item_t ack;
       rename(msg.line, msg.color);
-      begin
-        tsp_miss m;
-        int t;
-        t = alloc_txn();
-        m = new();
-        m.op = REQ_RENAME_ACK;
-        m.slice = slice;
-        m.msg = '0;
-        m.msg.op = REQ_RENAME_ACK;
-        m.msg.src = tsp_core_id_t'(id);
-        m.msg.txn_id = tsp_txn_id_t'(t < 0 ? 0 : t);
-        m.msg.line = msg.line;
-        m.msg.snp_tag = msg.snp_tag;
-        send(m);
+      renames++;
+      ack.slice = slice;
+      ack.msg = '0;
+      ack.msg.op = REQ_RENAME_ACK;
+      ack.msg.src = tsp_core_id_t'(id);
+      ack.msg.txn_id = '0;
+      ack.msg.line = msg.line;
+      ack.msg.snp_tag = msg.snp_tag;
+      if (rename_ack_delay == 0 && !hold_rename_ack && ack_q.size() == 0) begin
+        req_out.push_back(ack);
+        requests++;
+      end else begin
+        ack_q.push_back(ack);
+        ack_at.push_back(tsp_log::cycle + rename_ack_delay);
       end
       return;
     end
@@ -481,10 +503,30 @@ class tsp_l1_agent;
     foreach (wbuf[k])
       if (line_page(wbuf[k].name) == page) wbuf[k].name = pa_to_line(key_pa(k), color);
     foreach (retry_q[i])
-      if (retry_q[i].page == pa_page_key && retry_q[i].op != REQ_TT_LOOKUP)
+      if (retry_q[i].page == pa_page_key && retry_q[i].op != REQ_TT_LOOKUP) begin
         retry_q[i].msg.line = pa_to_line(retry_q[i].pa, color);
+        retry_q[i].slice = line_slice(retry_q[i].msg.line);
+      end
+    // Requests already sent are held and answered by the new home. Operations
+    // not yet issued (ops) carry a PA and take their name from the TLB at issue.
+    foreach (miss[t])
+      if (miss[t].op != REQ_TT_LOOKUP && line_page(miss[t].msg.line) == page) begin
+        miss[t].msg.line = pa_to_line(miss[t].pa, color);
+        miss[t].slice = line_slice(miss[t].msg.line);
+      end
     if (tlb.exists(pa_page_key)) tlb[pa_page_key] = color;
     if (tlb_pending.exists(pa_page_key)) tlb_rename[pa_page_key] = color;
+  endfunction
+
+  // a TLB entry dropped, as on a TLB eviction
+  function void drop_tlb(tsp_pa_line_t pa);
+    tlb.delete(pa_page(pa));
+  endfunction
+
+  function bit holds_name(tsp_pa_line_t pa, output tsp_line_t name);
+    if (!lines.exists(pa_key(pa))) return 1'b0;
+    name = lines[pa_key(pa)].name;
+    return 1'b1;
   endfunction
 
   // Fills the TLB without a TtLookup, for tests that measure warm traffic.

@@ -29,6 +29,10 @@ class tsp_mesh;
   int unsigned req_bp_pct;
   int unsigned dn_bp_pct;
   int unsigned dn_bp_slice_mask = '1;
+  // a held path delivers nothing until released, keeping its order
+  bit          dn_hold[NUM_CORES][NUM_SLICES];
+  bit          req_hold[NUM_SLICES][NUM_CORES];
+  bit          srsp_hold[NUM_SLICES][NUM_CORES];
 
   // --------------------------------------------------------------------------
   // In flight, in order per (core, slice, channel)
@@ -78,6 +82,9 @@ class tsp_mesh;
       last_req_at[s][c] = 0;
       last_srsp_at[s][c] = 0;
       last_dn_at[c][s] = 0;
+      dn_hold[c][s] = 1'b0;
+      req_hold[s][c] = 1'b0;
+      srsp_hold[s][c] = 1'b0;
     end
     foreach (req_valid[s]) begin
       req_valid[s] = 1'b0;
@@ -155,7 +162,7 @@ class tsp_mesh;
   function void deliver();
     for (int c = 0; c < NUM_CORES; c++)
       for (int s = 0; s < NUM_SLICES; s++)
-        while (dn_q[c][s].size() > 0 && dn_q[c][s][0].at <= tsp_log::cycle) begin
+        while (!dn_hold[c][s] && dn_q[c][s].size() > 0 && dn_q[c][s][0].at <= tsp_log::cycle) begin
           tsp_dn_flight_t f;
           f = dn_q[c][s].pop_front();
           cores[c].receive(s, f.msg);
@@ -193,7 +200,7 @@ class tsp_mesh;
         for (int i = 0; i < NUM_CORES; i++) begin
           int unsigned c;
           c = (req_rr[s] + i) % NUM_CORES;
-          if (req_q[s][c].size() > 0 && req_q[s][c][0].at <= tsp_log::cycle) begin
+          if (!req_hold[s][c] && req_q[s][c].size() > 0 && req_q[s][c][0].at <= tsp_log::cycle) begin
             req_valid[s] = 1'b1;
             req_core[s] = c;
             req_rr[s] = (c + 1) % NUM_CORES;
@@ -205,7 +212,7 @@ class tsp_mesh;
         for (int i = 0; i < NUM_CORES; i++) begin
           int unsigned c;
           c = (srsp_rr[s] + i) % NUM_CORES;
-          if (srsp_q[s][c].size() > 0 && srsp_q[s][c][0].at <= tsp_log::cycle) begin
+          if (!srsp_hold[s][c] && srsp_q[s][c].size() > 0 && srsp_q[s][c][0].at <= tsp_log::cycle) begin
             srsp_valid[s] = 1'b1;
             srsp_core[s] = c;
             srsp_rr[s] = (c + 1) % NUM_CORES;

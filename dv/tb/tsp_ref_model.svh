@@ -59,6 +59,52 @@ class tsp_ref_set;
   endfunction
 endclass
 
+// ============================================================================
+// One page move, from its MIGRATE push to the completion read by software
+// ============================================================================
+
+class tsp_ref_move;
+  int unsigned   tag;
+  u64_t          page;
+  tsp_color_t    from;
+  tsp_color_t    to;
+  bit            victim;
+  u64_t          candidates[$];
+  tsp_ref_move   owner_move;
+  longint        pushed;
+  longint        renamed = -1;
+  longint        acked = -1;
+  longint        done = -1;
+  int            rename_tag = -1;
+  tsp_core_vec_t acks = '0;
+  int unsigned   retries;
+  int unsigned   forwarded;
+  bit            swap;
+
+  function int unsigned src_slice();
+    return int'(from) / COLORS_PER_SLICE;
+  endfunction
+
+  function int unsigned dst_slice();
+    return int'(to) / COLORS_PER_SLICE;
+  endfunction
+
+  // a victim move whose page is not known yet matches every candidate
+  function bit has_page(u64_t p);
+    if (page == p && !(victim && candidates.size() > 1)) return 1'b1;
+    foreach (candidates[i]) if (candidates[i] == p) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit open_at(longint first, longint last);
+    return pushed <= last && (done < 0 || done >= first);
+  endfunction
+
+  function string describe();
+    return $sformatf("move of page %h from color %h to %h (tag %h%s)", page, from, to, tag, victim ? ", victim" : "");
+  endfunction
+endclass
+
 // writeback of a victim that may still receive dirty data from a snoop
 typedef struct {
   tsp_pa_line_t pa;
@@ -108,6 +154,11 @@ class tsp_ref_model;
   // fault records expected in the log, in no particular order
   tsp_exp_fault_t  exp_faults[$];
 
+  // translation table: pages with an entry, and every move seen
+  tsp_color_t      tt_color[u64_t];
+  bit              tt_permit[u64_t];
+  tsp_ref_move     moves[$];
+
   // hit and miss sequence per (slice, partition), for isolation
   bit              hit_log[NUM_SLICES][NUM_PARTS][$];
 
@@ -138,6 +189,9 @@ class tsp_ref_model;
     viol_count = 0;
     exp_faults.delete();
     foreach (hit_log[s, p]) hit_log[s][p].delete();
+    tt_color.delete();
+    tt_permit.delete();
+    moves.delete();
   endfunction
 
   // --------------------------------------------------------------------------
@@ -154,9 +208,11 @@ class tsp_ref_model;
     return part_mask[part][color];
   endfunction
 
-  // current color of a page: no page moves, so always the original color
+  // current color of a page, as of the last completion read
   function tsp_color_t current_color(tsp_pa_line_t pa);
-    return pa_color(pa);
+    u64_t page;
+    page = pa_page(pa);
+    return tt_color.exists(page) ? tt_color[page] : pa_color(pa);
   endfunction
 
   function tsp_line_t name_of(tsp_pa_line_t pa);
@@ -184,6 +240,222 @@ class tsp_ref_model;
     f.check_core = check_core;
     f.check_line = 1'b1;
     exp_faults.push_back(f);
+  endfunction
+
+
+  // ==========================================================================
+  // Page moves
+  // ==========================================================================
+  function int unsigned tt_set_of(u64_t page);
+    return int'(page % 1024);
+  endfunction
+
+  function tsp_pa_line_t page_line(u64_t page, int unsigned line);
+    return tsp_pa_line_t'((page << LINE_IN_PAGE_W) | u64_t'(line));
+  endfunction
+
+  function tsp_color_t page_color(u64_t page);
+    return current_color(page_line(page, 0));
+  endfunction
+
+  // the move of the page whose window meets [first, last], newest first
+  function tsp_ref_move move_for(tsp_pa_line_t pa, longint first, longint last);
+    u64_t page;
+    page = pa_page(pa);
+    for (int i = moves.size() - 1; i >= 0; i--)
+      if (moves[i].has_page(page) && moves[i].open_at(first, last)) return moves[i];
+    return null;
+  endfunction
+
+  function tsp_ref_move open_move(u64_t page);
+    foreach (moves[i]) if (moves[i].done < 0 && moves[i].has_page(page)) return moves[i];
+    return null;
+  endfunction
+
+  function bit ever_moved(tsp_pa_line_t pa);
+    u64_t page;
+    page = pa_page(pa);
+    foreach (moves[i]) if (moves[i].has_page(page)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // every slice that may write or read memory for the line
+  function bit home_ok(tsp_pa_line_t pa, int unsigned slice);
+    u64_t page;
+    if (slice == home_slice(pa)) return 1'b1;
+    page = pa_page(pa);
+    foreach (moves[i])
+      if (moves[i].has_page(page) && (moves[i].src_slice() == slice || moves[i].dst_slice() == slice)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The sets of the page under both names leave exact tracking: line moves,
+  // installs and held requests meet other requests in an order the ports do not show.
+  function void page_inexact(u64_t page, tsp_color_t color);
+    for (int l = 0; l < LINES_PER_PAGE; l++) begin
+      tsp_pa_line_t pa;
+      tsp_line_t    line;
+      tsp_ref_set   set;
+      pa = page_line(page, l);
+      line = pa_to_line(pa, color);
+      set = get_set(line_slice(line), line_set(line));
+      set.exact = 1'b0;
+      inexact_pa[pa_key(pa)] = 1'b1;
+      counters_exact[line_slice(line)] = 1'b0;
+    end
+  endfunction
+
+  // pages whose entry may be given up for a new entry in its set
+  function void victim_candidates(u64_t page, output u64_t found[$]);
+    found.delete();
+    foreach (tt_color[p])
+      if (tt_set_of(p) == tt_set_of(page) && p != page && tt_permit.exists(p) && tt_permit[p] && open_move(p) == null)
+        found.push_back(p);
+  endfunction
+
+  function int unsigned tt_set_fill(u64_t page);
+    int unsigned n;
+    foreach (tt_color[p]) if (tt_set_of(p) == tt_set_of(page)) n++;
+    return n;
+  endfunction
+
+  // Status that a MIGRATE pushed now must complete with (OK also stands for
+  // VICTIM_MOVED followed by OK).
+  function tsp_cpl_status_e migrate_status(u64_t page, tsp_color_t dest, output u64_t victims[$]);
+    victims.delete();
+    if (open_move(page) != null) return CPL_BUSY_PAGE;
+    if (dest == page_color(page)) return CPL_BAD_ARG;
+    if (!tt_color.exists(page) && tt_set_fill(page) >= 8) begin
+      victim_candidates(page, victims);
+      if (victims.size() == 0) return CPL_NO_VICTIM;
+    end
+    return CPL_OK;
+  endfunction
+
+  // a MIGRATE pushed by software; returns the status it must complete with
+  function tsp_cpl_status_e migrate_pushed(int unsigned tag, u64_t page, tsp_color_t dest, longint cycle);
+    tsp_cpl_status_e status;
+    u64_t            victims[$];
+    tsp_ref_move     m;
+    status = migrate_status(page, dest, victims);
+    if (status != CPL_OK) return status;
+    m = new();
+    m.tag = tag;
+    m.page = page;
+    m.from = page_color(page);
+    m.to = dest;
+    m.pushed = cycle;
+    foreach (moves[i])
+      if (moves[i].done < 0 && moves[i].from == m.to && moves[i].to == m.from) begin
+        moves[i].swap = 1'b1;
+        m.swap = 1'b1;
+      end
+    if (victims.size() > 0) begin
+      tsp_ref_move v;
+      v = new();
+      v.tag = tag;
+      v.victim = 1'b1;
+      v.candidates = victims;
+      v.owner_move = m;
+      v.pushed = cycle;
+      if (victims.size() == 1) resolve_victim(v, victims[0]);
+      foreach (victims[i]) page_inexact(victims[i], page_color(victims[i]));
+      foreach (victims[i]) page_inexact(victims[i], tsp_color_t'(victims[i]));
+      moves.push_back(v);
+    end
+    page_inexact(page, m.from);
+    page_inexact(page, m.to);
+    moves.push_back(m);
+    return status;
+  endfunction
+
+  function void resolve_victim(tsp_ref_move v, u64_t page);
+    v.page = page;
+    v.from = page_color(page);
+    v.to = tsp_color_t'(page);
+    v.candidates.delete();
+    v.candidates.push_back(page);
+  endfunction
+
+  // SnpRename seen at slice s; returns the move it belongs to, or null
+  function tsp_ref_move rename_seen(int unsigned s, tsp_dn_msg_t msg, longint cycle);
+    u64_t page;
+    page = pa_page(line_to_pa(msg.line));
+    foreach (moves[i]) begin
+      tsp_ref_move m;
+      m = moves[i];
+      if (m.done >= 0 || m.renamed >= 0 || !m.has_page(page)) continue;
+      if (m.victim && m.candidates.size() > 1) resolve_victim(m, page);
+      if (line_color(msg.line) != m.from || s != m.src_slice()) continue;
+      m.renamed = cycle;
+      m.rename_tag = int'(msg.snp_tag);
+      return m;
+    end
+    return null;
+  endfunction
+
+  // RenameAck accepted at slice s; returns an empty string if expected
+  function string rename_ack(int unsigned s, tsp_req_msg_t req, longint cycle);
+    foreach (moves[i]) begin
+      tsp_ref_move m;
+      m = moves[i];
+      if (m.renamed < 0 || m.acked >= 0 || m.rename_tag != int'(req.snp_tag) || m.src_slice() != s) continue;
+      if (m.acks[req.src]) return $sformatf("second RenameAck from core %0d for the %s", req.src, m.describe());
+      m.acks[req.src] = 1'b1;
+      if (m.acks == '1) m.acked = cycle;
+      return "";
+    end
+    return $sformatf("RenameAck from core %0d tag %h at slice %0d with no SnpRename open", req.src, req.snp_tag, s);
+  endfunction
+
+  // A completion read by software. Returns an empty string if it was expected.
+  function string migrate_done(int unsigned tag, tsp_cpl_status_e status, bit [31:0] result, bit [31:0] result2,
+                               longint cycle, output tsp_ref_move done_move);
+    done_move = null;
+    foreach (moves[i]) begin
+      tsp_ref_move m;
+      m = moves[i];
+      if (m.done >= 0 || m.tag != tag) continue;
+      done_move = m;
+      if (m.victim) begin
+        u64_t vpage;
+        if (status != CPL_VICTIM_MOVED)
+          return $sformatf("MIGRATE tag %h completed %s before its victim move", tag, status.name());
+        vpage = {u64_t'(result2[3:0]), result};
+        if (!m.has_page(vpage)) return $sformatf("victim page %h was not a permitted entry of the set", vpage);
+        if (m.candidates.size() > 1) resolve_victim(m, vpage);
+        if (result2[15:8] != m.from)
+          return $sformatf("victim page %h left color %h, model %h", vpage, result2[15:8], m.from);
+        if (m.renamed < 0 || m.acked < 0) return $sformatf("victim move of page %h completed without its rename", vpage);
+        m.done = cycle;
+        tt_color.delete(vpage);
+        tt_permit.delete(vpage);
+        return "";
+      end
+      if (status != CPL_OK) return $sformatf("%s completed %s, expected OK", m.describe(), status.name());
+      if (result[7:0] != m.from) return $sformatf("%s: result %h, expected the color it left", m.describe(), result);
+      if (m.renamed < 0 || m.acked < 0) return $sformatf("%s completed without SnpRename and every RenameAck", m.describe());
+      m.done = cycle;
+      if (m.to == tsp_color_t'(m.page)) begin
+        tt_color.delete(m.page);
+        tt_permit.delete(m.page);
+      end else begin
+        if (!tt_color.exists(m.page)) tt_permit[m.page] = 1'b0;
+        tt_color[m.page] = m.to;
+      end
+      return "";
+    end
+    done_move = null;
+    return $sformatf("completion tag %h status %s matches no move", tag, status.name());
+  endfunction
+
+  // A move that software gave up on (the design answered without moving).
+  function void migrate_abandon(int unsigned tag, longint cycle);
+    foreach (moves[i]) if (moves[i].done < 0 && moves[i].tag == tag) moves[i].done = cycle;
+  endfunction
+
+  function void permit(u64_t page, bit value);
+    if (tt_color.exists(page)) tt_permit[page] = value;
   endfunction
 
   // --------------------------------------------------------------------------

@@ -37,6 +37,15 @@ class tsp_scoreboard;
   longint unsigned upgrade_as_unique;
   longint unsigned stale_writebacks;
 
+  // page moves
+  longint unsigned renames;
+  longint unsigned rename_acks;
+  longint unsigned move_retries;
+  longint unsigned tt_retries;
+  longint unsigned forwarded;
+  longint unsigned held_answers;
+  longint unsigned moves_done;
+
   // --------------------------------------------------------------------------
   // Functional coverage
   // --------------------------------------------------------------------------
@@ -64,13 +73,65 @@ class tsp_scoreboard;
     x_all     : cross cp_data, cp_victim;
   endgroup
 
+  // phase: 0 from the push to COMMIT, 1 COMMIT, 2 after the last RenameAck;
+  // outcome: 0 answered by S, 1 answered by D, 2 Retry, 3 TtResp
+  covergroup cg_mig_req with function sample(int phase, int op, int outcome);
+    cp_phase   : coverpoint phase { bins hold_move = {0}; bins commit = {1}; bins released = {2}; }
+    cp_op      : coverpoint op { bins ops[] = {[0:4], 6}; }
+    cp_outcome : coverpoint outcome { bins by_s = {0}; bins by_d = {1}; bins retry = {2}; bins tt_resp = {3}; }
+    x_phase_op      : cross cp_phase, cp_op;
+    x_phase_outcome : cross cp_phase, cp_outcome;
+  endgroup
+
+  covergroup cg_mig_move with function sample(bit victim, bit swap, bit one_slice, bit hold_full, bit forwarded_req);
+    cp_victim    : coverpoint victim;
+    cp_swap      : coverpoint swap;
+    cp_one_slice : coverpoint one_slice;
+    cp_hold_full : coverpoint hold_full;
+    cp_forwarded : coverpoint forwarded_req;
+    x_kind_full  : cross cp_one_slice, cp_hold_full;
+  endgroup
+
   function new(tsp_ref_model model, tsp_data_checker chk);
     this.model = model;
     this.chk = chk;
     cg_req = new();
     cg_dn = new();
     cg_srsp = new();
+    cg_mig_req = new();
+    cg_mig_move = new();
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Page moves
+  // --------------------------------------------------------------------------
+  function int move_phase(tsp_ref_move m, longint cycle);
+    if (m.renamed < 0 || cycle < m.renamed) return 0;
+    if (m.acked < 0 || cycle < m.acked) return 1;
+    return 2;
+  endfunction
+
+  function void move_done(tsp_ref_move m);
+    moves_done++;
+    cg_mig_move.sample(m.victim, m.swap, m.src_slice() == m.dst_slice(), m.retries != 0, m.forwarded != 0);
+  endfunction
+
+  // A core forms a name only from TtResp or SnpRename, so a request names the
+  // page's current color, or during a move its old color, or its new color
+  // once the SnpRename has left S.
+  local function void check_name(int unsigned s, tsp_req_msg_t msg);
+    tsp_pa_line_t pa;
+    tsp_color_t   color;
+    tsp_ref_move  m;
+    pa = line_to_pa(msg.line);
+    color = line_color(msg.line);
+    m = model.open_move(pa_page(pa));
+    if (color == model.current_color(pa) && (m == null || m.renamed < 0 || color == m.to || color == m.from)) return;
+    if (m != null && (color == m.from || (color == m.to && m.renamed >= 0))) return;
+    tsp_log::fail($sformatf("slice %0d: core %0d %s under color %h, page %h holds %h%s", s, msg.src, msg.op.name(),
+                            color, pa_page(pa), model.current_color(pa), m == null ? "" : {" in a ", m.describe()}));
+  endfunction
+
 
   function void reset();
     foreach (exp[c, t]) exp[c][t].valid = 1'b0;
@@ -88,6 +149,14 @@ class tsp_scoreboard;
   // --------------------------------------------------------------------------
   function void req_accepted(int unsigned s, tsp_req_msg_t msg);
     tsp_expect_t e;
+    if (msg.op == REQ_RENAME_ACK) begin
+      string why;
+      why = model.rename_ack(s, msg, tsp_log::cycle);
+      if (why != "") tsp_log::fail($sformatf("slice %0d: %s", s, why));
+      else rename_acks++;
+      return;
+    end
+    if (msg.op != REQ_TT_LOOKUP) check_name(s, msg);
     e = model.lookup(s, msg, tsp_log::cycle);
     if (!e.valid) return;
     if (exp[msg.src][msg.txn_id].valid)
@@ -113,7 +182,18 @@ class tsp_scoreboard;
     tag = int'(msg.snp_tag);
     if (msg.target == '0) tsp_log::fail($sformatf("slice %0d: %s with no target", s, msg.op.name()));
     if (msg.op == DN_SNP_RENAME) begin
-      tsp_log::fail($sformatf("slice %0d: SnpRename for %h with no page move", s, msg.line));
+      tsp_ref_move m;
+      tsp_snp_tag_t st;
+      st = msg.snp_tag;
+      m = model.rename_seen(s, msg, tsp_log::cycle);
+      if (m == null) begin
+        tsp_log::fail($sformatf("slice %0d: SnpRename for %h to color %h with no page move", s, msg.line, msg.color));
+        return;
+      end
+      renames++;
+      tsp_log::check(msg.color == m.to && msg.target == '1 && st.owner == SNP_OWNER_RENAME,
+                     $sformatf("slice %0d: SnpRename color %h targets %h tag %h for the %s", s, msg.color, msg.target,
+                               msg.snp_tag, m.describe()));
       return;
     end
     if (!model.match_snoop(s, msg, victim, why))
@@ -131,6 +211,7 @@ class tsp_scoreboard;
   local function void response(int unsigned s, tsp_dn_msg_t msg, longint first);
     int unsigned core;
     tsp_expect_t e;
+    tsp_ref_move mv;
     bit ok;
     string want;
     responses++;
@@ -144,7 +225,12 @@ class tsp_scoreboard;
       tsp_log::fail($sformatf("slice %0d: %s to core %0d txn %0d, which has no open request", s, msg.op.name(), core, msg.txn_id));
       return;
     end
-    if (e.slice != s) tsp_log::fail($sformatf("slice %0d answered a request sent to slice %0d", s, e.slice));
+    mv = model.move_for(e.pa, e.accept_cycle, tsp_log::cycle);
+    if (mv == null && e.slice != s) tsp_log::fail($sformatf("slice %0d answered a request sent to slice %0d", s, e.slice));
+    if (mv != null && !move_response(s, core, e, msg, mv)) begin
+      exp[core][msg.txn_id].valid = 1'b0;
+      return;
+    end
 
     if (msg.op == DN_RETRY) begin
       // Retry changes nothing, but the model has already applied the request.
@@ -154,7 +240,10 @@ class tsp_scoreboard;
       return;
     end
 
-    if (e.op == REQ_TT_LOOKUP) begin
+    if (e.op == REQ_TT_LOOKUP && mv != null) begin
+      ok = msg.op == DN_TT_RESP && (msg.color == mv.from || msg.color == mv.to || msg.color == model.current_color(e.pa));
+      want = $sformatf("TtResp color %h or %h", mv.from, mv.to);
+    end else if (e.op == REQ_TT_LOOKUP) begin
       ok = msg.op == DN_TT_RESP && msg.color == model.current_color(e.pa);
       want = $sformatf("TtResp color %h", model.current_color(e.pa));
     end else begin
@@ -208,6 +297,60 @@ class tsp_scoreboard;
       end
     end
     exp[core][msg.txn_id].valid = 1'b0;
+  endfunction
+
+  // Rules for a response to a request whose page was in a move at some time
+  // between its acceptance and now. Returns 0 when the response is consumed.
+  local function bit move_response(int unsigned s, int unsigned core, tsp_expect_t e, tsp_dn_msg_t msg,
+                                   tsp_ref_move m);
+    int    phase;
+    int    outcome;
+    string what;
+    if (m.victim && m.candidates.size() > 1) return 1'b1;
+    phase = move_phase(m, e.accept_cycle);
+    what = $sformatf("slice %0d: %s to core %0d %s of %h (accepted at %0d by slice %0d) in the %s", s, msg.op.name(),
+                     core, e.op.name(), e.pa, e.accept_cycle, e.slice, m.describe());
+    if (e.slice != s && msg.op inside {DN_RETRY, DN_TT_RESP}) tsp_log::fail({what, ": answered by another slice"});
+
+    if (msg.op == DN_RETRY) begin
+      if (e.op == REQ_TT_LOOKUP) tt_retries++;
+      else begin
+        move_retries++;
+        m.retries++;
+      end
+      cg_mig_req.sample(phase, int'(e.op), 2);
+      tsp_log::passed++;
+      return 1'b0;
+    end
+
+    if (e.op == REQ_TT_LOOKUP) begin
+      cg_mig_req.sample(phase, int'(e.op), 3);
+      if (msg.op == DN_TT_RESP && m.to != m.from && msg.color == m.to && m.acked < 0)
+        tsp_log::fail({what, ": the new color was given before S held every RenameAck"});
+      if (msg.op == DN_TT_RESP && msg.color == m.from && m.renamed >= 0 && e.accept_cycle > m.renamed)
+        tsp_log::fail({what, ": the old color was given for a lookup sent after COMMIT began"});
+      return 1'b1;
+    end
+
+    // S answers only before its SnpRename, D only after the last RenameAck
+    if (m.renamed >= 0 && tsp_log::cycle >= m.renamed && m.acked < 0)
+      tsp_log::fail({what, ": answered between SnpRename and the last RenameAck"});
+    else if (m.acked >= 0 && tsp_log::cycle > m.acked) begin
+      if (s != m.dst_slice()) tsp_log::fail({what, ": answered after COMMIT by a slice other than D"});
+      else begin
+        tsp_log::passed++;
+        if (e.slice != s) begin
+          forwarded++;
+          m.forwarded++;
+        end
+        if (e.accept_cycle < m.acked) held_answers++;
+      end
+    end else if (m.renamed < 0 || tsp_log::cycle < m.renamed) begin
+      if (s != m.src_slice() || e.slice != s) tsp_log::fail({what, ": answered before COMMIT by a slice other than S"});
+      else tsp_log::passed++;
+    end
+    cg_mig_req.sample(phase, int'(e.op), s == m.dst_slice() && m.acked >= 0 ? 1 : 0);
+    return 1'b1;
   endfunction
 
   // --------------------------------------------------------------------------

@@ -4,6 +4,7 @@
 
 package tsp_tb_pkg;
   import tsp_pkg::*;
+  import tsp_ctrl_pkg::*;
 
   `include "tsp_tb_common.svh"
   `include "tsp_data_checker.svh"
