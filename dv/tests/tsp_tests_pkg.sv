@@ -1406,6 +1406,8 @@ package tsp_tests_pkg;
     endtask
   endclass
 
+  `include "tsp_mig_tests.svh"
+
   // ==========================================================================
   // Test selection
   // ==========================================================================
@@ -1427,7 +1429,7 @@ package tsp_tests_pkg;
       "rand_dma":       begin test_rand_dma t = new(env);       return t; end
       "regs_cmd":       begin test_regs_cmd t = new(env);       return t; end
       "epoch":          begin test_epoch t = new(env);          return t; end
-      default:          return null;
+      default:          return create_mig_test(name, env);
     endcase
   endfunction
 endpackage
