@@ -90,6 +90,16 @@ test:
 	exit $$status
 
 # ============================================================================
+# Long page migration run, outside CI
+# ============================================================================
+
+.PHONY: mig-2000
+mig-2000: $(BUILD)/vl/top/Vtb_top
+	@mkdir -p $(BUILD)/results
+	$(BUILD)/vl/top/Vtb_top $(subst @TEST@,mig_random,$(subst @SEED@,7,$(VL_RUN))) +MIGRATIONS=2000 \
+	  > $(BUILD)/results/mig-2000.log 2>&1; status=$$?; tail -n 8 $(BUILD)/results/mig-2000.log; exit $$status
+
+# ============================================================================
 # Mutants (deliberate test bugs, applied to copies only)
 # ============================================================================
 
