@@ -350,6 +350,23 @@
       env.check_names();
     endtask
 
+    // In mid-move, with line moves stopped: every line of the page under at
+    // most one name, and the directory covering the L1 copies, which may
+    // still carry the old name.
+    task mid_move_scan(u64_t page, output int in_src, output int in_dst);
+      tsp_pa_line_t lines[$];
+      tsp_ref_move  m;
+      m = move_of(page);
+      in_src = 0;
+      in_dst = 0;
+      if (m == null || !env.bd.ready()) return;
+      for (int l = 0; l < LINES_PER_PAGE; l++) lines.push_back(pl(page, l));
+      env.bd.check_invariants(env.cores, lines, 1'b0);
+      resident(page, m.from, in_src);
+      resident(page, m.to, in_dst);
+      tsp_log::info($sformatf("mid-move scan of page %h: %0d lines in S, %0d in D", page, in_src, in_dst));
+    endtask
+
     task quiet_checkpoint();
       foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
       wait_moves();
@@ -517,7 +534,10 @@
 
       // the page: 64 lines resident, 16 of them dirty, sharers in the L1s
       warm_page(page, LINES_PER_PAGE, 16, 0);
-      foreach (others[i]) env.core_op(i % NUM_CORES, CORE_LOAD, others[i]);
+      foreach (others[i]) begin
+        env.core_op(i % NUM_CORES, CORE_LOAD, others[i]);
+        env.core_op(i % NUM_CORES, CORE_EVICT, others[i]);
+      end
       env.wait_quiet();
       resident(page, color_of(page), count);
       tsp_log::check(count == LINES_PER_PAGE, $sformatf("%0d of 64 lines of page %h resident before the move", count, page));
@@ -623,26 +643,32 @@
       u64_t         page;
       tsp_color_t   dest;
       int           tag;
+      int           in_src;
+      int           in_dst;
       page = page_at(4 * COLORS_PER_SLICE + 2, 21);
       dest = 13 * COLORS_PER_SLICE + 6;
       warm_page(page, 48, 12, 3);
       for (int l = 0; l < 24; l++) env.core_op(l % NUM_CORES, l % 3 == 0 ? CORE_STORE : CORE_LOAD, pl(page, l), l % 8);
       env.wait_quiet();
 
-      // before the move and at its push
+      // before the move and at its push, one line move per 32 cycles
       bursts(page, 0);
       env.wait_cycles(30);
-      set_tokens(32'h100, 0);
+      set_tokens(8, 4);
       migrate_push(page, dest, tag);
       bursts(page, 1);
       settle();
       if (stopped) return;
 
-      // MOVE held with an empty token bucket
+      // MOVE stopped part way with an empty token bucket
       env.wait_cycles(400);
+      set_tokens(8, 0);
       bursts(page, 2);
       env.wait_cycles(300);
       tsp_log::check(!renamed(page), "SnpRename sent while the token bucket was empty");
+      mid_move_scan(page, in_src, in_dst);
+      tsp_log::check(in_dst > 0 && in_src > 0, $sformatf("move of page %h not part way at the scan: %0d lines in S, %0d in D",
+                                                         page, in_src, in_dst));
 
       // COMMIT held by core 9's RenameAck
       env.cores[9].hold_rename_ack = 1'b1;
@@ -977,7 +1003,10 @@
       env.core_op(3, CORE_LOAD, pl(page, 21));
       env.wait_quiet();
 
-      // the owner's Data E leaves S and waits in the mesh with the SnpRename behind it
+      // the owner's Data E leaves S and waits in the mesh with the SnpRename
+      // behind it, while S's DN port is back-pressured half of the cycles
+      env.mesh.dn_bp_pct = 50;
+      env.mesh.dn_bp_slice_mask = 1 << s;
       env.mesh.dn_hold[owner][s] = 1'b1;
       env.core_op(owner, CORE_STORE, line, 4);
       env.wait_cycles(40);
@@ -1036,11 +1065,11 @@
 
       env.mem.rd_hold[pa_key(x)] = 1'b1;
       env.core_op(1, CORE_LOAD, x);
-      env.wait_cycles(30);
+      env.wait_cycles(60);
       env.core_op(2, CORE_LOAD, y);
-      env.wait_cycles(30);
+      env.wait_cycles(60);
       env.core_op(4, CORE_STORE, p0, 1);
-      env.wait_cycles(30);
+      env.wait_cycles(60);
       migrate_push(page, 14 * COLORS_PER_SLICE + 2, tag);
       settle();
       if (stopped) return;
