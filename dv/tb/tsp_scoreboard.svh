@@ -45,6 +45,10 @@ class tsp_scoreboard;
   longint unsigned forwarded;
   longint unsigned held_answers;
   longint unsigned moves_done;
+  longint unsigned swap_moves;
+  longint unsigned victim_moves;
+  longint unsigned one_slice_moves;
+  longint unsigned phase_outcomes[3][4];
 
   // --------------------------------------------------------------------------
   // Functional coverage
@@ -113,6 +117,9 @@ class tsp_scoreboard;
 
   function void move_done(tsp_ref_move m);
     moves_done++;
+    if (m.swap) swap_moves++;
+    if (m.victim) victim_moves++;
+    if (m.src_slice() == m.dst_slice()) one_slice_moves++;
     cg_mig_move.sample(m.victim, m.swap, m.src_slice() == m.dst_slice(), m.retries != 0, m.forwarded != 0);
   endfunction
 
@@ -319,12 +326,14 @@ class tsp_scoreboard;
         m.retries++;
       end
       cg_mig_req.sample(phase, int'(e.op), 2);
+      phase_outcomes[phase][2]++;
       tsp_log::passed++;
       return 1'b0;
     end
 
     if (e.op == REQ_TT_LOOKUP) begin
       cg_mig_req.sample(phase, int'(e.op), 3);
+      phase_outcomes[phase][3]++;
       if (msg.op == DN_TT_RESP && m.to != m.from && msg.color == m.to && m.acked < 0)
         tsp_log::fail({what, ": the new color was given before S held every RenameAck"});
       if (msg.op == DN_TT_RESP && msg.color == m.from && m.renamed >= 0 && e.accept_cycle > m.renamed)
@@ -350,6 +359,7 @@ class tsp_scoreboard;
       else tsp_log::passed++;
     end
     cg_mig_req.sample(phase, int'(e.op), s == m.dst_slice() && m.acked >= 0 ? 1 : 0);
+    phase_outcomes[phase][s == m.dst_slice() && m.acked >= 0 ? 1 : 0]++;
     return 1'b1;
   endfunction
 

@@ -36,6 +36,13 @@
                               moves_ok, victim_moves, env.sb.renames, env.sb.rename_acks, env.sb.move_retries, env.sb.tt_retries));
       tsp_log::info($sformatf("%0d requests forwarded from S to D, %0d held requests answered by D, %0d I/O bursts met a move (longest %0d cycles)",
                               env.sb.forwarded, env.sb.held_answers, env.dma.move_bursts, env.dma.move_latency_max));
+      tsp_log::info($sformatf("moves: %0d swap, %0d victim, %0d within one slice", env.sb.swap_moves, env.sb.victim_moves,
+                              env.sb.one_slice_moves));
+      for (int p = 0; p < 3; p++)
+        tsp_log::info($sformatf("requests accepted %s: %0d answered by S, %0d by D, %0d Retry, %0d TtResp",
+                                p == 0 ? "from the push to COMMIT" : p == 1 ? "in COMMIT" : "after the last RenameAck",
+                                env.sb.phase_outcomes[p][0], env.sb.phase_outcomes[p][1], env.sb.phase_outcomes[p][2],
+                                env.sb.phase_outcomes[p][3]));
     endtask
 
     // ------------------------------------------------------------------------
