@@ -1487,6 +1487,49 @@
     endtask
   endclass
 
+  // ==========================================================================
+  // mig_mask_commit (review row 6): a partition mask cleared during COMMIT
+  // stops neither a RenameAck nor a WriteBack
+  // ==========================================================================
+  class test_mig_mask_commit extends tsp_mig_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task mig_body();
+      u64_t                page;
+      tsp_pa_line_t        line;
+      tsp_color_t          dest;
+      bit [NUM_COLORS-1:0] mask;
+      int                  tag;
+      page = page_at(14 * COLORS_PER_SLICE + 7, 211);
+      dest = 3 * COLORS_PER_SLICE + 1;
+      line = pl(page, 44);
+      warm_page(page, 16, 4, 0);
+      env.core_op(3, CORE_STORE, line, 6);
+      env.wait_quiet();
+
+      env.cores[3].hold_rename_ack = 1'b1;
+      migrate_push(page, dest, tag);
+      settle();
+      if (stopped) return;
+      wait_until_renamed(page);
+      mask = '1;
+      mask[color_of(page)] = 1'b0;
+      mask[dest] = 1'b0;
+      env.set_part_mask(3, mask);
+      env.cores[3].hold_rename_ack = 1'b0;
+      wait_tag(tag);
+      if (stopped) return;
+      env.core_op(3, CORE_EVICT, line);
+      env.wait_quiet();
+      tsp_log::check(env.cores[3].errors.size() == 0, "core 3's WriteBack refused after its partition lost the page's colors");
+      env.set_part_mask(3, '1);
+      env.core_op(0, CORE_LOAD, line);
+      env.wait_quiet();
+    endtask
+  endclass
+
   function automatic tsp_test create_mig_test(string name, tsp_env env);
     case (name)
       "mig_random":             begin test_mig_random t = new(env);             return t; end
@@ -1508,6 +1551,7 @@
       "mig_ttresp_after_rename": begin test_mig_ttresp_after_rename t = new(env); return t; end
       "mig_hold_wbb":           begin test_mig_hold_wbb t = new(env);           return t; end
       "mig_stale_evict":        begin test_mig_stale_evict t = new(env);        return t; end
+      "mig_mask_commit":        begin test_mig_mask_commit t = new(env);        return t; end
       default:                  return null;
     endcase
   endfunction
