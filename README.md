@@ -88,7 +88,7 @@ The hit figures are defined on read hits that need no snoop.
 | Mutant M17 (snoop engine) survives, so the writeback buffer and snoop engine share of the mutant table is not run in CI | the cleared data flag is cleared again at the next snoop issue, so the fault looks equivalent, but no equivalence proof has been run |
 | A read hit keeps its set busy through T1 to E even when it writes no data | the architecture only needs the set busy until its tag and data writes reach the SRAM; the stricter rule costs throughput on a stream to few sets |
 | Page migration, the in-flight page filter and hold buffer, the hot-page tracker and the placement advisor are not built | specified in `doc/architecture.rst`; the migration class of each slice is arbitrated but tied off, `MIGRATE` and `ADVISE` complete with `UNSUPPORTED` |
-| Design review rows 1, 2, 5, 7, 9, 11 (warm destination), 14 have no test | they need the migration engine |
+| The 20 top-level page migration tests (`mig_*` in `dv/tests/tests.list`) fail as known issues, among them those of design review rows 1, 2, 5, 7, 9, 11 (warm destination) and 14 | `MIGRATE` completes with `UNSUPPORTED` until the migration engine and the slices' migration class are merged; each test stops at that completion |
 | The Murphi models run cut-down configurations | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
 | Full-size timing is not closed | the last full-top synthesis, before the latest slice fixes, missed 2.60 ns by 555 ps at the data array's macro enables; a full-size data array alone misses by 1,883 ps on the macro chip-enable decode |
 | `make pnr`, equivalence of the netlist and the gate-level test are not run | layout has not started |
