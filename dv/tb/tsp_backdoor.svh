@@ -32,6 +32,7 @@ class tsp_backdoor;
   longint unsigned accesses;
   int unsigned   found_tag;
   int unsigned   found_data;
+  tsp_pa_line_t  absent[$];        // lines with no copy in the cache at the last scan
 
   // first bracketed index after the design instance, and the bank index
   local function bit parse(string path, output int unsigned slice, output int unsigned bank);
@@ -215,6 +216,7 @@ class tsp_backdoor;
   task automatic check_invariants(tsp_l1_agent cores[NUM_CORES], tsp_pa_line_t lines[$], bit holders_named = 1'b0);
     row_cache.delete();
     use_cache = 1'b1;
+    absent.delete();
     foreach (lines[i]) begin
       int copies;
       tsp_core_vec_t holders;
@@ -251,6 +253,7 @@ class tsp_backdoor;
             tsp_log::fail($sformatf("core %0d holds PA line %h as %h, the LLC as %h", c, lines[i],
                                     cores[c].lines[pa_key(lines[i])].name, held_name));
         end
+      if (copies == 0) absent.push_back(lines[i]);
       tsp_log::check(copies <= 1, $sformatf("PA line %h held under %0d names", lines[i], copies));
       tsp_log::check((holders & ~sharers) == '0,
                      $sformatf("PA line %h held by cores %h, directory sharers %h", lines[i], holders, sharers));

@@ -31,7 +31,10 @@
       mig_body();
       release_all();
       if (want.num() > 0) wait_moves();
-      if (!stopped) mig_checks();
+      if (want.num() == 0) begin
+        env.wait_quiet();
+        mig_checks();
+      end
       tsp_log::info($sformatf("%0d moves completed (%0d victim moves), %0d SnpRename, %0d RenameAck, %0d Retry in moves, %0d TtLookup Retry",
                               moves_ok, victim_moves, env.sb.renames, env.sb.rename_acks, env.sb.move_retries, env.sb.tt_retries));
       tsp_log::info($sformatf("%0d requests forwarded from S to D, %0d held requests answered by D, %0d I/O bursts met a move (longest %0d cycles)",
@@ -355,6 +358,19 @@
       foreach (env.chk.history[k]) lines.push_back(key_pa(k));
       env.bd.check_invariants(env.cores, lines, 1'b1);
       env.check_names();
+
+      // a line in no cache holds its newest value in memory
+      foreach (env.bd.absent[i]) begin
+        tsp_poison_t    poison;
+        tsp_line_data_t data;
+        tsp_version_t   v;
+        string          why;
+        data = env.mem.peek(env.bd.absent[i], poison);
+        v = env.chk.current(env.bd.absent[i]);
+        if (env.chk.pending.exists(pa_key(env.bd.absent[i])) && env.chk.pending[pa_key(env.bd.absent[i])].size() > 0) continue;
+        tsp_log::check(line_equal(data, poison, v.data, v.poison),
+                       $sformatf("memory image of PA line %h, in no cache: %s", env.bd.absent[i], env.chk.describe(data, poison, v)));
+      end
     endtask
 
     // In mid-move, with line moves stopped: every line of the page under at
