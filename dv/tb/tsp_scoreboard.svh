@@ -203,6 +203,13 @@ class tsp_scoreboard;
                                msg.snp_tag, m.describe()));
       return;
     end
+    // no slice snoops a line of the page from COMMIT until S holds every RenameAck
+    begin
+      tsp_ref_move m;
+      m = model.move_for(line_to_pa(msg.line), tsp_log::cycle, tsp_log::cycle);
+      if (m != null && m.renamed >= 0 && m.acked < 0 && !(m.victim && m.candidates.size() > 1))
+        tsp_log::fail($sformatf("slice %0d: %s line %h during COMMIT of the %s", s, msg.op.name(), msg.line, m.describe()));
+    end
     if (!model.match_snoop(s, msg, victim, why))
       tsp_log::fail($sformatf("slice %0d: %s line %h targets %h: %s", s, msg.op.name(), msg.line, msg.target, why));
     else tsp_log::passed++;
