@@ -571,7 +571,7 @@
         env.cores[c].rate_pct = 100;
         env.cores[c].store_pct = 0;
         env.cores[c].drop_after_load = 1'b1;
-        env.cores[c].capacity = 4;
+        env.cores[c].capacity = 32;
         env.cores[c].max_outstanding = 16;
         env.cores[c].random_on = 1'b1;
       end
