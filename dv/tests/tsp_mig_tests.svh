@@ -273,6 +273,7 @@
     // Holds
     // ------------------------------------------------------------------------
     function void release_all();
+      foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
       foreach (env.mesh.dn_hold[c, s]) begin
         env.mesh.dn_hold[c][s] = 1'b0;
         env.mesh.req_hold[s][c] = 1'b0;
