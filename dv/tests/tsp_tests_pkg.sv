@@ -2212,6 +2212,8 @@ package tsp_tests_pkg;
     endtask
   endclass
 
+  `include "tsp_mig_tests.svh"
+
   // ==========================================================================
   // Test selection
   // ==========================================================================
@@ -2235,7 +2237,12 @@ package tsp_tests_pkg;
       "epoch":          begin test_epoch t = new(env);          return t; end
       "snapshot_edge":  begin test_snapshot_edge t = new(env);  return t; end
       "reset_cmd":      begin test_reset_cmd t = new(env);      return t; end
-      default:          return create_adv_test(name, env);
+      default: begin
+        tsp_test t;
+        t = create_adv_test(name, env);
+        if (t == null) t = create_mig_test(name, env);
+        return t;
+      end
     endcase
   endfunction
 endpackage
