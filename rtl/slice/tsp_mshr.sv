@@ -45,7 +45,10 @@ module tsp_mshr
     output tsp_mshr_retire_t                retire_o,
     // memory read errors
     output logic                            fault_valid_o,
-    output tsp_fault_t                      fault_o
+    output tsp_fault_t                      fault_o,
+    // entries in use and their lines, for the drain check
+    output logic             [NUM_MSHR-1:0] entry_valid_o,
+    output tsp_line_t        [NUM_MSHR-1:0] entry_line_o
 );
 
   localparam logic [MSHR_ID_W:0] ALL_FREE = (MSHR_ID_W + 1)'(NUM_MSHR);
@@ -78,6 +81,12 @@ module tsp_mshr
   end
 
   assign free_count_o = free_count_q;
+
+  // lines in use, for the drain check
+  for (genvar i = 0; i < NUM_MSHR; i++) begin : g_entry_line
+    assign entry_valid_o[i] = valid_q[i];
+    assign entry_line_o[i]  = entry_q[i].line;
+  end
 
   // ==========================================================================
   // Way owners of the T2 set

@@ -45,8 +45,9 @@ module tsp_wbb
     // write error record
     output logic                          fault_valid_o,
     output tsp_fault_t                    fault_o,
-    // entries in use, for the drain check
-    output logic            [NUM_WBB-1:0] busy_o
+    // entries in use and their lines, for the drain check
+    output logic            [NUM_WBB-1:0] busy_o,
+    output tsp_line_t       [NUM_WBB-1:0] line_o
 );
 
   localparam int unsigned COUNT_W = WBB_ID_W + 1;
@@ -178,6 +179,7 @@ module tsp_wbb
   end
 
   assign busy_o = ~is_free;
+  assign line_o = line_q;
 
   // ==========================================================================
   // Free entry and count
