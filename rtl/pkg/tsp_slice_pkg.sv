@@ -52,6 +52,15 @@ package tsp_slice_pkg;
     DEST_IO   = 2'd2
   } tsp_rsp_dest_e;
 
+  // Migration fields of an op. A released op was issued by a release, so the
+  // page filter lets it pass.
+  typedef struct packed {
+    logic                 released;
+    tsp_mig_op_e          op;
+    logic [MIG_CTX_W-1:0] ctx;
+    tsp_mig_line_state_t  state;
+  } tsp_op_mig_t;
+
   // One op as it travels A..E. Completion ops carry the MSHR entry, its way,
   // the snoop result and the fill or snoop data in the payload fields.
   typedef struct packed {
@@ -74,6 +83,7 @@ package tsp_slice_pkg;
     logic           snp_inv;      // snoop was SnpInv (else SnpShr)
     tsp_core_vec_t  snp_targets;
     logic           has_data;     // payload holds snoop data
+    tsp_op_mig_t    mig;
     // payload
     tsp_byte_mask_t strb;
     tsp_poison_t    poison;
@@ -214,6 +224,13 @@ package tsp_slice_pkg;
     DSRC_MERGE = 2'd3   // payload bytes under strb over the row read in D1
   } tsp_data_src_e;
 
+  // answer of a line move at E
+  typedef struct packed {
+    logic                rsp_valid;
+    logic                done;
+    tsp_mig_line_state_t state;
+  } tsp_ds_mig_t;
+
   typedef struct packed {
     tsp_slice_op_t  op;
     tsp_way_t       way;
@@ -227,6 +244,33 @@ package tsp_slice_pkg;
     tsp_grant_e     grant;
     tsp_data_src_e  rsp_src;
     tsp_io_status_e io_status;
+    tsp_ds_mig_t    mig;
   } tsp_dstage_t;
+
+  // ==========================================================================
+  // Page filter and hold buffer
+  // ==========================================================================
+
+  localparam int unsigned NUM_FILTER = 2 * NUM_MIG_CTX;  // {ctx, role}
+  localparam int unsigned FILTER_ID_W = $clog2(NUM_FILTER);
+  localparam int unsigned NUM_HOLD = 32;
+  localparam int unsigned HOLD_ID_W = $clog2(NUM_HOLD);
+  localparam int unsigned NUM_HOLD_BUF = 8;
+  localparam int unsigned HOLD_BUF_ID_W = $clog2(NUM_HOLD_BUF);
+
+  typedef logic [FILTER_ID_W-1:0] tsp_filter_id_t;
+  typedef logic [HOLD_ID_W-1:0] tsp_hold_id_t;
+  typedef logic [HOLD_BUF_ID_W-1:0] tsp_hold_buf_id_t;
+
+  // a held core request; WriteBack data sits in a line buffer
+  typedef struct packed {
+    tsp_req_op_e      req_op;
+    tsp_core_id_t     src;
+    tsp_txn_id_t      txn_id;
+    tsp_part_t        part;
+    tsp_line_index_t  line_index;
+    logic             has_buf;
+    tsp_hold_buf_id_t buf_id;
+  } tsp_held_t;
 
 endpackage
