@@ -12,6 +12,8 @@ rtl/slice/tsp_replay_q.sv
 rtl/slice/tsp_wbb.sv
 rtl/slice/tsp_snoop_eng.sv
 rtl/slice/tsp_slice_egress.sv
+rtl/slice/tsp_hold_buf.sv
+rtl/slice/tsp_page_filter.sv
 rtl/slice/tsp_color_mon.sv
 rtl/slice/tsp_fault_merge.sv
 rtl/slice/tsp_slice.sv

@@ -8,31 +8,37 @@ module tsp_replay_q
   import tsp_pkg::*;
   import tsp_slice_pkg::*;
 (
-    input  logic                             clk_i,
+    input  logic                              clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
-    input  logic                             rst_ni,
+    input  logic                              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // T3: a new request takes free_id_o, a replay that waits again keeps its slot
-    input  logic                             enq_valid_i,
-    input  tsp_slice_op_t                    enq_op_i,
-    input  tsp_dep_t                         enq_dep_i,
+    input  logic                              enq_valid_i,
+    input  tsp_slice_op_t                     enq_op_i,
+    input  tsp_dep_t                          enq_dep_i,
     // T3: a replay completed
-    input  logic                             done_valid_i,
-    input  tsp_replay_id_t                   done_id_i,
-    output tsp_replay_id_t                   free_id_o,
-    output logic             [REPLAY_ID_W:0] free_count_o,
+    input  logic                              done_valid_i,
+    input  tsp_replay_id_t                    done_id_i,
+    // A: a replay taken by the page filter leaves the queue
+    input  logic                              drop_valid_i,
+    input  tsp_replay_id_t                    drop_id_i,
+    output tsp_replay_id_t                    free_id_o,
+    output logic             [ REPLAY_ID_W:0] free_count_o,
     // T2: does the set have a waiting request
-    input  tsp_set_t                         cam_set_i,
-    output logic                             cam_hit_o,
+    input  tsp_set_t                          cam_set_i,
+    output logic                              cam_hit_o,
     // wakeups
-    input  logic                             mshr_retire_valid_i,
-    input  tsp_mshr_retire_t                 mshr_retire_i,
-    input  logic                             wbb_retire_valid_i,
-    input  tsp_wbb_id_t                      wbb_retire_id_i,
+    input  logic                              mshr_retire_valid_i,
+    input  tsp_mshr_retire_t                  mshr_retire_i,
+    input  logic                              wbb_retire_valid_i,
+    input  tsp_wbb_id_t                       wbb_retire_id_i,
     // oldest request that may issue
-    output logic                             out_valid_o,
-    input  logic                             out_ready_i,
-    output tsp_slice_op_t                    out_op_o
+    output logic                              out_valid_o,
+    input  logic                              out_ready_i,
+    output tsp_slice_op_t                     out_op_o,
+    // waiting lines, for the drain of a page
+    output logic             [NUM_REPLAY-1:0] entry_valid_o,
+    output tsp_line_t        [NUM_REPLAY-1:0] entry_line_o
 );
 
   localparam logic [REPLAY_ID_W:0] ALL_FREE = (REPLAY_ID_W + 1)'(NUM_REPLAY);
@@ -186,6 +192,12 @@ module tsp_replay_q
         err_q[done_id_i]    <= 1'b0;
       end
 
+      if (drop_valid_i) begin
+        valid_q[drop_id_i]  <= 1'b0;
+        issued_q[drop_id_i] <= 1'b0;
+        err_q[drop_id_i]    <= 1'b0;
+      end
+
       if (enq_valid_i) begin
         valid_q[enq_slot]    <= 1'b1;
         issued_q[enq_slot]   <= 1'b0;
@@ -208,13 +220,8 @@ module tsp_replay_q
         end
       end
 
-      case ({
-        enq_new, done_valid_i
-      })
-        2'b10:   free_count_q <= free_count_q - 1'b1;
-        2'b01:   free_count_q <= free_count_q + 1'b1;
-        default: free_count_q <= free_count_q;
-      endcase
+      free_count_q <= free_count_q - (REPLAY_ID_W + 1)'(enq_new) +
+          (REPLAY_ID_W + 1)'(done_valid_i) + (REPLAY_ID_W + 1)'(drop_valid_i);
     end
   end
 
@@ -226,6 +233,12 @@ module tsp_replay_q
       end
     end
   end
+
+  for (genvar i = 0; i < NUM_REPLAY; i++) begin : g_entry
+    assign entry_line_o[i] = op_q[i].line;
+  end
+
+  assign entry_valid_o = valid_q;
 
   // ==========================================================================
   // Assertions
@@ -246,6 +259,9 @@ module tsp_replay_q
               enq_again |-> valid_q[enq_op_i.replay_id] && issued_q[enq_op_i.replay_id])
   `TSP_ASSERT(DoneOwnsSlot_A, done_valid_i |-> valid_q[done_id_i] && issued_q[done_id_i])
   `TSP_ASSERT(DoneNotEnq_A, done_valid_i && enq_valid_i |-> done_id_i != enq_slot)
+  `TSP_ASSERT(DropOwnsSlot_A, drop_valid_i |-> valid_q[drop_id_i] && issued_q[drop_id_i])
+  `TSP_ASSERT(DropNotDone_A, drop_valid_i && done_valid_i |-> drop_id_i != done_id_i)
+  `TSP_ASSERT(DropNotEnq_A, drop_valid_i && enq_valid_i |-> drop_id_i != enq_slot)
   `TSP_ASSERT(PopWithValid_A, out_ready_i |-> out_valid_o)
   // replays leave in age order within a set
   `TSP_ASSERT(SetOrder_A, pop |-> (older_same_q[pick] & valid_q) == '0)

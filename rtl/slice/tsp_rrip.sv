@@ -112,6 +112,6 @@ module tsp_rrip
   `TSP_ASSERT(VictimIsFirst_A, valid_i && victim_valid_o |-> (at_top & below_victim) == '0)
   `TSP_ASSERT(VictimOneHot_A,
               valid_i && victim_valid_o |-> victim_onehot_o == (NUM_WAYS'(1) << victim_o))
-  `TSP_ASSERT(FewExcluded_A, valid_i |-> $countones(exclude_i) <= 4)
+  `TSP_ASSERT(FewExcluded_A, valid_i |-> $countones(exclude_i) <= 2 * NUM_MIG_CTX)
 
 endmodule

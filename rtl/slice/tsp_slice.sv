@@ -52,13 +52,9 @@ module tsp_slice
     // migration class
     input  logic                                            mig_valid_i,
     output logic                                            mig_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // the migration engine is not built yet
     input  tsp_mig_op_t                                     mig_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                            mig_rsp_valid_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // the migration engine is not built yet
     input  logic                                            mig_rsp_ready_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output tsp_mig_rsp_t                                    mig_rsp_o,
     // configuration and monitors
     input  logic            [NUM_PARTS-1:0][NUM_COLORS-1:0] part_mask_i,
@@ -172,6 +168,9 @@ module tsp_slice
   tsp_io_rsp_t                         ing_io_rsp;
   logic           [NUM_FAULT_SRCS-1:0] fault_src_valid;
   tsp_fault_t     [NUM_FAULT_SRCS-1:0] fault_src;
+  logic                                ack_valid;
+  tsp_core_id_t                        ack_src;
+  tsp_snp_tag_t                        ack_tag;
 
   tsp_slice_ingress u_ingress (
       .clk_i            (clk_i),
@@ -191,6 +190,9 @@ module tsp_slice
       .tt_lookup_valid_o(tt_lookup_valid_o),
       .tt_lookup_ready_i(tt_lookup_ready_i),
       .tt_lookup_o      (tt_lookup_o),
+      .ack_valid_o      (ack_valid),
+      .ack_src_o        (ack_src),
+      .ack_tag_o        (ack_tag),
       .rsp_valid_o      (ing_rsp_valid),
       .rsp_ready_i      (ing_rsp_ready),
       .rsp_o            (ing_rsp),
@@ -207,62 +209,82 @@ module tsp_slice
   // Arbiter
   // ==========================================================================
 
-  logic                                cmp_valid;
-  logic                                cmp_ready;
-  tsp_slice_op_t                       cmp_op;
-  logic                                rq_valid;
-  logic                                rq_ready;
-  tsp_slice_op_t                       rq_op;
-  logic          [EGRESS_CREDIT_W-1:0] egress_credit;
-  logic          [       IO_CNT_W-1:0] io_rsp_count;
-  logic          [       IO_CNT_W-1:0] io_rsp_free;
-  logic          [       IO_CNT_W-1:0] io_inflight;
-  logic          [        MSHR_ID_W:0] mshr_free_count;
-  logic          [         WBB_ID_W:0] wbb_free_count;
-  logic          [      REPLAY_ID_W:0] replay_free_count;
-  logic                                issue_valid;
-  tsp_slice_op_t                       issue_op;
+  logic                                 cmp_valid;
+  logic                                 cmp_ready;
+  tsp_slice_op_t                        cmp_op;
+  logic                                 rq_valid;
+  logic                                 rq_ready;
+  tsp_slice_op_t                        rq_op;
+  logic           [EGRESS_CREDIT_W-1:0] egress_credit;
+  logic           [       IO_CNT_W-1:0] io_rsp_count;
+  logic           [       IO_CNT_W-1:0] io_rsp_free;
+  logic           [       IO_CNT_W-1:0] io_inflight;
+  logic           [        MSHR_ID_W:0] mshr_free_count;
+  logic           [         WBB_ID_W:0] wbb_free_count;
+  logic           [      REPLAY_ID_W:0] replay_free_count;
+  logic                                 issue_valid;
+  tsp_slice_op_t                        issue_op;
+  logic                                 req_cand_valid;
+  tsp_slice_op_t                        req_cand_op;
+  logic                                 hold_hit;
+  logic                                 hold_ok;
+  logic                                 hold_take;
+  logic                                 rq_drop_valid;
+  tsp_replay_id_t                       rq_drop_id;
+  logic                                 mig_cand_valid;
+  logic                                 mig_cand_ready;
+  tsp_slice_op_t                        mig_cand_op;
 
   assign io_rsp_free = IO_CNT_W'(IO_RSP_FIFO_DEPTH) - io_rsp_count;
 
   tsp_slice_arb u_arb (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .init_done_i    (init_done),
-      .cmp_valid_i    (cmp_valid),
-      .cmp_ready_o    (cmp_ready),
-      .cmp_op_i       (cmp_op),
-      .rq_valid_i     (rq_valid),
-      .rq_ready_o     (rq_ready),
-      .rq_op_i        (rq_op),
-      .in_valid_i     (in_valid),
-      .in_ready_o     (in_ready),
-      .in_op_i        (in_op),
-      // the migration engine is not built, so its class never requests
-      .mig_valid_i    (1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */  // the migration class never requests
-      .mig_ready_o    (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .mig_op_i       ('0),
-      .tag_wq_count_i (tag_wq_count),
-      .tag_wq_valid_i (tag_wq_valid),
-      .tag_wq_set_i   (tag_wq_set),
-      .data_wq_count_i(data_wq_count),
-      .data_wq_valid_i(data_wq_valid),
-      .data_wq_set_i  (data_wq_set),
-      .egress_credit_i(egress_credit),
-      .io_rsp_free_i  (io_rsp_free),
-      .mshr_free_i    (mshr_free_count),
-      .wbb_free_i     (wbb_free_count),
-      .replay_free_i  (replay_free_count),
-      .issue_valid_o  (issue_valid),
-      .issue_op_o     (issue_op),
-      .io_inflight_o  (io_inflight)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done),
+      .cmp_valid_i     (cmp_valid),
+      .cmp_ready_o     (cmp_ready),
+      .cmp_op_i        (cmp_op),
+      .rq_valid_i      (rq_valid),
+      .rq_ready_o      (rq_ready),
+      .rq_op_i         (rq_op),
+      .in_valid_i      (in_valid),
+      .in_ready_o      (in_ready),
+      .in_op_i         (in_op),
+      .req_cand_valid_o(req_cand_valid),
+      .req_cand_op_o   (req_cand_op),
+      .hold_hit_i      (hold_hit),
+      .hold_ok_i       (hold_ok),
+      .hold_take_o     (hold_take),
+      .rq_drop_valid_o (rq_drop_valid),
+      .rq_drop_id_o    (rq_drop_id),
+      .mig_valid_i     (mig_cand_valid),
+      .mig_ready_o     (mig_cand_ready),
+      .mig_op_i        (mig_cand_op),
+      .tag_wq_count_i  (tag_wq_count),
+      .tag_wq_valid_i  (tag_wq_valid),
+      .tag_wq_set_i    (tag_wq_set),
+      .data_wq_count_i (data_wq_count),
+      .data_wq_valid_i (data_wq_valid),
+      .data_wq_set_i   (data_wq_set),
+      .egress_credit_i (egress_credit),
+      .io_rsp_free_i   (io_rsp_free),
+      .mshr_free_i     (mshr_free_count),
+      .wbb_free_i      (wbb_free_count),
+      .replay_free_i   (replay_free_count),
+      .issue_valid_o   (issue_valid),
+      .issue_op_o      (issue_op),
+      .io_inflight_o   (io_inflight)
   );
 
-  assign mig_ready_o     = 1'b0;
-  assign mig_rsp_valid_o = 1'b0;
-  assign mig_rsp_o       = '0;
+  // first lookup of a core read or upgrade, for the hot-page tracker
+  /* verilator lint_off UNUSEDSIGNAL */  // taps for the hot-page tracker, which is placed in this module
+  logic          first_lookup_valid;
+  tsp_slice_op_t first_lookup_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign first_lookup_valid = issue_valid && issue_op.kind == OPK_CORE && !issue_op.replay &&
+      issue_op.req_op inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE};
+  assign first_lookup_op = issue_op;
 
   // ==========================================================================
   // Tag and directory stages
@@ -299,6 +321,7 @@ module tsp_slice
   logic                            epoch_set_valid;
   logic                            d1_valid;
   tsp_dstage_t                     d1;
+  logic             [NUM_WAYS-1:0] filter_ways;
 
   tsp_slice_pipe_tag u_pipe_tag (
       .clk_i              (clk_i),
@@ -326,8 +349,7 @@ module tsp_slice
       .wbb_retire_valid_i (wbb_retire_valid),
       .wbb_retire_id_i    (wbb_retire_id),
       .epoch_valid_i      (epoch_valid),
-      // the page filter is not built yet, so no way is held
-      .exclude_i          ('0),
+      .exclude_i          (filter_ways),
       .mshr_alloc_valid_o (mshr_alloc_valid),
       .mshr_alloc_o       (mshr_alloc),
       .mshr_free_id_i     (mshr_free_id),
@@ -363,6 +385,9 @@ module tsp_slice
   tsp_wbb_id_t    wbb_data_id;
   tsp_line_data_t wbb_data;
   tsp_poison_t    wbb_poison;
+  logic           pipe_mig_rsp_valid;
+  tsp_slice_op_t  pipe_e_op;
+  tsp_mig_rsp_t   pipe_mig_rsp;
 
   tsp_slice_pipe_data u_pipe_data (
       .clk_i           (clk_i),
@@ -390,6 +415,9 @@ module tsp_slice
       .wbb_data_id_o   (wbb_data_id),
       .wbb_data_o      (wbb_data),
       .wbb_poison_o    (wbb_poison),
+      .e_op_o          (pipe_e_op),
+      .mig_rsp_valid_o (pipe_mig_rsp_valid),
+      .mig_rsp_o       (pipe_mig_rsp),
       .fault_valid_o   (fault_src_valid[FSRC_DATA]),
       .fault_o         (fault_src[FSRC_DATA])
   );
@@ -398,15 +426,32 @@ module tsp_slice
   // I/O responses
   // ==========================================================================
 
-  // An ingress denial leaves a slot for every I/O op in flight and for one
-  // more issued in the same cycle, and never writes beside the E stage.
+  // An ingress denial or a filter Retry leaves a slot for every I/O op in
+  // flight and for one more issued in the same cycle, and never writes beside
+  // the E stage. A denial goes ahead of a Retry.
   logic        io_fifo_valid;
   tsp_io_rsp_t io_fifo_in;
+  logic        io_side_room;
+  logic        filt_io_rsp_valid;
+  logic        filt_io_rsp_ready;
+  tsp_io_rsp_t filt_io_rsp;
 
-  assign ing_io_rsp_ready = !pipe_io_rsp_valid &&
-                            ({1'b0, io_rsp_free} >= ({1'b0, io_inflight} + (IO_CNT_W + 1)'(2)));
-  assign io_fifo_valid = pipe_io_rsp_valid || (ing_io_rsp_valid && ing_io_rsp_ready);
-  assign io_fifo_in = pipe_io_rsp_valid ? pipe_io_rsp : ing_io_rsp;
+  assign io_side_room = !pipe_io_rsp_valid &&
+                        ({1'b0, io_rsp_free} >= ({1'b0, io_inflight} + (IO_CNT_W + 1)'(2)));
+  assign ing_io_rsp_ready = io_side_room;
+  assign filt_io_rsp_ready = io_side_room && !ing_io_rsp_valid;
+  assign io_fifo_valid = pipe_io_rsp_valid || (ing_io_rsp_valid && ing_io_rsp_ready) ||
+                         (filt_io_rsp_valid && filt_io_rsp_ready);
+
+  always_comb begin
+    if (pipe_io_rsp_valid) begin
+      io_fifo_in = pipe_io_rsp;
+    end else if (ing_io_rsp_valid) begin
+      io_fifo_in = ing_io_rsp;
+    end else begin
+      io_fifo_in = filt_io_rsp;
+    end
+  end
 
   tsp_fifo #(
       .T    (tsp_io_rsp_t),
@@ -429,11 +474,15 @@ module tsp_slice
   // MSHRs and replay queue
   // ==========================================================================
 
-  logic          mshr_snp_valid;
-  logic          mshr_snp_ready;
-  tsp_snp_req_t  mshr_snp;
-  logic          mshr_done_valid;
-  tsp_snp_done_t mshr_done;
+  logic                           mshr_snp_valid;
+  logic                           mshr_snp_ready;
+  tsp_snp_req_t                   mshr_snp;
+  logic                           mshr_done_valid;
+  tsp_snp_done_t                  mshr_done;
+  logic          [  NUM_MSHR-1:0] mshr_entry_valid;
+  tsp_line_t     [  NUM_MSHR-1:0] mshr_entry_line;
+  logic          [NUM_REPLAY-1:0] replay_entry_valid;
+  tsp_line_t     [NUM_REPLAY-1:0] replay_entry_line;
 
   tsp_mshr u_mshr (
       .clk_i             (clk_i),
@@ -464,7 +513,9 @@ module tsp_slice
       .retire_valid_o    (mshr_retire_valid),
       .retire_o          (mshr_retire),
       .fault_valid_o     (fault_src_valid[FSRC_MSHR]),
-      .fault_o           (fault_src[FSRC_MSHR])
+      .fault_o           (fault_src[FSRC_MSHR]),
+      .entry_valid_o     (mshr_entry_valid),
+      .entry_line_o      (mshr_entry_line)
   );
 
   tsp_replay_q u_replay_q (
@@ -475,6 +526,8 @@ module tsp_slice
       .enq_dep_i          (rq_enq_dep),
       .done_valid_i       (rq_done_valid),
       .done_id_i          (rq_done_id),
+      .drop_valid_i       (rq_drop_valid),
+      .drop_id_i          (rq_drop_id),
       .free_id_o          (rq_free_id),
       .free_count_o       (replay_free_count),
       .cam_set_i          (cam_set),
@@ -485,21 +538,25 @@ module tsp_slice
       .wbb_retire_id_i    (wbb_retire_id),
       .out_valid_o        (rq_valid),
       .out_ready_i        (rq_ready),
-      .out_op_o           (rq_op)
+      .out_op_o           (rq_op),
+      .entry_valid_o      (replay_entry_valid),
+      .entry_line_o       (replay_entry_line)
   );
 
   // ==========================================================================
   // Writeback buffer and snoop engine
   // ==========================================================================
 
-  logic          wbb_snp_valid;
-  logic          wbb_snp_ready;
-  tsp_snp_req_t  wbb_snp;
-  logic          wbb_done_valid;
-  tsp_snp_done_t wbb_done;
-  logic          dn_snp_valid;
-  logic          dn_snp_ready;
-  tsp_dn_msg_t   dn_snp;
+  logic                        wbb_snp_valid;
+  logic                        wbb_snp_ready;
+  tsp_snp_req_t                wbb_snp;
+  logic                        wbb_done_valid;
+  tsp_snp_done_t               wbb_done;
+  logic                        dn_snp_valid;
+  logic                        dn_snp_ready;
+  tsp_dn_msg_t                 dn_snp;
+  logic          [NUM_WBB-1:0] wbb_busy;
+  tsp_line_t     [NUM_WBB-1:0] wbb_line;
 
   tsp_wbb u_wbb (
       .clk_i             (clk_i),
@@ -532,9 +589,8 @@ module tsp_slice
       .mem_wr_rsp_i      (mem_wr_rsp_i),
       .fault_valid_o     (fault_src_valid[FSRC_WBB]),
       .fault_o           (fault_src[FSRC_WBB]),
-      /* verilator lint_off PINCONNECTEMPTY */  // drain check belongs to the migration class
-      .busy_o            ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .busy_o            (wbb_busy),
+      .line_o            (wbb_line)
   );
 
   tsp_snoop_eng u_snoop_eng (
@@ -557,9 +613,79 @@ module tsp_slice
       .snp_valid_o      (dn_snp_valid),
       .snp_ready_i      (dn_snp_ready),
       .snp_o            (dn_snp),
-      /* verilator lint_off PINCONNECTEMPTY */  // drain check belongs to the migration class
+      /* verilator lint_off PINCONNECTEMPTY */  // snoops belong to MSHR and WBB entries, which the drain checks
       .busy_o           ()
       /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
+  // Page filter
+  // ==========================================================================
+
+  logic          filt_dn_valid;
+  logic          filt_dn_ready;
+  tsp_dn_msg_t   filt_dn;
+  logic          rsp_check_valid;
+  tsp_slice_op_t rsp_check_op;
+  tsp_dn_op_e    rsp_check_dn;
+  /* verilator lint_off UNUSEDSIGNAL */  // taps for the hot-page tracker, which is placed in this module
+  logic          filter_set_s_valid;
+  tsp_page_t     filter_set_s_page;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // responses written at E, core and I/O, for the filter's invariant checks
+  assign rsp_check_valid = pipe_rsp_valid || pipe_io_rsp_valid;
+  assign rsp_check_op = pipe_e_op;
+  assign rsp_check_dn    = pipe_rsp_valid ? pipe_rsp.op :
+      (pipe_io_rsp.status == IO_RSP_RETRY ? DN_RETRY : DN_DATA);
+
+  tsp_page_filter u_page_filter (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .mig_valid_i      (mig_valid_i),
+      .mig_ready_o      (mig_ready_o),
+      .mig_i            (mig_i),
+      .mig_rsp_valid_o  (mig_rsp_valid_o),
+      .mig_rsp_ready_i  (mig_rsp_ready_i),
+      .mig_rsp_o        (mig_rsp_o),
+      .cand_valid_i     (req_cand_valid),
+      .cand_op_i        (req_cand_op),
+      .cand_hit_o       (hold_hit),
+      .cand_ok_o        (hold_ok),
+      .cand_take_i      (hold_take),
+      .op_valid_o       (mig_cand_valid),
+      .op_ready_i       (mig_cand_ready),
+      .op_o             (mig_cand_op),
+      .issue_valid_i    (issue_valid),
+      .issue_op_i       (issue_op),
+      .t3_row_i         (tag_row),
+      .exclude_o        (filter_ways),
+      .pipe_rsp_valid_i (pipe_mig_rsp_valid),
+      .pipe_rsp_i       (pipe_mig_rsp),
+      .mshr_valid_i     (mshr_entry_valid),
+      .mshr_line_i      (mshr_entry_line),
+      .wbb_busy_i       (wbb_busy),
+      .wbb_line_i       (wbb_line),
+      .replay_valid_i   (replay_entry_valid),
+      .replay_line_i    (replay_entry_line),
+      .tag_wq_valid_i   (tag_wq_valid),
+      .tag_wq_set_i     (tag_wq_set),
+      .data_wq_valid_i  (data_wq_valid),
+      .data_wq_set_i    (data_wq_set),
+      .ack_valid_i      (ack_valid),
+      .ack_src_i        (ack_src),
+      .ack_tag_i        (ack_tag),
+      .dn_valid_o       (filt_dn_valid),
+      .dn_ready_i       (filt_dn_ready),
+      .dn_o             (filt_dn),
+      .io_rsp_valid_o   (filt_io_rsp_valid),
+      .io_rsp_ready_i   (filt_io_rsp_ready),
+      .io_rsp_o         (filt_io_rsp),
+      .rsp_check_valid_i(rsp_check_valid),
+      .rsp_check_op_i   (rsp_check_op),
+      .rsp_check_dn_i   (rsp_check_dn),
+      .set_s_valid_o    (filter_set_s_valid),
+      .set_s_page_o     (filter_set_s_page)
   );
 
   // ==========================================================================
@@ -581,6 +707,9 @@ module tsp_slice
       .ing_valid_i (ing_rsp_valid),
       .ing_ready_o (ing_rsp_ready),
       .ing_i       (ing_rsp),
+      .mig_valid_i (filt_dn_valid),
+      .mig_ready_o (filt_dn_ready),
+      .mig_i       (filt_dn),
       .dn_valid_o  (dn_valid_o),
       .dn_ready_i  (dn_ready_i),
       .dn_o        (dn_o)
@@ -640,9 +769,12 @@ module tsp_slice
   // Assertions
   // ==========================================================================
 
-  `TSP_ASSERT(NoMigrationYet_A, !mig_valid_i)
   `TSP_ASSERT(IoRspNeverRefused_A, io_fifo_valid |-> io_rsp_count < IO_CNT_W'(IO_RSP_FIFO_DEPTH))
   `TSP_ASSERT(OneIoWriter_A, !(pipe_io_rsp_valid && ing_io_rsp_valid && ing_io_rsp_ready))
+  `TSP_ASSERT(OneIoSideWriter_A,
+              !(ing_io_rsp_valid && ing_io_rsp_ready && filt_io_rsp_valid && filt_io_rsp_ready))
+  `TSP_ASSERT_HANDSHAKE(MigOp_A, mig_valid_i, mig_ready_o, mig_i)
+  `TSP_ASSERT_HANDSHAKE(MigRsp_A, mig_rsp_valid_o, mig_rsp_ready_i, mig_rsp_o)
   `TSP_ASSERT(MeshQuietInInit_A, !init_done |-> !req_ready_o && !io_req_ready_o && !dn_valid_o)
   `TSP_ASSERT_HANDSHAKE(Dn_A, dn_valid_o, dn_ready_i, dn_o)
   `TSP_ASSERT_HANDSHAKE(IoRsp_A, io_rsp_valid_o, io_rsp_ready_i, io_rsp_o)

@@ -8,44 +8,52 @@ module tsp_slice_arb
   import tsp_pkg::*;
   import tsp_slice_pkg::*;
 (
-    input  logic                                                               clk_i,
+    input  logic                                                                clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
-    input  logic                                                               rst_ni,
+    input  logic                                                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                                               init_done_i,
+    input  logic                                                                init_done_i,
     // completion class
-    input  logic                                                               cmp_valid_i,
-    output logic                                                               cmp_ready_o,
-    input  tsp_slice_op_t                                                      cmp_op_i,
+    input  logic                                                                cmp_valid_i,
+    output logic                                                                cmp_ready_o,
+    input  tsp_slice_op_t                                                       cmp_op_i,
     // request class: replays ahead of new requests
-    input  logic                                                               rq_valid_i,
-    output logic                                                               rq_ready_o,
-    input  tsp_slice_op_t                                                      rq_op_i,
-    input  logic                                                               in_valid_i,
-    output logic                                                               in_ready_o,
-    input  tsp_slice_op_t                                                      in_op_i,
+    input  logic                                                                rq_valid_i,
+    output logic                                                                rq_ready_o,
+    input  tsp_slice_op_t                                                       rq_op_i,
+    input  logic                                                                in_valid_i,
+    output logic                                                                in_ready_o,
+    input  tsp_slice_op_t                                                       in_op_i,
+    // page filter check of the request-class candidate
+    output logic                                                                req_cand_valid_o,
+    output tsp_slice_op_t                                                       req_cand_op_o,
+    input  logic                                                                hold_hit_i,
+    input  logic                                                                hold_ok_i,
+    output logic                                                                hold_take_o,
+    output logic                                                                rq_drop_valid_o,
+    output tsp_replay_id_t                                                      rq_drop_id_o,
     // migration class
-    input  logic                                                               mig_valid_i,
-    output logic                                                               mig_ready_o,
-    input  tsp_slice_op_t                                                      mig_op_i,
+    input  logic                                                                mig_valid_i,
+    output logic                                                                mig_ready_o,
+    input  tsp_slice_op_t                                                       mig_op_i,
     // write queues of the arrays
-    input  logic          [                  NUM_BANKS-1:0][ TAG_WQ_CNT_W-1:0] tag_wq_count_i,
-    input  logic          [                  NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_valid_i,
-    input  tsp_set_t      [                  NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_set_i,
-    input  logic          [                  NUM_BANKS-1:0][DATA_WQ_CNT_W-1:0] data_wq_count_i,
-    input  logic          [                  NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_valid_i,
-    input  tsp_set_t      [                  NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_set_i,
+    input  logic           [                  NUM_BANKS-1:0][ TAG_WQ_CNT_W-1:0] tag_wq_count_i,
+    input  logic           [                  NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_valid_i,
+    input  tsp_set_t       [                  NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_set_i,
+    input  logic           [                  NUM_BANKS-1:0][DATA_WQ_CNT_W-1:0] data_wq_count_i,
+    input  logic           [                  NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_valid_i,
+    input  tsp_set_t       [                  NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_set_i,
     // free resources
-    input  logic          [            EGRESS_CREDIT_W-1:0]                    egress_credit_i,
-    input  logic          [$clog2(IO_RSP_FIFO_DEPTH+1)-1:0]                    io_rsp_free_i,
-    input  logic          [                    MSHR_ID_W:0]                    mshr_free_i,
-    input  logic          [                     WBB_ID_W:0]                    wbb_free_i,
-    input  logic          [                  REPLAY_ID_W:0]                    replay_free_i,
+    input  logic           [            EGRESS_CREDIT_W-1:0]                    egress_credit_i,
+    input  logic           [$clog2(IO_RSP_FIFO_DEPTH+1)-1:0]                    io_rsp_free_i,
+    input  logic           [                    MSHR_ID_W:0]                    mshr_free_i,
+    input  logic           [                     WBB_ID_W:0]                    wbb_free_i,
+    input  logic           [                  REPLAY_ID_W:0]                    replay_free_i,
     // issue into T1
-    output logic                                                               issue_valid_o,
-    output tsp_slice_op_t                                                      issue_op_o,
+    output logic                                                                issue_valid_o,
+    output tsp_slice_op_t                                                       issue_op_o,
     // I/O responses held by ops in T1..E
-    output logic          [$clog2(IO_RSP_FIFO_DEPTH+1)-1:0]                    io_inflight_o
+    output logic           [$clog2(IO_RSP_FIFO_DEPTH+1)-1:0]                    io_inflight_o
 );
 
   localparam int unsigned NUM_STAGES = 6;  // T1 T2 T3 D1 D2 E
@@ -123,6 +131,7 @@ module tsp_slice_arb
     tsp_set_t      set;
     tsp_rsp_dest_e dest;
     logic          req_class;  // may take an MSHR or WBB entry at T3
+    logic          wbb_class;  // may take a WBB entry at T3
     logic          req_new;    // may take a replay slot at T3
     logic          data_wr;    // may queue a data write at E
   } flight_t;
@@ -130,20 +139,26 @@ module tsp_slice_arb
   flight_t [NUM_STAGES-1:0] flight_q;
   flight_t                  issue_flight;
 
+  function automatic logic op_req_class(tsp_op_kind_e kind);
+    return kind inside {OPK_CORE, OPK_IO_RD, OPK_IO_WR};
+  endfunction
+
   function automatic logic op_data_wr(tsp_op_kind_e kind, logic err, logic has_data,
-                                      tsp_req_op_e req_op);
+                                      tsp_req_op_e req_op, tsp_mig_op_e mig_op);
     case (kind)
       OPK_FILL:  return !err;
       OPK_SNOOP: return has_data;
       OPK_IO_WR: return 1'b1;
       OPK_IO_RD: return 1'b0;
       OPK_CORE:  return req_op == REQ_WRITEBACK;
+      OPK_MIG:   return mig_op == MIG_LINE_INSTALL;
       default:   return 1'b1;
     endcase
   endfunction
 
-  function automatic logic op_req_class(tsp_op_kind_e kind);
-    return kind inside {OPK_CORE, OPK_IO_RD, OPK_IO_WR};
+  // an install evicts its victim like a miss
+  function automatic logic op_wbb_class(tsp_op_kind_e kind, tsp_mig_op_e mig_op);
+    return op_req_class(kind) || (kind == OPK_MIG && mig_op == MIG_LINE_INSTALL);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -158,9 +173,10 @@ module tsp_slice_arb
   assign issue_flight.set = line_set(issue_op_o.line);
   assign issue_flight.dest = issue_op_o.dest;
   assign issue_flight.req_class = op_req_class(issue_op_o.kind);
+  assign issue_flight.wbb_class = op_wbb_class(issue_op_o.kind, issue_op_o.mig.op);
   assign issue_flight.req_new = op_req_class(issue_op_o.kind) && !issue_op_o.replay;
   assign issue_flight.data_wr = op_data_wr(
-      issue_op_o.kind, issue_op_o.err, issue_op_o.has_data, issue_op_o.req_op
+      issue_op_o.kind, issue_op_o.err, issue_op_o.has_data, issue_op_o.req_op, issue_op_o.mig.op
   );
 
   // ==========================================================================
@@ -170,6 +186,7 @@ module tsp_slice_arb
   logic [EGRESS_CREDIT_W-1:0]                  core_held;
   logic [       IO_CNT_W-1:0]                  io_held;
   logic [        MSHR_ID_W:0]                  req_held;
+  logic [         WBB_ID_W:0]                  wbb_held;
   logic [      REPLAY_ID_W:0]                  new_held;
   logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] tag_held;
   logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] data_held;
@@ -178,6 +195,7 @@ module tsp_slice_arb
     core_held = '0;
     io_held   = '0;
     req_held  = '0;
+    wbb_held  = '0;
     new_held  = '0;
     tag_held  = '0;
     data_held = '0;
@@ -196,6 +214,9 @@ module tsp_slice_arb
           tag_held[flight_q[s].set[BANK_W-1:0]] = tag_held[flight_q[s].set[BANK_W-1:0]] + 1'b1;
           if (flight_q[s].req_class) begin
             req_held = req_held + 1'b1;
+          end
+          if (flight_q[s].wbb_class) begin
+            wbb_held = wbb_held + 1'b1;
           end
           if (flight_q[s].req_new) begin
             new_held = new_held + 1'b1;
@@ -234,7 +255,7 @@ module tsp_slice_arb
   endfunction
 
   function automatic logic can_issue(tsp_op_kind_e kind, tsp_rsp_dest_e dest, tsp_set_t set,
-                                     logic replay);
+                                     logic replay, tsp_mig_op_e mig_op);
     tsp_bank_t bank;
     logic      ok;
     bank = set[BANK_W-1:0];
@@ -247,10 +268,12 @@ module tsp_slice_arb
     end
     if (op_req_class(kind)) begin
       ok &= ({1'b0, req_held} + 1'b1) <= {1'b0, mshr_free_i};
-      ok &= (MSHR_ID_W + 2)'(req_held) + 1'b1 <= (MSHR_ID_W + 2)'(wbb_free_i);
       if (!replay) begin
         ok &= ({1'b0, new_held} + 1'b1) <= {1'b0, replay_free_i};
       end
+    end
+    if (op_wbb_class(kind, mig_op)) begin
+      ok &= ({1'b0, wbb_held} + 1'b1) <= {1'b0, wbb_free_i};
     end
     ok &= (32'(tag_wq_count_i[bank]) + 32'(tag_held[bank]) + 1) <= TAG_WQ_DEPTH;
     ok &= (32'(data_wq_count_i[bank]) + 32'(data_held[bank]) + 1) <= DATA_WQ_DEPTH;
@@ -269,14 +292,20 @@ module tsp_slice_arb
 
   // can_issue reads the flight and credit state directly, so its calls sit in
   // a process that is sensitive to those reads.
+  // A request for a filtered page takes the slot without a pipeline pass,
+  // whatever the hazards and credits, when the filter can hold or retry it.
   always_comb begin
     cmp_ok = init_done_i && cmp_valid &&
-        can_issue(cmp_op.kind, cmp_op.dest, line_set(cmp_op.line), cmp_op.replay);
+        can_issue(cmp_op.kind, cmp_op.dest, line_set(cmp_op.line), cmp_op.replay, cmp_op.mig.op);
     req_ok = init_done_i && (rq_valid || in_valid_i) &&
-        can_issue(req_op.kind, req_op.dest, line_set(req_op.line), req_op.replay);
-    mig_ok = init_done_i && mig_valid_i &&
-        can_issue(mig_op_i.kind, mig_op_i.dest, line_set(mig_op_i.line), mig_op_i.replay);
+        (hold_hit_i ? hold_ok_i :
+         can_issue(req_op.kind, req_op.dest, line_set(req_op.line), req_op.replay, req_op.mig.op));
+    mig_ok = init_done_i && mig_valid_i && can_issue(
+        mig_op_i.kind, mig_op_i.dest, line_set(mig_op_i.line), mig_op_i.replay, mig_op_i.mig.op);
   end
+
+  assign req_cand_valid_o = rq_valid || in_valid_i;
+  assign req_cand_op_o    = req_op;
 
   // ==========================================================================
   // Class round robin
@@ -291,16 +320,19 @@ module tsp_slice_arb
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      ({mig_ok, req_ok, cmp_ok}),
-      .accept_i   (issue_valid_o),
+      .accept_i   (|class_grant),
       .grant_o    (class_grant),
       .grant_idx_o(class_idx)
   );
 
-  assign issue_valid_o = |class_grant;
-  assign cmp_ready     = class_grant[CLASS_CMP];
-  assign rq_ready      = class_grant[CLASS_REQ] && use_replay;
-  assign in_ready_o    = class_grant[CLASS_REQ] && !use_replay;
-  assign mig_ready_o   = class_grant[CLASS_MIG];
+  assign hold_take_o     = class_grant[CLASS_REQ] && hold_hit_i;
+  assign rq_drop_valid_o = hold_take_o && use_replay;
+  assign rq_drop_id_o    = rq_op.replay_id;
+  assign issue_valid_o   = |class_grant && !hold_take_o;
+  assign cmp_ready       = class_grant[CLASS_CMP];
+  assign rq_ready        = class_grant[CLASS_REQ] && use_replay;
+  assign in_ready_o      = class_grant[CLASS_REQ] && !use_replay;
+  assign mig_ready_o     = class_grant[CLASS_MIG];
 
   always_comb begin
     case (class_e'(class_idx))
@@ -322,6 +354,8 @@ module tsp_slice_arb
   `TSP_ASSERT(EgressNeverOver_A, core_held <= egress_credit_i)
   `TSP_ASSERT(IoNeverOver_A, io_held <= io_rsp_free_i)
   `TSP_ASSERT(MshrNeverOver_A, req_held <= mshr_free_i)
+  `TSP_ASSERT(WbbNeverOver_A, wbb_held <= wbb_free_i)
+  `TSP_ASSERT(HoldTakeWithOk_A, hold_take_o |-> hold_ok_i)
   `TSP_ASSERT(ReplayNeverOver_A, new_held <= replay_free_i)
   `TSP_ASSERT(CmpReadyWithValid_A, cmp_ready |-> cmp_valid)
   `TSP_ASSERT(ReplayReadyWithValid_A, rq_ready |-> rq_valid)

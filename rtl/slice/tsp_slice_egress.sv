@@ -33,6 +33,10 @@ module tsp_slice_egress
     input  logic                          ing_valid_i,
     output logic                          ing_ready_o,
     input  tsp_slice_rsp_t                ing_i,
+    // page filter Retry responses and SnpRename
+    input  logic                          mig_valid_i,
+    output logic                          mig_ready_o,
+    input  tsp_dn_msg_t                   mig_i,
     // mesh DN
     output logic                          dn_valid_o,
     input  logic                          dn_ready_i,
@@ -40,10 +44,11 @@ module tsp_slice_egress
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int unsigned NUM_SIDE = 3;
+  localparam int unsigned NUM_SIDE = 4;
   localparam int unsigned SIDE_SNP = 0;
   localparam int unsigned SIDE_TT = 1;
   localparam int unsigned SIDE_ING = 2;
+  localparam int unsigned SIDE_MIG = 3;
   localparam logic [CREDIT_W-1:0] FULL_COUNT = CREDIT_W'(DEPTH);
   localparam logic [CREDIT_W-1:0] RESERVE = CREDIT_W'(RSP_RESERVE);
 
@@ -96,6 +101,7 @@ module tsp_slice_egress
   assign side_valid[SIDE_SNP] = snp_valid_i;
   assign side_valid[SIDE_TT] = tt_valid_i;
   assign side_valid[SIDE_ING] = ing_valid_i;
+  assign side_valid[SIDE_MIG] = mig_valid_i;
 
   assign free_slots = FULL_COUNT - count_q;
   assign side_room = (free_slots > RESERVE);
@@ -115,11 +121,13 @@ module tsp_slice_egress
   assign snp_ready_o = side_room && side_grant[SIDE_SNP];
   assign tt_ready_o  = side_room && side_grant[SIDE_TT];
   assign ing_ready_o = side_room && side_grant[SIDE_ING];
+  assign mig_ready_o = side_room && side_grant[SIDE_MIG];
 
   always_comb begin
     unique case (side_idx)
       2'(SIDE_TT): side_msg = tt_to_dn(tt_i);
       2'(SIDE_ING): side_msg = rsp_to_dn(ing_i);
+      2'(SIDE_MIG): side_msg = mig_i;
       default: side_msg = snp_i;
     endcase
   end
@@ -207,11 +215,13 @@ module tsp_slice_egress
   `TSP_ASSERT(RspIsResponse_A, rsp_valid_i |-> !dn_is_snoop(rsp_i.op))
   `TSP_ASSERT(IngIsErrorOrRetry_A, ing_valid_i |-> (ing_i.op inside {DN_ERROR, DN_RETRY}))
   `TSP_ASSERT(SnpIsSnoop_A, snp_valid_i |-> dn_is_snoop(snp_i.op))
+  `TSP_ASSERT(MigIsRetryOrRename_A, mig_valid_i |-> (mig_i.op inside {DN_RETRY, DN_SNP_RENAME}))
   `TSP_ASSERT(ResponseOneTarget_A, (dn_valid_o && !dn_is_snoop(dn_o.op)) |-> $onehot(dn_o.target))
   `TSP_ASSERT(SnoopHasTarget_A, (dn_valid_o && dn_is_snoop(dn_o.op)) |-> (dn_o.target != '0))
   `TSP_ASSERT_HANDSHAKE(Snp_A, snp_valid_i, snp_ready_o, snp_i)
   `TSP_ASSERT_HANDSHAKE(Tt_A, tt_valid_i, tt_ready_o, tt_i)
   `TSP_ASSERT_HANDSHAKE(Ing_A, ing_valid_i, ing_ready_o, ing_i)
+  `TSP_ASSERT_HANDSHAKE(Mig_A, mig_valid_i, mig_ready_o, mig_i)
   `TSP_ASSERT_HANDSHAKE(Dn_A, dn_valid_o, dn_ready_i, dn_o)
   `TSP_ASSERT_KNOWN(RspValidKnown_A, rsp_valid_i)
   `TSP_ASSERT_KNOWN(DnReadyKnown_A, dn_ready_i)

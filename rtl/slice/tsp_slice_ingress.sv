@@ -31,6 +31,10 @@ module tsp_slice_ingress
     output logic                                           tt_lookup_valid_o,
     input  logic                                           tt_lookup_ready_i,
     output tsp_tt_lookup_t                                 tt_lookup_o,
+    // RenameAck, taken in REQ order
+    output logic                                           ack_valid_o,
+    output tsp_core_id_t                                   ack_src_o,
+    output tsp_snp_tag_t                                   ack_tag_o,
     // Error responses to egress
     output logic                                           rsp_valid_o,
     input  logic                                           rsp_ready_i,
@@ -161,6 +165,10 @@ module tsp_slice_ingress
   assign tt_lookup_o.page = req_head.msg.line[LINE_IN_PAGE_W+:PA_PAGE_W];
   assign tt_lookup_o.core = req_head.msg.src;
   assign tt_lookup_o.txn_id = req_head.msg.txn_id;
+
+  assign ack_valid_o = req_is_rename_ack;
+  assign ack_src_o = req_head.msg.src;
+  assign ack_tag_o = req_head.msg.snp_tag;
 
   assign rsp_valid_o = req_denied;
   assign rsp_o.op = DN_ERROR;

@@ -34,6 +34,11 @@ module tsp_slice_pipe_data
     output tsp_slice_rsp_t                      rsp_o,
     output logic                                io_rsp_valid_o,
     output tsp_io_rsp_t                         io_rsp_o,
+    // the E stage op, for the page filter's checks
+    output tsp_slice_op_t                       e_op_o,
+    // line move answers
+    output logic                                mig_rsp_valid_o,
+    output tsp_mig_rsp_t                        mig_rsp_o,
     // victim data to the writeback buffer
     output logic                                wbb_data_valid_o,
     output tsp_wbb_id_t                         wbb_data_id_o,
@@ -131,20 +136,37 @@ module tsp_slice_pipe_data
     endcase
   end
 
-  assign rsp_valid_o      = e_valid_q && e_q.rsp_valid && e_q.op.dest == DEST_CORE;
-  assign rsp_o.op         = e_q.rsp_op;
-  assign rsp_o.core       = e_q.op.src;
-  assign rsp_o.txn_id     = e_q.op.txn_id;
-  assign rsp_o.grant      = e_q.grant;
-  assign rsp_o.line       = e_q.op.line;
-  assign rsp_o.poison     = rsp_poison;
-  assign rsp_o.data       = rsp_data;
+  assign rsp_valid_o     = e_valid_q && e_q.rsp_valid && e_q.op.dest == DEST_CORE;
+  assign rsp_o.op        = e_q.rsp_op;
+  assign rsp_o.core      = e_q.op.src;
+  assign rsp_o.txn_id    = e_q.op.txn_id;
+  assign rsp_o.grant     = e_q.grant;
+  assign rsp_o.line      = e_q.op.line;
+  assign rsp_o.poison    = rsp_poison;
+  assign rsp_o.data      = rsp_data;
 
-  assign io_rsp_valid_o   = e_valid_q && e_q.rsp_valid && e_q.op.dest == DEST_IO;
-  assign io_rsp_o.tag     = e_q.op.io_tag;
-  assign io_rsp_o.status  = e_q.io_status;
-  assign io_rsp_o.poison  = rsp_poison;
-  assign io_rsp_o.data    = rsp_data;
+  assign io_rsp_valid_o  = e_valid_q && e_q.rsp_valid && e_q.op.dest == DEST_IO;
+  assign io_rsp_o.tag    = e_q.op.io_tag;
+  assign io_rsp_o.status = e_q.io_status;
+  assign io_rsp_o.poison = rsp_poison;
+  assign io_rsp_o.data   = rsp_data;
+
+  // A taken line leaves corrected, with its poison.
+  always_comb begin
+    mig_rsp_o            = '0;
+    mig_rsp_o.op         = e_q.op.mig.op;
+    mig_rsp_o.ctx        = e_q.op.mig.ctx;
+    mig_rsp_o.done       = e_q.mig.done;
+    mig_rsp_o.line_index = e_q.op.line[LINE_IN_PAGE_W-1:0];
+    mig_rsp_o.state      = e_q.mig.state;
+    if (e_q.data_rd && e_q.op.mig.op == MIG_LINE_TAKE) begin
+      mig_rsp_o.poison = data_rd_poison_i;
+      mig_rsp_o.data   = data_rd_data_i;
+    end
+  end
+
+  assign mig_rsp_valid_o  = e_valid_q && e_q.mig.rsp_valid;
+  assign e_op_o           = e_q.op;
 
   // ==========================================================================
   // Victim data and faults
@@ -181,6 +203,7 @@ module tsp_slice_pipe_data
       ReadSourceRead_A,
       e_valid_q && (e_q.rsp_src == DSRC_READ || e_q.wr_src == DSRC_MERGE || e_q.victim_wb) |-> e_q.data_rd)
   `TSP_ASSERT(ResponseHasDest_A, e_valid_q && e_q.rsp_valid |-> e_q.op.dest != DEST_NONE)
+  `TSP_ASSERT(MoveAnswerIsMove_A, mig_rsp_valid_o |-> e_q.op.kind == OPK_MIG)
   `TSP_ASSERT_KNOWN(RspValidKnown_A, rsp_valid_o)
   `TSP_ASSERT_KNOWN(IoRspValidKnown_A, io_rsp_valid_o)
 

@@ -396,6 +396,46 @@ module tsp_slice_pipe_tag
   end
 
   // ==========================================================================
+  // Line moves
+  // ==========================================================================
+
+  // An install that finds its victim busy, or an uncorrectable way, changes
+  // nothing and answers done = 0, so the engine sends it again.
+  logic                is_take;
+  logic                is_install;
+  logic                install_ok;
+  tsp_mig_line_state_t hit_state;
+  tsp_tag_entry_t      moved_entry;
+
+  assign is_take = t3_valid_q && op.kind == OPK_MIG && op.mig.op == MIG_LINE_TAKE;
+  assign is_install = t3_valid_q && op.kind == OPK_MIG && op.mig.op == MIG_LINE_INSTALL;
+  assign install_ok = is_install && !hit && !ue_any && victim_valid &&
+      !(victim_entry.valid && victim_entry.busy);
+
+  always_comb begin
+    hit_state             = '0;
+    hit_state.valid       = hit;
+    hit_state.dirty       = hit_entry.dirty;
+    hit_state.sharers     = hit_entry.sharers;
+    hit_state.owner_valid = hit_entry.owner_valid;
+    hit_state.owner       = hit_entry.owner;
+    hit_state.rrpv        = hit_entry.rrpv;
+    hit_state.part        = hit_entry.part;
+  end
+
+  always_comb begin
+    moved_entry             = '0;
+    moved_entry.valid       = 1'b1;
+    moved_entry.dirty       = op.mig.state.dirty;
+    moved_entry.tag         = tag;
+    moved_entry.sharers     = op.mig.state.sharers;
+    moved_entry.owner_valid = op.mig.state.owner_valid;
+    moved_entry.owner       = op.mig.state.owner;
+    moved_entry.rrpv        = op.mig.state.rrpv;
+    moved_entry.part        = op.mig.state.part;
+  end
+
+  // ==========================================================================
   // Row update, resources and response
   // ==========================================================================
 
@@ -649,6 +689,46 @@ module tsp_slice_pipe_tag
       end
     end
 
+    // line moves
+    if (is_take) begin
+      ds.mig.rsp_valid = 1'b1;
+      ds.mig.done      = 1'b1;
+      ds.mig.state     = hit_state;
+      ds.way           = hit_way;
+      if (hit) begin
+        row_wr              = 1'b1;
+        row_d[hit_way]      = '0;
+        row_d[hit_way].rrpv = RRPV_EVICT;
+        ds.data_rd          = 1'b1;
+        ds.rsp_src          = DSRC_READ;
+        evt_evict           = 1'b1;
+        evict_part          = hit_entry.part;
+      end
+    end
+
+    if (is_install) begin
+      ds.mig.rsp_valid = 1'b1;
+      ds.mig.done      = install_ok;
+      if (install_ok) begin
+        row_wr    = 1'b1;
+        evt_alloc = 1'b1;
+        evt_evict = victim_entry.valid;
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          row_d[w].rrpv = rrpv_aged[w];
+        end
+        row_d[victim] = moved_entry;
+        ds.way        = victim;
+        wbb_take      = victim_entry.valid && (victim_entry.dirty || victim_entry.sharers != '0);
+        if (victim_entry.valid && victim_entry.dirty) begin
+          ds.data_rd   = 1'b1;
+          ds.victim_wb = 1'b1;
+          ds.wbb_id    = wbb_free_id_i;
+        end
+        ds.data_wr = 1'b1;
+        ds.wr_src  = DSRC_OP;
+      end
+    end
+
     rq_enq_op_o         = op;
     rq_enq_op_o.counted = op.counted || count_now;
   end
@@ -758,7 +838,9 @@ module tsp_slice_pipe_tag
 
   `TSP_ASSERT(TagReadLinedUp_A, tag_rd_valid_i == t3_valid_q)
   `TSP_ASSERT_ONEHOT0(OneHitWay_A, match)
-  `TSP_ASSERT(NoMigrationOp_A, t3_valid_q |-> op.kind != OPK_MIG)
+  `TSP_ASSERT(TakenNeverBusy_A, is_take && hit |-> !hit_entry.busy)
+  `TSP_ASSERT(InstallNeverPresent_A, is_install |-> !hit)
+  `TSP_ASSERT(InstallIsSrripChoice_A, install_ok |-> !exclude_i[victim])
   // a busy way is never replaced; SRRIP's choice ignoring busy is the only way allocated
   `TSP_ASSERT(AllocNeverBusy_A, t3_valid_q && action == ACT_ALLOC |-> !victim_entry.busy)
   `TSP_ASSERT(AllocIsSrripChoice_A,

@@ -1,0 +1,894 @@
+// ============================================================================
+// tsp_page_filter.sv : page filter and migration operations of a slice
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_page_filter
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+(
+    input  logic                                              clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                                              rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // engine operations and answers
+    input  logic                                              mig_valid_i,
+    output logic                                              mig_ready_o,
+    input  tsp_mig_op_t                                       mig_i,
+    output logic                                              mig_rsp_valid_o,
+    input  logic                                              mig_rsp_ready_i,
+    output tsp_mig_rsp_t                                      mig_rsp_o,
+    // request-class candidate at A
+    input  logic                                              cand_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the check reads the page and request fields of the op
+    input  tsp_slice_op_t                                     cand_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                              cand_hit_o,
+    output logic                                              cand_ok_o,
+    input  logic                                              cand_take_i,
+    // migration-class candidate
+    output logic                                              op_valid_o,
+    input  logic                                              op_ready_i,
+    output tsp_slice_op_t                                     op_o,
+    // issue into T1
+    input  logic                                              issue_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the drain and the exclusion read the page of the op
+    input  tsp_slice_op_t                                     issue_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // T3 row, ways of filtered pages
+    input  tsp_tag_row_t                                      t3_row_i,
+    output logic          [  NUM_WAYS-1:0]                    exclude_o,
+    // E stage answers of line moves
+    input  logic                                              pipe_rsp_valid_i,
+    input  tsp_mig_rsp_t                                      pipe_rsp_i,
+    // drain sources
+    input  logic          [  NUM_MSHR-1:0]                    mshr_valid_i,
+    input  tsp_line_t     [  NUM_MSHR-1:0]                    mshr_line_i,
+    input  logic          [   NUM_WBB-1:0]                    wbb_busy_i,
+    input  tsp_line_t     [   NUM_WBB-1:0]                    wbb_line_i,
+    input  logic          [NUM_REPLAY-1:0]                    replay_valid_i,
+    input  tsp_line_t     [NUM_REPLAY-1:0]                    replay_line_i,
+    input  logic          [ NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_valid_i,
+    input  tsp_set_t      [ NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_set_i,
+    input  logic          [ NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_valid_i,
+    input  tsp_set_t      [ NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_set_i,
+    // RenameAck from REQ
+    input  logic                                              ack_valid_i,
+    input  tsp_core_id_t                                      ack_src_i,
+    input  tsp_snp_tag_t                                      ack_tag_i,
+    // Retry and SnpRename to egress
+    output logic                                              dn_valid_o,
+    input  logic                                              dn_ready_i,
+    output tsp_dn_msg_t                                       dn_o,
+    // I/O Retry
+    output logic                                              io_rsp_valid_o,
+    input  logic                                              io_rsp_ready_i,
+    output tsp_io_rsp_t                                       io_rsp_o,
+    // responses written at E and I/O answers, for the invariant checks
+    input  logic                                              rsp_check_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the checks read the page and the release mark
+    input  tsp_slice_op_t                                     rsp_check_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  tsp_dn_op_e                                        rsp_check_dn_i,
+    // tracker tap
+    output logic                                              set_s_valid_o,
+    output tsp_page_t                                         set_s_page_o
+);
+
+  localparam int unsigned RSP_DEPTH = 6;
+  localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned DN_DEPTH = 2;
+  localparam int unsigned FWD_DEPTH = 2;
+  localparam int unsigned NUM_STAGES = 6;  // T1 T2 T3 D1 D2 E
+  localparam int unsigned ROLE_S = 0;
+  localparam int unsigned ROLE_D = 1;
+
+  function automatic tsp_filter_id_t filter_id(logic [MIG_CTX_W-1:0] ctx, logic role_dest);
+    return {ctx, role_dest};
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // field functions read a slice of a whole name
+  function automatic logic [SET_COLOR_W-1:0] page_set_color(tsp_page_t page);
+    return page[SET_COLOR_W-1:0];
+  endfunction
+
+  function automatic logic [SET_COLOR_W-1:0] set_color(tsp_set_t set);
+    return set[SET_W-1:LINE_IN_PAGE_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic tsp_line_t page_line(tsp_page_t page, tsp_line_index_t index);
+    return {page, index};
+  endfunction
+
+  // ==========================================================================
+  // Filter entries
+  // ==========================================================================
+
+  logic           [ NUM_FILTER-1:0] ent_valid_q;
+  tsp_page_t      [ NUM_FILTER-1:0] ent_page_q;
+  tsp_tag_t       [ NUM_FILTER-1:0] ent_tag_q;
+  tsp_color_t     [ NUM_FILTER-1:0] ent_color_q;
+  logic           [ NUM_FILTER-1:0] ent_release_q;
+  logic           [ NUM_FILTER-1:0] ent_clear_q;
+  tsp_core_vec_t  [NUM_MIG_CTX-1:0] ack_q;
+  logic           [NUM_MIG_CTX-1:0] renaming_q;
+  logic           [NUM_MIG_CTX-1:0] rename_sent_q;
+  logic           [NUM_MIG_CTX-1:0] drained_q;
+  logic           [NUM_MIG_CTX-1:0] ctx_busy_q;
+
+  // ==========================================================================
+  // Filter check at A
+  // ==========================================================================
+
+  logic           [ NUM_FILTER-1:0] cand_match;
+  tsp_filter_id_t                   cand_list;
+  logic                             cand_core;
+  logic                             cand_io;
+  logic                             cand_wb;
+  logic                             hold_entry_free;
+  logic                             hold_buf_free;
+  logic                             hold_room;
+  logic                             dn_room;
+  logic                             io_slot_q;
+  tsp_io_tag_t                      io_tag_q;
+  logic                             take_hold;
+  logic                             take_retry;
+
+  always_comb begin
+    cand_list = '0;
+    for (int e = 0; e < NUM_FILTER; e++) begin
+      cand_match[e] = ent_valid_q[e] && ent_page_q[e] == line_page(cand_op_i.line);
+      if (cand_match[e]) begin
+        cand_list = tsp_filter_id_t'(e);
+      end
+    end
+  end
+
+  assign cand_core = cand_op_i.kind == OPK_CORE &&
+      cand_op_i.req_op inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITEBACK, REQ_EVICT};
+  assign cand_io = cand_op_i.kind inside {OPK_IO_RD, OPK_IO_WR};
+  assign cand_wb = cand_op_i.req_op == REQ_WRITEBACK;
+  assign cand_hit_o = cand_valid_i && (cand_core || cand_io) && !cand_op_i.mig.released && |cand_match;
+  assign hold_room = hold_entry_free && (!cand_wb || hold_buf_free);
+  assign cand_ok_o = cand_io ? !io_slot_q : (hold_room || dn_room);
+
+  assign take_hold = cand_take_i && cand_core && hold_room;
+  assign take_retry = cand_take_i && cand_core && !hold_room;
+
+  // I/O requests are answered with Retry; the bridge looks the page up again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_slot_q <= 1'b0;
+      io_tag_q  <= '0;
+    end else begin
+      if (io_rsp_valid_o && io_rsp_ready_i) begin
+        io_slot_q <= 1'b0;
+      end
+      if (cand_take_i && cand_io) begin
+        io_slot_q <= 1'b1;
+        io_tag_q  <= cand_op_i.io_tag;
+      end
+    end
+  end
+
+  assign io_rsp_valid_o  = io_slot_q;
+  assign io_rsp_o.tag    = io_tag_q;
+  assign io_rsp_o.status = IO_RSP_RETRY;
+  assign io_rsp_o.poison = '0;
+  assign io_rsp_o.data   = '0;
+
+  // ==========================================================================
+  // Hold buffer
+  // ==========================================================================
+
+  tsp_held_t                       push_held;
+  tsp_filter_id_t                  pop_list;
+  logic                            head_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the line buffer fields are read inside the hold buffer
+  tsp_held_t                       head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tsp_poison_t                     head_poison;
+  tsp_line_data_t                  head_data;
+  logic                            pop;
+  logic           [NUM_FILTER-1:0] list_busy;
+  /* verilator lint_off UNUSEDSIGNAL */  // the count is read by the assertions only
+  logic           [   HOLD_ID_W:0] hold_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    push_held            = '0;
+    push_held.req_op     = cand_op_i.req_op;
+    push_held.src        = cand_op_i.src;
+    push_held.txn_id     = cand_op_i.txn_id;
+    push_held.part       = cand_op_i.part;
+    push_held.line_index = cand_op_i.line[LINE_IN_PAGE_W-1:0];
+    push_held.has_buf    = cand_wb;
+  end
+
+  tsp_hold_buf u_hold_buf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (take_hold),
+      .push_list_i  (cand_list),
+      .push_i       (push_held),
+      .push_poison_i(cand_op_i.poison),
+      .push_data_i  (cand_op_i.data),
+      .entry_free_o (hold_entry_free),
+      .buf_free_o   (hold_buf_free),
+      .pop_list_i   (pop_list),
+      .head_valid_o (head_valid),
+      .head_o       (head),
+      .head_poison_o(head_poison),
+      .head_data_o  (head_data),
+      .pop_i        (pop),
+      .list_busy_o  (list_busy),
+      .count_o      (hold_count)
+  );
+
+  // ==========================================================================
+  // Engine operation intake
+  // ==========================================================================
+
+  tsp_filter_id_t                 mig_id;
+  logic                           mig_take;
+  logic                           needs_idle;
+  logic                           accept_ok;
+  logic                           pipe_slot_q;
+  tsp_slice_op_t                  pipe_op_q;
+  logic                           pipe_issued_q;
+  logic                           fwd_room;
+  logic                           fwd_valid;
+  tsp_slice_op_t                  fwd_op;
+  logic                           fwd_pop;
+  logic                           poll_busy;
+  logic                           rsp_room;
+  logic           [RSP_CNT_W-1:0] rsp_count;
+  logic           [RSP_CNT_W-1:0] resv_count;
+
+  assign mig_id = filter_id(mig_i.ctx, mig_i.role_dest);
+  assign needs_idle = mig_i.op != MIG_FORWARD;
+
+  // Each context has one answer outstanding at most, so the answers of a
+  // context keep its order. A FORWARD is never held behind its own context,
+  // because S and D can be one slice and S's RELEASE waits for D to drain.
+  always_comb begin
+    accept_ok = !(needs_idle && ctx_busy_q[mig_i.ctx]) && rsp_room;
+    unique case (mig_i.op)
+      MIG_FILTER_SET:                  accept_ok &= !ent_valid_q[mig_id] && !list_busy[mig_id];
+      MIG_DRAIN_POLL:                  accept_ok &= !poll_busy;
+      MIG_LINE_TAKE, MIG_LINE_INSTALL: accept_ok &= !pipe_slot_q;
+      MIG_RELEASE:                     accept_ok &= !mig_i.role_dest || !fwd_valid;
+      MIG_FORWARD:                     accept_ok = fwd_room;
+      default: begin
+      end
+    endcase
+  end
+
+  assign mig_ready_o = accept_ok;
+  assign mig_take    = mig_valid_i && mig_ready_o;
+
+  // a line move as a pipeline op
+  tsp_slice_op_t move_op;
+
+  always_comb begin
+    move_op           = '0;
+    move_op.kind      = OPK_MIG;
+    move_op.dest      = DEST_NONE;
+    move_op.req_op    = REQ_RD_SHARED;
+    move_op.part      = mig_i.state.part;
+    move_op.line      = page_line(mig_i.page, mig_i.line_index);
+    move_op.counted   = 1'b1;
+    move_op.mig.op    = mig_i.op;
+    move_op.mig.ctx   = mig_i.ctx;
+    move_op.mig.state = mig_i.state;
+    move_op.strb      = '1;
+    move_op.poison    = mig_i.poison;
+    move_op.data      = mig_i.data;
+  end
+
+  // a request forwarded from S, issued under the new name
+  tsp_slice_op_t forward_op;
+
+  always_comb begin
+    forward_op              = '0;
+    forward_op.kind         = OPK_CORE;
+    forward_op.dest         = DEST_CORE;
+    forward_op.req_op       = mig_i.req.req_op;
+    forward_op.src          = mig_i.req.src;
+    forward_op.txn_id       = mig_i.req.txn_id;
+    forward_op.part         = mig_i.state.part;
+    forward_op.line         = page_line(ent_page_q[filter_id(mig_i.ctx, 1'b1)], mig_i.line_index);
+    forward_op.mig.released = 1'b1;
+    forward_op.strb         = '1;
+    forward_op.poison       = mig_i.poison;
+    forward_op.data         = mig_i.data;
+  end
+
+  tsp_fifo #(
+      .T    (tsp_slice_op_t),
+      .DEPTH(FWD_DEPTH)
+  ) u_fwd_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mig_take && mig_i.op == MIG_FORWARD),
+      .in_ready_o (fwd_room),
+      .in_data_i  (forward_op),
+      .out_valid_o(fwd_valid),
+      .out_ready_i(fwd_pop),
+      .out_data_o (fwd_op),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
+  // Hold buffer pops: S forwards, D issues, cleared entries retry
+  // ==========================================================================
+
+  logic          [NUM_FILTER-1:0] pop_want;
+  logic                           pop_any;
+  logic                           pop_is_d;
+  logic                           pop_is_clear;
+  logic                           held_valid;
+  tsp_slice_op_t                  held_op;
+  logic                           held_pop;
+  logic                           fwd_rsp_push;
+  logic                           retry_push;
+
+  always_comb begin
+    pop_list = '0;
+    pop_any  = 1'b0;
+    for (int e = NUM_FILTER - 1; e >= 0; e--) begin
+      pop_want[e] = list_busy[e] && (ent_release_q[e] || ent_clear_q[e]);
+      if (pop_want[e]) begin
+        pop_list = tsp_filter_id_t'(e);
+        pop_any  = 1'b1;
+      end
+    end
+  end
+
+  assign pop_is_clear = ent_clear_q[pop_list];
+  assign pop_is_d     = pop_list[0] == 1'(ROLE_D) && !pop_is_clear;
+
+  always_comb begin
+    held_op              = '0;
+    held_op.kind         = OPK_CORE;
+    held_op.dest         = DEST_CORE;
+    held_op.req_op       = head.req_op;
+    held_op.src          = head.src;
+    held_op.txn_id       = head.txn_id;
+    held_op.part         = head.part;
+    held_op.line         = page_line(ent_page_q[pop_list], head.line_index);
+    held_op.mig.released = 1'b1;
+    held_op.strb         = '1;
+    held_op.poison       = head_poison;
+    held_op.data         = head_data;
+  end
+
+  assign held_valid = pop_any && pop_is_d && head_valid;
+
+  // ==========================================================================
+  // Migration-class candidate
+  // ==========================================================================
+
+  logic [2:0] src_valid;
+  logic [2:0] src_grant;
+  logic [1:0] src_idx;
+  logic       op_take;
+
+  assign src_valid = {held_valid, fwd_valid, pipe_slot_q && !pipe_issued_q};
+
+  tsp_rr_arb #(
+      .N(3)
+  ) u_src_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (src_valid),
+      .accept_i   (op_take),
+      .grant_o    (src_grant),
+      .grant_idx_o(src_idx)
+  );
+
+  assign op_valid_o = |src_valid;
+  assign op_take    = op_valid_o && op_ready_i;
+
+  always_comb begin
+    unique case (src_idx)
+      2'd1:    op_o = fwd_op;
+      2'd2:    op_o = held_op;
+      default: op_o = pipe_op_q;
+    endcase
+  end
+
+  assign fwd_pop  = op_take && src_grant[1];
+  assign held_pop = op_take && src_grant[2];
+
+  // ==========================================================================
+  // Answers
+  // ==========================================================================
+
+  // Answers are pushed one per cycle. A line move answers at E and always
+  // finds room, because every accepted operation that answers holds a slot.
+  logic         [NUM_MIG_CTX-1:0] pend_q;
+  tsp_mig_op_e  [NUM_MIG_CTX-1:0] pend_op_q;
+  logic         [NUM_MIG_CTX-1:0] pend_done_q;
+  logic         [NUM_MIG_CTX-1:0] pend_set;
+  logic         [  MIG_CTX_W-1:0] pend_ctx;
+  logic                           pend_push;
+  logic                           rsp_push;
+  tsp_mig_rsp_t                   rsp_in;
+  logic                           answers;
+
+  always_comb begin
+    pend_ctx = '0;
+    for (int c = NUM_MIG_CTX - 1; c >= 0; c--) begin
+      if (pend_q[c]) begin
+        pend_ctx = MIG_CTX_W'(c);
+      end
+    end
+  end
+
+  assign pend_push = !pipe_rsp_valid_i && |pend_q;
+  assign fwd_rsp_push = pop_any && !pop_is_d && !pop_is_clear && head_valid &&
+      !pipe_rsp_valid_i && !(|pend_q) &&
+      ({1'b0, rsp_count} + {1'b0, resv_count}) < (RSP_CNT_W + 1)'(RSP_DEPTH);
+  assign rsp_push = pipe_rsp_valid_i || pend_push || fwd_rsp_push;
+
+  always_comb begin
+    rsp_in = '0;
+    if (pipe_rsp_valid_i) begin
+      rsp_in = pipe_rsp_i;
+    end else if (pend_push) begin
+      rsp_in.op   = pend_op_q[pend_ctx];
+      rsp_in.ctx  = pend_ctx;
+      rsp_in.done = pend_done_q[pend_ctx];
+    end else begin
+      rsp_in.op         = MIG_FORWARD;
+      rsp_in.ctx        = pop_list[FILTER_ID_W-1:1];
+      rsp_in.line_index = head.line_index;
+      rsp_in.req.req_op = head.req_op;
+      rsp_in.req.src    = head.src;
+      rsp_in.req.txn_id = head.txn_id;
+      rsp_in.state.part = head.part;
+      rsp_in.poison     = head_poison;
+      rsp_in.data       = head_data;
+    end
+  end
+
+  tsp_fifo #(
+      .T    (tsp_mig_rsp_t),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rsp_push),
+      /* verilator lint_off PINCONNECTEMPTY */  // reservations keep a slot for every answer
+      .in_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data_i  (rsp_in),
+      .out_valid_o(mig_rsp_valid_o),
+      .out_ready_i(mig_rsp_ready_i),
+      .out_data_o (mig_rsp_o),
+      .count_o    (rsp_count)
+  );
+
+  assign answers = needs_idle && mig_i.op != MIG_FILTER_CLEAR;
+
+  // a slot is held from acceptance until the answer is pushed
+  logic resv_up;
+  logic resv_down;
+
+  assign resv_up   = mig_take && answers;
+  assign resv_down = pipe_rsp_valid_i || pend_push;
+  assign rsp_room  = ({1'b0, rsp_count} + {1'b0, resv_count}) < (RSP_CNT_W + 1)'(RSP_DEPTH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_count <= '0;
+    end else begin
+      resv_count <= resv_count + RSP_CNT_W'(resv_up) - RSP_CNT_W'(resv_down);
+    end
+  end
+
+  // ==========================================================================
+  // Drain poll
+  // ==========================================================================
+
+  // The poll compares one page, the polled context's, against every source
+  // in one cycle, and answers two cycles later.
+  logic                       poll1_q;
+  logic                       poll2_q;
+  logic      [ MIG_CTX_W-1:0] poll_ctx_q;
+  tsp_page_t                  poll_page_q;
+  logic                       poll_found_q;
+  logic                       poll_found;
+  tsp_page_t [NUM_STAGES-1:0] stage_page_q;
+  logic      [NUM_STAGES-1:0] stage_valid_q;
+
+  assign poll_busy = poll1_q || poll2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[NUM_STAGES-2:0], issue_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_page_q <= {stage_page_q[NUM_STAGES-2:0], line_page(issue_op_i.line)};
+  end
+
+  always_comb begin
+    poll_found = 1'b0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      poll_found |= stage_valid_q[s] && stage_page_q[s] == poll_page_q;
+    end
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      poll_found |= mshr_valid_i[i] && line_page(mshr_line_i[i]) == poll_page_q;
+    end
+    for (int i = 0; i < NUM_WBB; i++) begin
+      poll_found |= wbb_busy_i[i] && line_page(wbb_line_i[i]) == poll_page_q;
+    end
+    for (int i = 0; i < NUM_REPLAY; i++) begin
+      poll_found |= replay_valid_i[i] && line_page(replay_line_i[i]) == poll_page_q;
+    end
+    // queued writes name only their set, so every set of the page's color counts
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
+        poll_found |= tag_wq_valid_i[b][e] &&
+            set_color(tag_wq_set_i[b][e]) == page_set_color(poll_page_q);
+      end
+      for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
+        poll_found |= data_wq_valid_i[b][e] &&
+            set_color(data_wq_set_i[b][e]) == page_set_color(poll_page_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poll1_q      <= 1'b0;
+      poll2_q      <= 1'b0;
+      poll_ctx_q   <= '0;
+      poll_page_q  <= '0;
+      poll_found_q <= 1'b0;
+    end else begin
+      poll1_q <= mig_take && mig_i.op == MIG_DRAIN_POLL;
+      poll2_q <= poll1_q;
+      if (mig_take && mig_i.op == MIG_DRAIN_POLL) begin
+        poll_ctx_q  <= mig_i.ctx;
+        poll_page_q <= ent_page_q[filter_id(mig_i.ctx, 1'b0)];
+      end
+      poll_found_q <= poll_found;
+    end
+  end
+
+  // ==========================================================================
+  // Victim exclusion
+  // ==========================================================================
+
+  // At issue, the entries whose page has lines in the op's set are marked.
+  // Only those compare their tag with the 16 ways in T3.
+  logic [NUM_FILTER-1:0] near_t1_q;
+  logic [NUM_FILTER-1:0] near_t2_q;
+  logic [NUM_FILTER-1:0] near_t3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_t1_q <= '0;
+      near_t2_q <= '0;
+      near_t3_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_FILTER; e++) begin
+        near_t1_q[e] <= ent_valid_q[e] &&
+            page_set_color(ent_page_q[e]) == set_color(line_set(issue_op_i.line));
+      end
+      near_t2_q <= near_t1_q & ent_valid_q;
+      near_t3_q <= near_t2_q & ent_valid_q;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      exclude_o[w] = 1'b0;
+      for (int e = 0; e < NUM_FILTER; e++) begin
+        exclude_o[w] |= near_t3_q[e] && t3_row_i[w].valid && t3_row_i[w].tag == ent_tag_q[e];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Retry and SnpRename messages
+  // ==========================================================================
+
+  logic        [MIG_CTX_W-1:0] snp_ctx;
+  logic                        snp_want;
+  logic                        snp_push;
+  logic                        dn_push;
+  tsp_dn_msg_t                 dn_in;
+  logic                        dn_fifo_room;
+
+  always_comb begin
+    snp_ctx  = '0;
+    snp_want = 1'b0;
+    for (int c = NUM_MIG_CTX - 1; c >= 0; c--) begin
+      if (renaming_q[c] && !rename_sent_q[c]) begin
+        snp_ctx  = MIG_CTX_W'(c);
+        snp_want = 1'b1;
+      end
+    end
+  end
+
+  assign dn_room = dn_fifo_room;
+  assign snp_push = snp_want && !take_retry && dn_fifo_room;
+  assign retry_push = pop_any && pop_is_clear && head_valid && !take_retry && !snp_want &&
+      dn_fifo_room;
+  assign dn_push = take_retry || snp_push || retry_push;
+
+  always_comb begin
+    dn_in = '0;
+    if (take_retry) begin
+      dn_in.op     = DN_RETRY;
+      dn_in.target = core_onehot(cand_op_i.src);
+      dn_in.txn_id = cand_op_i.txn_id;
+      dn_in.line   = cand_op_i.line;
+    end else if (snp_push) begin
+      dn_in.op            = DN_SNP_RENAME;
+      dn_in.target        = '1;
+      dn_in.snp_tag.owner = SNP_OWNER_RENAME;
+      dn_in.snp_tag.entry = MSHR_ID_W'(snp_ctx);
+      dn_in.line          = page_line(ent_page_q[filter_id(snp_ctx, 1'b0)], '0);
+      dn_in.color         = ent_color_q[filter_id(snp_ctx, 1'b0)];
+    end else begin
+      dn_in.op     = DN_RETRY;
+      dn_in.target = core_onehot(head.src);
+      dn_in.txn_id = head.txn_id;
+      dn_in.line   = page_line(ent_page_q[pop_list], head.line_index);
+    end
+  end
+
+  tsp_fifo #(
+      .T    (tsp_dn_msg_t),
+      .DEPTH(DN_DEPTH)
+  ) u_dn_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (dn_push),
+      .in_ready_o (dn_fifo_room),
+      .in_data_i  (dn_in),
+      .out_valid_o(dn_valid_o),
+      .out_ready_i(dn_ready_i),
+      .out_data_o (dn_o),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign pop = held_pop || fwd_rsp_push || retry_push;
+
+  // ==========================================================================
+  // Entry and context state
+  // ==========================================================================
+
+  logic                  ack_ctx_ok;
+  logic [ MIG_CTX_W-1:0] ack_ctx;
+  logic [NUM_FILTER-1:0] release_end;
+
+  assign ack_ctx = ack_tag_i.entry[MIG_CTX_W-1:0];
+  assign ack_ctx_ok = ack_tag_i.owner == SNP_OWNER_RENAME && renaming_q[ack_ctx] &&
+      rename_sent_q[ack_ctx];
+
+  // A release ends once its list is empty and nothing joins it in this cycle.
+  always_comb begin
+    for (int e = 0; e < NUM_FILTER; e++) begin
+      release_end[e] = ent_release_q[e] && !list_busy[e] &&
+          !(take_hold && cand_list == tsp_filter_id_t'(e));
+    end
+  end
+
+  always_comb begin
+    pend_set = '0;
+    for (int c = 0; c < NUM_MIG_CTX; c++) begin
+      if (release_end[2*c] || release_end[2*c+1]) begin
+        pend_set[c] = 1'b1;
+      end
+      if (renaming_q[c] && rename_sent_q[c] && &ack_q[c]) begin
+        pend_set[c] = 1'b1;
+      end
+    end
+    if (poll2_q) begin
+      pend_set[poll_ctx_q] = 1'b1;
+    end
+    if (mig_take && mig_i.op == MIG_FILTER_SET) begin
+      pend_set[mig_i.ctx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ent_valid_q   <= '0;
+      ent_page_q    <= '0;
+      ent_tag_q     <= '0;
+      ent_color_q   <= '0;
+      ent_release_q <= '0;
+      ent_clear_q   <= '0;
+      ack_q         <= '0;
+      renaming_q    <= '0;
+      rename_sent_q <= '0;
+      drained_q     <= '0;
+      ctx_busy_q    <= '0;
+      pend_q        <= '0;
+      pend_done_q   <= '0;
+      pipe_slot_q   <= 1'b0;
+      pipe_issued_q <= 1'b0;
+      for (int c = 0; c < NUM_MIG_CTX; c++) begin
+        pend_op_q[c] <= MIG_FILTER_SET;
+      end
+    end else begin
+      // cleared entries that have answered every held request
+      for (int e = 0; e < NUM_FILTER; e++) begin
+        if (ent_clear_q[e] && !list_busy[e]) begin
+          ent_clear_q[e] <= 1'b0;
+        end
+        if (release_end[e]) begin
+          ent_valid_q[e]   <= 1'b0;
+          ent_release_q[e] <= 1'b0;
+        end
+      end
+
+      // answers that wait for their slot
+      if (pend_push) begin
+        pend_q[pend_ctx]     <= 1'b0;
+        ctx_busy_q[pend_ctx] <= 1'b0;
+      end
+      for (int c = 0; c < NUM_MIG_CTX; c++) begin
+        if (pend_set[c]) begin
+          pend_q[c] <= 1'b1;
+        end
+        if (renaming_q[c] && rename_sent_q[c] && &ack_q[c]) begin
+          renaming_q[c]  <= 1'b0;
+          pend_op_q[c]   <= MIG_RENAME;
+          pend_done_q[c] <= 1'b1;
+        end
+        if (release_end[2*c] || release_end[2*c+1]) begin
+          pend_op_q[c]   <= MIG_RELEASE;
+          pend_done_q[c] <= 1'b1;
+        end
+      end
+      if (poll2_q) begin
+        pend_op_q[poll_ctx_q]   <= MIG_DRAIN_POLL;
+        pend_done_q[poll_ctx_q] <= !poll_found_q;
+        if (!poll_found_q) begin
+          drained_q[poll_ctx_q] <= 1'b1;
+        end
+      end
+
+      // line moves
+      if (op_take && src_grant[0]) begin
+        pipe_issued_q <= 1'b1;
+      end
+      if (pipe_rsp_valid_i) begin
+        pipe_slot_q                <= 1'b0;
+        pipe_issued_q              <= 1'b0;
+        ctx_busy_q[pipe_rsp_i.ctx] <= 1'b0;
+      end
+
+      // SnpRename and RenameAcks
+      if (snp_push) begin
+        rename_sent_q[snp_ctx] <= 1'b1;
+      end
+      if (ack_valid_i && ack_ctx_ok) begin
+        ack_q[ack_ctx][ack_src_i] <= 1'b1;
+      end
+
+      if (mig_take) begin
+        if (answers) begin
+          ctx_busy_q[mig_i.ctx] <= 1'b1;
+        end
+        unique case (mig_i.op)
+          MIG_FILTER_SET: begin
+            ent_valid_q[mig_id]    <= 1'b1;
+            ent_page_q[mig_id]     <= mig_i.page;
+            ent_tag_q[mig_id]      <= line_tag(page_line(mig_i.page, '0));
+            ent_color_q[mig_id]    <= mig_i.new_color;
+            ent_release_q[mig_id]  <= 1'b0;
+            pend_op_q[mig_i.ctx]   <= MIG_FILTER_SET;
+            pend_done_q[mig_i.ctx] <= 1'b1;
+            if (!mig_i.role_dest) begin
+              drained_q[mig_i.ctx]     <= 1'b0;
+              renaming_q[mig_i.ctx]    <= 1'b0;
+              rename_sent_q[mig_i.ctx] <= 1'b0;
+              ack_q[mig_i.ctx]         <= '0;
+            end
+          end
+          MIG_FILTER_CLEAR: begin
+            ent_valid_q[mig_id]   <= 1'b0;
+            ent_release_q[mig_id] <= 1'b0;
+            ent_clear_q[mig_id]   <= list_busy[mig_id];
+            if (!mig_i.role_dest) begin
+              drained_q[mig_i.ctx]  <= 1'b0;
+              renaming_q[mig_i.ctx] <= 1'b0;
+            end
+          end
+          MIG_LINE_TAKE, MIG_LINE_INSTALL: begin
+            pipe_slot_q   <= 1'b1;
+            pipe_issued_q <= 1'b0;
+          end
+          MIG_RENAME: begin
+            renaming_q[mig_i.ctx]    <= 1'b1;
+            rename_sent_q[mig_i.ctx] <= 1'b0;
+            ack_q[mig_i.ctx]         <= '0;
+          end
+          MIG_RELEASE: begin
+            ent_release_q[mig_id] <= 1'b1;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mig_take && (mig_i.op inside {MIG_LINE_TAKE, MIG_LINE_INSTALL})) begin
+      pipe_op_q <= move_op;
+    end
+  end
+
+  assign set_s_valid_o = mig_take && mig_i.op == MIG_FILTER_SET && !mig_i.role_dest;
+  assign set_s_page_o  = mig_i.page;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `TSP_ASSERT_HANDSHAKE(MigOp_A, mig_valid_i, mig_ready_o, mig_i)
+  `TSP_ASSERT_HANDSHAKE(MigRsp_A, mig_rsp_valid_o, mig_rsp_ready_i, mig_rsp_o)
+  `TSP_ASSERT_HANDSHAKE(Dn_A, dn_valid_o, dn_ready_i, dn_o)
+  `TSP_ASSERT_HANDSHAKE(IoRsp_A, io_rsp_valid_o, io_rsp_ready_i, io_rsp_o)
+  `TSP_ASSERT(RspNeverOver_A, rsp_push |-> rsp_count < RSP_CNT_W'(RSP_DEPTH))
+  `TSP_ASSERT(ReserveCovers_A, resv_count <= RSP_CNT_W'(NUM_MIG_CTX))
+  `TSP_ASSERT(TakeOnlyHit_A, cand_take_i |-> cand_hit_o && cand_ok_o)
+  `TSP_ASSERT(OneAnswerSource_A, pipe_rsp_valid_i |-> pipe_slot_q && pipe_issued_q)
+  `TSP_ASSERT(RenameAckExpected_A, ack_valid_i |-> ack_ctx_ok)
+  `TSP_ASSERT(RenameAckOnce_A, ack_valid_i && ack_ctx_ok |-> !ack_q[ack_ctx][ack_src_i])
+  `TSP_ASSERT(ForwardHasDest_A, mig_valid_i && mig_i.op == MIG_FORWARD |-> ent_valid_q[filter_id(
+                                mig_i.ctx, 1'b1)])
+  `TSP_ASSERT(PollHasEntry_A, mig_take && mig_i.op == MIG_DRAIN_POLL |-> ent_valid_q[filter_id(
+                              mig_i.ctx, 1'b0)])
+  `TSP_ASSERT(RenameHasEntry_A, mig_take && mig_i.op == MIG_RENAME |-> ent_valid_q[filter_id(
+                                mig_i.ctx, 1'b0)])
+  `TSP_ASSERT(ReleaseHasEntry_A, mig_take && mig_i.op == MIG_RELEASE |-> ent_valid_q[mig_id])
+
+  // a drained page stays drained
+  `TSP_ASSERT(DrainedStays_A, poll2_q && drained_q[poll_ctx_q] |-> !poll_found_q)
+
+  for (genvar e = 0; e < NUM_FILTER; e++) begin : g_entry_check
+    for (genvar f = e + 1; f < NUM_FILTER; f++) begin : g_pair
+      `TSP_ASSERT(PageUnique_A, ent_valid_q[e] && ent_valid_q[f] |-> ent_page_q[e] != ent_page_q[f])
+    end
+    // after the drain, only line moves of the page issue in S
+    if (e % 2 == ROLE_S) begin : g_source
+      `TSP_ASSERT(NothingAfterDrain_A,
+                  issue_valid_i && ent_valid_q[e] && drained_q[e/2] && line_page(
+                      issue_op_i.line
+                  ) == ent_page_q[e] |-> issue_op_i.kind == OPK_MIG)
+      `TSP_ASSERT(NoAnswerAfterDrain_A,
+                  rsp_check_valid_i && ent_valid_q[e] && drained_q[e/2] && line_page(
+                      rsp_check_op_i.line
+                  ) == ent_page_q[e] |-> rsp_check_dn_i == DN_RETRY)
+    end else begin : g_dest
+      `TSP_ASSERT(NoAnswerBeforeRelease_A,
+                  rsp_check_valid_i && ent_valid_q[e] && line_page(
+                      rsp_check_op_i.line
+                  ) == ent_page_q[e] |-> rsp_check_op_i.mig.released)
+    end
+  end
+
+  `TSP_ASSERT_KNOWN(MigReadyKnown_A, mig_ready_o)
+  `TSP_ASSERT_KNOWN(CandHitKnown_A, cand_hit_o)
+
+endmodule
