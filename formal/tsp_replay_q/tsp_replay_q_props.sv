@@ -42,6 +42,9 @@ module tsp_replay_q_props
       .enq_dep_i          (enq_dep_i),
       .done_valid_i       (done_valid_i),
       .done_id_i          (done_id_i),
+      // the reference below has no drop, so none is made
+      .drop_valid_i       (1'b0),
+      .drop_id_i          ('0),
       .free_id_o          (free_id_o),
       .free_count_o       (free_count),
       .cam_set_i          (cam_set_i),
@@ -52,7 +55,11 @@ module tsp_replay_q_props
       .wbb_retire_id_i    (wbb_retire_id_i),
       .out_valid_o        (out_valid_o),
       .out_ready_i        (out_ready_i),
-      .out_op_o           (out_op_o)
+      .out_op_o           (out_op_o),
+      /* verilator lint_off PINCONNECTEMPTY */  // the drain lines are not checked here
+      .entry_valid_o      (),
+      .entry_line_o       ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ==========================================================================

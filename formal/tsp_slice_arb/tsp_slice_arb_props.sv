@@ -56,6 +56,19 @@ module tsp_slice_arb_props
       .in_valid_i     (in_valid_i),
       .in_ready_o     (in_ready),
       .in_op_i        (in_op_i),
+      // A request taken by the page filter is not issued, so the busy rule
+      // does not see it; the filter stays out of this harness.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .req_cand_valid_o(),
+      .req_cand_op_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .hold_hit_i     (1'b0),
+      .hold_ok_i      (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .hold_take_o    (),
+      .rq_drop_valid_o(),
+      .rq_drop_id_o   (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .mig_valid_i    (mig_valid_i),
       .mig_ready_o    (mig_ready),
       .mig_op_i       (mig_op_i),

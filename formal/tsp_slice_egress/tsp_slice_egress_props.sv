@@ -187,6 +187,13 @@ module tsp_slice_egress_props
       .ing_valid_i (ing_valid_i),
       .ing_ready_o (ing_ready_o),
       .ing_i       (ing_i),
+      // The page filter's writer stays idle here. It enters by the same
+      // round robin and room rule as the others, which this harness checks.
+      .mig_valid_i (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .mig_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .mig_i       ('0),
       .dn_valid_o  (dn_valid_o),
       .dn_ready_i  (dn_ready_i),
       .dn_o        (dn_o)

@@ -66,6 +66,9 @@ module tb_egress;
       .ing_valid_i (ing_valid),
       .ing_ready_o (ing_ready),
       .ing_i       (ing),
+      .mig_valid_i (1'b0),
+      .mig_ready_o (),
+      .mig_i       ('0),
       .dn_valid_o  (dn_valid),
       .dn_ready_i  (dn_ready),
       .dn_o        (dn)
