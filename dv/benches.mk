@@ -9,6 +9,7 @@ $(eval $(call bench,arrays,dv/unit/arrays/tb_arrays.f,tb_arrays,dv/unit/default.
 $(eval $(call bench,wbb_snoop,dv/unit/miss_side/tb_wbb_snoop.f,tb_wbb_snoop,dv/unit/miss_side/tb_wbb_snoop.list,tsp_wbb))
 $(eval $(call bench,color_mon,dv/unit/miss_side/tb_color_mon.f,tb_color_mon,dv/unit/miss_side/tb_color_mon.list,tsp_color_mon))
 $(eval $(call bench,egress,dv/unit/miss_side/tb_egress.f,tb_egress,dv/unit/miss_side/tb_egress.list,tsp_slice_egress))
+$(eval $(call bench,page_filter,dv/unit/page_filter/tb_page_filter.f,tb_page_filter,dv/unit/page_filter/tb_page_filter.list,tsp_page_filter))
 $(eval $(call bench,fault_merge,dv/unit/miss_side/tb_fault_merge.f,tb_fault_merge,dv/unit/miss_side/tb_fault_merge.list,tsp_fault_merge))
 $(eval $(call bench,io_bridge,dv/unit/io_ctrl/io_bridge.f,tb,dv/unit/default.list,tsp_io_bridge))
 $(eval $(call bench,ctrl,dv/unit/io_ctrl/ctrl.f,tb,dv/unit/default.list,tsp_ctrl))

@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/pkg/tsp_pkg.sv
+rtl/pkg/tsp_slice_pkg.sv
+rtl/common/tsp_fifo.sv
+rtl/common/tsp_rr_arb.sv
+rtl/slice/tsp_hold_buf.sv
+rtl/slice/tsp_page_filter.sv
+dv/unit/page_filter/tb_page_filter.sv

@@ -1,0 +1,620 @@
+// ============================================================================
+// tb_page_filter.sv : page filter and hold buffer unit test
+// ============================================================================
+
+module tb_page_filter;
+
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+
+  logic clk;
+  logic rst_n;
+  int   passed;
+  int   failed;
+  int   cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed < 30) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // ==========================================================================
+  // Device
+  // ==========================================================================
+
+  logic                                                mig_valid;
+  logic                                                mig_ready;
+  tsp_mig_op_t                                         mig;
+  logic                                                mig_rsp_valid;
+  logic                                                mig_rsp_ready;
+  tsp_mig_rsp_t                                        mig_rsp;
+  logic                                                cand_valid;
+  tsp_slice_op_t                                       cand_op;
+  logic                                                cand_hit;
+  logic                                                cand_ok;
+  logic                                                cand_take;
+  logic                                                op_valid;
+  logic                                                op_ready;
+  tsp_slice_op_t                                       op;
+  logic                                                issue_valid;
+  tsp_slice_op_t                                       issue_op;
+  tsp_tag_row_t                                        t3_row;
+  logic          [NUM_WAYS-1:0]                        exclude;
+  logic                                                pipe_rsp_valid;
+  tsp_mig_rsp_t                                        pipe_rsp;
+  logic          [NUM_MSHR-1:0]                        mshr_valid;
+  tsp_line_t     [NUM_MSHR-1:0]                        mshr_line;
+  logic          [ NUM_WBB-1:0]                        wbb_busy;
+  tsp_line_t     [ NUM_WBB-1:0]                        wbb_line;
+  logic          [NUM_REPLAY-1:0]                      replay_valid;
+  tsp_line_t     [NUM_REPLAY-1:0]                      replay_line;
+  logic          [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0]    tag_wq_valid;
+  tsp_set_t      [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0]    tag_wq_set;
+  logic          [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0]    data_wq_valid;
+  tsp_set_t      [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0]    data_wq_set;
+  logic                                                ack_valid;
+  tsp_core_id_t                                        ack_src;
+  tsp_snp_tag_t                                        ack_tag;
+  logic                                                dn_valid;
+  logic                                                dn_ready;
+  tsp_dn_msg_t                                         dn;
+  logic                                                io_rsp_valid;
+  logic                                                io_rsp_ready;
+  tsp_io_rsp_t                                         io_rsp;
+  logic                                                set_s_valid;
+  tsp_page_t                                           set_s_page;
+
+  tsp_page_filter u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .mig_valid_i      (mig_valid),
+      .mig_ready_o      (mig_ready),
+      .mig_i            (mig),
+      .mig_rsp_valid_o  (mig_rsp_valid),
+      .mig_rsp_ready_i  (mig_rsp_ready),
+      .mig_rsp_o        (mig_rsp),
+      .cand_valid_i     (cand_valid),
+      .cand_op_i        (cand_op),
+      .cand_hit_o       (cand_hit),
+      .cand_ok_o        (cand_ok),
+      .cand_take_i      (cand_take),
+      .op_valid_o       (op_valid),
+      .op_ready_i       (op_ready),
+      .op_o             (op),
+      .issue_valid_i    (issue_valid),
+      .issue_op_i       (issue_op),
+      .t3_row_i         (t3_row),
+      .exclude_o        (exclude),
+      .pipe_rsp_valid_i (pipe_rsp_valid),
+      .pipe_rsp_i       (pipe_rsp),
+      .mshr_valid_i     (mshr_valid),
+      .mshr_line_i      (mshr_line),
+      .wbb_busy_i       (wbb_busy),
+      .wbb_line_i       (wbb_line),
+      .replay_valid_i   (replay_valid),
+      .replay_line_i    (replay_line),
+      .tag_wq_valid_i   (tag_wq_valid),
+      .tag_wq_set_i     (tag_wq_set),
+      .data_wq_valid_i  (data_wq_valid),
+      .data_wq_set_i    (data_wq_set),
+      .ack_valid_i      (ack_valid),
+      .ack_src_i        (ack_src),
+      .ack_tag_i        (ack_tag),
+      .dn_valid_o       (dn_valid),
+      .dn_ready_i       (dn_ready),
+      .dn_o             (dn),
+      .io_rsp_valid_o   (io_rsp_valid),
+      .io_rsp_ready_i   (io_rsp_ready),
+      .io_rsp_o         (io_rsp),
+      .rsp_check_valid_i(1'b0),
+      .rsp_check_op_i   ('0),
+      .rsp_check_dn_i   (DN_DATA),
+      .set_s_valid_o    (set_s_valid),
+      .set_s_page_o     (set_s_page)
+  );
+
+  // ==========================================================================
+  // Reference model of the hold rules
+  // ==========================================================================
+
+  // A held request as the model keeps it
+  typedef struct {
+    tsp_req_op_e     req_op;
+    tsp_core_id_t    src;
+    tsp_txn_id_t     txn_id;
+    tsp_part_t       part;
+    tsp_line_index_t index;
+    tsp_line_data_t  data;
+  } held_t;
+
+  held_t        model_list[NUM_FILTER][$];
+  int           model_count;
+  int           model_bufs;
+  tsp_page_t    model_page[NUM_FILTER];
+  bit           model_valid[NUM_FILTER];
+  held_t        retry_expect[$];
+  held_t        op_expect[$];
+  int           retries_seen;
+  int           ops_seen;
+  int           pct_dn_ready;
+  int           pct_op_ready;
+  int           pct_rsp_ready;
+  tsp_mig_rsp_t rsp_q[$];
+  bit           auto_ack;
+
+  // the list of a page, or -1
+  function automatic int model_match(tsp_page_t page);
+    for (int e = 0; e < NUM_FILTER; e++) if (model_valid[e] && model_page[e] == page) return e;
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Environment: answers, retries, acks, issue order
+  // ==========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dn_ready      <= 1'b0;
+      io_rsp_ready  <= 1'b0;
+      mig_rsp_ready <= 1'b0;
+      op_ready      <= 1'b0;
+    end else begin
+      if (mig_rsp_valid && mig_rsp_ready) rsp_q.push_back(mig_rsp);
+
+      // Retry answers come in the order the model predicted them
+      if (dn_valid && dn_ready) begin
+        if (dn.op == DN_RETRY) begin
+          retries_seen++;
+          if (retry_expect.size() == 0) begin
+            check(1'b0, $sformatf("unexpected Retry to core %h txn %0d", dn.target, dn.txn_id));
+          end else begin
+            held_t h;
+            h = retry_expect.pop_front();
+            check(dn.target == core_onehot(h.src) && dn.txn_id == h.txn_id,
+                  $sformatf("Retry to %h txn %0d, expected core %0d txn %0d", dn.target,
+                            dn.txn_id, h.src, h.txn_id));
+          end
+        end else begin
+          check(dn.op == DN_SNP_RENAME && dn.target == '1, "DN message is a Retry or SnpRename");
+          snp_seen.push_back(dn);
+        end
+      end
+
+      // requests issued from the migration class, in the model's order
+      if (op_valid && op_ready && op.kind == OPK_CORE) begin
+        ops_seen++;
+        if (op_expect.size() == 0) begin
+          check(1'b0, $sformatf("unexpected issue of core %0d txn %0d", op.src, op.txn_id));
+        end else begin
+          held_t h;
+          h = op_expect.pop_front();
+          check(op.src == h.src && op.txn_id == h.txn_id && op.req_op == h.req_op &&
+                op.line[LINE_IN_PAGE_W-1:0] == h.index && op.mig.released,
+                $sformatf("issue of core %0d txn %0d, expected core %0d txn %0d", op.src,
+                          op.txn_id, h.src, h.txn_id));
+          if (h.req_op == REQ_WRITEBACK) check(op.data == h.data, "held WriteBack data");
+        end
+      end
+
+      dn_ready      <= ($urandom_range(99) < pct_dn_ready);
+      io_rsp_ready  <= ($urandom_range(99) < 70);
+      mig_rsp_ready <= ($urandom_range(99) < pct_rsp_ready);
+      op_ready      <= ($urandom_range(99) < pct_op_ready);
+    end
+  end
+
+  tsp_dn_msg_t snp_seen[$];
+
+  // a line move answers from E six cycles after it issues
+  tsp_slice_op_t move_q[$];
+  int            move_due[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_rsp_valid <= 1'b0;
+      pipe_rsp       <= '0;
+      issue_valid    <= 1'b0;
+      issue_op       <= '0;
+    end else begin
+      pipe_rsp_valid <= 1'b0;
+      issue_valid    <= op_valid && op_ready;
+      issue_op       <= op;
+      if (op_valid && op_ready && op.kind == OPK_MIG) begin
+        move_q.push_back(op);
+        move_due.push_back(cycle + 6);
+      end
+      if (move_q.size() != 0 && move_due[0] <= cycle) begin
+        tsp_mig_rsp_t  r;
+        tsp_slice_op_t m;
+        m = move_q.pop_front();
+        void'(move_due.pop_front());
+        r            = '0;
+        r.op         = m.mig.op;
+        r.ctx        = m.mig.ctx;
+        r.done       = 1'b1;
+        r.line_index = m.line[LINE_IN_PAGE_W-1:0];
+        pipe_rsp_valid <= 1'b1;
+        pipe_rsp       <= r;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+
+  // Inputs change at the falling edge, so the rising edge sees them settled.
+  task automatic send_op(tsp_mig_op_t m);
+    @(negedge clk);
+    mig_valid = 1'b1;
+    mig       = m;
+    #1;
+    while (!mig_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    mig_valid = 1'b0;
+  endtask
+
+  task automatic wait_rsp(int ctx, tsp_mig_op_e kind, output tsp_mig_rsp_t r);
+    for (int n = 0; n < 5000; n++) begin
+      foreach (rsp_q[i]) begin
+        if (rsp_q[i].ctx == MIG_CTX_W'(ctx) && rsp_q[i].op == kind) begin
+          r = rsp_q[i];
+          rsp_q.delete(i);
+          return;
+        end
+      end
+      @(posedge clk);
+    end
+    check(1'b0, $sformatf("no %s answer for context %0d", kind.name(), ctx));
+    r = '0;
+  endtask
+
+  function automatic tsp_mig_op_t make_op(tsp_mig_op_e kind, int ctx, bit dest, tsp_page_t page);
+    tsp_mig_op_t m;
+    m           = '0;
+    m.op        = kind;
+    m.ctx       = MIG_CTX_W'(ctx);
+    m.role_dest = dest;
+    m.page      = page;
+    return m;
+  endfunction
+
+  task automatic filter_set(int ctx, bit dest, tsp_page_t page);
+    tsp_mig_rsp_t r;
+    tsp_mig_op_t  m = make_op(MIG_FILTER_SET, ctx, dest, page);
+    m.new_color = 8'h5a;
+    send_op(m);
+    wait_rsp(ctx, MIG_FILTER_SET, r);
+    check(r.done, "FILTER_SET done");
+    model_valid[{ctx[MIG_CTX_W-1:0], dest}] = 1'b1;
+    model_page[{ctx[MIG_CTX_W-1:0], dest}]  = page;
+  endtask
+
+  tsp_txn_id_t next_txn;
+
+  // Present one request at A. The model decides hold or Retry, and the
+  // filter's answer must agree. A request that misses every entry is not taken.
+  task automatic present(tsp_req_op_e req_op, tsp_page_t page, int index, bit released = 1'b0,
+                         bit io = 1'b0);
+    held_t h;
+    int    list;
+    h.req_op = req_op;
+    h.src    = tsp_core_id_t'($urandom_range(NUM_CORES - 1));
+    h.txn_id = next_txn++;
+    h.part   = tsp_part_t'($urandom_range(NUM_PARTS - 1));
+    h.index  = tsp_line_index_t'(index);
+    h.data   = {16{$urandom()}};
+    @(negedge clk);
+    cand_valid            = 1'b1;
+    cand_op               = '0;
+    cand_op.kind          = io ? OPK_IO_RD : OPK_CORE;
+    cand_op.req_op        = req_op;
+    cand_op.src           = h.src;
+    cand_op.txn_id        = h.txn_id;
+    cand_op.part          = h.part;
+    cand_op.io_tag        = tsp_io_tag_t'(h.txn_id);
+    cand_op.line          = {page, h.index};
+    cand_op.mig.released  = released;
+    cand_op.data          = h.data;
+    #1;
+    list = model_match(page);
+    check(cand_hit == (list >= 0 && !released),
+          $sformatf("filter hit %0b for page %h, model %0b", cand_hit, page, list >= 0 && !released));
+    if (cand_hit) begin
+      while (!cand_ok) begin
+        @(negedge clk);
+        #1;
+      end
+      cand_take = 1'b1;
+      if (!io) begin
+        if (model_count < NUM_HOLD && (req_op != REQ_WRITEBACK || model_bufs < NUM_HOLD_BUF)) begin
+          model_list[list].push_back(h);
+          model_count++;
+          if (req_op == REQ_WRITEBACK) model_bufs++;
+        end else begin
+          retry_expect.push_back(h);
+        end
+      end
+      @(negedge clk);
+      cand_take = 1'b0;
+    end
+    cand_valid = 1'b0;
+  endtask
+
+  // RELEASE in S: the forwards come in hold order, then done
+  task automatic release_s(int ctx, output held_t fwd[$]);
+    tsp_mig_rsp_t r;
+    int           list = 2 * ctx;
+    send_op(make_op(MIG_RELEASE, ctx, 1'b0, model_page[list]));
+    forever begin
+      int found = -1;
+      foreach (rsp_q[i]) begin
+        if (found < 0 && rsp_q[i].ctx == MIG_CTX_W'(ctx) &&
+            rsp_q[i].op inside {MIG_FORWARD, MIG_RELEASE}) found = i;
+      end
+      if (found < 0) begin
+        @(posedge clk);
+        continue;
+      end
+      r = rsp_q[found];
+      rsp_q.delete(found);
+      if (r.op == MIG_RELEASE) break;
+      if (model_list[list].size() == 0) begin
+        check(1'b0, "FORWARD with nothing held");
+      end else begin
+        held_t h = model_list[list].pop_front();
+        check(r.req.src == h.src && r.req.txn_id == h.txn_id && r.req.req_op == h.req_op &&
+              r.line_index == h.index && r.state.part == h.part,
+              $sformatf("FORWARD core %0d txn %0d, expected core %0d txn %0d", r.req.src,
+                        r.req.txn_id, h.src, h.txn_id));
+        if (h.req_op == REQ_WRITEBACK) check(r.data == h.data, "forwarded WriteBack data");
+        model_count--;
+        if (h.req_op == REQ_WRITEBACK) model_bufs--;
+        fwd.push_back(h);
+      end
+    end
+    check(r.done, "RELEASE in S done");
+    check(model_list[list].size() == 0, "every held request forwarded");
+    model_valid[list] = 1'b0;
+  endtask
+
+  // forwards to D, then RELEASE in D: forwards issue snp_mark D's own held requests
+  task automatic release_d(int ctx, held_t fwd[$]);
+    tsp_mig_rsp_t r;
+    int           list = 2 * ctx + 1;
+    foreach (fwd[i]) begin
+      tsp_mig_op_t m = make_op(MIG_FORWARD, ctx, 1'b1, model_page[list]);
+      m.line_index = fwd[i].index;
+      m.req.req_op = fwd[i].req_op;
+      m.req.src    = fwd[i].src;
+      m.req.txn_id = fwd[i].txn_id;
+      m.state.part = fwd[i].part;
+      m.data       = fwd[i].data;
+      op_expect.push_back(fwd[i]);
+      send_op(m);
+    end
+    foreach (model_list[list][i]) op_expect.push_back(model_list[list][i]);
+    send_op(make_op(MIG_RELEASE, ctx, 1'b1, model_page[list]));
+    wait_rsp(ctx, MIG_RELEASE, r);
+    check(r.done, "RELEASE in D done");
+    model_count -= model_list[list].size();
+    foreach (model_list[list][i]) if (model_list[list][i].req_op == REQ_WRITEBACK) model_bufs--;
+    model_list[list].delete();
+    model_valid[list] = 1'b0;
+    for (int n = 0; n < 2000 && op_expect.size() != 0; n++) @(posedge clk);
+    check(op_expect.size() == 0, $sformatf("%0d held requests never issued", op_expect.size()));
+  endtask
+
+  // RENAME: done only when every core has answered
+  task automatic rename(int ctx);
+    tsp_mig_rsp_t r;
+    int           snp_mark = snp_seen.size();
+    send_op(make_op(MIG_RENAME, ctx, 1'b0, model_page[2 * ctx]));
+    while (snp_seen.size() == snp_mark) @(posedge clk);
+    check(snp_seen[snp_mark].snp_tag.owner == SNP_OWNER_RENAME &&
+          snp_seen[snp_mark].snp_tag.entry == MSHR_ID_W'(ctx), "SnpRename tag");
+    check(line_page(snp_seen[snp_mark].line) == model_page[2 * ctx], "SnpRename names the old page");
+    check(snp_seen[snp_mark].color == 8'h5a, "SnpRename carries the new color");
+    for (int c = 0; c < NUM_CORES; c++) begin
+      @(negedge clk);
+      ack_valid = 1'b1;
+      ack_src   = tsp_core_id_t'(c);
+      ack_tag   = '{SNP_OWNER_RENAME, MSHR_ID_W'(ctx)};
+      @(negedge clk);
+      ack_valid = 1'b0;
+      repeat ($urandom_range(3)) @(negedge clk);
+      check(c == NUM_CORES - 1 || !(rsp_q.size() != 0 && rsp_q[$].op == MIG_RENAME),
+            $sformatf("RENAME answered after %0d acks", c + 1));
+    end
+    wait_rsp(ctx, MIG_RENAME, r);
+    check(r.done, "RENAME done");
+  endtask
+
+  task automatic poll(int ctx, output bit done);
+    tsp_mig_rsp_t r;
+    send_op(make_op(MIG_DRAIN_POLL, ctx, 1'b0, model_page[2 * ctx]));
+    wait_rsp(ctx, MIG_DRAIN_POLL, r);
+    done = r.done;
+  endtask
+
+  function automatic tsp_page_t random_page();
+    tsp_page_t p;
+    p = {$urandom(), $urandom()};
+    return p;
+  endfunction
+
+  function automatic void clear_sources();
+    mshr_valid    = '0;
+    wbb_busy      = '0;
+    replay_valid  = '0;
+    tag_wq_valid  = '0;
+    data_wq_valid = '0;
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // Drain: every source kind holds the page once, and the poll sees it. A
+  // drained page never gains a source, so the clean poll comes last.
+  task automatic test_drain(int ctx, tsp_page_t page);
+    bit done;
+    tsp_line_t line = {page, 6'd17};
+    for (int k = 0; k < 5; k++) begin
+      clear_sources();
+      case (k)
+        0: begin mshr_valid[7] = 1'b1; mshr_line[7] = line; end
+        1: begin wbb_busy[30] = 1'b1; wbb_line[30] = line; end
+        2: begin replay_valid[11] = 1'b1; replay_line[11] = line; end
+        3: begin tag_wq_valid[2][1] = 1'b1; tag_wq_set[2][1] = line_set(line); end
+        default: begin data_wq_valid[1][0] = 1'b1; data_wq_set[1][0] = line_set(line); end
+      endcase
+      poll(ctx, done);
+      check(!done, $sformatf("drain done while source %0d holds the page", k));
+    end
+    // a line of another page in an entry of the same kind does not count
+    clear_sources();
+    mshr_valid[3] = 1'b1;
+    mshr_line[3]  = {page ^ 44'h100, 6'd1};
+    poll(ctx, done);
+    check(done, "drain with a line of another page in an MSHR");
+    clear_sources();
+  endtask
+
+  task automatic test_move(int phase_len);
+    tsp_page_t s_page = random_page();
+    tsp_page_t d_page = random_page();
+    tsp_page_t other  = random_page();
+    held_t     fwd[$];
+    int        ctx    = $urandom_range(NUM_MIG_CTX - 1);
+
+    filter_set(ctx, 1'b0, s_page);
+    filter_set(ctx, 1'b1, d_page);
+    test_drain(ctx, s_page);
+
+    // HOLD: requests for the page, WriteBacks past the line buffers, other pages
+    for (int i = 0; i < phase_len; i++) begin
+      int pick = $urandom_range(9);
+      case (pick)
+        0, 1:    present(REQ_WRITEBACK, s_page, $urandom_range(63));
+        2:       present(REQ_EVICT, s_page, $urandom_range(63));
+        3:       present(REQ_RD_SHARED, other, $urandom_range(63));
+        4:       present(REQ_RD_UNIQUE, s_page, $urandom_range(63), 1'b1);
+        5:       present(REQ_RD_SHARED, d_page, $urandom_range(63));
+        default: present(REQ_RD_SHARED, s_page, $urandom_range(63));
+      endcase
+    end
+    // an I/O request of the page is answered with Retry
+    present(REQ_RD_SHARED, s_page, 3, 1'b0, 1'b1);
+    for (int n = 0; n < 50 && !io_rsp_valid; n++) @(posedge clk);
+    check(io_rsp_valid && io_rsp.status == IO_RSP_RETRY, "I/O Retry for a held page");
+
+    // MOVE: a few line moves through the migration class
+    for (int i = 0; i < 4; i++) begin
+      tsp_mig_rsp_t r;
+      tsp_mig_op_t  m = make_op(i % 2 ? MIG_LINE_INSTALL : MIG_LINE_TAKE, ctx, i % 2, i % 2 ? d_page : s_page);
+      m.line_index = tsp_line_index_t'(i);
+      send_op(m);
+      wait_rsp(ctx, m.op, r);
+      check(r.line_index == tsp_line_index_t'(i), "line move answer names its line");
+    end
+
+    rename(ctx);
+    release_s(ctx, fwd);
+    // in RELEASE of D a released request passes the filter
+    present(REQ_RD_SHARED, d_page, 5, 1'b1);
+    release_d(ctx, fwd);
+    for (int n = 0; n < 200 && retry_expect.size() != 0; n++) @(posedge clk);
+    check(retry_expect.size() == 0, $sformatf("%0d Retry answers missing", retry_expect.size()));
+    check(model_count == 0, "hold buffer empty after the move");
+  endtask
+
+  // FILTER_CLEAR answers every held request with Retry
+  task automatic test_clear();
+    tsp_page_t page = random_page();
+    int        ctx  = 1;
+    filter_set(ctx, 1'b0, page);
+    for (int i = 0; i < 12; i++) present(REQ_RD_SHARED, page, i);
+    foreach (model_list[2 * ctx][i]) retry_expect.push_back(model_list[2 * ctx][i]);
+    model_count -= model_list[2 * ctx].size();
+    model_list[2 * ctx].delete();
+    model_valid[2 * ctx] = 1'b0;
+    send_op(make_op(MIG_FILTER_CLEAR, ctx, 1'b0, page));
+    for (int n = 0; n < 500 && retry_expect.size() != 0; n++) @(posedge clk);
+    check(retry_expect.size() == 0, $sformatf("%0d held requests not retried after the clear",
+                                              retry_expect.size()));
+    present(REQ_RD_SHARED, page, 1);
+  endtask
+
+  initial begin
+    passed        = 0;
+    failed        = 0;
+    cycle         = 0;
+    next_txn      = '0;
+    model_count   = 0;
+    model_bufs    = 0;
+    foreach (model_valid[e]) model_valid[e] = 1'b0;
+    mig_valid     = 1'b0;
+    mig           = '0;
+    ack_valid     = 1'b0;
+    cand_valid    = 1'b0;
+    cand_op       = '0;
+    cand_take     = 1'b0;
+    t3_row        = '0;
+    ack_src       = '0;
+    ack_tag       = '0;
+    mshr_line     = '0;
+    wbb_line      = '0;
+    replay_line   = '0;
+    tag_wq_set    = '0;
+    data_wq_set   = '0;
+    clear_sources();
+    pct_dn_ready  = 100;
+    pct_op_ready  = 100;
+    pct_rsp_ready = 100;
+    rst_n         = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // directed: a short move with free flow, then one that fills the buffer
+    test_move(10);
+    test_move(60);
+    test_clear();
+
+    // random: backpressure on every output
+    for (int round = 0; round < 6; round++) begin
+      pct_dn_ready  = $urandom_range(30, 100);
+      pct_op_ready  = $urandom_range(20, 100);
+      pct_rsp_ready = $urandom_range(20, 100);
+      test_move($urandom_range(5, 80));
+    end
+
+    repeat (50) @(posedge clk);
+    check(retry_expect.size() == 0 && op_expect.size() == 0, "nothing left expected");
+    $display("Retry answers %0d, issued held requests %0d", retries_seen, ops_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_page_filter failed");
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG_CYCLES * 10);
+    $display("watchdog");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_page_filter watchdog");
+  end
+
+endmodule
