@@ -503,7 +503,9 @@ module tsp_page_filter
   logic      [ MIG_CTX_W-1:0] poll_ctx_q;
   tsp_page_t                  poll_page_q;
   logic                       poll_found_q;
-  logic                       poll_found;
+  logic                       poll_exact_q;
+  logic                       poll_exact;
+  logic                       poll_queue;
   tsp_page_t [NUM_STAGES-1:0] stage_page_q;
   logic      [NUM_STAGES-1:0] stage_valid_q;
 
@@ -522,27 +524,28 @@ module tsp_page_filter
   end
 
   always_comb begin
-    poll_found = 1'b0;
+    poll_exact = 1'b0;
+    poll_queue = 1'b0;
     for (int s = 0; s < NUM_STAGES; s++) begin
-      poll_found |= stage_valid_q[s] && stage_page_q[s] == poll_page_q;
+      poll_exact |= stage_valid_q[s] && stage_page_q[s] == poll_page_q;
     end
     for (int i = 0; i < NUM_MSHR; i++) begin
-      poll_found |= mshr_valid_i[i] && line_page(mshr_line_i[i]) == poll_page_q;
+      poll_exact |= mshr_valid_i[i] && line_page(mshr_line_i[i]) == poll_page_q;
     end
     for (int i = 0; i < NUM_WBB; i++) begin
-      poll_found |= wbb_busy_i[i] && line_page(wbb_line_i[i]) == poll_page_q;
+      poll_exact |= wbb_busy_i[i] && line_page(wbb_line_i[i]) == poll_page_q;
     end
     for (int i = 0; i < NUM_REPLAY; i++) begin
-      poll_found |= replay_valid_i[i] && line_page(replay_line_i[i]) == poll_page_q;
+      poll_exact |= replay_valid_i[i] && line_page(replay_line_i[i]) == poll_page_q;
     end
     // queued writes name only their set, so every set of the page's color counts
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        poll_found |= tag_wq_valid_i[b][e] &&
+        poll_queue |= tag_wq_valid_i[b][e] &&
             set_color(tag_wq_set_i[b][e]) == page_set_color(poll_page_q);
       end
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
-        poll_found |= data_wq_valid_i[b][e] &&
+        poll_queue |= data_wq_valid_i[b][e] &&
             set_color(data_wq_set_i[b][e]) == page_set_color(poll_page_q);
       end
     end
@@ -555,6 +558,7 @@ module tsp_page_filter
       poll_ctx_q   <= '0;
       poll_page_q  <= '0;
       poll_found_q <= 1'b0;
+      poll_exact_q <= 1'b0;
     end else begin
       poll1_q <= mig_take && mig_i.op == MIG_DRAIN_POLL;
       poll2_q <= poll1_q;
@@ -562,7 +566,8 @@ module tsp_page_filter
         poll_ctx_q  <= mig_i.ctx;
         poll_page_q <= ent_page_q[filter_id(mig_i.ctx, 1'b0)];
       end
-      poll_found_q <= poll_found;
+      poll_found_q <= poll_exact || poll_queue;
+      poll_exact_q <= poll_exact;
     end
   end
 
@@ -863,8 +868,8 @@ module tsp_page_filter
                                 mig_i.ctx, 1'b0)])
   `TSP_ASSERT(ReleaseHasEntry_A, mig_take && mig_i.op == MIG_RELEASE |-> ent_valid_q[mig_id])
 
-  // a drained page stays drained
-  `TSP_ASSERT(DrainedStays_A, poll2_q && drained_q[poll_ctx_q] |-> !poll_found_q)
+  // A drained page stays drained. Queued writes of other pages in its sets may come and go.
+  `TSP_ASSERT(DrainedStays_A, poll2_q && drained_q[poll_ctx_q] |-> !poll_exact_q)
 
   for (genvar e = 0; e < NUM_FILTER; e++) begin : g_entry_check
     for (genvar f = e + 1; f < NUM_FILTER; f++) begin : g_pair
