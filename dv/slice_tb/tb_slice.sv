@@ -127,10 +127,6 @@ module tb_slice;
     .fault_lost_o     (fault_lost)
   );
 
-  // migration class is not built: held idle as at the top
-  assign mig_valid     = 1'b0;
-  assign mig_op        = '0;
-  assign mig_rsp_ready = 1'b1;
   assign snapshot      = 1'b0;
   assign mon_rd_valid  = 1'b0;
   assign mon_rd_addr   = '0;
@@ -144,6 +140,7 @@ module tb_slice;
   `include "tb_slice_env.svh"
   `include "tb_slice_backdoor.svh"
   `include "tb_slice_tests.svh"
+  `include "tb_slice_mig_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -191,6 +188,10 @@ module tb_slice;
       "random_stress":     test_random_stress();
       "random_rd_err":     test_random_stress(5);
       "measure":           test_measure();
+      "mig_move":          test_mig_move();
+      "mig_hold_full":     test_mig_hold_full();
+      "mig_replay_drain":  test_mig_replay_drain();
+      "mig_wbb_drain":     test_mig_wbb_drain();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end

@@ -76,6 +76,8 @@
   int  io_rsp_bp_pct;
   int  srsp_delay_max;
   bit  chk_mem_wr_data;    // memory writes carry the newest data of the line
+  bit  mig_retry_ok;       // a page move may retry WriteBack and Evict
+  int  mig_rsp_bp_pct;
 
   // ==========================================================================
   // Names
@@ -488,6 +490,10 @@
 
   function automatic void on_snoop(tsp_dn_msg_t msg);
     int owners;
+    if (msg.op == DN_SNP_RENAME) begin
+      mig_on_rename(msg);
+      return;
+    end
     check(msg.target != '0, $sformatf("snoop %s with no target", msg.op.name()));
     check(line_slice(msg.line) == slice_id,
           $sformatf("snoop for line %h of another slice", msg.line));
@@ -589,7 +595,7 @@
     end
 
     if (msg.op == DN_RETRY) begin
-      check(op != REQ_WRITEBACK && op != REQ_EVICT,
+      check(mig_retry_ok || (op != REQ_WRITEBACK && op != REQ_EVICT),
             $sformatf("Retry to %s of core %0d", op.name(), core));
       resend(core, key);
       return;
@@ -1049,6 +1055,8 @@
     io_rsp_bp_pct   = 0;
     srsp_delay_max  = 4;
     chk_mem_wr_data = 1'b1;
+    mig_retry_ok    = 1'b0;
+    mig_rsp_bp_pct  = 0;
     use_model       = 1'b1;
     clear_traffic_state();
     part_mask = '1;
