@@ -67,7 +67,7 @@ The stages are given below.
 Stage  Work
 =====  ======================================================================================
 I0     REQ or I/O request accepted into the ingress FIFO, partition check
-A      round-robin arbitration among three classes, set hazard and credit check
+A      round-robin arbitration among three classes, page filter, set hazard and credit check
 T1     tag row read, one of four banks
 T2     SECDED correction of the 16 ways
 T3     compare, directory decision, SRRIP victim, MSHR, writeback and replay checks, tag write
@@ -84,7 +84,7 @@ The candidates of the completion and request classes pass through two-entry stag
 The completion class carries memory fills and MSHR snoop completions.
 These need no new resource, so they always progress and free MSHRs.
 The request class carries replays of waiting requests ahead of new mesh and I/O requests.
-The migration class carries migration-engine operations and requests forwarded from another slice.
+The migration class carries line moves, requests forwarded from S and D's held requests.
 A class whose head cannot issue yields its turn.
 
 A set is busy from the issue of an operation until that operation's tag write and data write have reached the SRAM.
@@ -206,7 +206,7 @@ Page migration
 ==============
 
 Migration moves a page from source slice S (old name) to destination slice D (new name) without copying it in memory.
-It is specified here and is not built yet.
+The engine drives each phase through the migration-class operations of the two slices.
 The phases are given below.
 
 =========  ===================================================================  =============================================
@@ -231,6 +231,74 @@ A core's TtLookup of a moving page is answered with Retry.
 No core can therefore learn the new name before S holds every RenameAck, which is the point after which D may snoop and serve the page.
 A request that finds the hold buffer full gets Retry, which changes nothing.
 A core or the I/O bridge never sends a second request for a line before the first has a final response, so a retried request cannot take effect after a newer one.
+
+Page filter
+-----------
+
+The page filter (``tsp_page_filter``) holds eight entries, one per context and role, indexed by {context, role}.
+An entry holds the page name as the slice knows it, the new color for the rename, and its release and clear flags.
+Each context also has a RenameAck vector and a drained flag.
+
+The filter is checked at stage A on the request-class candidate, whether it is a new request from ingress or a replay.
+A RdShared, RdUnique, Upgrade, WriteBack or Evict for a page with an entry takes the issue slot without a pipeline pass, whatever the set hazards and credits.
+It enters the hold buffer, or is answered with Retry when the buffer has no free entry, or no free line buffer for a WriteBack.
+A replay taken this way leaves the replay queue.
+An I/O request for such a page is answered with the I/O status Retry.
+Requests issued by a release (forwarded from S, or held in D) carry a released mark, which they keep through their replays, and pass the filter.
+
+The hold buffer (``tsp_hold_buf``) has the resources listed below.
+
+==================  =====  ==================================================================
+Resource            Count  Use
+==================  =====  ==================================================================
+Entries             32     request, source core, transaction ID, partition, line in the page
+Line buffers        8      data and poison of a held WriteBack
+Lists               8      one per filter entry, in arrival order
+==================  =====  ==================================================================
+
+The slice carries out the engine's operations as listed below.
+
+====================  ======================================================================================
+Operation             Slice behaviour
+====================  ======================================================================================
+``MIG_FILTER_SET``    sets the entry and answers ``done`` = 1 in the next cycle
+``MIG_DRAIN_POLL``    compares the S page, in one cycle, with the ops in T1 to E, the MSHRs, the writeback
+                      entries, the replay queue and the queued tag and data writes, and answers two cycles
+                      later
+``MIG_LINE_TAKE``     one migration-class pass, with the set and credit rules of any op: T3 reads the
+                      way's state and writes the way invalid at RRPV 3, E answers with the corrected data
+``MIG_LINE_INSTALL``  one pass that takes a writeback credit at A: T3 chooses the victim as a miss does,
+                      moves a dirty or shared victim to the writeback buffer and writes the moved state,
+                      E writes the data and poison
+``MIG_RENAME``        puts one SnpRename into egress and counts the RenameAcks taken from the REQ FIFO head
+``MIG_RELEASE`` (S)   streams the held requests of the entry as ``MIG_FORWARD`` answers, then clears it
+``MIG_FORWARD`` (D)   queues the request under D's page name for the migration class
+``MIG_RELEASE`` (D)   issues the held requests of the entry through the migration class, then clears it
+``MIG_FILTER_CLEAR``  clears the entry and answers each held request with Retry
+====================  ======================================================================================
+
+The migration class takes its op round robin from three sources: the line move, the forwarded requests and D's held requests.
+A forwarded or held request is an ordinary core request from there on, and may miss, snoop and replay.
+
+The interface leaves the following rules to the slice.
+
+#. A context has at most one operation that awaits its answer, so the answers of a context keep their order.
+   ``MIG_FORWARD`` and ``MIG_FILTER_CLEAR`` are taken regardless, because S and D can be one slice and S's ``MIG_RELEASE`` can wait for the engine to take its forwards.
+#. One line move is in the slice at a time.
+#. ``MIG_RELEASE`` to D is taken only when no forwarded request waits in the slice, so forwarded requests issue before D's own.
+#. Requests that reach a releasing entry join its list and leave with it, so new requests stay behind the held ones.
+#. ``MIG_FILTER_SET`` for an entry waits until a clear has answered every request of its list.
+#. A queued write names only its set, so the drain counts a queued write to any set of the page's color.
+#. A snoop belongs to an MSHR or a writeback entry that stays until the snoop completes, so the drain covers snoops through those entries.
+#. An install answers ``done`` = 0 when its victim is busy or its row holds an uncorrectable way, and changes nothing but the rewrite that drops that way.
+
+Victim exclusion uses two steps.
+At issue, the entries whose page has lines in the op's set are marked, by comparing the page's color bits with the set's.
+In T3, the tag of every valid way is compared with the tag of each marked entry, and matching ways are excluded from SRRIP.
+The filter check at A compares the candidate's page with the eight entries from flops, beside the set-busy check.
+Neither path has been through synthesis yet.
+
+The slice keeps two groups of signals for the hot-page tracker: ``first_lookup_valid`` and ``first_lookup_op`` for the first lookup of a core RdShared, RdUnique or Upgrade, and ``filter_set_s_valid`` and ``filter_set_s_page`` for a ``MIG_FILTER_SET`` in the S role.
 
 Budgets
 =======
