@@ -9,42 +9,42 @@ Findings
 
 The architecture was reviewed before design work by reviewers who had no part in it.
 Each finding below is a failing case that was worked through the plan, with the fix that the specification now carries and the test or run that covers it.
-A test named "not yet written" has no test in the project yet.
+A test that fails is listed with its reason among the known issues of the README.
 
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
 Row    Failing case                                                 Severity  Fix                                                          Test or run
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
-1      A Data(M) from S is still crossing the mesh at COMMIT; D     high      SnpRename leaves S on its own DN channel behind every        not yet written (migration not built)
+1      A Data(M) from S is still crossing the mesh at COMMIT; D     high      SnpRename leaves S on its own DN channel behind every        top ``mig_rename_order``
        snoops the core under the new name, gets no data and serves            earlier response, and D opens only at RELEASE, after S
        stale data                                                             holds every RenameAck
-2      A replay waiting for page P issues after HOLD has drained    high      The page filter is checked when a request or replay          not yet written (page filter not built)
+2      A replay waiting for page P issues after HOLD has drained    high      The page filter is checked when a request or replay          top ``mig_replay_filter``, slice ``mig_replay_drain``
        and installs a second copy under the old name                          issues, not only at ingress
 3      A hit that needs a snoop leaves its way unmarked, a miss     high      A way owned by an active MSHR carries a busy bit; requests   slice ``busy_victim``, top ``busy_victim``
        evicts it, and two snoops race for one dirty copy                      to it wait
 4      A replay needing an MSHR blocks the fills that would free    high      Fills and snoop completions form their own class that needs  slice ``mshr_full``, top ``mshr_full``
        MSHRs                                                                  no new resource
-5      Two same-ID DMA writes to one line straddle COMMIT and land  high      D issues the requests forwarded by S before its own held     top ``dma`` (same-ID order without a move); across a move not yet written
+5      Two same-ID DMA writes to one line straddle COMMIT and land  high      D issues the requests forwarded by S before its own held     top ``dma`` (same-ID order without a move) and ``mig_dma_same_id``
        out of order                                                           requests
-6      A mask change makes a WriteBack or RenameAck fail the        high      Only RdShared, RdUnique, Upgrade and I/O requests are        top ``part_viol`` (mask cleared with a dirty L1 line); the COMMIT part not yet written
+6      A mask change makes a WriteBack or RenameAck fail the        high      Only RdShared, RdUnique, Upgrade and I/O requests are        top ``part_viol`` (mask cleared with a dirty L1 line) and ``mig_mask_commit``
        partition check                                                        checked
-7      After a TT victim move a core refills its TLB from a stale   high      Names come only from TtLookup or SnpRename, a rename also    not yet written (migration not built)
+7      After a TT victim move a core refills its TLB from a stale   high      Names come only from TtLookup or SnpRename, a rename also    top ``mig_stale_tlb_victim`` and ``mig_tt_full_victim``
        source and creates a second copy                                       applies to a pending TLB refill, and every completed move
                                                                               is reported
 8      An uncorrectable word is written back and refilled with      medium    Poison per 64-bit word through arrays, writeback buffer,     top ``ecc``, slice ``poison``
        fresh check bits, and the error disappears                             AXI user bits and memory; a partial merge keeps it
-9      A full hold buffer blocks REQ for the whole move             high      32-entry hold buffer; when full the request gets Retry       not yet written (hold buffer not built)
+9      A full hold buffer blocks REQ for the whole move             high      32-entry hold buffer; when full the request gets Retry       top ``mig_hold_full``, slice ``mig_hold_full``
 10     A destination install with a dirty victim, or a partial I/O  medium    Per-bank write queues for tags and data; a set stays busy    slice ``dirty_victim`` and ``io_partial_write``, top ``dma``
        write, needs a read and a write of one data row                        until both writes reach the SRAM
-11     Writeback back-invalidation completions took pipeline        high      Writeback snoop completions go to the writeback buffer       unit ``wbb_snoop``, formal ``tsp_wbb``; warm destination not yet written
+11     Writeback back-invalidation completions took pipeline        high      Writeback snoop completions go to the writeback buffer       unit ``wbb_snoop``, formal ``tsp_wbb``, top ``mig_warm_dest``
        slots                                                                  without a pipeline pass
 12     Sixteen writeback entries limit a stream with dirty victims  medium    32 writeback entries per slice                               slice ``wb_stream``, top ``mem_stream``
-13     A hit that must snoop cannot meet 12 cycles, and silent E    medium    E evictions send Evict; the hit targets are defined on       slice ``measure``, top ``hit_rate`` (a known issue)
+13     A hit that must snoop cannot meet 12 cycles, and silent E    medium    E evictions send Evict; the hit targets are defined on       slice ``measure``, top ``hit_rate``
        evictions leave stale owners                                           hits that need no snoop, and snooping hits are reported
-14     A move between two colors of one slice costs two pipeline    medium    None; slice-to-slice moves carry the figures and the         not yet written (migration not built)
+14     A move between two colors of one slice costs two pipeline    medium    None; slice-to-slice moves carry the figures and the         top ``mig_one_slice``, unit ``mig_engine`` (``one_slice``)
        slots per line                                                         one-slice case is a known limit
 15     A stuck bit fills the fault log with correctable records     medium    Correctable records are dropped once the log is half full    top ``ecc``, unit ``ctrl``
                                                                               and still counted
-16     A core obtains the new name by TtLookup before S's           high      A TtLookup of a page whose TT entry is marked moving is      unit ``tt`` (Retry while moving); the move itself not yet written
+16     A core obtains the new name by TtLookup before S's           high      A TtLookup of a page whose TT entry is marked moving is      unit ``tt`` (Retry while moving), top ``mig_ttlookup_retry``
        SnpRename reaches it, and D serves a load from its array               answered with Retry
        while the core still holds the line in M
 17     A full TT returns a victim page to an original color that    high      A return-permitted bit per TT entry, set by software;        unit ``tt`` (victim choice, NO_VICTIM)
