@@ -4,6 +4,7 @@
 
 package tb_slice_pkg;
   import tsp_pkg::*;
+  import tsp_ctrl_pkg::*;
 
   `include "tsp_tb_common.svh"
   `include "tsp_ref_model.svh"
