@@ -867,27 +867,31 @@ class tsp_ref_model;
   function bit [31:0] reset_value(bit [15:0] addr, output bit mapped, output bit writable);
     mapped = 1'b1;
     writable = 1'b0;
-    if (addr >= 16'h0200 && addr < 16'h0200 + NUM_PARTS * 32) begin
+    if ((addr >= 16'h0200 && addr < 16'h0200 + NUM_PARTS * 32) || (addr >= 16'h0100 && addr < 16'h0120)) begin
       writable = 1'b1;
       return '1;
     end
     case (addr)
       16'h0000: return 32'h5453_5001;
       16'h0004: return 32'h0000_0001;       // INIT_DONE once initialization has ended
-      16'h0010, 16'h0014, 16'h0030, 16'h0060, 16'h0064, 16'h0068, 16'h0080: begin
+      16'h0010, 16'h0014, 16'h0030, 16'h0060, 16'h0064, 16'h0068, 16'h0080, 16'h0088: begin
         writable = 1'b1;
         return 0;
       end
-      16'h0034, 16'h0038: begin
+      16'h0034: begin
+        writable = 1'b1;
+        return 32'h33;
+      end
+      16'h0038: begin
         writable = 1'b1;
         return 32'h10;
       end
       16'h003C: begin
         writable = 1'b1;
-        return 32'h0001_0001;
+        return 32'h1000_1000;
       end
       16'h0018, 16'h001C, 16'h0020, 16'h0024, 16'h0040, 16'h0044, 16'h0048, 16'h0050,
-      16'h0070, 16'h0074, 16'h0084:
+      16'h0070, 16'h0074, 16'h007C, 16'h0084, 16'h008C:
         return 0;
       16'h004C, 16'h006C, 16'h0078: begin
         writable = 1'b1;
