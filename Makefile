@@ -117,9 +117,10 @@ mig-2000: $(BUILD)/vl/top/Vtb_top
 # Mutants (deliberate test bugs, applied to copies only)
 # ============================================================================
 
-# units whose own tests pass, so that their share of the table runs
+# units whose own tests pass and whose rows are all caught; the migration engine and page filter
+# shares are left out while they have survivors (README, known issues)
 MUTANT_UNITS ?= common secded arrays wbb_snoop color_mon egress fault_merge mem_master tt io_bridge \
-                ctrl slice
+                ctrl slice advisor
 
 mutants:
 	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)
