@@ -1,7 +1,7 @@
 # Transept-LLC
 
 Transept-LLC is a 16 MB, 16-slice, 16-way shared last-level cache for a 16-core SoC, written in SystemVerilog.
-It keeps an inclusive MESI directory, partitions its capacity by page color (256 colors, 16 partitions), and is built to relocate pages between slices by shadow addressing without copying them in memory.
+It keeps an inclusive MESI directory, partitions its capacity by page color (256 colors, 16 partitions), and relocates pages between slices by shadow addressing without copying them in memory.
 The target is ASAP7 at 384 MHz on one clock.
 
 ```
@@ -10,14 +10,16 @@ The target is ASAP7 at 384 MHz on one clock.
      | tsp_slice x 16                                           |
      |  ingress -> arbiter -> tag pipe -> data pipe -> egress   |
      |  MSHR, writeback buffer, snoop engine, replay queue,     |
-     |  SRRIP and partition check, color monitor                |
-     +----+--------------+------------------------+-------------+
-          | 4 slices     | TtLookup               | I/O line requests
-     +----+---------+  +-+----------------+  +----+-------------+
-     | tsp_mem_     |  | tsp_tt           |--| tsp_io_bridge    |-- AXI4 slave
-     | master x 4   |  | 8,192 entries    |  +------------------+
-     | AXI4 master  |  +------------------+  | tsp_ctrl         |-- APB4, irq
-     +--------------+                        +------------------+
+     |  page filter and hold buffer, SRRIP and partition check, |
+     |  color monitor, hot-page tracker                         |
+     +----+--------------+--------------+-------------+---------+
+          | 4 slices     | migration    | TtLookup    | I/O line requests
+     +----+---------+  +-+------------+ +-+--------+ +-+----------------+
+     | tsp_mem_     |  | tsp_mig_     |-| tsp_tt   |-| tsp_io_bridge    |-- AXI4 slave
+     | master x 4   |  | engine       | | 8,192    | +------------------+
+     | AXI4 master  |  | 4 contexts   | | entries  | | tsp_ctrl,        |-- APB4, irq
+     +--------------+  +--------------+ +----------+ | tsp_advisor      |
+                                                     +------------------+
 ```
 
 ## Features
@@ -32,8 +34,10 @@ The target is ASAP7 at 384 MHz on one clock.
 - An I/O-coherent AXI4 slave port translated through an 8,192-entry translation table.
 - An APB4 register file with fault log, interrupts, counters, command and completion queues.
 - Per-color hit, miss, usage and occupancy counters with epoch snapshots.
-
-Page migration, the in-flight page filter, the hot-page tracker and the placement advisor are specified but not built yet; see the known issues.
+- Page migration by a four-context engine through HOLD, MOVE, COMMIT and RELEASE, with line moves paced by a token bucket and SnpRename to every core.
+- An in-flight page filter in every slice with a 32-entry hold buffer, Retry when full, and forwarding of held requests from the old slice to the new one.
+- SECDED on every translation-table entry, with TT_CE and TT_UE fault records.
+- A 32-entry hot-page tracker per slice, and a placement advisor that returns the color of least cost within a candidate mask.
 
 ## Repository
 
@@ -52,7 +56,7 @@ Page migration, the in-flight page filter, the hot-page tracker and the placemen
 The test command, which CI runs, is:
 
 ```
-make lint elab formal mutants test
+make lint elab formal mutants test coverage
 ```
 
 `make lint` runs Verilator and slang on the full design and on the layout slice.
@@ -60,41 +64,59 @@ make lint elab formal mutants test
 `make test` runs every bench under Verilator and under the team simulator, and ends with a line of passed and failed runs.
 `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and the simulation runs of their assertions.
 `make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies and checks that their tests catch them.
+`make coverage` merges the line and branch coverage of the top bench's Verilator runs in `make test` and compares it with the target.
+`make mig-2000` runs 2,000 random page moves under traffic in the top bench, outside CI.
 `make model` runs the Murphi models, and `make synth-slice` and `make synth` run synthesis; these three are outside CI.
 The tools behind each step are listed in `tools/README.rst`.
 
 ## Measured results
 
-The figures below were measured on the listed make target.
+The figures below were measured on the listed make target, on the revision named in the note beside it where that is not this one.
 The hit figures are defined on read hits that need no snoop.
+Simulation figures come from the team simulator unless the Verilator run is named.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Read hits per cycle per slice, spread over all sets | at least 0.9 | 1.000 | `make test` (slice bench, `measure`) |
-| First data after REQ acceptance, read hit | at most 12 cycles | 8 cycles | `make test` (slice bench `measure`, top bench `hit_rate`) |
-| Snooping read hit, first data, hop latency 1 | reported only | 32.3 average, 37 most | `make test` (top bench, `hit_rate`) |
-| Reads in flight per AXI port, streaming misses | at least 58 | 59 most, 55.5 average | `make test` (top bench, `mem_stream`) |
-| Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 240 | `make test` (top bench, `isolation`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | +139.5 ps after synthesis | `make synth-slice` |
+| Read hits per cycle per slice, every slice fed each cycle | at least 0.9 | 1.000 | `make test` (slice bench, `measure`) |
+| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 0.974 | `make test` (top bench, `hit_rate`) |
+| First data after REQ acceptance, read hit, slice bench | at most 12 cycles | 10 cycles | `make test` (slice bench, `measure`) |
+| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | 10.08 average, 14 most | `make test` (top bench, `hit_rate`) |
+| Snooping read hit, first data, slice bench | reported only | 31 cycles | `make test` (slice bench, `measure`) |
+| Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle | `make test` (top bench, `mem_stream`) |
+| Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 55.9 to 56.6 average | `make test` (top bench, `mem_stream`) |
+| Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
+| Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 1,125 cycles | `make test` (top bench, `mig_bandwidth`) |
+| Demand to S and D during that move, share of unloaded | at least 80% | 119% | `make test` (top bench, `mig_bandwidth`) |
+| Page move between two colors of one slice | 400 cycles, a known limit | 1,659 cycles | `make test` (top bench, `mig_one_slice`) |
+| Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
+| Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -165.3 ps after synthesis (before the migration slice merge) | `make synth-slice` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -570.8 ps after synthesis (before the migration merge) | `make synth` |
 | Message model, states explored without error | within 5 minutes | 6,103,070 in 167 s | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,202,358 in 147 s | `make model` |
+
+The 400-cycle move was measured with `TOKEN_RATE` at 128 and `TOKEN_DEPTH` at 16, as the test sets them.
+The Murphi figures are from the models as they were before migration was built; `make model` was not run again.
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| Top-level test `hit_rate` fails: 0.802 lookups per cycle in the lowest slice and first data up to 21 cycles under load | the 14 reading cores offer at most 0.875 requests per slice per cycle, so the stimulus cannot show 0.9; whether the slice itself also falls short under this mix is not known yet (the slice bench measures 1.000 with every slice fed each cycle) |
-| Slice test `random_rd_err` fails, seeds 1 to 3, in both slice configurations | the test plans a memory read error for a line while an earlier miss of that line is already looked up, so the reference model expects data for a miss whose read then fails; a testbench race, the slice's responses are right |
-| A read hit keeps its set busy through T1 to E even when it writes no data | the architecture only needs the set busy until its tag and data writes reach the SRAM; the stricter rule costs throughput on a stream to few sets |
-| Page migration, the in-flight page filter and hold buffer, the hot-page tracker and the placement advisor are not built | specified in `doc/architecture.rst`; the migration class of each slice is arbitrated but tied off, `MIGRATE` and `ADVISE` complete with `UNSUPPORTED` |
-| The 20 top-level page migration tests (`mig_*` in `dv/tests/tests.list`) fail as known issues, among them those of design review rows 1, 2, 5, 7, 9, 11 (warm destination) and 14 | `MIGRATE` completes with `UNSUPPORTED` until the migration engine and the slices' migration class are merged; each test stops at that completion |
-| The Murphi models run cut-down configurations | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
-| Full-size timing is not closed | the last full-top synthesis, before the latest slice fixes, missed 2.60 ns by 555 ps at the data array's macro enables; a full-size data array alone misses by 1,883 ps on the macro chip-enable decode |
+| Top tests `mig_random`, `mig_swap`, `mig_dma_same_id` and `mig_stale_evict` fail: a move does not complete | under random traffic, with two moves that swap colors, with same-ID DMA writes to the page and in the stale-Evict case, a move stalls in the engine or the slices; the cause is not traced yet, so migration can hang |
+| A page move takes about 1,125 cycles (target 400), `mig_bandwidth` fails | a slice accepts one line move at a time and takes the next only after its answer, so the engine's overlapped line moves are serialized |
+| A move between two colors of one slice takes 1,659 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), on top of the serialized line moves |
+| Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
+| Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
+| Top test `rand_dma` seed 2 fails: a RdShared hit gets Data E where the model expects S | not yet traced to the design or the reference model |
+| Top test `trk_window` fails | the testbench's tracker model counts a request at REQ acceptance, while the slice counts it at the lookup that classifies it, which comes later for a request that waits behind an older request of its set |
+| Top test `reset_cmd` fails: an APB write set up in the first cycle after the reset input rises is lost | the write completes with PREADY and no PSLVERR but does not take effect; the same write one cycle later does |
+| Slice test `random_rd_err` is still listed as a known issue | its planning was changed so that the model predicts a read error only for a miss that takes it; seeds 1 and 2 of the full configuration passed once, seed 3 and the layout configuration have not been confirmed |
+| The four migration slice tests of the layout configuration are listed as known issues | they have not been confirmed in that configuration |
+| Mutant survivors M31 (migration engine) and M32, M37, M38 (page filter), so those two shares are not run in CI | M31 changes only how soon the engine polls the drain again; M32, M37 and M38 are not caught by the page filter's unit bench; no equivalence proof or new test yet |
+| Full-size timing is not closed | `make synth` missed 2.60 ns by 570.8 ps (memory master read response into the MSHR fault record, I/O bridge read path, ingress into the I/O bridge and TT) and `make synth-slice` by 165.3 ps (tag array output through the T3 decision), both before the migration merge; the page filter's checks at A and in T3 have not been through synthesis |
 | `make pnr`, equivalence of the netlist and the gate-level test are not run | layout has not started |
-| Line and branch coverage is not measured in CI | the coverage target is not written yet |
-| `FAULT_LOST` can undercount | a slice reports at most one dropped fault record per cycle to the control block |
-| The writeback buffer's `AllocUniqueLine_A` is stricter than its lookup | a line can be allocated again while its old entry waits one cycle to retire; the data is right, the assertion can fire (found by formal, the testbench avoids the case) |
+| The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
+| The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | An uncorrectable tag error on a busy way can break that MSHR's ownership, and invalidated ways do not lower the occupancy counters | double faults are not handled |
-| The translation table has no ECC | no fault kind is defined for it |
-| The fill buffer, the writeback data and the replay payloads are held in flops | area, not behaviour |
+| The replay queue's proof leaves its payload out | the payload is in a register-file RAM that the prover does not read; the simulation run of the same properties checks it |
