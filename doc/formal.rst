@@ -72,6 +72,7 @@ The wrapper models the pipeline as a shift register of ``PIPE_STAGES`` stages th
 more response fits the credit, which is the arbiter's rule, and lets the op respond or not at its last stage.
 ``RSP_RESERVE`` is ``PIPE_STAGES + 2``, the same margin as the full configuration (6 stages, 8 reserved).
 One message, chosen freely as it enters, is tracked together with the number of messages ahead of it.
+TT answers are assumed to carry no error flag, so the Error answer of an uncorrectable translation-table entry is not covered by these proofs, only by the TT and top-level benches.
 The properties are listed below.
 
 ===================  ==================================================================================

@@ -102,6 +102,7 @@ module tsp_slice_arb_props
       OPK_CORE:  return op.req_op == REQ_WRITEBACK;
       OPK_FILL:  return !op.err;
       OPK_SNOOP: return op.has_data;
+      OPK_MIG:   return op.mig.op == MIG_LINE_INSTALL;
       default:   return 1'b1;
     endcase
   endfunction

@@ -307,6 +307,8 @@ module tsp_slice_egress_props
   assume property (@(posedge clk_i) !rst_ni || !snp_stall_q || (snp_valid_i && snp_i == snp_held_q));
   AsmTtHold:
   assume property (@(posedge clk_i) !rst_ni || !tt_stall_q || (tt_valid_i && tt_i == tt_held_q));
+  // The TT's error answer is left out, because the order proof tracks TT answers as TtResp or Retry.
+  AsmTtNoErr: assume property (@(posedge clk_i) !rst_ni || !tt_valid_i || !tt_i.err);
   AsmIngHold:
   assume property (@(posedge clk_i) !rst_ni || !ing_stall_q || (ing_valid_i && ing_i == ing_held_q));
   AsmSnpIsSnoop: assume property (@(posedge clk_i) !rst_ni || !snp_valid_i || dn_is_snoop(snp_i.op));

@@ -160,7 +160,7 @@ module tsp_slice_egress_props_tb;
     if (rst_n && !tt_valid && ($urandom % 100) < side_rate / 2) begin
       tt_valid = 1'b1;
       tt       = '{core: tsp_core_id_t'($urandom), txn_id: tsp_txn_id_t'($urandom),
-                   retry: $urandom % 2, color: tsp_color_t'($urandom)};
+                   retry: $urandom % 2, err: 1'b0, color: tsp_color_t'($urandom)};
     end
     if (rst_n && !ing_valid && ($urandom % 100) < side_rate / 3) begin
       ing_valid = 1'b1;

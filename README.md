@@ -102,7 +102,7 @@ The Murphi figures are from the models as they were before migration was built; 
 
 | Issue | Reason |
 | --- | --- |
-| Top tests `mig_random`, `mig_swap`, `mig_dma_same_id` and `mig_stale_evict` fail: a move does not complete | under random traffic, with two moves that swap colors, with same-ID DMA writes to the page and in the stale-Evict case, a move stalls in the engine or the slices; the cause is not traced yet, so migration can hang |
+| Top tests `mig_random`, `mig_swap`, `mig_dma_same_id` and `mig_stale_evict` fail: a move does not complete | under random traffic, with two moves that swap colors, with same-ID DMA writes to the page and in the stale-Evict case, a move stalls, so migration can hang; a reading of the code (not yet confirmed in simulation) finds a circular wait in which a releasing source slice fills its answer FIFO with forwarded requests while the engine's single operation register waits on that slice's ready with a forward in its one-entry buffer |
 | A page move takes about 1,125 cycles (target 400), `mig_bandwidth` fails | a slice accepts one line move at a time and takes the next only after its answer, so the engine's overlapped line moves are serialized |
 | A move between two colors of one slice takes 1,659 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), on top of the serialized line moves |
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
