@@ -401,14 +401,16 @@ Operation             Slice behaviour
 ``MIG_FILTER_CLEAR``  clears the entry and answers each held request with Retry
 ====================  ======================================================================================
 
-The migration class takes its op round robin from three sources: the line move, the forwarded requests and D's held requests.
+The migration class takes its op round robin from three sources: the head of the move queue, the forwarded requests and D's held requests.
 A forwarded or held request is an ordinary core request from there on, and may miss, snoop and replay.
 
 The interface leaves the following rules to the slice.
 
-#. A context has at most one operation that awaits its answer, so the answers of a context keep their order.
-   ``MIG_FORWARD`` and ``MIG_FILTER_CLEAR`` are taken regardless, because S and D can be one slice and S's ``MIG_RELEASE`` can wait for the engine to take its forwards.
-#. One line move is in the slice at a time.
+#. Line moves of one or several contexts are taken while the move queue (4 entries) has room and their context awaits no other answer.
+   They issue from the queue in order, and every line move answers at E, so the answers of a context keep their order.
+#. Every other operation is taken only when its context awaits no answer, line moves included.
+   ``MIG_FORWARD`` is taken regardless, because S and D can be one slice and S's ``MIG_RELEASE`` can wait for the engine to take its forwards.
+#. Every operation that answers holds a place in the answer FIFO (6 entries) from acceptance, so a line move always finds room at E.
 #. ``MIG_RELEASE`` to D is taken only when no forwarded request waits in the slice, so forwarded requests issue before D's own.
 #. Requests that reach a releasing entry join its list and leave with it, so new requests stay behind the held ones.
 #. ``MIG_FILTER_SET`` for an entry waits until a clear has answered every request of its list.

@@ -80,6 +80,7 @@ module tsp_page_filter
   localparam int unsigned RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int unsigned DN_DEPTH = 2;
   localparam int unsigned FWD_DEPTH = 2;
+  localparam int unsigned MOVE_DEPTH = 4;
   localparam int unsigned NUM_STAGES = 6;  // T1 T2 T3 D1 D2 E
   localparam int unsigned ROLE_S = 0;
   localparam int unsigned ROLE_D = 1;
@@ -117,6 +118,7 @@ module tsp_page_filter
   logic           [NUM_MIG_CTX-1:0] rename_sent_q;
   logic           [NUM_MIG_CTX-1:0] drained_q;
   logic           [NUM_MIG_CTX-1:0] ctx_busy_q;
+  logic           [NUM_MIG_CTX-1:0][RSP_CNT_W-1:0] ctx_moves_q;
 
   // ==========================================================================
   // Filter check at A
@@ -234,10 +236,14 @@ module tsp_page_filter
   tsp_filter_id_t                 mig_id;
   logic                           mig_take;
   logic                           needs_idle;
+  logic                           is_move;
+  logic                           ctx_idle;
   logic                           accept_ok;
-  logic                           pipe_slot_q;
-  tsp_slice_op_t                  pipe_op_q;
-  logic                           pipe_issued_q;
+  logic                           move_room;
+  logic                           move_valid;
+  tsp_slice_op_t                  move_head;
+  logic                           move_pop;
+  logic           [RSP_CNT_W-1:0] moves_issued_q;
   logic                           fwd_room;
   logic                           fwd_valid;
   tsp_slice_op_t                  fwd_op;
@@ -249,16 +255,23 @@ module tsp_page_filter
 
   assign mig_id = filter_id(mig_i.ctx, mig_i.role_dest);
   assign needs_idle = mig_i.op != MIG_FORWARD;
+  assign is_move = mig_i.op inside {MIG_LINE_TAKE, MIG_LINE_INSTALL};
+  assign ctx_idle = !ctx_busy_q[mig_i.ctx] && ctx_moves_q[mig_i.ctx] == '0;
 
-  // Each context has one answer outstanding at most, so the answers of a
-  // context keep its order. A FORWARD is never held behind its own context,
-  // because S and D can be one slice and S's RELEASE waits for D to drain.
+  // Line moves of a context may follow each other into the pipeline, which
+  // answers them in order at E. Any other op waits until its context has no
+  // answer outstanding, so the answers of a context keep their order. A
+  // FORWARD is never held behind its own context, because S and D can be one
+  // slice and S's RELEASE waits for D to drain.
   always_comb begin
-    accept_ok = !(needs_idle && ctx_busy_q[mig_i.ctx]) && rsp_room;
+    accept_ok = rsp_room;
+    if (needs_idle && !is_move) begin
+      accept_ok &= ctx_idle;
+    end
     unique case (mig_i.op)
       MIG_FILTER_SET:                  accept_ok &= !ent_valid_q[mig_id] && !list_busy[mig_id];
       MIG_DRAIN_POLL:                  accept_ok &= !poll_busy;
-      MIG_LINE_TAKE, MIG_LINE_INSTALL: accept_ok &= !pipe_slot_q;
+      MIG_LINE_TAKE, MIG_LINE_INSTALL: accept_ok &= !ctx_busy_q[mig_i.ctx] && move_room;
       MIG_RELEASE:                     accept_ok &= !mig_i.role_dest || !fwd_valid;
       MIG_FORWARD:                     accept_ok = fwd_room;
       default: begin
@@ -287,6 +300,24 @@ module tsp_page_filter
     move_op.poison    = mig_i.poison;
     move_op.data      = mig_i.data;
   end
+
+  // accepted line moves, oldest first
+  tsp_fifo #(
+      .T    (tsp_slice_op_t),
+      .DEPTH(MOVE_DEPTH)
+  ) u_move_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mig_take && is_move),
+      .in_ready_o (move_room),
+      .in_data_i  (move_op),
+      .out_valid_o(move_valid),
+      .out_ready_i(move_pop),
+      .out_data_o (move_head),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // a request forwarded from S, issued under the new name
   tsp_slice_op_t forward_op;
@@ -378,7 +409,7 @@ module tsp_page_filter
   logic [1:0] src_idx;
   logic       op_take;
 
-  assign src_valid = {held_valid, fwd_valid, pipe_slot_q && !pipe_issued_q};
+  assign src_valid = {held_valid, fwd_valid, move_valid};
 
   tsp_rr_arb #(
       .N(3)
@@ -398,10 +429,11 @@ module tsp_page_filter
     unique case (src_idx)
       2'd1:    op_o = fwd_op;
       2'd2:    op_o = held_op;
-      default: op_o = pipe_op_q;
+      default: op_o = move_head;
     endcase
   end
 
+  assign move_pop = op_take && src_grant[0];
   assign fwd_pop  = op_take && src_grant[1];
   assign held_pop = op_take && src_grant[2];
 
@@ -475,6 +507,21 @@ module tsp_page_filter
   );
 
   assign answers = needs_idle && mig_i.op != MIG_FILTER_CLEAR;
+
+  // line moves per context, from acceptance to answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_moves_q    <= '0;
+      moves_issued_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_MIG_CTX; c++) begin
+        ctx_moves_q[c] <= ctx_moves_q[c] +
+            RSP_CNT_W'(mig_take && is_move && mig_i.ctx == MIG_CTX_W'(c)) -
+            RSP_CNT_W'(pipe_rsp_valid_i && pipe_rsp_i.ctx == MIG_CTX_W'(c));
+      end
+      moves_issued_q <= moves_issued_q + RSP_CNT_W'(move_pop) - RSP_CNT_W'(pipe_rsp_valid_i);
+    end
+  end
 
   // a slot is held from acceptance until the answer is pushed
   logic resv_up;
@@ -727,8 +774,6 @@ module tsp_page_filter
       ctx_busy_q    <= '0;
       pend_q        <= '0;
       pend_done_q   <= '0;
-      pipe_slot_q   <= 1'b0;
-      pipe_issued_q <= 1'b0;
       for (int c = 0; c < NUM_MIG_CTX; c++) begin
         pend_op_q[c] <= MIG_FILTER_SET;
       end
@@ -771,16 +816,6 @@ module tsp_page_filter
         end
       end
 
-      // line moves
-      if (op_take && src_grant[0]) begin
-        pipe_issued_q <= 1'b1;
-      end
-      if (pipe_rsp_valid_i) begin
-        pipe_slot_q                <= 1'b0;
-        pipe_issued_q              <= 1'b0;
-        ctx_busy_q[pipe_rsp_i.ctx] <= 1'b0;
-      end
-
       // SnpRename and RenameAcks
       if (snp_push) begin
         rename_sent_q[snp_ctx] <= 1'b1;
@@ -790,7 +825,7 @@ module tsp_page_filter
       end
 
       if (mig_take) begin
-        if (answers) begin
+        if (answers && !is_move) begin
           ctx_busy_q[mig_i.ctx] <= 1'b1;
         end
         unique case (mig_i.op)
@@ -818,10 +853,6 @@ module tsp_page_filter
               renaming_q[mig_i.ctx] <= 1'b0;
             end
           end
-          MIG_LINE_TAKE, MIG_LINE_INSTALL: begin
-            pipe_slot_q   <= 1'b1;
-            pipe_issued_q <= 1'b0;
-          end
           MIG_RENAME: begin
             renaming_q[mig_i.ctx]    <= 1'b1;
             rename_sent_q[mig_i.ctx] <= 1'b0;
@@ -837,12 +868,6 @@ module tsp_page_filter
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (mig_take && (mig_i.op inside {MIG_LINE_TAKE, MIG_LINE_INSTALL})) begin
-      pipe_op_q <= move_op;
-    end
-  end
-
   assign set_s_valid_o = mig_take && mig_i.op == MIG_FILTER_SET && !mig_i.role_dest;
   assign set_s_page_o  = mig_i.page;
 
@@ -855,9 +880,13 @@ module tsp_page_filter
   `TSP_ASSERT_HANDSHAKE(Dn_A, dn_valid_o, dn_ready_i, dn_o)
   `TSP_ASSERT_HANDSHAKE(IoRsp_A, io_rsp_valid_o, io_rsp_ready_i, io_rsp_o)
   `TSP_ASSERT(RspNeverOver_A, rsp_push |-> rsp_count < RSP_CNT_W'(RSP_DEPTH))
-  `TSP_ASSERT(ReserveCovers_A, resv_count <= RSP_CNT_W'(NUM_MIG_CTX))
+  `TSP_ASSERT(ReserveCovers_A, resv_count <= RSP_CNT_W'(RSP_DEPTH))
   `TSP_ASSERT(TakeOnlyHit_A, cand_take_i |-> cand_hit_o && cand_ok_o)
-  `TSP_ASSERT(OneAnswerSource_A, pipe_rsp_valid_i |-> pipe_slot_q && pipe_issued_q)
+  `TSP_ASSERT(MoveAnswerIssued_A, pipe_rsp_valid_i |-> moves_issued_q != '0)
+  `TSP_ASSERT(MoveAnswerOwned_A, pipe_rsp_valid_i |-> ctx_moves_q[pipe_rsp_i.ctx] != '0)
+  `TSP_ASSERT(MoveNotBehindOther_A, mig_take && is_move |-> !ctx_busy_q[mig_i.ctx])
+  `TSP_ASSERT(OtherNotBehindMove_A,
+              mig_take && answers && !is_move |-> ctx_moves_q[mig_i.ctx] == '0)
   `TSP_ASSERT(RenameAckExpected_A, ack_valid_i |-> ack_ctx_ok)
   `TSP_ASSERT(RenameAckOnce_A, ack_valid_i && ack_ctx_ok |-> !ack_q[ack_ctx][ack_src_i])
   `TSP_ASSERT(ForwardHasDest_A, mig_valid_i && mig_i.op == MIG_FORWARD |-> ent_valid_q[filter_id(

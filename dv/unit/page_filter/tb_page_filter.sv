@@ -150,6 +150,8 @@ module tb_page_filter;
   int           pct_rsp_ready;
   tsp_mig_rsp_t rsp_q[$];
   bit           auto_ack;
+  tsp_mig_op_t  move_expect[$];
+  int           moves_in_pipe_max;
 
   // the list of a page, or -1
   function automatic int model_match(tsp_page_t page);
@@ -205,6 +207,21 @@ module tb_page_filter;
         end
       end
 
+      // line moves issue in the order they were sent, with their line and data
+      if (op_valid && op_ready && op.kind == OPK_MIG) begin
+        if (move_expect.size() == 0) begin
+          check(1'b0, "unexpected issue of a line move");
+        end else begin
+          tsp_mig_op_t m;
+          m = move_expect.pop_front();
+          check(op.mig.op == m.op && op.mig.ctx == m.ctx && op.line == {m.page, m.line_index} &&
+                op.data == m.data && op.poison == m.poison,
+                $sformatf("issue of %s ctx %0d line %0d, expected %s ctx %0d line %0d",
+                          op.mig.op.name(), op.mig.ctx, op.line[LINE_IN_PAGE_W-1:0],
+                          m.op.name(), m.ctx, m.line_index));
+        end
+      end
+
       dn_ready      <= ($urandom_range(99) < pct_dn_ready);
       io_rsp_ready  <= ($urandom_range(99) < 70);
       mig_rsp_ready <= ($urandom_range(99) < pct_rsp_ready);
@@ -245,6 +262,7 @@ module tb_page_filter;
         pipe_rsp_valid <= 1'b1;
         pipe_rsp       <= r;
       end
+      if (move_q.size() > moves_in_pipe_max) moves_in_pipe_max = move_q.size();
     end
   end
 
@@ -262,6 +280,7 @@ module tb_page_filter;
       @(negedge clk);
       #1;
     end
+    if (m.op inside {MIG_LINE_TAKE, MIG_LINE_INSTALL}) move_expect.push_back(m);
     @(negedge clk);
     mig_valid = 1'b0;
   endtask
@@ -541,6 +560,91 @@ module tb_page_filter;
     check(model_count == 0, "hold buffer empty after the move");
   endtask
 
+  // A stream of line moves of two contexts, sent without waiting for answers.
+  // The moves answer in the order they were sent, and an op of another kind
+  // answers after every move of its context.
+  task automatic test_move_stream(int num_moves, bit expect_overlap);
+    int           ctx_a = $urandom_range(NUM_MIG_CTX - 1);
+    int           ctx_b = (ctx_a + 1 + $urandom_range(NUM_MIG_CTX - 2)) % NUM_MIG_CTX;
+    tsp_page_t    pages[2][2];
+    tsp_mig_op_t  sent[$];
+    tsp_mig_rsp_t got[$];
+    int           last_move_a;
+    int           poll_at;
+
+    foreach (pages[c, d]) pages[c][d] = random_page();
+    filter_set(ctx_a, 1'b0, pages[0][0]);
+    filter_set(ctx_a, 1'b1, pages[0][1]);
+    filter_set(ctx_b, 1'b0, pages[1][0]);
+    filter_set(ctx_b, 1'b1, pages[1][1]);
+    moves_in_pipe_max = 0;
+
+    for (int i = 0; i < num_moves; i++) begin
+      int          c    = $urandom_range(1);
+      bit          dest = $urandom_range(1);
+      tsp_mig_op_t m;
+      m            = make_op(dest ? MIG_LINE_INSTALL : MIG_LINE_TAKE, c ? ctx_b : ctx_a, dest,
+                             pages[c][dest]);
+      m.line_index = tsp_line_index_t'($urandom_range(63));
+      m.data       = {16{$urandom()}};
+      m.poison     = tsp_poison_t'($urandom());
+      send_op(m);
+      sent.push_back(m);
+    end
+    // a drain poll right behind the moves of its context
+    send_op(make_op(MIG_DRAIN_POLL, ctx_a, 1'b0, pages[0][0]));
+
+    for (int n = 0; n < 5000 && got.size() < num_moves + 1; n++) begin
+      int found = -1;
+      foreach (rsp_q[i]) begin
+        if (found < 0 && rsp_q[i].ctx inside {MIG_CTX_W'(ctx_a), MIG_CTX_W'(ctx_b)}) found = i;
+      end
+      if (found >= 0) begin
+        got.push_back(rsp_q[found]);
+        rsp_q.delete(found);
+      end else begin
+        @(posedge clk);
+      end
+    end
+    check(got.size() == num_moves + 1, $sformatf("%0d of %0d answers of the stream", got.size(),
+                                                 num_moves + 1));
+
+    // move answers in the order sent, the poll after the last move of its context
+    last_move_a = -1;
+    poll_at     = -1;
+    foreach (got[i]) begin
+      if (got[i].op == MIG_DRAIN_POLL) poll_at = i;
+      else if (got[i].ctx == MIG_CTX_W'(ctx_a)) last_move_a = i;
+    end
+    check(poll_at > last_move_a, "drain poll answered after the moves of its context");
+    for (int i = 0, k = 0; i < got.size(); i++) begin
+      if (got[i].op == MIG_DRAIN_POLL) continue;
+      if (k < sent.size()) begin
+        check(got[i].op == sent[k].op && got[i].ctx == sent[k].ctx &&
+              got[i].line_index == sent[k].line_index && got[i].done,
+              $sformatf("move answer %0d is %s ctx %0d line %0d, expected %s ctx %0d line %0d", k,
+                        got[i].op.name(), got[i].ctx, got[i].line_index, sent[k].op.name(),
+                        sent[k].ctx, sent[k].line_index));
+      end
+      k++;
+    end
+    if (expect_overlap) begin
+      check(moves_in_pipe_max >= 2, $sformatf("at most %0d line moves in flight",
+                                              moves_in_pipe_max));
+    end
+    check(move_expect.size() == 0, "every line move issued");
+
+    send_op(make_op(MIG_FILTER_CLEAR, ctx_a, 1'b0, pages[0][0]));
+    send_op(make_op(MIG_FILTER_CLEAR, ctx_a, 1'b1, pages[0][1]));
+    send_op(make_op(MIG_FILTER_CLEAR, ctx_b, 1'b0, pages[1][0]));
+    send_op(make_op(MIG_FILTER_CLEAR, ctx_b, 1'b1, pages[1][1]));
+    model_valid[2 * ctx_a]     = 1'b0;
+    model_valid[2 * ctx_a + 1] = 1'b0;
+    model_valid[2 * ctx_b]     = 1'b0;
+    model_valid[2 * ctx_b + 1] = 1'b0;
+    repeat (5) @(posedge clk);
+  endtask
+
   // FILTER_CLEAR answers every held request with Retry
   task automatic test_clear();
     tsp_page_t page = random_page();
@@ -592,6 +696,7 @@ module tb_page_filter;
     // directed: a short move with free flow, then one that fills the buffer
     test_move(10);
     test_move(60);
+    test_move_stream(24, 1'b1);
     test_clear();
 
     // random: backpressure on every output
@@ -600,6 +705,7 @@ module tb_page_filter;
       pct_op_ready  = $urandom_range(20, 100);
       pct_rsp_ready = $urandom_range(20, 100);
       test_move($urandom_range(5, 80));
+      test_move_stream($urandom_range(4, 30), 1'b0);
     end
 
     repeat (50) @(posedge clk);
