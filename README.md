@@ -85,8 +85,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 55.9 to 56.6 average | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
-| Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 1,125 cycles | `make test` (top bench, `mig_bandwidth`) |
-| Demand to S and D during that move, share of unloaded | at least 80% | 119% | `make test` (top bench, `mig_bandwidth`) |
+| Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 555 cycles | `make test` (top bench, `mig_bandwidth`) |
+| Demand to S and D during that move, share of unloaded | at least 80% | 115% | `make test` (top bench, `mig_bandwidth`) |
 | Page move between two colors of one slice | 400 cycles, a known limit | 1,659 cycles | `make test` (top bench, `mig_one_slice`) |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
@@ -103,7 +103,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Issue | Reason |
 | --- | --- |
 | Top tests `mig_random`, `mig_swap`, `mig_dma_same_id` and `mig_stale_evict` fail: a move does not complete | under random traffic, with two moves that swap colors, with same-ID DMA writes to the page and in the stale-Evict case, a move stalls, so migration can hang; a reading of the code (not yet confirmed in simulation) finds a circular wait in which a releasing source slice fills its answer FIFO with forwarded requests while the engine's single operation register waits on that slice's ready with a forward in its one-entry buffer |
-| A page move takes about 1,125 cycles (target 400), `mig_bandwidth` fails | a slice accepts one line move at a time and takes the next only after its answer, so the engine's overlapped line moves are serialized |
+| A page move takes 555 cycles (target 400), `mig_bandwidth` fails | a slice keeps at most four line moves queued and six answers reserved, and the engine's seven line buffers and its single operation register bound the overlap further; the first move measured 1,125 cycles with one line move at a time in a slice, and the second attempt halved it |
 | A move between two colors of one slice takes 1,659 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), on top of the serialized line moves |
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
@@ -114,6 +114,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | The four migration slice tests of the layout configuration are listed as known issues | they have not been confirmed in that configuration |
 | Mutant survivors M31 (migration engine) and M32, M37, M38 (page filter), so those two shares are not run in CI | M31 changes only how soon the engine polls the drain again; M32, M37 and M38 are not caught by the page filter's unit bench; no equivalence proof or new test yet |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 570.8 ps (memory master read response into the MSHR fault record, I/O bridge read path, ingress into the I/O bridge and TT) and `make synth-slice` by 165.3 ps (tag array output through the T3 decision), both before the migration merge; the page filter's checks at A and in T3 have not been through synthesis |
+| Line and branch coverage is under the 90% target, and `make coverage` reports it as a known issue | only the top-level tests are counted; the smoke test alone covered 76.9% of line points and 76.4% of branch points on an earlier revision (`make coverage`), and the full suite's figure of this revision was not measured before landing |
 | `make pnr`, equivalence of the netlist and the gate-level test are not run | layout has not started |
 | The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
