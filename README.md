@@ -87,7 +87,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 555 cycles | `make test` (top bench, `mig_bandwidth`) |
 | Demand to S and D during that move, share of unloaded | at least 80% | 115% | `make test` (top bench, `mig_bandwidth`) |
-| Page move between two colors of one slice | 400 cycles, a known limit | 1,659 cycles | `make test` (top bench, `mig_one_slice`) |
+| Page move between two colors of one slice | 400 cycles, a known limit | 681 cycles | `make test` (top bench, `mig_one_slice`) |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -165.3 ps after synthesis (before the migration slice merge) | `make synth-slice` |
@@ -104,7 +104,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | --- | --- |
 | Top tests `mig_random`, `mig_swap`, `mig_dma_same_id` and `mig_stale_evict` fail: a move does not complete | under random traffic, with two moves that swap colors, with same-ID DMA writes to the page and in the stale-Evict case, a move stalls, so migration can hang; a reading of the code (not yet confirmed in simulation) finds a circular wait in which a releasing source slice fills its answer FIFO with forwarded requests while the engine's single operation register waits on that slice's ready with a forward in its one-entry buffer |
 | A page move takes 555 cycles (target 400), `mig_bandwidth` fails | a slice keeps at most four line moves queued and six answers reserved, and the engine's seven line buffers and its single operation register bound the overlap further; the first move measured 1,125 cycles with one line move at a time in a slice, and the second attempt halved it |
-| A move between two colors of one slice takes 1,659 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), on top of the serialized line moves |
+| A move between two colors of one slice takes 681 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14) |
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
 | Top test `rand_dma` seed 2 fails: a RdShared hit gets Data E where the model expects S | not yet traced to the design or the reference model |
