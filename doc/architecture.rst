@@ -10,7 +10,7 @@ Block structure
 Transept-LLC is built from 16 identical slices, one per mesh position, and a set of shared units.
 A slice is a 1 MB static-NUCA bank that holds 16 of the 256 page colors.
 It keeps the inclusive MESI directory of its lines and owns their misses, writebacks and snoops.
-The shared units are four AXI4 memory masters, the I/O bridge with the translation table (TT), the APB control block, the migration engine and, in later work, the placement advisor.
+The shared units are four AXI4 memory masters, the I/O bridge with the translation table (TT), the APB control block with the placement advisor, and the migration engine.
 
 ::
 
@@ -19,7 +19,8 @@ The shared units are four AXI4 memory masters, the I/O bridge with the translati
      | tsp_slice x 16                                           |
      |  ingress -> arbiter -> tag pipe -> data pipe -> egress   |
      |  MSHR, writeback buffer, snoop engine, replay queue,     |
-     |  SRRIP and partition check, color monitor                |
+     |  page filter, SRRIP and partition check, color monitor,  |
+     |  hot-page tracker                                        |
      +----+--------------+------------------------+-------------+
           | 4 slices     | TtLookup               | I/O line requests
      +----+---------+  +-+----------------+  +----+-------------+
