@@ -70,7 +70,7 @@ $(BUILD)/vl/$(1)/V$(3): $(2) $$(shell cat $(2) 2>/dev/null | grep -v '^[+-]')
 
 .PHONY: test-$(1)-vl test-$(1)-team
 test-$(1)-vl: $(BUILD)/vl/$(1)/V$(3)
-	dv/run_tests.sh $(4) $(BUILD)/results/$(1)-vl "$(BUILD)/vl/$(1)/V$(3) $(VL_RUN) $(7)"
+	LIST_JOBS=$$(VL_LIST_JOBS) dv/run_tests.sh $(4) $(BUILD)/results/$(1)-vl "$(BUILD)/vl/$(1)/V$(3) $(VL_RUN) $(7)"
 
 test-$(1)-team:
 	dv/run_tests.sh $(4) $(BUILD)/results/$(1)-team "$(call team_sim_cmd,$(2),$(3),$(5),$(1))"
@@ -81,6 +81,9 @@ endef
 include dv/benches.mk
 
 TEST_JOBS ?= 4
+# Verilator runs of one list side by side; the team simulator's runs of a bench share its
+# compile cache, so they stay one at a time
+VL_LIST_JOBS ?= 3
 
 test:
 	@rm -rf $(BUILD)/results $(BUILD)/coverage

@@ -5,18 +5,55 @@
 # usage: run_tests.sh LIST LOGDIR COMMAND
 # COMMAND holds @TEST@ and @SEED@, which are replaced for every run.
 # A list line is "name seed [seed ...] [known-issue: reason]".
+# LIST_JOBS runs that many tests of the list side by side (default 1).
 set -u
 
 list=$1
 logdir=$2
 template=$3
 limit=${TEST_TIMEOUT:-900}
+jobs=${LIST_JOBS:-1}
 
 mkdir -p "$logdir"
 passed=0
 failed=0
 known=0
 
+# one run: its verdict line goes to LOG.verdict
+run_one() {
+  local name=$1 seed=$2 reason=$3
+  local cmd=${template//@TEST@/$name}
+  cmd=${cmd//@SEED@/$seed}
+  local log="$logdir/$name.$seed.log"
+  timeout "$limit" bash -c "$cmd" > "$log" 2>&1
+  local rc=$?
+
+  # the test's own closing line decides, together with the exit code
+  local closing bad good verdict
+  closing=$(grep -E '^([A-Za-z_-]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  bad=$(sed -E 's/.* passed, ([0-9]+) failed.*/\1/' <<< "$closing")
+  good=$(sed -E 's/^([A-Za-z_-]+: )?([0-9]+) passed.*/\2/' <<< "$closing")
+  if [ "$rc" -eq 0 ] && [ -n "$closing" ] && [ "$bad" = "0" ] && [ "$good" != "0" ]; then
+    verdict=pass
+  else
+    verdict=fail
+  fi
+
+  if [ -n "$reason" ]; then
+    if [ "$verdict" = pass ]; then
+      echo "PASS $name seed $seed (listed as a known issue, now passes)"
+    else
+      echo "KNOWN-ISSUE $name seed $seed (exit $rc, ${closing:-no closing line}):$reason"
+    fi
+  elif [ "$verdict" = pass ]; then
+    echo "PASS $name seed $seed: $closing"
+  else
+    echo "FAIL $name seed $seed (exit $rc, ${closing:-no closing line}), log $log"
+    tail -n 20 "$log" | sed 's/^/    /'
+  fi > "$log.verdict"
+}
+
+runs=()
 while IFS= read -r entry || [ -n "$entry" ]; do
   case "$entry" in ''|'#'*) continue ;; esac
 
@@ -33,40 +70,30 @@ while IFS= read -r entry || [ -n "$entry" ]; do
   fi
 
   for seed in $seeds; do
-    cmd=${template//@TEST@/$name}
-    cmd=${cmd//@SEED@/$seed}
-    log="$logdir/$name.$seed.log"
-    timeout "$limit" bash -c "$cmd" > "$log" 2>&1
-    rc=$?
-
-    # the test's own closing line decides, together with the exit code
-    closing=$(grep -E '^([A-Za-z_-]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
-    bad=$(sed -E 's/.* passed, ([0-9]+) failed.*/\1/' <<< "$closing")
-    good=$(sed -E 's/^([A-Za-z_-]+: )?([0-9]+) passed.*/\2/' <<< "$closing")
-    if [ "$rc" -eq 0 ] && [ -n "$closing" ] && [ "$bad" = "0" ] && [ "$good" != "0" ]; then
-      verdict=pass
-    else
-      verdict=fail
-    fi
-
-    if [ -n "$reason" ]; then
-      if [ "$verdict" = pass ]; then
-        echo "PASS $name seed $seed (listed as a known issue, now passes)"
-        passed=$((passed + 1))
-      else
-        echo "KNOWN-ISSUE $name seed $seed (exit $rc, ${closing:-no closing line}):$reason"
-        known=$((known + 1))
-      fi
-    elif [ "$verdict" = pass ]; then
-      echo "PASS $name seed $seed: $closing"
-      passed=$((passed + 1))
-    else
-      echo "FAIL $name seed $seed (exit $rc, ${closing:-no closing line}), log $log"
-      tail -n 20 "$log" | sed 's/^/    /'
-      failed=$((failed + 1))
-    fi
+    rm -f "$logdir/$name.$seed.log.verdict"
+    runs+=("$logdir/$name.$seed.log.verdict")
+    run_one "$name" "$seed" "$reason" &
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
   done
 done < "$list"
+wait
+
+# verdicts in list order; a run that left none has failed
+for verdict in "${runs[@]}"; do
+  if [ ! -s "$verdict" ]; then
+    echo "FAIL $(basename "${verdict%.log.verdict}"): no verdict"
+    failed=$((failed + 1))
+    continue
+  fi
+  cat "$verdict"
+  case "$(head -n 1 "$verdict")" in
+    PASS*) passed=$((passed + 1)) ;;
+    KNOWN-ISSUE*) known=$((known + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done
 
 echo "$passed $failed $known" > "$logdir/summary"
 echo "$(basename "$logdir"): $passed passed, $failed failed"
