@@ -108,7 +108,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
 | Top test `rand_dma` seed 2 fails: a RdShared hit gets Data E where the model expects S | not yet traced to the design or the reference model |
-| Slice test `random` seed 3 fails: the slice writes a line to memory where the model expects no writeback | seen under the team simulator on the final tree; not yet traced to the design or the model |
+| Slice test `random` fails on seed 3 under the team simulator and on seed 4 under Verilator: the slice writes a line to memory where the model expects no writeback | seen on the final tree, listed for both seeds in both slice configurations; not yet traced to the design or the model |
 | Top test `trk_window` fails | the testbench's tracker model counts a request at REQ acceptance, while the slice counts it at the lookup that classifies it, which comes later for a request that waits behind an older request of its set |
 | Top test `reset_cmd` fails: an APB write set up in the first cycle after the reset input rises is lost | the write completes with PREADY and no PSLVERR but does not take effect; the same write one cycle later does |
 | Slice test `random_rd_err` is still listed as a known issue | its planning was changed so that the model predicts a read error only for a miss that takes it; seeds 1 and 2 of the full configuration passed once, seed 3 and the layout configuration have not been confirmed |
