@@ -88,6 +88,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 555 cycles | `make test` (top bench, `mig_bandwidth`) |
 | Demand to S and D during that move, share of unloaded | at least 80% | 115% | `make test` (top bench, `mig_bandwidth`) |
 | Page move between two colors of one slice | 400 cycles, a known limit | 681 cycles | `make test` (top bench, `mig_one_slice`) |
+| Line and branch coverage of the RTL, 20 top-level Verilator runs | at least 90% | 89.9% of line points, 92.8% of branch points | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -165.3 ps after synthesis (before the migration slice merge) | `make synth-slice` |
@@ -115,7 +116,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | The four migration slice tests of the layout configuration are listed as known issues | they have not been confirmed in that configuration |
 | Mutant survivors M31 (migration engine) and M32, M37, M38 (page filter), so those two shares are not run in CI | M31 changes only how soon the engine polls the drain again; M32, M37 and M38 are not caught by the page filter's unit bench; no equivalence proof or new test yet |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 570.8 ps (memory master read response into the MSHR fault record, I/O bridge read path, ingress into the I/O bridge and TT) and `make synth-slice` by 165.3 ps (tag array output through the T3 decision), both before the migration merge; the page filter's checks at A and in T3 have not been through synthesis |
-| Line and branch coverage is under the 90% target, and `make coverage` reports it as a known issue | only the top-level tests are counted; the smoke test alone covered 76.9% of line points and 76.4% of branch points on an earlier revision (`make coverage`), and the full suite's figure of this revision was not measured before landing |
+| Line coverage can stay under the 90% target, and `make coverage` then reports it as a known issue | only the top-level tests are counted; 20 of their Verilator runs covered 89.9% of line points and 92.8% of branch points (`make coverage`), and the full list's figure was not seen before landing |
 | `make pnr`, equivalence of the netlist and the gate-level test are not run | layout has not started |
 | The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
