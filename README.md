@@ -108,6 +108,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | A move between two colors of one slice takes 681 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14) |
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
+| Top test `mshr_full` seed 2 fails under Verilator: one request is never answered | the team simulator passes the seed; not yet traced, so a request can be lost while every MSHR is busy |
 | Top test `rand_dma` seed 2 fails: a RdShared hit gets Data E where the model expects S | not yet traced to the design or the reference model |
 | Slice test `random` fails on seed 3 under the team simulator and on seed 4 under Verilator: the slice writes a line to memory where the model expects no writeback | seen on the final tree, listed for both seeds in both slice configurations; not yet traced to the design or the model |
 | Top test `trk_window` fails | the testbench's tracker model counts a request at REQ acceptance, while the slice counts it at the lookup that classifies it, which comes later for a request that waits behind an older request of its set |
