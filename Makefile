@@ -114,6 +114,7 @@ coverage:
 mig-2000: $(BUILD)/vl/top/Vtb_top
 	@mkdir -p $(BUILD)/results
 	$(BUILD)/vl/top/Vtb_top $(subst @TEST@,mig_random,$(subst @SEED@,7,$(VL_RUN))) +MIGRATIONS=2000 \
+	  +verilator+coverage+file+$(BUILD)/results/mig-2000.dat \
 	  > $(BUILD)/results/mig-2000.log 2>&1; status=$$?; tail -n 8 $(BUILD)/results/mig-2000.log; exit $$status
 
 # ============================================================================
