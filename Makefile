@@ -59,10 +59,14 @@ elab:
 # Tests
 # ============================================================================
 
+# Every source and file list counts for every bench, because file lists nest and
+# include files are not named in them
+BENCH_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
+
 # One bench: $(1) name, $(2) file list, $(3) top module, $(4) test list, $(5) design module,
 # $(6) compiler flags in place of VL_OPT, $(7) run-time arguments of the Verilator runs
 define bench
-$(BUILD)/vl/$(1)/V$(3): $(2) $$(shell cat $(2) 2>/dev/null | grep -v '^[+-]')
+$(BUILD)/vl/$(1)/V$(3): $(2) $$(BENCH_SOURCES)
 	@mkdir -p $$(@D)
 	$(VERILATOR) $(VL_FLAGS) $(if $(6),$(6),$(VL_OPT)) -f $(2) --top-module $(3) -Mdir $$(@D) -o V$(3) \
 	  > $$(@D)/build.log 2>&1 \
