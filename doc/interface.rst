@@ -66,6 +66,8 @@ After reset each slice writes every tag row as invalid, its four banks in parall
 Until initialization has ended, the mesh REQ, SRSP and DN ports, the memory ports and the I/O slave accept nothing (every ready is low and no valid is raised).
 ``STATUS.INIT_DONE`` shows the end of initialization.
 APB is available during initialization.
+The block leaves reset at the second rising edge of ``clk_i`` after ``rst_ni`` rises, and the APB port answers from the cycle after that edge.
+An access set up earlier waits with ``pready_o`` low and then completes normally, so no write completes without taking effect.
 A request presented in the first cycle after initialization ends is accepted and served normally.
 
 Mesh ports

@@ -94,7 +94,20 @@ module tsp_ctrl_regs
   logic [     PART_W-1:0] mask_part;
   logic [MASK_WORD_W-1:0] mask_word;
 
-  assign access = psel_i && penable_i;
+  // Accesses are ignored until the cycle after the block leaves reset, so one set up
+  // earlier waits with PREADY low. A write completed while the registers are still
+  // held in reset would be lost.
+  logic port_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_open_q <= 1'b0;
+    end else begin
+      port_open_q <= 1'b1;
+    end
+  end
+
+  assign access = psel_i && penable_i && port_open_q;
   assign in_part_mask = (paddr_i >= REG_PART_MASK) && (paddr_i <= REG_PART_MASK_END) &&
                         (paddr_i[1:0] == 2'b00);
   assign in_adv_mask = (paddr_i >= REG_ADV_MASK) && (paddr_i <= REG_ADV_MASK_END) &&

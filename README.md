@@ -112,7 +112,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Top test `rand_dma` seed 2 fails: a RdShared hit gets Data E where the model expects S | not yet traced to the design or the reference model |
 | Slice test `random` fails on seed 3 under the team simulator and on seed 4 under Verilator: the slice writes a line to memory where the model expects no writeback | seen on the final tree, listed for both seeds in both slice configurations; not yet traced to the design or the model |
 | Top test `trk_window` fails | the testbench's tracker model counts a request at REQ acceptance, while the slice counts it at the lookup that classifies it, which comes later for a request that waits behind an older request of its set |
-| Top test `reset_cmd` fails: an APB write set up in the first cycle after the reset input rises is lost | the write completes with PREADY and no PSLVERR but does not take effect; the same write one cycle later does |
+| Top test `reset_cmd` is still listed as a known issue | an APB write set up in the first cycle after the reset input rises was completed and lost; the register file now holds PREADY low until the cycle after the block leaves reset (`make test-ctrl-vl` passes), but the top-level test has not been run since |
 | Slice test `random_rd_err` is still listed as a known issue | its planning was changed so that the model predicts a read error only for a miss that takes it; seeds 1 and 2 of the full configuration passed once, seed 3 and the layout configuration have not been confirmed |
 | The four migration slice tests of the layout configuration are listed as known issues | they have not been confirmed in that configuration |
 | Mutant survivors M31 (migration engine) and M32, M37, M38 (page filter), so those two shares are not run in CI | M31 changes only how soon the engine polls the drain again; M32, M37 and M38 are not caught by the page filter's unit bench; no equivalence proof or new test yet |
