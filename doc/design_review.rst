@@ -47,7 +47,7 @@ Row    Failing case                                                 Severity  Fi
 16     A core obtains the new name by TtLookup before S's           high      A TtLookup of a page whose TT entry is marked moving is      unit ``tt`` (Retry while moving), top ``mig_ttlookup_retry``
        SnpRename reaches it, and D serves a load from its array               answered with Retry
        while the core still holds the line in M
-17     A full TT returns a victim page to an original color that    high      A return-permitted bit per TT entry, set by software;        unit ``tt`` (victim choice, NO_VICTIM)
+17     A full TT returns a victim page to an original color that    high      A return-permitted bit per TT entry, set by software;        unit ``tt`` (victim choice, NO_VICTIM), top ``mig_tt_full_victim``
        its partition may not use                                              victims only among permitted entries, else NO_VICTIM
 18     A busy way excluded from victim choice makes a tenant's      high      Victim choice ignores busy; the request and every later      slice ``victim_latency``, top ``isolation``
        hits and misses depend on memory latency                               request to the set wait until it can allocate

@@ -29,6 +29,7 @@ class tsp_backdoor;
   int unsigned   data_depth;
   tsp_ram_word_t row_cache[u64_t];
   bit            use_cache;
+  bit            in_use;
   longint unsigned accesses;
   int unsigned   found_tag;
   int unsigned   found_data;
@@ -95,6 +96,9 @@ class tsp_backdoor;
   // --------------------------------------------------------------------------
   task automatic access(string path, bit write, int unsigned row, tsp_ram_word_t value,
                         output tsp_ram_word_t result);
+    // one request at a time, because the move watcher reads rows too
+    while (in_use) #1;
+    in_use = 1'b1;
     ram_req.path = path;
     ram_req.write = write;
     ram_req.row = row;
@@ -102,6 +106,7 @@ class tsp_backdoor;
     ->ram_go;
     @(ram_done);
     result = ram_rsp;
+    in_use = 1'b0;
     // let time pass now and then, so that long scans do not pile up in one step
     accesses++;
     if (accesses % 64 == 0) #1;

@@ -21,6 +21,7 @@ class tsp_env;
   bit          in_reset = 1'b1;
   bit          init_done;
   longint      watchdog_limit = 200000;
+  localparam int unsigned MOVE_WATCH_CYCLES = 256;
   longint      first_req_ready = -1;
   longint      reset_release_cycle;
   int unsigned early_valids;
@@ -72,6 +73,9 @@ class tsp_env;
   // Cycle loop: sample at the rising edge, drive at the falling edge
   // --------------------------------------------------------------------------
   task run();
+    fork
+      watch_moves();
+    join_none
     forever begin
       @(posedge vif.clk);
       mesh.sample();
@@ -136,6 +140,32 @@ class tsp_env;
       trk[s].count(line_page(msg.line), msg.src);
     end
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Move watcher
+  // --------------------------------------------------------------------------
+  // Lines reach D only by line moves until COMMIT, so a line of a moving page
+  // under its new name in D shows that HOLD has ended.
+  task watch_moves();
+    forever begin
+      repeat (MOVE_WATCH_CYCLES) @(negedge vif.clk);
+      if (in_reset || !init_done || !bd.ready() || bd.use_cache) continue;
+      foreach (model.moves[i]) begin
+        tsp_ref_move m;
+        m = model.moves[i];
+        if (m.done >= 0 || m.renamed >= 0 || m.held_from >= 0 || m.from == m.to) continue;
+        if (m.victim && m.candidates.size() > 1) continue;
+        for (int l = 0; l < LINES_PER_PAGE; l++) begin
+          int way;
+          bd.find_way(pa_to_line(model.page_line(m.page, l), m.to), way);
+          if (way >= 0) begin
+            sb.hold_seen(m, tsp_log::cycle);
+            break;
+          end
+        end
+      end
+    end
+  endtask
 
   // --------------------------------------------------------------------------
   // Reset and initialization

@@ -82,6 +82,9 @@ class tsp_ref_move;
   longint        renamed = -1;
   longint        acked = -1;
   longint        done = -1;
+  // from this cycle S holds every request of the page: a Retry from S, or a
+  // line of the page seen in D, shows that HOLD has set the filter
+  longint        held_from = -1;
   int            rename_tag = -1;
   tsp_core_vec_t acks = '0;
   int unsigned   retries;

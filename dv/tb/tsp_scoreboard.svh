@@ -41,6 +41,7 @@ class tsp_scoreboard;
   longint unsigned renames;
   longint unsigned rename_acks;
   longint unsigned move_retries;
+  longint unsigned holds_seen;
   longint unsigned tt_retries;
   longint unsigned forwarded;
   longint unsigned held_answers;
@@ -113,6 +114,16 @@ class tsp_scoreboard;
     if (m.renamed < 0 || cycle < m.renamed) return 0;
     if (m.acked < 0 || cycle < m.acked) return 1;
     return 2;
+  endfunction
+
+  // The earliest evidence counts. Victim moves whose page is not known yet
+  // are left out.
+  function void hold_seen(tsp_ref_move m, longint cycle);
+    if (m.victim && m.candidates.size() > 1) return;
+    if (m.held_from < 0 || cycle < m.held_from) begin
+      m.held_from = cycle;
+      holds_seen++;
+    end
   endfunction
 
   function void move_done(tsp_ref_move m);
@@ -331,6 +342,7 @@ class tsp_scoreboard;
       else begin
         move_retries++;
         m.retries++;
+        if (s == m.src_slice() && m.renamed < 0) hold_seen(m, tsp_log::cycle);
       end
       cg_mig_req.sample(phase, int'(e.op), 2);
       phase_outcomes[phase][2]++;
@@ -363,6 +375,9 @@ class tsp_scoreboard;
       end
     end else if (m.renamed < 0 || tsp_log::cycle < m.renamed) begin
       if (s != m.src_slice() || e.slice != s) tsp_log::fail({what, ": answered before COMMIT by a slice other than S"});
+      else if (m.held_from >= 0 && e.accept_cycle > m.held_from && !(msg.op == DN_ERROR && e.kind == EXP_ERROR))
+        tsp_log::fail($sformatf("%s: answered by S before its release, though S held the page from cycle %0d", what,
+                                m.held_from));
       else tsp_log::passed++;
     end
     cg_mig_req.sample(phase, int'(e.op), s == m.dst_slice() && m.acked >= 0 ? 1 : 0);

@@ -1547,6 +1547,63 @@
     endtask
   endclass
 
+  // ==========================================================================
+  // mig_hold_answer: requests that reach S in MOVE stay unanswered until D
+  // issues them in RELEASE
+  // ==========================================================================
+  class test_mig_hold_answer extends tsp_mig_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task mig_body();
+      int unsigned  first = 20;
+      int unsigned  count = 12;
+      u64_t         page;
+      tsp_ref_move  m;
+      longint       start;
+      int unsigned  open_before;
+      int           in_src;
+      int           in_dst;
+      int           tag;
+      page = page_at(6 * COLORS_PER_SLICE + 9, 221);
+      warm_page(page, 64, 16, 0);
+
+      // line moves at one per 32 cycles until the watcher sees one in D
+      set_tokens(8, 4);
+      migrate_push(page, 9 * COLORS_PER_SLICE + 5, tag);
+      settle();
+      if (stopped) return;
+      m = move_of(page);
+      start = tsp_log::cycle;
+      while (m != null && m.held_from < 0 && tsp_log::cycle - start < 20000) env.wait_cycles(16);
+      tsp_log::check(m != null && m.held_from >= 0, "no line of the page seen in D within 20,000 cycles of the push");
+      if (m == null || m.held_from < 0) return;
+      set_tokens(8, 0);
+      mid_move_scan(page, in_src, in_dst);
+
+      // loads and stores from cores that hold none of these lines
+      wait_requests_answered();
+      open_before = env.sb.open_requests();
+      for (int l = first; l < first + count; l++)
+        env.core_op((l + 5) % NUM_CORES, l % 3 == 0 ? CORE_STORE : CORE_LOAD, pl(page, l), l % 8);
+      env.wait_cycles(1500);
+      tsp_log::check(env.sb.open_requests() == open_before + count,
+                     $sformatf("%0d of %0d requests sent in MOVE were answered before the move went on",
+                               open_before + count - env.sb.open_requests(), count));
+      tsp_log::check(!renamed(page), "SnpRename sent while the token bucket was empty");
+      expect_open(page, "with the token bucket empty");
+
+      // the rest of the move; D answers every held request
+      set_tokens(32'h100, 16);
+      wait_tag(tag);
+      env.wait_quiet();
+      if (stopped) return;
+      for (int l = first; l < first + count; l++) env.core_op((l + 9) % NUM_CORES, CORE_LOAD, pl(page, l));
+      env.wait_quiet();
+    endtask
+  endclass
+
   function automatic tsp_test create_mig_test(string name, tsp_env env);
     case (name)
       "mig_random":             begin test_mig_random t = new(env);             return t; end
@@ -1569,6 +1626,7 @@
       "mig_hold_wbb":           begin test_mig_hold_wbb t = new(env);           return t; end
       "mig_stale_evict":        begin test_mig_stale_evict t = new(env);        return t; end
       "mig_mask_commit":        begin test_mig_mask_commit t = new(env);        return t; end
+      "mig_hold_answer":        begin test_mig_hold_answer t = new(env);        return t; end
       default:                  return null;
     endcase
   endfunction
