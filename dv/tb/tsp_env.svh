@@ -13,7 +13,7 @@ class tsp_env;
   tsp_dma_agent     dma;
   tsp_apb_driver    apb;
   tsp_backdoor      bd;
-  tsp_trk_model     trk[NUM_SLICES];
+  tsp_trk_outcomes  trk[NUM_SLICES];
 
   // --------------------------------------------------------------------------
   // Run state
@@ -28,6 +28,11 @@ class tsp_env;
   // while set, counted requests wait in trk_held for the test to apply them
   bit          trk_hold;
   tsp_req_msg_t trk_held[NUM_SLICES][$];
+  // open core requests of each slice by {core, txn}: their set, the late
+  // tracker count each one carries, and the number open in each set
+  int unsigned open_set[NUM_SLICES][int unsigned];
+  int unsigned open_late[NUM_SLICES][int unsigned];
+  int unsigned set_open[NUM_SLICES][int unsigned];
 
   function new(virtual tsp_tb_if vif);
     this.vif = vif;
@@ -43,7 +48,7 @@ class tsp_env;
       cores[c] = new(c, chk);
       mesh.cores[c] = cores[c];
     end
-    foreach (trk[s]) trk[s] = new();
+    foreach (trk[s]) trk[s] = new(s);
   endfunction
 
   function void drive_idle();
@@ -64,6 +69,9 @@ class tsp_env;
     foreach (trk[s]) begin
       trk[s].reset();
       trk_held[s].delete();
+      open_set[s].delete();
+      open_late[s].delete();
+      set_open[s].delete();
     end
     init_done = 1'b0;
     first_req_ready = -1;
@@ -110,6 +118,7 @@ class tsp_env;
       end
       if (mesh.srsp_fire[s]) sb.srsp_accepted(s, mesh.pop_srsp(s));
       if (mesh.dn_fire[s]) begin
+        track_response(s, mesh.dn_msg[s]);
         sb.dn_accepted(s, mesh.dn_msg[s], mesh.dn_first[s]);
         mesh.carry_dn(s, mesh.dn_msg[s]);
       end
@@ -126,11 +135,39 @@ class tsp_env;
     dma.drive();
   endfunction
 
-  // Hot-page tracker: a core read that passes the partition check is counted.
+  // --------------------------------------------------------------------------
+  // Hot-page tracker
+  // --------------------------------------------------------------------------
+  // A core read that passes the partition check is counted. It is late when
+  // an older request of its set is still open in the slice.
   function void track_request(int unsigned s, tsp_req_msg_t msg);
+    int unsigned key;
+    int unsigned set;
+    bit          behind;
+    if (msg.op == REQ_RENAME_ACK || msg.op == REQ_TT_LOOKUP) return;
+    key = {msg.src, msg.txn_id};
+    set = line_set(msg.line);
+    behind = set_open[s].exists(set) && set_open[s][set] != 0;
+    open_set[s][key] = set;
+    set_open[s][set] = behind ? set_open[s][set] + 1 : 1;
     if (!req_is_checked(msg.op) || !model.part_allowed(msg.part, line_color(msg.line))) return;
     if (trk_hold) trk_held[s].push_back(msg);
+    else if (behind) open_late[s][key] = trk[s].add_late(line_page(msg.line), msg.src, set);
     else trk[s].count(line_page(msg.line), msg.src);
+  endfunction
+
+  function void track_response(int unsigned s, tsp_dn_msg_t msg);
+    int unsigned key;
+    if (dn_is_snoop(msg.op) || msg.op == DN_TT_RESP || !$onehot(msg.target)) return;
+    key = {tsp_core_id_t'($clog2(msg.target)), msg.txn_id};
+    if (open_late[s].exists(key)) begin
+      trk[s].late_due(open_late[s][key]);
+      open_late[s].delete(key);
+    end
+    if (open_set[s].exists(key)) begin
+      set_open[s][open_set[s][key]]--;
+      open_set[s].delete(key);
+    end
   endfunction
 
   function void apply_held(int unsigned s);

@@ -162,26 +162,46 @@ class tsp_adv_test extends tsp_test;
     env.apb.rd(REG_TRK_DATA, value);
   endtask
 
-  // every entry of one slice against the model, on a quiet design
+  // every entry of one slice against the model's outcomes, on a quiet design
   task check_tracker(int unsigned slice, string label);
-    int unsigned failed_before;
+    bit [31:0]    image[tsp_trk_model::ENTRIES][6];
+    tsp_trk_model first;
+    int unsigned  outcomes;
+    int unsigned  failed_before;
     failed_before = tsp_log::failed;
+    outcomes = env.trk[slice].outcomes.size();
+    if (env.trk[slice].overflow) begin
+      tsp_log::fail($sformatf("%s: slice %0d tracker undecided, late requests allowed more than %0d orders (most %0d)",
+                              label, slice, tsp_trk_outcomes::MAX_OUTCOMES, env.trk[slice].most_outcomes));
+      return;
+    end
+    foreach (image[e, w]) image[e][w] = '0;
     for (int e = 0; e < tsp_trk_model::ENTRIES; e++) begin
-      bit [31:0] value;
-      bit [31:0] care;
-      bit [31:0] exp;
-      trk_read(slice, e, 1, value);
-      exp = env.trk[slice].word(e, 1, care);
-      tsp_log::check((value & care) == (exp & care),
-                     $sformatf("%s: slice %0d entry %0d word 1 reads %h, model %h", label, slice, e, value, exp));
-      if (!env.trk[slice].entries[e].used) continue;
-      for (int w = 0; w < 6; w++) begin
-        if (w == 1) continue;
-        trk_read(slice, e, w, value);
-        exp = env.trk[slice].word(e, w, care);
-        tsp_log::check((value & care) == (exp & care),
-                       $sformatf("%s: slice %0d entry %0d word %0d reads %h, model %h", label, slice, e, w, value, exp));
+      bit used;
+      trk_read(slice, e, 1, image[e][1]);
+      used = image[e][1][31];
+      foreach (env.trk[slice].outcomes[o]) if (env.trk[slice].outcomes[o].entries[e].used) used = 1'b1;
+      if (!used) continue;
+      for (int w = 0; w < 6; w++) if (w != 1) trk_read(slice, e, w, image[e][w]);
+    end
+
+    first = env.trk[slice].state();
+    if (env.trk[slice].match(image) == 0) begin
+      for (int e = 0; e < tsp_trk_model::ENTRIES; e++) begin
+        for (int w = 0; w < 6; w++) begin
+          bit [31:0] care;
+          bit [31:0] exp;
+          exp = first.word(e, w, care);
+          tsp_log::check((image[e][w] & care) == (exp & care),
+                         $sformatf("%s: slice %0d entry %0d word %0d reads %h, model %h (first of %0d outcomes)", label,
+                                   slice, e, w, image[e][w], exp, outcomes));
+        end
       end
+      tsp_log::fail($sformatf("%s: slice %0d tracker window matches none of %0d outcomes", label, slice, outcomes));
+    end else begin
+      tsp_log::passed++;
+      tsp_log::info($sformatf("%s: slice %0d tracker window matches %0d of %0d outcomes, at most %0d kept", label, slice,
+                              env.trk[slice].outcomes.size(), outcomes, env.trk[slice].most_outcomes));
     end
     if (tsp_log::failed != failed_before)
       tsp_log::info($sformatf("%s: slice %0d tracker window, %0d failed checks", label, slice,
@@ -396,28 +416,33 @@ class test_trk_window extends tsp_adv_test;
 
   localparam int unsigned TRK_SEEN_ENTRIES = 32;
 
-  // Under traffic a count can lag the model, which counts at REQ acceptance,
-  // so it must lie between the last value read and the model's.
+  // Under traffic a count lags the model, which counts a request at REQ
+  // acceptance or, when it is late, up to its response, so it must lie between
+  // the last value read and the most that an outcome allows.
   task check_live(int unsigned slice, ref bit [7:0] seen[TRK_SEEN_ENTRIES][NUM_CORES]);
     for (int e = 0; e < tsp_trk_model::ENTRIES; e++) begin
       bit [31:0] word1;
       bit [31:0] word0;
+      tsp_page_t page;
       trk_read(slice, e, 1, word1);
       if (!word1[31]) continue;
       trk_read(slice, e, 0, word0);
-      tsp_log::check(env.trk[slice].entries[e].valid &&
-                     env.trk[slice].entries[e].page == {word1[11:0], word0},
-                     $sformatf("live: slice %0d entry %0d holds page %h, model %0b %h", slice, e, {word1[11:0], word0},
-                               env.trk[slice].entries[e].valid, env.trk[slice].entries[e].page));
+      page = {word1[11:0], word0};
       for (int w = 2; w < 6; w++) begin
         bit [31:0] value;
         trk_read(slice, e, w, value);
         for (int b = 0; b < 4; b++) begin
           int unsigned core;
+          int unsigned bound;
+          bit          holds;
           core = 4 * (w - 2) + b;
-          tsp_log::check(value[8*b +: 8] >= seen[e][core] && value[8*b +: 8] <= env.trk[slice].entries[e].counts[core],
-                         $sformatf("live: slice %0d entry %0d core %0d count %0d, last read %0d, model %0d", slice, e,
-                                   core, value[8*b +: 8], seen[e][core], env.trk[slice].entries[e].counts[core]));
+          bound = env.trk[slice].count_bound(e, page, core, holds);
+          if (core == 0)
+            tsp_log::check(holds, $sformatf("live: slice %0d entry %0d holds page %h, which no outcome puts there",
+                                            slice, e, page));
+          tsp_log::check(value[8*b +: 8] >= seen[e][core] && value[8*b +: 8] <= bound,
+                         $sformatf("live: slice %0d entry %0d core %0d count %0d, last read %0d, model at most %0d",
+                                   slice, e, core, value[8*b +: 8], seen[e][core], bound));
           seen[e][core] = value[8*b +: 8];
         end
       end

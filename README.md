@@ -111,7 +111,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Top test `mshr_full` seed 2 fails under Verilator: one request is never answered | the team simulator passes the seed; not yet traced, so a request can be lost while every MSHR is busy |
 | Top test `rand_dma` seed 2 fails: a RdShared hit gets Data E where the model expects S | not yet traced to the design or the reference model |
 | Slice test `random` fails on seed 3 under the team simulator and on seed 4 under Verilator: the slice writes a line to memory where the model expects no writeback | seen on the final tree, listed for both seeds in both slice configurations; not yet traced to the design or the model |
-| Top test `trk_window` fails | the testbench's tracker model counts a request at REQ acceptance, while the slice counts it at the lookup that classifies it, which comes later for a request that waits behind an older request of its set |
+| Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seed 1 under the simulator matched every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided (seed 2 was not run) |
 | Top test `reset_cmd` fails: an APB write set up in the first cycle after the reset input rises is lost | the write completes with PREADY and no PSLVERR but does not take effect; the same write one cycle later does |
 | Slice test `random_rd_err` is still listed as a known issue | its planning was changed so that the model predicts a read error only for a miss that takes it; seeds 1 and 2 of the full configuration passed once, seed 3 and the layout configuration have not been confirmed |
 | The four migration slice tests of the layout configuration are listed as known issues | they have not been confirmed in that configuration |
