@@ -64,6 +64,9 @@ module tb_slice;
   logic                                   mig_rsp_valid;
   logic                                   mig_rsp_ready;
   tsp_mig_rsp_t                           mig_rsp;
+  logic                                   mig_fwd_valid;
+  logic                                   mig_fwd_ready;
+  tsp_mig_fwd_t                           mig_fwd;
   logic [NUM_PARTS-1:0][NUM_COLORS-1:0]   part_mask;
   logic                                   snapshot;
   logic                                   mon_rd_valid;
@@ -116,6 +119,9 @@ module tb_slice;
     .mig_rsp_valid_o  (mig_rsp_valid),
     .mig_rsp_ready_i  (mig_rsp_ready),
     .mig_rsp_o        (mig_rsp),
+    .mig_fwd_valid_i  (mig_fwd_valid),
+    .mig_fwd_ready_o  (mig_fwd_ready),
+    .mig_fwd_i        (mig_fwd),
     .part_mask_i      (part_mask),
     .snapshot_i       (snapshot),
     .mon_rd_valid_i   (mon_rd_valid),

@@ -10,8 +10,10 @@
   tsp_dn_msg_t  rename_log[$];
 
   initial begin
-    mig_valid = 1'b0;
-    mig_op    = '0;
+    mig_valid     = 1'b0;
+    mig_op        = '0;
+    mig_fwd_valid = 1'b0;
+    mig_fwd       = '0;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -42,6 +44,21 @@
     @(negedge clk);
     last_progress = cyc;
     mig_valid = 1'b0;
+  endtask
+
+  // forwards to D have their own port and no answer
+  task automatic mig_fwd_send(tsp_mig_fwd_t fwd);
+    @(negedge clk);
+    mig_fwd_valid = 1'b1;
+    mig_fwd       = fwd;
+    #0.1ns;
+    while (!mig_fwd_ready) begin
+      @(negedge clk);
+      #0.1ns;
+    end
+    @(negedge clk);
+    last_progress = cyc;
+    mig_fwd_valid = 1'b0;
   endtask
 
   // oldest answer of one context and operation
@@ -249,7 +266,7 @@
   task automatic mig_commit_release(int ctx, tsp_page_t s_page, tsp_page_t d_page,
                                     output int forwards);
     tsp_mig_rsp_t rsp;
-    tsp_mig_op_t  op;
+    tsp_mig_fwd_t fwd;
     longint       start;
     mig_do(mig_make(MIG_RENAME, ctx, 1'b0, s_page), rsp);
     check(rsp.done, "RENAME answered with done = 0");
@@ -268,12 +285,14 @@
         mig_rsp_q.delete(found);
         if (rsp.op == MIG_RELEASE) break;
         forwards++;
-        op            = mig_make(MIG_FORWARD, ctx, 1'b1, d_page, rsp.line_index);
-        op.req        = rsp.req;
-        op.state.part = rsp.state.part;
-        op.data       = rsp.data;
-        op.poison     = rsp.poison;
-        mig_send(op);
+        fwd            = '0;
+        fwd.ctx        = MIG_CTX_W'(ctx);
+        fwd.line_index = rsp.line_index;
+        fwd.req        = rsp.req;
+        fwd.part       = rsp.state.part;
+        fwd.data       = rsp.data;
+        fwd.poison     = rsp.poison;
+        mig_fwd_send(fwd);
       end else begin
         if (cyc - start > 20000) begin
           fail("RELEASE in S did not end");

@@ -85,16 +85,6 @@ package tsp_mig_pkg;
     LB_INSTALLING = 2'd3
   } tsp_line_buf_e;
 
-  // a held request on its way from S to D
-  typedef struct packed {
-    tsp_mig_ctx_t    ctx;
-    tsp_line_index_t line_index;
-    tsp_mig_req_t    req;
-    tsp_part_t       part;
-    tsp_poison_t     poison;
-    tsp_line_data_t  data;
-  } tsp_mig_fwd_t;
-
   // ==========================================================================
   // Names
   // ==========================================================================

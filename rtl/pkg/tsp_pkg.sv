@@ -493,6 +493,16 @@ package tsp_pkg;
     tsp_line_data_t       data;
   } tsp_mig_rsp_t;
 
+  // a held request on its way from S to D, named by D's filter entry
+  typedef struct packed {
+    logic [MIG_CTX_W-1:0] ctx;
+    tsp_line_index_t      line_index;
+    tsp_mig_req_t         req;
+    tsp_part_t            part;
+    tsp_poison_t          poison;
+    tsp_line_data_t       data;
+  } tsp_mig_fwd_t;
+
   // ==========================================================================
   // Fault records
   // ==========================================================================

@@ -19,6 +19,10 @@ module tsp_page_filter
     output logic                                              mig_rsp_valid_o,
     input  logic                                              mig_rsp_ready_i,
     output tsp_mig_rsp_t                                      mig_rsp_o,
+    // released requests forwarded from S
+    input  logic                                              fwd_valid_i,
+    output logic                                              fwd_ready_o,
+    input  tsp_mig_fwd_t                                      fwd_i,
     // request-class candidate at A
     input  logic                                              cand_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the check reads the page and request fields of the op
@@ -235,7 +239,6 @@ module tsp_page_filter
 
   tsp_filter_id_t                 mig_id;
   logic                           mig_take;
-  logic                           needs_idle;
   logic                           is_move;
   logic                           ctx_idle;
   logic                           accept_ok;
@@ -254,18 +257,15 @@ module tsp_page_filter
   logic           [RSP_CNT_W-1:0] resv_count;
 
   assign mig_id = filter_id(mig_i.ctx, mig_i.role_dest);
-  assign needs_idle = mig_i.op != MIG_FORWARD;
   assign is_move = mig_i.op inside {MIG_LINE_TAKE, MIG_LINE_INSTALL};
   assign ctx_idle = !ctx_busy_q[mig_i.ctx] && ctx_moves_q[mig_i.ctx] == '0;
 
   // Line moves of a context may follow each other into the pipeline, which
   // answers them in order at E. Any other op waits until its context has no
-  // answer outstanding, so the answers of a context keep their order. A
-  // FORWARD is never held behind its own context, because S and D can be one
-  // slice and S's RELEASE waits for D to drain.
+  // answer outstanding, so the answers of a context keep their order.
   always_comb begin
     accept_ok = rsp_room;
-    if (needs_idle && !is_move) begin
+    if (!is_move) begin
       accept_ok &= ctx_idle;
     end
     unique case (mig_i.op)
@@ -273,7 +273,6 @@ module tsp_page_filter
       MIG_DRAIN_POLL:                  accept_ok &= !poll_busy;
       MIG_LINE_TAKE, MIG_LINE_INSTALL: accept_ok &= !ctx_busy_q[mig_i.ctx] && move_room;
       MIG_RELEASE:                     accept_ok &= !mig_i.role_dest || !fwd_valid;
-      MIG_FORWARD:                     accept_ok = fwd_room;
       default: begin
       end
     endcase
@@ -319,22 +318,24 @@ module tsp_page_filter
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // a request forwarded from S, issued under the new name
+  // A forward is taken on its own port with no answer and no wait for its
+  // context, because S and D can be one slice and S's RELEASE waits for D to
+  // drain.
   tsp_slice_op_t forward_op;
 
   always_comb begin
     forward_op              = '0;
     forward_op.kind         = OPK_CORE;
     forward_op.dest         = DEST_CORE;
-    forward_op.req_op       = mig_i.req.req_op;
-    forward_op.src          = mig_i.req.src;
-    forward_op.txn_id       = mig_i.req.txn_id;
-    forward_op.part         = mig_i.state.part;
-    forward_op.line         = page_line(ent_page_q[filter_id(mig_i.ctx, 1'b1)], mig_i.line_index);
+    forward_op.req_op       = fwd_i.req.req_op;
+    forward_op.src          = fwd_i.req.src;
+    forward_op.txn_id       = fwd_i.req.txn_id;
+    forward_op.part         = fwd_i.part;
+    forward_op.line         = page_line(ent_page_q[filter_id(fwd_i.ctx, 1'b1)], fwd_i.line_index);
     forward_op.mig.released = 1'b1;
     forward_op.strb         = '1;
-    forward_op.poison       = mig_i.poison;
-    forward_op.data         = mig_i.data;
+    forward_op.poison       = fwd_i.poison;
+    forward_op.data         = fwd_i.data;
   end
 
   tsp_fifo #(
@@ -343,7 +344,7 @@ module tsp_page_filter
   ) u_fwd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (mig_take && mig_i.op == MIG_FORWARD),
+      .in_valid_i (fwd_valid_i),
       .in_ready_o (fwd_room),
       .in_data_i  (forward_op),
       .out_valid_o(fwd_valid),
@@ -353,6 +354,8 @@ module tsp_page_filter
       .count_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  assign fwd_ready_o = fwd_room;
 
   // ==========================================================================
   // Hold buffer pops: S forwards, D issues, cleared entries retry
@@ -506,7 +509,7 @@ module tsp_page_filter
       .count_o    (rsp_count)
   );
 
-  assign answers = needs_idle && mig_i.op != MIG_FILTER_CLEAR;
+  assign answers = mig_i.op != MIG_FILTER_CLEAR;
 
   // line moves per context, from acceptance to answer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -877,6 +880,7 @@ module tsp_page_filter
 
   `TSP_ASSERT_HANDSHAKE(MigOp_A, mig_valid_i, mig_ready_o, mig_i)
   `TSP_ASSERT_HANDSHAKE(MigRsp_A, mig_rsp_valid_o, mig_rsp_ready_i, mig_rsp_o)
+  `TSP_ASSERT_HANDSHAKE(MigFwd_A, fwd_valid_i, fwd_ready_o, fwd_i)
   `TSP_ASSERT_HANDSHAKE(Dn_A, dn_valid_o, dn_ready_i, dn_o)
   `TSP_ASSERT_HANDSHAKE(IoRsp_A, io_rsp_valid_o, io_rsp_ready_i, io_rsp_o)
   `TSP_ASSERT(RspNeverOver_A, rsp_push |-> rsp_count < RSP_CNT_W'(RSP_DEPTH))
@@ -889,8 +893,8 @@ module tsp_page_filter
               mig_take && answers && !is_move |-> ctx_moves_q[mig_i.ctx] == '0)
   `TSP_ASSERT(RenameAckExpected_A, ack_valid_i |-> ack_ctx_ok)
   `TSP_ASSERT(RenameAckOnce_A, ack_valid_i && ack_ctx_ok |-> !ack_q[ack_ctx][ack_src_i])
-  `TSP_ASSERT(ForwardHasDest_A, mig_valid_i && mig_i.op == MIG_FORWARD |-> ent_valid_q[filter_id(
-                                mig_i.ctx, 1'b1)])
+  `TSP_ASSERT(ForwardHasDest_A, fwd_valid_i |-> ent_valid_q[filter_id(fwd_i.ctx, 1'b1)])
+  `TSP_ASSERT(NoForwardOp_A, mig_valid_i |-> mig_i.op != MIG_FORWARD)
   `TSP_ASSERT(PollHasEntry_A, mig_take && mig_i.op == MIG_DRAIN_POLL |-> ent_valid_q[filter_id(
                               mig_i.ctx, 1'b0)])
   `TSP_ASSERT(RenameHasEntry_A, mig_take && mig_i.op == MIG_RENAME |-> ent_valid_q[filter_id(
@@ -922,7 +926,7 @@ module tsp_page_filter
     end
   end
 
-  `TSP_ASSERT_KNOWN(MigReadyKnown_A, mig_ready_o)
+  `TSP_ASSERT_KNOWN(MigReadyKnown_A, {mig_ready_o, fwd_ready_o})
   `TSP_ASSERT_KNOWN(CandHitKnown_A, cand_hit_o)
 
 endmodule

@@ -203,6 +203,9 @@ module tsp_llc_top
   logic            [NUM_SLICES-1:0]                 mig_rsp_valid;
   logic            [NUM_SLICES-1:0]                 mig_rsp_ready;
   tsp_mig_rsp_t    [NUM_SLICES-1:0]                 mig_rsp;
+  logic            [NUM_SLICES-1:0]                 mig_fwd_valid;
+  logic            [NUM_SLICES-1:0]                 mig_fwd_ready;
+  tsp_mig_fwd_t                                     mig_fwd;
 
   for (genvar k = 0; k < NUM_SLICES; k++) begin : g_slice
     tsp_slice u_slice (
@@ -247,6 +250,9 @@ module tsp_llc_top
         .mig_rsp_valid_o   (mig_rsp_valid[k]),
         .mig_rsp_ready_i   (mig_rsp_ready[k]),
         .mig_rsp_o         (mig_rsp[k]),
+        .mig_fwd_valid_i   (mig_fwd_valid[k]),
+        .mig_fwd_ready_o   (mig_fwd_ready[k]),
+        .mig_fwd_i         (mig_fwd),
         .part_mask_i       (part_mask),
         .snapshot_i        (snapshot),
         .mon_rd_valid_i    (mon_rd_valid[k]),
@@ -577,6 +583,9 @@ module tsp_llc_top
       .mig_rsp_valid_i   (mig_rsp_valid),
       .mig_rsp_ready_o   (mig_rsp_ready),
       .mig_rsp_i         (mig_rsp),
+      .mig_fwd_valid_o   (mig_fwd_valid),
+      .mig_fwd_ready_i   (mig_fwd_ready),
+      .mig_fwd_o         (mig_fwd),
       .tt_upd_valid_o    (tt_upd_valid),
       .tt_upd_ready_i    (tt_upd_ready),
       .tt_upd_o          (tt_upd),

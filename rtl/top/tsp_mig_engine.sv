@@ -36,6 +36,11 @@ module tsp_mig_engine
     output logic         [NUM_SLICES-1:0] mig_rsp_ready_o,
     input  tsp_mig_rsp_t [NUM_SLICES-1:0] mig_rsp_i,
 
+    // released requests forwarded to D
+    output logic         [NUM_SLICES-1:0] mig_fwd_valid_o,
+    input  logic         [NUM_SLICES-1:0] mig_fwd_ready_i,
+    output tsp_mig_fwd_t                  mig_fwd_o,
+
     // translation table updates, answered in order
     output logic               tt_upd_valid_o,
     input  logic               tt_upd_ready_i,
@@ -252,22 +257,59 @@ module tsp_mig_engine
   // Forward buffer
   // ==========================================================================
 
-  logic         fwd_valid_q;
-  tsp_mig_fwd_t fwd_q;
-  logic         fwd_load;
-  logic         fwd_fire;
+  // Forwards have their own channel to the slices, so a forward to D waits
+  // only for room in D's forward queue and never for the operation stage. A
+  // shared register would let an op to a slice with a full answer queue hold
+  // up the forward that frees that queue.
+  logic          fwd_valid_q;
+  tsp_mig_fwd_t  fwd_q;
+  logic          fwd_load;
+  logic          fwd_fire;
+  logic          fwd_out_valid_q;
+  tsp_mig_fwd_t  fwd_out_q;
+  tsp_slice_id_t fwd_out_slice_q;
+  logic          fwd_out_free;
 
+  assign fwd_out_free = !fwd_out_valid_q || mig_fwd_ready_i[fwd_out_slice_q];
+  assign fwd_fire     = fwd_out_free && fwd_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_out_valid_q <= 1'b0;
+      fwd_out_slice_q <= '0;
+    end else if (fwd_out_free) begin
+      fwd_out_valid_q <= fwd_valid_q;
+      if (fwd_valid_q) begin
+        fwd_out_slice_q <= dst_slice[fwd_q.ctx];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fwd_fire) begin
+      fwd_out_q <= fwd_q;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_fwd_port
+    assign mig_fwd_valid_o[s] = fwd_out_valid_q && (fwd_out_slice_q == tsp_slice_id_t'(s));
+  end
+
+  assign mig_fwd_o = fwd_out_q;
+
+  // D's RELEASE waits while a forward of its context is still in the engine
   for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_fwd_busy
-    assign fwd_busy[k] = fwd_valid_q && (fwd_q.ctx == tsp_mig_ctx_t'(k));
+    assign fwd_busy[k] = (fwd_valid_q && (fwd_q.ctx == tsp_mig_ctx_t'(k))) ||
+        (fwd_out_valid_q && (fwd_out_q.ctx == tsp_mig_ctx_t'(k)));
   end
 
   // ==========================================================================
   // Operation stage
   // ==========================================================================
 
-  // One operation leaves per cycle on a bus shared by the 16 ports. Forwards
-  // go first, because they hold up S's response channel, then installs,
-  // which free line buffer entries, then the contexts in turn.
+  // One operation leaves per cycle on a bus shared by the 16 ports. Installs
+  // go first, because they free line buffer entries, then the contexts in
+  // turn.
   logic                            op_valid_q;
   tsp_mig_op_t                     op_q;
   tsp_slice_id_t                   op_slice_q;
@@ -296,39 +338,23 @@ module tsp_mig_engine
       .grant_idx_o(ctx_grant_idx)
   );
 
-  assign fwd_fire     = op_free && fwd_valid_q;
-  assign install_fire = op_free && !fwd_valid_q && (|lb_ready);
-  assign ctx_fire     = op_free && !fwd_valid_q && !(|lb_ready) && (|ctx_req);
+  assign install_fire = op_free && (|lb_ready);
+  assign ctx_fire     = op_free && !(|lb_ready) && (|ctx_req);
   assign ctl_grant    = ctx_fire ? (ctx_grant & ctl_want) : '0;
   assign take_grant   = ctx_fire ? (ctx_grant & ~ctl_want) : '0;
   assign take_fire    = |take_grant;
-  assign op_load      = fwd_fire || install_fire || ctx_fire;
+  assign op_load      = install_fire || ctx_fire;
 
   always_comb begin
-    tsp_mig_ctx_t    lb_ctx;
-    tsp_mig_ctl_t    ctl;
-    tsp_mig_line_state_t part_only;
+    tsp_mig_ctx_t lb_ctx;
+    tsp_mig_ctl_t ctl;
 
-    op_d           = '0;
-    op_slice_d     = '0;
-    lb_ctx         = lb_ctx_q[lb_install_idx];
-    ctl            = ctl_req[ctx_grant_idx];
-    part_only      = '0;
-    part_only.part = fwd_q.part;
+    op_d       = '0;
+    op_slice_d = '0;
+    lb_ctx     = lb_ctx_q[lb_install_idx];
+    ctl        = ctl_req[ctx_grant_idx];
 
-    if (fwd_valid_q) begin
-      op_d.op         = MIG_FORWARD;
-      op_d.ctx        = fwd_q.ctx;
-      op_d.role_dest  = 1'b1;
-      op_d.page       = dst_page[fwd_q.ctx];
-      op_d.new_color  = new_color[fwd_q.ctx];
-      op_d.line_index = fwd_q.line_index;
-      op_d.state      = part_only;
-      op_d.req        = fwd_q.req;
-      op_d.poison     = fwd_q.poison;
-      op_d.data       = fwd_q.data;
-      op_slice_d      = dst_slice[fwd_q.ctx];
-    end else if (|lb_ready) begin
+    if (|lb_ready) begin
       op_d.op         = MIG_LINE_INSTALL;
       op_d.ctx        = lb_ctx;
       op_d.role_dest  = 1'b1;
@@ -647,6 +673,7 @@ module tsp_mig_engine
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_port_assert
     `TSP_ASSERT_HANDSHAKE(OpHandshake_A, mig_valid_o[s], mig_ready_i[s], mig_o[s])
     `TSP_ASSERT_HANDSHAKE(RspHandshake_A, mig_rsp_valid_i[s], mig_rsp_ready_o[s], mig_rsp_i[s])
+    `TSP_ASSERT_HANDSHAKE(FwdHandshake_A, mig_fwd_valid_o[s], mig_fwd_ready_i[s], mig_fwd_o)
   end
 
   // one context per moving page
@@ -669,7 +696,8 @@ module tsp_mig_engine
   `TSP_ASSUME(CmdHandshake_M, (cmd_valid_i && !cmd_ready_o) |=> (cmd_valid_i && $stable(cmd_i)))
   `TSP_ASSERT(StartOne_A, $onehot0(ctx_start))
   `TSP_ASSERT(StartAccepted_A, (|ctx_start) |-> (cmd_valid_i && cmd_ready_o))
-  `TSP_ASSERT(OneOpSource_A, $onehot0({fwd_fire, install_fire, ctx_fire}))
+  `TSP_ASSERT(OneOpSource_A, $onehot0({install_fire, ctx_fire}))
+  `TSP_ASSERT(NoForwardOp_A, op_valid_q |-> (op_q.op != MIG_FORWARD))
   `TSP_ASSERT(TakeHasEntry_A, take_fire |-> (lb_free_any && token))
   `TSP_ASSERT(LineRspMatches_A, (rsp_take && rsp_is_line) |-> $onehot(lb_rsp_hit))
   `TSP_ASSERT(TtOrderRoom_A, (tt_valid_q && tt_upd_ready_i) |-> tt_order_ready)
@@ -677,8 +705,10 @@ module tsp_mig_engine
   `TSP_ASSERT(TtOneEach_A, 32'(tt_order_count) + 32'(tt_valid_q) <= NUM_MIG_CTX)
   `TSP_ASSERT(FwdForMoving_A,
               fwd_valid_q |-> (phase[fwd_q.ctx] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
+  `TSP_ASSERT(FwdOutForMoving_A,
+              fwd_out_valid_q |-> (phase[fwd_out_q.ctx] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
   `TSP_ASSERT(OpKnown_A, op_valid_q |-> !$isunknown({op_q.op, op_q.ctx, op_q.page}))
-  `TSP_ASSERT_KNOWN(ValidKnown_A, {mig_valid_o, mig_rsp_ready_o, tt_upd_valid_o, cpl_valid_o,
-                                   rename_valid_o, cmd_ready_o})
+  `TSP_ASSERT_KNOWN(ValidKnown_A, {mig_valid_o, mig_fwd_valid_o, mig_rsp_ready_o, tt_upd_valid_o,
+                                   cpl_valid_o, rename_valid_o, cmd_ready_o})
 
 endmodule

@@ -54,6 +54,9 @@ module tb_mig_engine;
   logic         [      NUM_SLICES-1:0] rsp_valid = '0;
   logic         [      NUM_SLICES-1:0] rsp_ready;
   tsp_mig_rsp_t [      NUM_SLICES-1:0] rsp = '0;
+  logic         [      NUM_SLICES-1:0] fwd_valid;
+  logic         [      NUM_SLICES-1:0] fwd_ready = '0;
+  tsp_mig_fwd_t                        fwd;
   logic                                upd_valid;
   logic                                upd_ready = 0;
   tsp_tt_update_t                      upd;
@@ -82,6 +85,9 @@ module tb_mig_engine;
       .mig_rsp_valid_i   (rsp_valid),
       .mig_rsp_ready_o   (rsp_ready),
       .mig_rsp_i         (rsp),
+      .mig_fwd_valid_o   (fwd_valid),
+      .mig_fwd_ready_i   (fwd_ready),
+      .mig_fwd_o         (fwd),
       .tt_upd_valid_o    (upd_valid),
       .tt_upd_ready_i    (upd_ready),
       .tt_upd_o          (upd),
@@ -114,6 +120,7 @@ module tb_mig_engine;
   // ==========================================================================
 
   int unsigned op_ready_pct = 80;
+  int unsigned fwd_ready_pct = 60;
   int unsigned rsp_min_lat = 2;
   int unsigned rsp_max_lat = 14;
   int unsigned rename_lat = 30;
@@ -529,31 +536,43 @@ module tb_mig_engine;
           release_at[page] = p.due;
         end
       end
-      MIG_FORWARD: begin
-        int i;
-        respond = 0;
-        i = moves[page].fwd_seen;
-        check(o.role_dest && i < moves[page].fwd_req.size(), "unexpected forward");
-        if (i < moves[page].fwd_req.size()) begin
-          check(o.req == moves[page].fwd_req[i] && o.line_index == 6'(i * 7) &&
-                o.state.part == 4'(i) && o.data == {16{32'(i) ^ 32'(page)}},
-                $sformatf("forward %0d of page %h changed on its way", i, page));
-        end
-        moves[page].fwd_seen++;
-      end
       default: check(0, $sformatf("unexpected op %s", o.op.name()));
     endcase
     if (respond) sl_q[s][o.ctx].push_back(p);
+  endfunction
+
+  // a forward arrives at D on its own port and is not answered
+  function automatic void slice_fwd(int s, tsp_mig_fwd_t f);
+    logic [35:0] page;
+    int          i;
+    page = ctx_page[f.ctx];
+    if (!ctx_busy[f.ctx] || !moves.exists(page)) begin
+      check(0, $sformatf("slice %0d: forward of context %0d belongs to no move", s, f.ctx));
+      return;
+    end
+    check(s == slice_of(moves[page].to), $sformatf("forward for page %h sent to slice %0d", page, s));
+    check(moves[page].released_s && !moves[page].released_d,
+          $sformatf("forward of page %h outside the release", page));
+    i = moves[page].fwd_seen;
+    check(i < moves[page].fwd_req.size(), "unexpected forward");
+    if (i < moves[page].fwd_req.size()) begin
+      check(f.req == moves[page].fwd_req[i] && f.line_index == 6'(i * 7) &&
+            f.part == 4'(i) && f.data == {16{32'(i) ^ 32'(page)}},
+            $sformatf("forward %0d of page %h changed on its way", i, page));
+    end
+    moves[page].fwd_seen++;
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid <= '0;
       op_ready  <= '0;
+      fwd_ready <= '0;
     end else begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         bit busy;
         busy = rsp_valid[s] && !rsp_ready[s];
+        if (fwd_valid[s] && fwd_ready[s]) slice_fwd(s, fwd);
         if (op_valid[s] && op_ready[s]) slice_op(s, op[s]);
         if (!busy) begin
           int pick;
@@ -570,6 +589,7 @@ module tb_mig_engine;
           end
         end
         op_ready[s] <= ($urandom_range(0, 99) < op_ready_pct);
+        fwd_ready[s] <= ($urandom_range(0, 99) < fwd_ready_pct);
       end
     end
   end

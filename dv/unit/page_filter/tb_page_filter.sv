@@ -37,6 +37,9 @@ module tb_page_filter;
   logic                                                mig_rsp_valid;
   logic                                                mig_rsp_ready;
   tsp_mig_rsp_t                                        mig_rsp;
+  logic                                                fwd_valid;
+  logic                                                fwd_ready;
+  tsp_mig_fwd_t                                        fwd;
   logic                                                cand_valid;
   tsp_slice_op_t                                       cand_op;
   logic                                                cand_hit;
@@ -82,6 +85,9 @@ module tb_page_filter;
       .mig_rsp_valid_o  (mig_rsp_valid),
       .mig_rsp_ready_i  (mig_rsp_ready),
       .mig_rsp_o        (mig_rsp),
+      .fwd_valid_i      (fwd_valid),
+      .fwd_ready_o      (fwd_ready),
+      .fwd_i            (fwd),
       .cand_valid_i     (cand_valid),
       .cand_op_i        (cand_op),
       .cand_hit_o       (cand_hit),
@@ -285,6 +291,19 @@ module tb_page_filter;
     mig_valid = 1'b0;
   endtask
 
+  task automatic send_fwd(tsp_mig_fwd_t f);
+    @(negedge clk);
+    fwd_valid = 1'b1;
+    fwd       = f;
+    #1;
+    while (!fwd_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    fwd_valid = 1'b0;
+  endtask
+
   task automatic wait_rsp(int ctx, tsp_mig_op_e kind, output tsp_mig_rsp_t r);
     for (int n = 0; n < 5000; n++) begin
       foreach (rsp_q[i]) begin
@@ -414,15 +433,16 @@ module tb_page_filter;
     tsp_mig_rsp_t r;
     int           list = 2 * ctx + 1;
     foreach (fwd[i]) begin
-      tsp_mig_op_t m = make_op(MIG_FORWARD, ctx, 1'b1, model_page[list]);
-      m.line_index = fwd[i].index;
-      m.req.req_op = fwd[i].req_op;
-      m.req.src    = fwd[i].src;
-      m.req.txn_id = fwd[i].txn_id;
-      m.state.part = fwd[i].part;
-      m.data       = fwd[i].data;
+      tsp_mig_fwd_t f = '0;
+      f.ctx        = MIG_CTX_W'(ctx);
+      f.line_index = fwd[i].index;
+      f.req.req_op = fwd[i].req_op;
+      f.req.src    = fwd[i].src;
+      f.req.txn_id = fwd[i].txn_id;
+      f.part       = fwd[i].part;
+      f.data       = fwd[i].data;
       op_expect.push_back(fwd[i]);
-      send_op(m);
+      send_fwd(f);
     end
     foreach (model_list[list][i]) op_expect.push_back(model_list[list][i]);
     send_op(make_op(MIG_RELEASE, ctx, 1'b1, model_page[list]));
@@ -672,6 +692,8 @@ module tb_page_filter;
     foreach (model_valid[e]) model_valid[e] = 1'b0;
     mig_valid     = 1'b0;
     mig           = '0;
+    fwd_valid     = 1'b0;
+    fwd           = '0;
     ack_valid     = 1'b0;
     cand_valid    = 1'b0;
     cand_op       = '0;

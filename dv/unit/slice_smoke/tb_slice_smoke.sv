@@ -67,6 +67,7 @@ module tb_slice_smoke;
   logic                                            mig_ready;
   logic                                            mig_rsp_valid;
   tsp_mig_rsp_t                                    mig_rsp;
+  logic                                            mig_fwd_ready;
   logic            [NUM_PARTS-1:0][NUM_COLORS-1:0] part_mask;
   logic            [         31:0]                 mon_rd_data;
   logic                                            snapshot;
@@ -121,6 +122,9 @@ module tb_slice_smoke;
       .mig_rsp_valid_o   (mig_rsp_valid),
       .mig_rsp_ready_i   (1'b1),
       .mig_rsp_o         (mig_rsp),
+      .mig_fwd_valid_i   (1'b0),
+      .mig_fwd_ready_o   (mig_fwd_ready),
+      .mig_fwd_i         ('0),
       .part_mask_i       (part_mask),
       .snapshot_i        (snapshot),
       .mon_rd_valid_i    (mon_rd_valid),
