@@ -708,10 +708,10 @@ They are not seen at the ports, but the units are built and tested against them.
 Migration class
 ---------------
 
-The engine drives one ``tsp_mig_op_t`` channel into each slice's migration class and takes one ``tsp_mig_rsp_t`` channel from each slice, both valid/ready.
+The engine drives one ``tsp_mig_op_t`` operation channel and one ``tsp_mig_fwd_t`` forward channel into each slice's migration class, and takes one ``tsp_mig_rsp_t`` channel from each slice, all three valid/ready.
 ``page`` always names the page as the receiving slice knows it, the old name for the S role and the new name for the D role.
-Every operation except ``MIG_FORWARD`` and ``MIG_FILTER_CLEAR`` is answered by exactly one response with the same ``op`` and ``ctx``, and a slice answers the operations of one context in the order it received them.
-``MIG_RELEASE`` to S is preceded by one ``MIG_FORWARD`` response per held request.
+Every operation except ``MIG_FILTER_CLEAR`` is answered by exactly one response with the same ``op`` and ``ctx``, and a slice answers the operations of one context in the order it received them.
+``MIG_RELEASE`` to S is preceded by one ``MIG_FORWARD`` response per held request, which the engine passes to D on the forward channel.
 
 ====================  ======  ========================================================  ==============================================
 Operation             Role    Action in the slice                                       Response
@@ -728,8 +728,6 @@ Operation             Role    Action in the slice                               
 ``MIG_RELEASE``       S       forward every held request of ``ctx`` as a response       ``done`` = 1 after the last forward; the filter
                               ``MIG_FORWARD`` carrying ``line_index``, ``req``,         entry is cleared
                               ``state.part``, ``data`` and ``poison``
-``MIG_FORWARD``       D       issue the forwarded request under the new name, ahead of  none
-                              D's held requests
 ``MIG_RELEASE``       D       issue D's held requests of ``ctx`` in order, then clear   ``done`` = 1 when every held request has issued
                               the filter entry
 ``MIG_FILTER_CLEAR``  S, D    clear the filter entry of ``ctx`` without forwarding      none
@@ -738,6 +736,52 @@ Operation             Role    Action in the slice                               
 A slice never refuses an operation for lack of room after it has taken it, and keeps every response until the engine takes it.
 The engine keeps a taken line until D answers its install with ``done`` = 1, and issues the install again after ``done`` = 0.
 An install never meets a line of the page already present in D.
+
+Forward channel
+---------------
+
+A request that S held is carried to D on the forward channel, separate from the operation channel.
+The engine has one forward register with a valid per slice and one payload shared by all slices, as listed below.
+
+======================  ======  ==================  ==========================================================
+Signal (engine)         Dir     Type                Description
+======================  ======  ==================  ==========================================================
+``mig_fwd_valid_o``     out     logic [15:0]        a forward for slice s, held until ``mig_fwd_ready_i[s]``
+``mig_fwd_ready_i``     in      logic [15:0]        slice s has room in its forward queue
+``mig_fwd_o``           out     ``tsp_mig_fwd_t``   ``ctx``, ``line_index``, ``req``, ``part``, ``poison``,
+                                                    ``data``
+======================  ======  ==================  ==========================================================
+
+D names the line from its own filter entry of ``ctx`` in the D role, which stays set until D's ``MIG_RELEASE`` has been answered.
+A forward has no response.
+D takes a forward whenever its forward queue (2 entries) has room, without waiting for answer room or for other operations of the context.
+The queue drains into D's own pipeline, where each forward issues under the new name ahead of D's held requests.
+D takes ``MIG_RELEASE`` in the D role only while its forward queue is empty.
+The engine issues ``MIG_RELEASE`` to D only when no forward of the context is left in its forward buffer or its forward register.
+S's ``MIG_RELEASE`` response follows its last forward in S's response queue, so every forward of the context has reached D's queue before D's ``MIG_RELEASE`` is taken.
+
+Progress
+--------
+
+The operation register, the forward path and each slice's response queue wait on one another, and the rules below keep every such wait from closing into a loop.
+
+========================================================  ===================================================================
+Wait                                                      Rule that ends it
+========================================================  ===================================================================
+an operation waits for answer room in its slice           the engine takes every response other than ``MIG_FORWARD`` without
+                                                          condition, and takes ``MIG_FORWARD`` whenever its forward buffer is
+                                                          empty
+the forward buffer waits for the forward register         the register is loaded whenever it is empty or its forward is
+                                                          taken, and never waits for the operation register
+the forward register waits for room in D's forward queue  the queue drains into D's pipeline and never waits for the engine
+``MIG_RELEASE`` to D waits for D's forward queue to       the engine holds no forward of the context by then, and the queue
+empty                                                     drains as above
+a line install waits for answer room in D                 the slot is reserved when the install is taken, so its answer at E
+                                                          always finds room
+========================================================  ===================================================================
+
+Forwards of other contexts to the same slice can delay ``MIG_RELEASE`` in D, but they drain by the same rules.
+Two moves that swap colors, where each slice is S of one move and D of the other, therefore make progress on both.
 
 Engine, command queue and I/O port
 ----------------------------------
