@@ -322,10 +322,12 @@ current color equals the destination                ``BAD_ARG``     ``TT_UPD_CLE
 ==================================================  ==============  ============================================
 
 Line moves overlap, within a move and across contexts.
-A take claims one of 7 entries of a shared line buffer when it is issued, so that its answer always finds room.
+A take claims one of 16 entries of a shared line buffer when it is issued, so that its answer always finds room.
 A taken line with valid state waits in its entry for the install and leaves when D answers ``done`` = 1, and an absent line frees its entry at once.
-An entry holds the line's state, poison and data in 548 bits, so the buffer is 3,836 bits of flops.
-With take and install answers about 10 cycles after issue, 7 entries carry about 0.3 line moves per cycle, above the token rate.
+An entry keeps the line's state and poison in flops and its 512 data bits in a register-file RAM of 16 words.
+A waiting entry is read from the RAM one cycle before its install leaves, and the op register is loaded from the RAM output.
+The entry read in the previous cycle is not read again, so a stalled install costs one more cycle but the slice's ready stays out of the read address.
+With take and install answers about 10 cycles after issue, 16 entries carry about 0.7 line moves per cycle, above a token rate of 0.5.
 
 One operation leaves the engine per cycle, from a register that drives all 16 ports with valid raised for the target slice only.
 The register is loaded first with a forward from the one-entry forward buffer, then with an install chosen round-robin among the waiting buffer entries, and then with an operation or take of a context, chosen round-robin among the contexts.

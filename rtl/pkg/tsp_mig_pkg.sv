@@ -11,8 +11,8 @@ package tsp_mig_pkg;
   // Sizes
   // ==========================================================================
 
-  // 7 lines of 548 bits keep the line buffer under 4,096 bits of flops.
-  localparam int unsigned NUM_LINE_BUF = 7;
+  // The line buffer keeps its data in a register-file RAM, its state in flops.
+  localparam int unsigned NUM_LINE_BUF = 16;
   localparam int unsigned LINE_BUF_W = $clog2(NUM_LINE_BUF);
   localparam int unsigned LINE_CNT_W = LINE_IN_PAGE_W + 1;
   localparam int unsigned DRAIN_GAP = 8;

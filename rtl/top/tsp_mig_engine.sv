@@ -197,17 +197,24 @@ module tsp_mig_engine
   tsp_line_index_t     [NUM_LINE_BUF-1:0] lb_line_q;
   tsp_mig_line_state_t [NUM_LINE_BUF-1:0] lb_line_state_q;
   tsp_poison_t         [NUM_LINE_BUF-1:0] lb_poison_q;
-  tsp_line_data_t      [NUM_LINE_BUF-1:0] lb_data_q;
+  tsp_line_data_t                         lb_data;
 
   logic                                   lb_free_any;
   logic                [  LINE_BUF_W-1:0] lb_free_idx;
-  logic                [NUM_LINE_BUF-1:0] lb_ready;
-  /* verilator lint_off UNUSEDSIGNAL */  // the install choice is used by its index
-  logic                [NUM_LINE_BUF-1:0] lb_install_grant;
+  logic                [NUM_LINE_BUF-1:0] lb_wait;
+  logic                [NUM_LINE_BUF-1:0] lb_pick_req;
+  /* verilator lint_off UNUSEDSIGNAL */  // the read choice is used by its index
+  logic                [NUM_LINE_BUF-1:0] lb_pick_grant;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                [  LINE_BUF_W-1:0] lb_pick_idx;
+  logic                                   lb_read;
+  logic                                   lb_read_q;
+  logic                [  LINE_BUF_W-1:0] lb_read_idx_q;
+  logic                [NUM_LINE_BUF-1:0] lb_ready;
   logic                [  LINE_BUF_W-1:0] lb_install_idx;
   logic                [NUM_LINE_BUF-1:0] lb_rsp_hit;
   logic                [  LINE_BUF_W-1:0] lb_rsp_idx;
+  logic                                   lb_data_we;
   logic                                   install_fire;
 
   always_comb begin
@@ -222,7 +229,8 @@ module tsp_mig_engine
   end
 
   for (genvar e = 0; e < NUM_LINE_BUF; e++) begin : g_lb_match
-    assign lb_ready[e] = (lb_state_q[e] == LB_READY);
+    assign lb_wait[e] = (lb_state_q[e] == LB_READY);
+    assign lb_ready[e] = lb_wait[e] && lb_read_q && (lb_read_idx_q == LINE_BUF_W'(e));
     assign lb_rsp_hit[e] = (lb_ctx_q[e] == rsp_ctx) && (lb_line_q[e] == rsp.line_index) &&
         (((rsp.op == MIG_LINE_TAKE) && (lb_state_q[e] == LB_TAKING)) ||
          ((rsp.op == MIG_LINE_INSTALL) && (lb_state_q[e] == LB_INSTALLING)));
@@ -237,15 +245,50 @@ module tsp_mig_engine
     end
   end
 
+  // line data
+  // The data of a taken line waits in a register-file RAM. A waiting entry is
+  // read one cycle ahead of its install, and only the entry read in the last
+  // cycle may install, so the op register loads the data from the RAM output.
+  // That entry is not read again in the same cycle, which keeps the slice's
+  // ready out of the read address at the cost of a cycle when it stalls.
+  assign lb_pick_req = lb_wait & ~lb_ready;
+
   tsp_rr_arb #(
       .N(NUM_LINE_BUF)
   ) u_install_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (lb_ready),
-      .accept_i   (install_fire),
-      .grant_o    (lb_install_grant),
-      .grant_idx_o(lb_install_idx)
+      .req_i      (lb_pick_req),
+      .accept_i   (lb_read),
+      .grant_o    (lb_pick_grant),
+      .grant_idx_o(lb_pick_idx)
+  );
+
+  assign lb_read        = |lb_pick_req;
+  assign lb_install_idx = lb_read_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lb_read_q     <= 1'b0;
+      lb_read_idx_q <= '0;
+    end else begin
+      lb_read_q     <= lb_read;
+      lb_read_idx_q <= lb_pick_idx;
+    end
+  end
+
+  tsp_ram_2p #(
+      .DEPTH(NUM_LINE_BUF),
+      .WIDTH($bits(tsp_line_data_t))
+  ) u_data_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (lb_data_we),
+      .waddr_i(lb_rsp_idx),
+      .wdata_i(rsp.data),
+      .re_i   (lb_read),
+      .raddr_i(lb_pick_idx),
+      .rdata_o(lb_data)
   );
 
   // ==========================================================================
@@ -337,7 +380,7 @@ module tsp_mig_engine
       op_d.line_index = lb_line_q[lb_install_idx];
       op_d.state      = lb_line_state_q[lb_install_idx];
       op_d.poison     = lb_poison_q[lb_install_idx];
-      op_d.data       = lb_data_q[lb_install_idx];
+      op_d.data       = lb_data;
       op_slice_d      = dst_slice[lb_ctx];
     end else if (ctl_want[ctx_grant_idx]) begin
       op_d.op        = ctl.op;
@@ -448,6 +491,7 @@ module tsp_mig_engine
   logic lb_rsp;
 
   assign lb_rsp = rsp_take && rsp_is_line && (|lb_rsp_hit);
+  assign lb_data_we = lb_rsp && (rsp.op == MIG_LINE_TAKE) && rsp.state.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,10 +518,9 @@ module tsp_mig_engine
       lb_ctx_q[lb_free_idx]  <= ctx_grant_idx;
       lb_line_q[lb_free_idx] <= take_line[ctx_grant_idx];
     end
-    if (lb_rsp && (rsp.op == MIG_LINE_TAKE) && rsp.state.valid) begin
+    if (lb_data_we) begin
       lb_line_state_q[lb_rsp_idx] <= rsp.state;
       lb_poison_q[lb_rsp_idx]     <= rsp.poison;
-      lb_data_q[lb_rsp_idx]       <= rsp.data;
     end
   end
 
@@ -671,6 +714,7 @@ module tsp_mig_engine
   `TSP_ASSERT(StartAccepted_A, (|ctx_start) |-> (cmd_valid_i && cmd_ready_o))
   `TSP_ASSERT(OneOpSource_A, $onehot0({fwd_fire, install_fire, ctx_fire}))
   `TSP_ASSERT(TakeHasEntry_A, take_fire |-> (lb_free_any && token))
+  `TSP_ASSERT(InstallDataRead_A, install_fire |-> (lb_read_q && lb_wait[lb_install_idx]))
   `TSP_ASSERT(LineRspMatches_A, (rsp_take && rsp_is_line) |-> $onehot(lb_rsp_hit))
   `TSP_ASSERT(TtOrderRoom_A, (tt_valid_q && tt_upd_ready_i) |-> tt_order_ready)
   `TSP_ASSERT(TtAnswerExpected_A, tt_upd_rsp_valid_i |-> tt_order_valid)

@@ -104,7 +104,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Issue | Reason |
 | --- | --- |
 | Top tests `mig_random`, `mig_swap`, `mig_dma_same_id` and `mig_stale_evict` fail: a move does not complete | under random traffic, with two moves that swap colors, with same-ID DMA writes to the page and in the stale-Evict case, a move stalls, so migration can hang; a reading of the code (not yet confirmed in simulation) finds a circular wait in which a releasing source slice fills its answer FIFO with forwarded requests while the engine's single operation register waits on that slice's ready with a forward in its one-entry buffer |
-| A page move takes 555 cycles (target 400), `mig_bandwidth` fails | a slice keeps at most four line moves queued and six answers reserved, and the engine's seven line buffers and its single operation register bound the overlap further; the first move measured 1,125 cycles with one line move at a time in a slice, and the second attempt halved it |
+| A page move takes 555 cycles (target 400), `mig_bandwidth` fails | a slice keeps at most four line moves queued and six answers reserved, and the engine's single operation register and its line buffer (7 entries when measured, 16 since, not yet measured in the top bench) bound the overlap further; the first move measured 1,125 cycles with one line move at a time in a slice, and the second attempt halved it |
 | A move between two colors of one slice takes 681 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14) |
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
