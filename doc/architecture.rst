@@ -355,8 +355,8 @@ With the bucket full at its reset depth of 16, the remaining 48 of 64 resident l
 
 The budget test of ``make test-mig_engine-vl`` moves a page with 64 resident lines, 16 of them dirty, at the reset rate and depth.
 Its slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, and the bridge model answers the notice within 10 cycles.
-It measures 387 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, and migration operations in 17.6% of the cycles of S and 17.1% of D.
-A rate of 0x30 measured 399 cycles in the same test.
+It measures 378 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, and migration operations in 18.0% of the cycles of S and 17.5% of D.
+A rate of 0x30 measured 388 cycles in the same test.
 These figures come from the testbench's slice models, not from the slices, and depend on their answer latencies.
 
 Page filter
