@@ -322,10 +322,12 @@ current color equals the destination                ``BAD_ARG``     ``TT_UPD_CLE
 ==================================================  ==============  ============================================
 
 Line moves overlap, within a move and across contexts.
-A take claims one of 7 entries of a shared line buffer when it is issued, so that its answer always finds room.
+A take claims one of 16 entries of a shared line buffer when it is issued, so that its answer always finds room.
 A taken line with valid state waits in its entry for the install and leaves when D answers ``done`` = 1, and an absent line frees its entry at once.
-An entry holds the line's state, poison and data in 548 bits, so the buffer is 3,836 bits of flops.
-With take and install answers about 10 cycles after issue, 7 entries carry about 0.3 line moves per cycle, above the token rate.
+An entry keeps the line's state and poison in flops and its 512 data bits in a register-file RAM of 16 words.
+A waiting entry is read from the RAM one cycle before its install leaves, and the op register is loaded from the RAM output.
+The entry read in the previous cycle is not read again, so a stalled install costs one more cycle but the slice's ready stays out of the read address.
+With take and install answers about 10 cycles after issue, 16 entries carry about 0.7 line moves per cycle, above a token rate of 0.5.
 
 One operation leaves the engine per cycle, from a register that drives all 16 ports with valid raised for the target slice only.
 The register is loaded first with a forward from the one-entry forward buffer, then with an install chosen round-robin among the waiting buffer entries, and then with an operation or take of a context, chosen round-robin among the contexts.
@@ -353,8 +355,8 @@ With the bucket full at its reset depth of 16, the remaining 48 of 64 resident l
 
 The budget test of ``make test-mig_engine-vl`` moves a page with 64 resident lines, 16 of them dirty, at the reset rate and depth.
 Its slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, and the bridge model answers the notice within 10 cycles.
-It measures 387 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, and migration operations in 17.6% of the cycles of S and 17.1% of D.
-A rate of 0x30 measured 399 cycles in the same test.
+It measures 378 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, and migration operations in 18.0% of the cycles of S and 17.5% of D.
+A rate of 0x30 measured 388 cycles in the same test.
 These figures come from the testbench's slice models, not from the slices, and depend on their answer latencies.
 
 Page filter
