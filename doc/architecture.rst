@@ -302,8 +302,8 @@ MOVE       ``MIG_LINE_TAKE`` of lines 0 to 63 in S, paced by the token bucket; `
            taken with valid state, issued again after ``done`` = 0
 COMMIT     ``TT_UPD_COMMIT`` with the new color, ``MIG_RENAME`` to S and the rename notice, issued together, and the wait
            for all three answers
-RELEASE    ``MIG_RELEASE`` to S, each ``MIG_FORWARD`` response passed to D, ``MIG_RELEASE`` to D once the last forward
-           has left the engine, ``TT_UPD_CLEAR_MOVING``, and the completion
+RELEASE    ``MIG_RELEASE`` to S, each ``MIG_FORWARD`` response passed to D on the forward channel, ``MIG_RELEASE`` to D
+           once D has taken the last forward, ``TT_UPD_CLEAR_MOVING``, and the completion
 =========  ==========================================================================================================
 
 The TT answers ``TT_UPD_SET_MOVING`` with ``ok`` = 0, ``busy`` = 0 and ``err`` = 0 when the page needs a new entry in a full set.
@@ -330,9 +330,12 @@ The entry read in the previous cycle is not read again, so a stalled install cos
 With take and install answers about 10 cycles after issue, 16 entries carry about 0.7 line moves per cycle, above a token rate of 0.5.
 
 One operation leaves the engine per cycle, from a register that drives all 16 ports with valid raised for the target slice only.
-The register is loaded first with a forward from the one-entry forward buffer, then with an install chosen round-robin among the waiting buffer entries, and then with an operation or take of a context, chosen round-robin among the contexts.
-Forwards go first because a waiting forward stops S's response channel, and installs go before takes because they free buffer entries.
+The register is loaded with an install chosen round-robin among the waiting buffer entries, or else with an operation or take of a context, chosen round-robin among the contexts.
+Installs go before takes because they free buffer entries.
 A slice that holds its ready low keeps the register, and delays the operations of other slices meanwhile.
+Forwarded requests leave through a second register with its own valid and ready per slice, the forward channel, which is loaded from the one-entry forward buffer whenever it is free.
+A forward therefore never waits for the operation register.
+This breaks a loop that a shared register would close: an operation waiting for answer room in slice X, X's answer FIFO headed by a forward, and the forward buffer waiting for the register.
 Responses are taken round-robin from the 16 slices, one per cycle.
 A forward is taken only while the forward buffer is empty, and every other response is always taken, so D's answers never wait behind a forward.
 TT updates are chosen round-robin among the contexts, with at most one in flight per context, and a FIFO of context numbers routes the in-order answers.
@@ -399,7 +402,7 @@ Operation             Slice behaviour
                       E writes the data and poison
 ``MIG_RENAME``        puts one SnpRename into egress and counts the RenameAcks taken from the REQ FIFO head
 ``MIG_RELEASE`` (S)   streams the held requests of the entry as ``MIG_FORWARD`` answers, then clears it
-``MIG_FORWARD`` (D)   queues the request under D's page name for the migration class
+forward channel (D)   queues the request under D's page name for the migration class
 ``MIG_RELEASE`` (D)   issues the held requests of the entry through the migration class, then clears it
 ``MIG_FILTER_CLEAR``  clears the entry and answers each held request with Retry
 ====================  ======================================================================================
@@ -412,7 +415,7 @@ The interface leaves the following rules to the slice.
 #. Line moves of one or several contexts are taken while the move queue (4 entries) has room and their context awaits no other answer.
    They issue from the queue in order, and every line move answers at E, so the answers of a context keep their order.
 #. Every other operation is taken only when its context awaits no answer, line moves included.
-   ``MIG_FORWARD`` is taken regardless, because S and D can be one slice and S's ``MIG_RELEASE`` can wait for the engine to take its forwards.
+   Forwards arrive on their own channel and are taken whenever the forward queue has room, because S and D can be one slice and S's ``MIG_RELEASE`` can wait for the engine to take its forwards.
 #. Every operation that answers holds a place in the answer FIFO (6 entries) from acceptance, so a line move always finds room at E.
 #. ``MIG_RELEASE`` to D is taken only when no forwarded request waits in the slice, so forwarded requests issue before D's own.
 #. Requests that reach a releasing entry join its list and leave with it, so new requests stay behind the held ones.
