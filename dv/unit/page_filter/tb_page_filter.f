@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/page_filter
 rtl/pkg/tsp_pkg.sv
 rtl/pkg/tsp_slice_pkg.sv
 rtl/common/tsp_fifo.sv

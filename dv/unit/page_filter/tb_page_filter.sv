@@ -662,6 +662,10 @@ module tb_page_filter;
     present(REQ_RD_SHARED, page, 1);
   endtask
 
+  `include "tb_page_filter_pipe.svh"
+
+  string test_name;
+
   initial begin
     passed        = 0;
     failed        = 0;
@@ -692,6 +696,8 @@ module tb_page_filter;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    if ($value$plusargs("TEST=%s", test_name) && test_name != "default") run_named(test_name);
 
     // directed: a short move with free flow, then one that fills the buffer
     test_move(10);

@@ -1,0 +1,200 @@
+// ============================================================================
+// tb_page_filter_pipe.svh : victim exclusion and pipeline drain tests
+// ============================================================================
+
+  // ==========================================================================
+  // Issue stream
+  // ==========================================================================
+
+  // These tests drive the issue port themselves, so the environment's copy of
+  // the migration-class issue is overridden while they run. No migration-class
+  // op is sent to the filter meanwhile.
+  task automatic drive_issue(bit valid, tsp_line_t line);
+    tsp_slice_op_t o;
+    o      = '0;
+    o.kind = OPK_MIG;
+    o.line = line;
+    force issue_valid = valid;
+    force issue_op    = o;
+  endtask
+
+  task automatic end_issue();
+    release issue_valid;
+    release issue_op;
+    @(posedge clk);
+  endtask
+
+  // a page of the given slice and set color
+  function automatic tsp_page_t page_in(tsp_slice_id_t slice, logic [SET_COLOR_W-1:0] color);
+    tsp_page_t p;
+    p = random_page();
+    p[SET_COLOR_W+:SLICE_W] = slice;
+    p[0+:SET_COLOR_W]       = color;
+    return p;
+  endfunction
+
+  // a line that the set of the issued line holds under the given tag
+  function automatic tsp_page_t way_page(tsp_tag_t tag, tsp_line_t issued);
+    return line_page(tag_set_to_line(tag, line_slice(issued), line_set(issued)));
+  endfunction
+
+  // ==========================================================================
+  // Victim exclusion
+  // ==========================================================================
+
+  // Two entries of one slice. Every cycle a line is issued into a set of
+  // either page's color or of another color, and the row read in T3 holds
+  // ways under either page's tag, a random tag or nothing. A way is excluded
+  // exactly when it holds a line of a page with an entry.
+  task automatic test_exclude(int cycles);
+    tsp_slice_id_t slice = tsp_slice_id_t'($urandom);
+    tsp_page_t     pages[2];
+    tsp_line_t     issued[$];
+    bit            issued_valid[$];
+    int            ctx = $urandom_range(NUM_MIG_CTX - 1);
+    int            excluded = 0;
+    int            kept = 0;
+
+    pages[0] = page_in(slice, SET_COLOR_W'($urandom));
+    do begin
+      pages[1] = page_in(slice, SET_COLOR_W'($urandom));
+    end while (pages[1][0+:SET_COLOR_W] == pages[0][0+:SET_COLOR_W]);
+    filter_set(ctx, 1'b0, pages[0]);
+    filter_set(ctx, 1'b1, pages[1]);
+
+    for (int k = 0; k < cycles + 3; k++) begin
+      tsp_line_t line;
+      int        pick;
+      @(negedge clk);
+
+      // the row of the op issued three cycles ago, now in T3
+      if (k >= 3 && issued_valid[0]) begin
+        logic [NUM_WAYS-1:0] expect_excl;
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          pick            = $urandom_range(5);
+          t3_row[w]       = '0;
+          t3_row[w].valid = (pick != 5);
+          t3_row[w].tag   = (pick < 2) ? line_tag({pages[pick], 6'd0}) :
+                                         tsp_tag_t'({$urandom(), $urandom()});
+          expect_excl[w]  = t3_row[w].valid &&
+              (way_page(t3_row[w].tag, issued[0]) == pages[0] ||
+               way_page(t3_row[w].tag, issued[0]) == pages[1]);
+        end
+        #1;
+        check(exclude == expect_excl,
+              $sformatf("set %h: ways excluded %h, expected %h", line_set(issued[0]), exclude,
+                        expect_excl));
+        excluded += $countones(expect_excl);
+        kept += $countones(~expect_excl);
+      end
+      if (k >= 3) begin
+        void'(issued.pop_front());
+        void'(issued_valid.pop_front());
+      end
+
+      // the next op
+      pick = $urandom_range(2);
+      line = {page_in(slice, SET_COLOR_W'($urandom)), 6'($urandom)};
+      if (pick < 2) line[LINE_IN_PAGE_W+:SET_COLOR_W] = pages[pick][0+:SET_COLOR_W];
+      issued.push_back(line);
+      issued_valid.push_back(k < cycles && $urandom_range(3) != 0);
+      drive_issue(issued_valid[$], line);
+    end
+    end_issue();
+    t3_row = '0;
+    $display("  exclusion: %0d ways excluded, %0d kept", excluded, kept);
+    check(excluded > 0 && kept > 0, "exclusion test saw both outcomes");
+
+    send_op(make_op(MIG_FILTER_CLEAR, ctx, 1'b0, pages[0]));
+    send_op(make_op(MIG_FILTER_CLEAR, ctx, 1'b1, pages[1]));
+    model_valid[2 * ctx]     = 1'b0;
+    model_valid[2 * ctx + 1] = 1'b0;
+    repeat (5) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Pipeline drain
+  // ==========================================================================
+
+  bit stream_on;
+
+  // One op per cycle while stream_on, every period-th of them of the page
+  // (period 0: none of them). The ops of other pages share the page's set
+  // color and slice, so only the page compare tells them apart.
+  task automatic issue_stream(tsp_page_t page, int period, bit valid);
+    int k = 0;
+    while (stream_on) begin
+      tsp_page_t other;
+      do other = page_in(page[SET_COLOR_W+:SLICE_W], page[0+:SET_COLOR_W]); while (other == page);
+      @(negedge clk);
+      drive_issue(valid, (period != 0 && k % period == 0) ? {page, 6'($urandom)} :
+                                                            {other, 6'($urandom)});
+      k++;
+    end
+  endtask
+
+  // Poll while the stream runs. The stream has filled every stage before the
+  // poll is sent.
+  task automatic poll_with_stream(int ctx, tsp_page_t page, int period, bit valid, output bit done);
+    stream_on = 1'b1;
+    fork
+      issue_stream(page, period, valid);
+      begin
+        repeat (8) @(posedge clk);
+        poll(ctx, done);
+        stream_on = 1'b0;
+      end
+    join
+    end_issue();
+  endtask
+
+  // The drain holds when no op of the page is in T1 to E, whatever else is
+  // there. A drained page gains no op, so the polls that find one come first.
+  task automatic test_drain_pipe();
+    tsp_page_t page = random_page();
+    int        ctx = $urandom_range(NUM_MIG_CTX - 1);
+    bit        done;
+
+    clear_sources();
+    filter_set(ctx, 1'b0, page);
+
+    // an op of the page in every stage, then in exactly one of the six
+    poll_with_stream(ctx, page, 1, 1'b1, done);
+    check(!done, "drain done with the page in every stage");
+    poll_with_stream(ctx, page, 6, 1'b1, done);
+    check(!done, "drain done with the page in one stage of six");
+
+    // stages that held the page but carry no op
+    poll_with_stream(ctx, page, 1, 1'b0, done);
+    check(done, "drain not done with the page only in empty stages");
+
+    // every stage busy with other pages of the same sets
+    poll_with_stream(ctx, page, 0, 1'b1, done);
+    check(done, "drain not done with only other pages in the pipeline");
+
+    send_op(make_op(MIG_FILTER_CLEAR, ctx, 1'b0, page));
+    model_valid[2 * ctx] = 1'b0;
+    repeat (5) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Named tests
+  // ==========================================================================
+
+  task automatic run_named(string name);
+    unique case (name)
+      "exclude": begin
+        test_exclude(400);
+        test_exclude(400);
+      end
+      "drain_pipe": begin
+        test_drain_pipe();
+        test_drain_pipe();
+      end
+      default: check(1'b0, {"unknown test ", name});
+    endcase
+    repeat (20) @(posedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_page_filter failed");
+    $finish;
+  endtask
