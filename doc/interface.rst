@@ -738,6 +738,8 @@ Operation             Role    Action in the slice                               
 A slice never refuses an operation for lack of room after it has taken it, and keeps every response until the engine takes it.
 The engine keeps a taken line until D answers its install with ``done`` = 1, and issues the install again after ``done`` = 0.
 An install never meets a line of the page already present in D.
+A context whose ``MIG_DRAIN_POLL`` is answered with ``done`` = 0 offers its next poll no sooner than 8 cycles after the engine took that answer, so a slice that has not drained is not polled in every cycle.
+While no other context uses the operation port, the next poll is offered no later than 16 cycles after the answer.
 
 Engine, command queue and I/O port
 ----------------------------------

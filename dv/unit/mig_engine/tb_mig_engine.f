@@ -1,4 +1,5 @@
 -Irtl/include
++incdir+dv/unit/mig_engine
 rtl/pkg/tsp_pkg.sv
 rtl/pkg/tsp_tt_pkg.sv
 rtl/pkg/tsp_ctrl_pkg.sv

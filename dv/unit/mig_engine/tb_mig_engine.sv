@@ -930,6 +930,8 @@ module tb_mig_engine;
     test_concurrent(1);
   endtask
 
+  `include "tb_mig_engine_drain.svh"
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -957,6 +959,7 @@ module tb_mig_engine;
       "stop":       test_stop();
       "budget":     test_budget();
       "reset_mid":  test_reset_mid();
+      "drain_gap":  test_drain_gap();
       default:      check(0, {"unknown test ", test});
     endcase
 
