@@ -115,7 +115,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Top test `reset_cmd` fails: an APB write set up in the first cycle after the reset input rises is lost | the write completes with PREADY and no PSLVERR but does not take effect; the same write one cycle later does |
 | Slice test `random_rd_err` is still listed as a known issue | its planning was changed so that the model predicts a read error only for a miss that takes it; seeds 1 and 2 of the full configuration passed once, seed 3 and the layout configuration have not been confirmed |
 | The four migration slice tests of the layout configuration are listed as known issues | they have not been confirmed in that configuration |
-| Mutant survivors M31 (migration engine) and M32, M37, M38 (page filter), so those two shares are not run in CI | M31 changes only how soon the engine polls the drain again; M32, M37 and M38 are not caught by the page filter's unit bench; no equivalence proof or new test yet |
+| Mutant survivor M38 (page filter), so that share is not run in CI | M38 differs from the product only for a RenameAck that no SnpRename of its context asked for, or one whose tag owner is not RENAME, which the unit's own assertion forbids; it is believed equivalent at the ports under that rule, but no equivalence proof has been run |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 570.8 ps (memory master read response into the MSHR fault record, I/O bridge read path, ingress into the I/O bridge and TT) and `make synth-slice` by 165.3 ps (tag array output through the T3 decision), both before the migration merge; the page filter's checks at A and in T3 have not been through synthesis |
 | Line coverage can stay under the 90% target, and `make coverage` then reports it as a known issue | only the top-level tests are counted; 20 of their Verilator runs covered 89.9% of line points and 92.8% of branch points (`make coverage`), and the full list's figure was not seen before landing |
 | `make pnr`, equivalence of the netlist and the gate-level test are not run | layout has not started |
