@@ -38,6 +38,7 @@
     tsp_line_t line;
     bit        victim;
     int        pending;
+    longint    alloc_id;
   } snoop_info_t;
 
   snoop_info_t snoop_info[tsp_snp_tag_t];
@@ -499,13 +500,14 @@
           $sformatf("snoop for line %h of another slice", msg.line));
     snoop_log.push_back('{cyc, msg.op, msg.target, msg.line});
     if (use_model) begin
-      bit    victim;
-      string why;
+      bit     victim;
+      string  why;
+      longint alloc_id;
       model_sync();
       model_checks++;
-      check(model.match_snoop(slice_id, msg, victim, why),
+      check(model.match_snoop(slice_id, msg, victim, why, alloc_id),
             $sformatf("%s line %h targets %h: %s", msg.op.name(), msg.line, msg.target, why));
-      snoop_info[msg.snp_tag] = '{msg.line, victim, $countones(msg.target)};
+      snoop_info[msg.snp_tag] = '{msg.line, victim, $countones(msg.target), alloc_id};
     end
     if (msg.op == DN_SNP_SHR) begin
       check($onehot(msg.target), $sformatf("SnpShr with targets %h", msg.target));
@@ -689,7 +691,7 @@
         if (use_model && snoop_info.exists(srsp_msg.snp_tag)) begin
           if (srsp_msg.has_data) begin
             model.snoop_data(slice_id, snoop_info[srsp_msg.snp_tag].line,
-                             snoop_info[srsp_msg.snp_tag].victim);
+                             snoop_info[srsp_msg.snp_tag].victim, snoop_info[srsp_msg.snp_tag].alloc_id);
           end
           // the last answer to a back-invalidation retires the model's victim record
           snoop_info[srsp_msg.snp_tag].pending--;

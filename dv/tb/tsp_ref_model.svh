@@ -144,7 +144,6 @@ class tsp_ref_model;
   bit          tag_ue_plan[u64_t];      // set with an uncorrectable tag error placed by the testbench
   tsp_victim_rec_t victims[u64_t][$];
   bit          inexact_pa[u64_t];
-  longint      snoop_alloc[u64_t];      // allocation a line's open hit snoop was sent for
   longint      alloc_count;
 
   // snoops expected at each slice's DN port
@@ -187,7 +186,6 @@ class tsp_ref_model;
     tag_ue_plan.delete();
     victims.delete();
     inexact_pa.delete();
-    snoop_alloc.delete();
     alloc_count = 0;
     foreach (exp_snoops[s]) exp_snoops[s].delete();
     foreach (hits[s, c]) begin
@@ -491,6 +489,7 @@ class tsp_ref_model;
       s.line = way.line;
       s.targets = targets;
       s.victim = 1'b1;
+      s.alloc_id = way.alloc_id;
       exp_snoops[slice].push_back(s);
     end
     rec.snoop_done = 1'b0;
@@ -616,8 +615,7 @@ class tsp_ref_model;
             tsp_core_vec_t t;
             t = '0;
             t[way.owner] = 1'b1;
-            push_snoop(slice, DN_SNP_SHR, req.line, t);
-            snoop_alloc[pa_key(e.pa)] = way.alloc_id;
+            push_snoop(slice, DN_SNP_SHR, req.line, t, way.alloc_id);
             e.snooped = 1'b1;
             e.kind = EXP_DATA_S;
             way.owner_valid = 1'b0;
@@ -635,8 +633,7 @@ class tsp_ref_model;
         end
         default: begin
           if (others != '0) begin
-            push_snoop(slice, DN_SNP_INV, req.line, others);
-            snoop_alloc[pa_key(e.pa)] = way.alloc_id;
+            push_snoop(slice, DN_SNP_INV, req.line, others, way.alloc_id);
             e.snooped = 1'b1;
           end
           e.kind = (op == REQ_UPGRADE) ? EXP_ACK : EXP_DATA_E;
@@ -714,12 +711,13 @@ class tsp_ref_model;
   endfunction
 
   local function void push_snoop(int unsigned slice, tsp_dn_op_e op, tsp_line_t line,
-                                 tsp_core_vec_t targets);
+                                 tsp_core_vec_t targets, longint alloc_id);
     tsp_exp_snoop_t s;
     s.op = op;
     s.line = line;
     s.targets = targets;
     s.victim = 1'b0;
+    s.alloc_id = alloc_id;
     exp_snoops[slice].push_back(s);
   endfunction
 
@@ -741,14 +739,18 @@ class tsp_ref_model;
   // Snoops at DN and their responses
   // --------------------------------------------------------------------------
   // Finds the expected snoop for a DN snoop message; returns 0 if none matched.
-  function bit match_snoop(int unsigned slice, tsp_dn_msg_t msg, output bit victim, output string why);
+  // alloc_id is the allocation the snoop was sent for, -1 if no snoop matched.
+  function bit match_snoop(int unsigned slice, tsp_dn_msg_t msg, output bit victim, output string why,
+                           output longint alloc_id);
     victim = 1'b0;
     why = "";
+    alloc_id = -1;
     for (int i = 0; i < exp_snoops[slice].size(); i++) begin
       if (exp_snoops[slice][i].line == msg.line && exp_snoops[slice][i].op == msg.op) begin
         if (exp_snoops[slice][i].targets != msg.target)
           why = $sformatf("targets %h, expected %h", msg.target, exp_snoops[slice][i].targets);
         victim = exp_snoops[slice][i].victim;
+        alloc_id = exp_snoops[slice][i].alloc_id;
         exp_snoops[slice].delete(i);
         return (why == "");
       end
@@ -758,8 +760,8 @@ class tsp_ref_model;
     return 1'b0;
   endfunction
 
-  // dirty data returned by a core for a snoop
-  function void snoop_data(int unsigned slice, tsp_line_t line, bit victim);
+  // dirty data returned by a core for a snoop sent for allocation alloc_id (-1 if not known)
+  function void snoop_data(int unsigned slice, tsp_line_t line, bit victim, longint alloc_id);
     tsp_pa_line_t pa;
     tsp_ref_set   set;
     int           w;
@@ -767,9 +769,8 @@ class tsp_ref_model;
     set = get_set(slice, line_set(line));
     w = set.find(line);
     // the data belongs to the copy the snoop was sent for, which may have been
-    // evicted, and the line allocated again, before the answer
-    if (!victim && w >= 0 &&
-        (!snoop_alloc.exists(pa_key(pa)) || snoop_alloc[pa_key(pa)] == set.ways[w].alloc_id)) begin
+    // evicted, and the line allocated again and snooped again, before the answer
+    if (!victim && w >= 0 && (alloc_id < 0 || alloc_id == set.ways[w].alloc_id)) begin
       set.ways[w].dirty = 1'b1;
       return;
     end

@@ -5,6 +5,7 @@
 typedef struct {
   tsp_line_t     line;
   bit            victim;
+  longint        alloc_id;
   tsp_core_vec_t open;
 } tsp_open_snoop_t;
 
@@ -185,6 +186,7 @@ class tsp_scoreboard;
   local function void snoop_sent(int unsigned s, tsp_dn_msg_t msg);
     bit victim;
     string why;
+    longint alloc_id;
     int tag;
     tag = int'(msg.snp_tag);
     if (msg.target == '0) tsp_log::fail($sformatf("slice %0d: %s with no target", s, msg.op.name()));
@@ -210,7 +212,7 @@ class tsp_scoreboard;
       if (m != null && m.renamed >= 0 && m.acked < 0 && !(m.victim && m.candidates.size() > 1))
         tsp_log::fail($sformatf("slice %0d: %s line %h during COMMIT of the %s", s, msg.op.name(), msg.line, m.describe()));
     end
-    if (!model.match_snoop(s, msg, victim, why))
+    if (!model.match_snoop(s, msg, victim, why, alloc_id))
       tsp_log::fail($sformatf("slice %0d: %s line %h targets %h: %s", s, msg.op.name(), msg.line, msg.target, why));
     else tsp_log::passed++;
     if (open_snoops[s].exists(tag))
@@ -219,6 +221,7 @@ class tsp_scoreboard;
     if (victim) victim_snoops++;
     open_snoops[s][tag].line = msg.line;
     open_snoops[s][tag].victim = victim;
+    open_snoops[s][tag].alloc_id = alloc_id;
     open_snoops[s][tag].open = msg.target;
   endfunction
 
@@ -383,7 +386,8 @@ class tsp_scoreboard;
     cg_srsp.sample(msg.has_data, open_snoops[s][tag].victim, msg.has_data && msg.poison != '0);
     open_snoops[s][tag].open[msg.src] = 1'b0;
     if (msg.has_data) snoop_data++;
-    if (msg.has_data) model.snoop_data(s, open_snoops[s][tag].line, open_snoops[s][tag].victim);
+    if (msg.has_data)
+      model.snoop_data(s, open_snoops[s][tag].line, open_snoops[s][tag].victim, open_snoops[s][tag].alloc_id);
     if (open_snoops[s][tag].open == '0) begin
       if (open_snoops[s][tag].victim) model.victim_snoop_done(open_snoops[s][tag].line);
       open_snoops[s].delete(tag);

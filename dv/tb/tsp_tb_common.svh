@@ -150,6 +150,7 @@ typedef struct {
   tsp_line_t     line;
   tsp_core_vec_t targets;
   bit            victim;       // back-invalidation of a victim in the writeback buffer
+  longint        alloc_id;     // allocation of the line that the snoop was sent for
   longint        cycle;
 } tsp_exp_snoop_t;
 
