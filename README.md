@@ -110,10 +110,10 @@ The Murphi figures are from the models as they were before migration was built; 
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
 | Top test `mshr_full` seed 2 fails under Verilator: one request is never answered | the team simulator passes the seed; not yet traced, so a request can be lost while every MSHR is busy |
 | Top test `rand_dma` seed 2 fails: a RdShared hit gets Data E where the model expects S | not yet traced to the design or the reference model |
-| Slice test `random` seed 4 is still listed as a known issue | it failed under Verilator with a memory write that the reference model did not expect; the cause was the model, which credited dirty snoop data to a newer allocation of the line, and the seed now passes under the team simulator in both slice configurations but has not been rerun under Verilator |
+| Slice test `random` seed 4 of the layout configuration is still listed as a known issue | it failed under Verilator with a memory write that the reference model did not expect; the cause was the model, which credited dirty snoop data to a newer allocation of the line, and the seed now passes under both simulators in the full configuration and under the team simulator in the layout one, where it has not been rerun under Verilator |
 | Top test `trk_window` fails | the testbench's tracker model counts a request at REQ acceptance, while the slice counts it at the lookup that classifies it, which comes later for a request that waits behind an older request of its set |
 | Top test `reset_cmd` fails: an APB write set up in the first cycle after the reset input rises is lost | the write completes with PREADY and no PSLVERR but does not take effect; the same write one cycle later does |
-| Slice test `random_rd_err` is still listed as a known issue | its planning was changed so that the model predicts a read error only for a miss that takes it; seeds 1 to 3 pass under the team simulator in both slice configurations, and have not been run under Verilator since |
+| Slice test `random_rd_err` of the layout configuration is still listed as a known issue | seeds 1 to 3 pass under both simulators in the full configuration and under the team simulator in the layout one, where they have not been run under Verilator |
 | The four migration slice tests of the layout configuration are listed as known issues | they pass under the team simulator in that configuration and have not been run there under Verilator |
 | Mutant survivors M31 (migration engine) and M32, M37, M38 (page filter), so those two shares are not run in CI | M31 changes only how soon the engine polls the drain again; M32, M37 and M38 are not caught by the page filter's unit bench; no equivalence proof or new test yet |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 570.8 ps (memory master read response into the MSHR fault record, I/O bridge read path, ingress into the I/O bridge and TT) and `make synth-slice` by 165.3 ps (tag array output through the T3 decision), both before the migration merge; the page filter's checks at A and in T3 have not been through synthesis |
