@@ -121,6 +121,7 @@ package tsp_slice_pkg;
     tsp_core_vec_t  snp_targets;
     logic           waiter_valid;  // replay slot that waits for this fetch
     tsp_replay_id_t waiter;
+    logic           released;      // request issued by a release
   } tsp_mshr_alloc_t;
 
   // one line of the fill buffer

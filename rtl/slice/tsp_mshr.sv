@@ -217,25 +217,26 @@ module tsp_mshr
   assign cmp_word    = entry_q[cmp_id_q].snoop ? snoop_rdata : fill_rdata;
 
   always_comb begin
-    cmp_op_o             = '0;
-    cmp_op_o.kind        = entry_q[cmp_id_q].snoop ? OPK_SNOOP : OPK_FILL;
-    cmp_op_o.dest        = entry_q[cmp_id_q].dest;
-    cmp_op_o.req_op      = REQ_RD_UNIQUE;
-    cmp_op_o.src         = entry_q[cmp_id_q].src;
-    cmp_op_o.txn_id      = entry_q[cmp_id_q].txn_id;
-    cmp_op_o.io_tag      = entry_q[cmp_id_q].io_tag;
-    cmp_op_o.part        = entry_q[cmp_id_q].part;
-    cmp_op_o.line        = entry_q[cmp_id_q].line;
-    cmp_op_o.counted     = 1'b1;
-    cmp_op_o.err         = err_q[cmp_id_q];
-    cmp_op_o.mshr_id     = cmp_id_q;
-    cmp_op_o.way         = entry_q[cmp_id_q].way;
-    cmp_op_o.snp_inv     = entry_q[cmp_id_q].snp_inv;
-    cmp_op_o.snp_targets = entry_q[cmp_id_q].snp_targets;
-    cmp_op_o.has_data    = has_data_q[cmp_id_q];
-    cmp_op_o.strb        = '1;
-    cmp_op_o.poison      = cmp_word.poison;
-    cmp_op_o.data        = cmp_word.data;
+    cmp_op_o              = '0;
+    cmp_op_o.kind         = entry_q[cmp_id_q].snoop ? OPK_SNOOP : OPK_FILL;
+    cmp_op_o.dest         = entry_q[cmp_id_q].dest;
+    cmp_op_o.req_op       = REQ_RD_UNIQUE;
+    cmp_op_o.src          = entry_q[cmp_id_q].src;
+    cmp_op_o.txn_id       = entry_q[cmp_id_q].txn_id;
+    cmp_op_o.io_tag       = entry_q[cmp_id_q].io_tag;
+    cmp_op_o.part         = entry_q[cmp_id_q].part;
+    cmp_op_o.line         = entry_q[cmp_id_q].line;
+    cmp_op_o.counted      = 1'b1;
+    cmp_op_o.err          = err_q[cmp_id_q];
+    cmp_op_o.mshr_id      = cmp_id_q;
+    cmp_op_o.way          = entry_q[cmp_id_q].way;
+    cmp_op_o.snp_inv      = entry_q[cmp_id_q].snp_inv;
+    cmp_op_o.snp_targets  = entry_q[cmp_id_q].snp_targets;
+    cmp_op_o.has_data     = has_data_q[cmp_id_q];
+    cmp_op_o.mig.released = entry_q[cmp_id_q].released;
+    cmp_op_o.strb         = '1;
+    cmp_op_o.poison       = cmp_word.poison;
+    cmp_op_o.data         = cmp_word.data;
   end
 
   // ==========================================================================

@@ -497,12 +497,13 @@ module tsp_slice_pipe_tag
     evt_evict           = 1'b0;
     evict_part          = victim_entry.part;
 
-    mshr_alloc_o.line   = op.line;
-    mshr_alloc_o.src    = op.src;
-    mshr_alloc_o.txn_id = op.txn_id;
-    mshr_alloc_o.io_tag = op.io_tag;
-    mshr_alloc_o.part   = op.part;
-    mshr_alloc_o.dest   = DEST_NONE;
+    mshr_alloc_o.line     = op.line;
+    mshr_alloc_o.src      = op.src;
+    mshr_alloc_o.txn_id   = op.txn_id;
+    mshr_alloc_o.io_tag   = op.io_tag;
+    mshr_alloc_o.part     = op.part;
+    mshr_alloc_o.dest     = DEST_NONE;
+    mshr_alloc_o.released = op.mig.released;
 
     if (count_now) begin
       evt_hit   = hit;
