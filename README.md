@@ -103,7 +103,8 @@ The Murphi figures are from the models as they were before migration was built; 
 
 | Issue | Reason |
 | --- | --- |
-| Top tests `mig_random`, `mig_swap`, `mig_dma_same_id` and `mig_stale_evict` fail: a move does not complete | under random traffic, with two moves that swap colors, with same-ID DMA writes to the page and in the stale-Evict case, a move stalls, so migration can hang; a reading of the code (not yet confirmed in simulation) finds a circular wait in which a releasing source slice fills its answer FIFO with forwarded requests while the engine's single operation register waits on that slice's ready with a forward in its one-entry buffer |
+| Top tests `mig_random`, `mig_dma_same_id` and `mig_stale_evict` fail: a move does not complete | under random traffic, with same-ID DMA writes to the page and in the stale-Evict case, a move stalls, so migration can hang; a reading of the code (not yet confirmed in simulation) finds a circular wait in which a releasing source slice fills its answer FIFO with forwarded requests while the engine's single operation register waits on that slice's ready with a forward in its one-entry buffer |
+| Top test `mig_swap` fails the page filter assertion `NoAnswerBeforeRelease_A` | with two moves that swap two pages' colors at once, slice 12 writes a response for a line of the destination page of context 0 that is not marked as released while the filter entry is valid, near cycle 29,300 (seed 1) and 29,600 (seed 2); fill and snoop completions now carry the release mark of their request, and the test has not been rerun with that change |
 | A page move takes 555 cycles (target 400), `mig_bandwidth` fails | a slice keeps at most four line moves queued and six answers reserved, and the engine's seven line buffers and its single operation register bound the overlap further; the first move measured 1,125 cycles with one line move at a time in a slice, and the second attempt halved it |
 | A move between two colors of one slice takes 681 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14) |
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
