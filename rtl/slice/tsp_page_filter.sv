@@ -137,6 +137,7 @@ module tsp_page_filter
   logic                             hold_buf_free;
   logic                             hold_room;
   logic                             dn_room;
+  logic                             snp_want;
   logic                             io_slot_q;
   tsp_io_tag_t                      io_tag_q;
   logic                             take_hold;
@@ -158,7 +159,9 @@ module tsp_page_filter
   assign cand_wb = cand_op_i.req_op == REQ_WRITEBACK;
   assign cand_hit_o = cand_valid_i && (cand_core || cand_io) && !cand_op_i.mig.released && |cand_match;
   assign hold_room = hold_entry_free && (!cand_wb || hold_buf_free);
-  assign cand_ok_o = cand_io ? !io_slot_q : (hold_room || dn_room);
+  // A pending SnpRename takes the DN queue ahead of Retry, because requests
+  // retried every cycle would otherwise keep it out and COMMIT would never end.
+  assign cand_ok_o = cand_io ? !io_slot_q : (hold_room || (dn_room && !snp_want));
 
   assign take_hold = cand_take_i && cand_core && hold_room;
   assign take_retry = cand_take_i && cand_core && !hold_room;
@@ -660,7 +663,6 @@ module tsp_page_filter
   // ==========================================================================
 
   logic        [MIG_CTX_W-1:0] snp_ctx;
-  logic                        snp_want;
   logic                        snp_push;
   logic                        dn_push;
   tsp_dn_msg_t                 dn_in;
@@ -678,7 +680,7 @@ module tsp_page_filter
   end
 
   assign dn_room = dn_fifo_room;
-  assign snp_push = snp_want && !take_retry && dn_fifo_room;
+  assign snp_push = snp_want && dn_fifo_room;
   assign retry_push = pop_any && pop_is_clear && head_valid && !take_retry && !snp_want &&
       dn_fifo_room;
   assign dn_push = take_retry || snp_push || retry_push;
@@ -886,6 +888,7 @@ module tsp_page_filter
   `TSP_ASSERT(RspNeverOver_A, rsp_push |-> rsp_count < RSP_CNT_W'(RSP_DEPTH))
   `TSP_ASSERT(ReserveCovers_A, resv_count <= RSP_CNT_W'(RSP_DEPTH))
   `TSP_ASSERT(TakeOnlyHit_A, cand_take_i |-> cand_hit_o && cand_ok_o)
+  `TSP_ASSERT(RenameBeforeRetry_A, take_retry |-> !snp_want)
   `TSP_ASSERT(MoveAnswerIssued_A, pipe_rsp_valid_i |-> moves_issued_q != '0)
   `TSP_ASSERT(MoveAnswerOwned_A, pipe_rsp_valid_i |-> ctx_moves_q[pipe_rsp_i.ctx] != '0)
   `TSP_ASSERT(MoveNotBehindOther_A, mig_take && is_move |-> !ctx_busy_q[mig_i.ctx])
