@@ -281,6 +281,18 @@ class tsp_ref_model;
     return null;
   endfunction
 
+  // an earlier move of the page, open when the request was accepted by its S,
+  // carried the request to slice s as a forward
+  function bit carried_to(u64_t page, longint accept, tsp_ref_move cur, int unsigned from_slice,
+                          int unsigned s);
+    foreach (moves[i])
+      if (moves[i] != cur && moves[i].has_page(page) && moves[i].pushed < cur.pushed &&
+          moves[i].open_at(accept, cur.pushed) && moves[i].src_slice() == from_slice &&
+          moves[i].dst_slice() == s)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
   function tsp_ref_move open_move(u64_t page);
     foreach (moves[i]) if (moves[i].done < 0 && moves[i].has_page(page)) return moves[i];
     return null;

@@ -377,7 +377,8 @@ class tsp_scoreboard;
         if (e.accept_cycle < m.acked) held_answers++;
       end
     end else if (m.renamed < 0 || tsp_log::cycle < m.renamed) begin
-      if (s != m.src_slice() || e.slice != s) tsp_log::fail({what, ": answered before COMMIT by a slice other than S"});
+      if (s != m.src_slice() || (e.slice != s && !model.carried_to(pa_page(e.pa), e.accept_cycle, m, e.slice, s)))
+        tsp_log::fail({what, ": answered before COMMIT by a slice other than S"});
       else if (m.held_from >= 0 && e.accept_cycle > m.held_from && !(msg.op == DN_ERROR && e.kind == EXP_ERROR))
         tsp_log::fail($sformatf("%s: answered by S before its release, though S held the page from cycle %0d", what,
                                 m.held_from));
