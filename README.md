@@ -85,9 +85,9 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 55.9 to 56.6 average | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
-| Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 555 cycles | `make test` (top bench, `mig_bandwidth`) |
-| Demand to S and D during that move, share of unloaded | at least 80% | 115% | `make test` (top bench, `mig_bandwidth`) |
-| Page move between two colors of one slice | 400 cycles, a known limit | 681 cycles | `make test` (top bench, `mig_one_slice`) |
+| Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 639 cycles | `make test` (top bench, `mig_bandwidth`) |
+| Demand to S and D during that move, share of unloaded | at least 80% | 117% | `make test` (top bench, `mig_bandwidth`) |
+| Page move between two colors of one slice | 400 cycles, a known limit | 711 cycles | `make test` (top bench, `mig_one_slice`) |
 | Line and branch coverage of the RTL, 20 top-level Verilator runs | at least 90% | 89.9% of line points, 92.8% of branch points | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
@@ -104,16 +104,14 @@ The Murphi figures are from the models as they were before migration was built; 
 | Issue | Reason |
 | --- | --- |
 | Top tests `mig_random`, `mig_dma_same_id` and `mig_stale_evict` fail: a move does not complete | under random traffic, with same-ID DMA writes to the page and in the stale-Evict case, a move stalls, so migration can hang; a reading of the code (not yet confirmed in simulation) finds a circular wait in which a releasing source slice fills its answer FIFO with forwarded requests while the engine's single operation register waits on that slice's ready with a forward in its one-entry buffer |
-| Top test `mig_swap` fails the page filter assertion `NoAnswerBeforeRelease_A` | with two moves that swap two pages' colors at once, slice 12 writes a response for a line of the destination page of context 0 that is not marked as released while the filter entry is valid, near cycle 29,300 (seed 1) and 29,600 (seed 2); fill and snoop completions now carry the release mark of their request, and the test has not been rerun with that change |
-| A page move takes 555 cycles (target 400), `mig_bandwidth` fails | a slice keeps at most four line moves queued and six answers reserved, and the engine's single operation register and its line buffer (7 entries when measured, 16 since, not yet measured in the top bench) bound the overlap further; the first move measured 1,125 cycles with one line move at a time in a slice, and the second attempt halved it |
-| A move between two colors of one slice takes 681 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14) |
+| Top test `mig_swap` fails: two snoops per seed go to other cores than the model expects | the six moves of both seeds now complete, but slice 12 sends a SnpShr or SnpInv for a line of the moved pages to other cores than the model's directory holds (seed 1 at cycles 3,811 and 4,345, seed 2 at 4,367 and 4,643); not yet traced to the design or the model |
+| A page move takes 639 cycles (target 400), `mig_bandwidth` fails | a probe of the engine's phases in a copy of the tree (not in the repository) gave 18 cycles of HOLD, 206 of MOVE, 379 of COMMIT and 16 of RELEASE; COMMIT waits for the SnpRename of S and the RenameAcks, which S takes only from the heads of its REQ queues behind the demand traffic of the test, and this wait has not been shortened; the figure was 555 cycles with a 7-entry line buffer before the forward channel and the 16-entry line buffer, and MOVE alone was not measured then |
+| A move between two colors of one slice takes 711 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
 | Top test `mshr_full` seed 2 fails under Verilator: one request is never answered | the team simulator passes the seed; not yet traced, so a request can be lost while every MSHR is busy |
-| Top test `rand_dma` seed 2 fails: a RdShared hit gets Data E where the model expects S | not yet traced to the design or the reference model |
 | Slice test `random` seed 4 of the layout configuration is still listed as a known issue | it failed under Verilator with a memory write that the reference model did not expect; the cause was the model, which credited dirty snoop data to a newer allocation of the line, and the seed now passes under both simulators in the full configuration and under the team simulator in the layout one, where it has not been rerun under Verilator |
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seed 1 under the simulator matched every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided (seed 2 was not run) |
-| Top test `reset_cmd` is still listed as a known issue | an APB write set up in the first cycle after the reset input rises was completed and lost; the register file now holds PREADY low until the cycle after the block leaves reset (`make test-ctrl-vl` passes), but the top-level test has not been run since |
 | Slice test `random_rd_err` of the layout configuration is still listed as a known issue | seeds 1 to 3 pass under both simulators in the full configuration and under the team simulator in the layout one, where they have not been run under Verilator |
 | The four migration slice tests of the layout configuration are listed as known issues | they pass under the team simulator in that configuration and have not been run there under Verilator |
 | Mutant survivor M38 (page filter), so that share is not run in CI | M38 differs from the product only for a RenameAck that no SnpRename of its context asked for, or one whose tag owner is not RENAME, which the unit's own assertion forbids; it is believed equivalent at the ports under that rule, but no equivalence proof has been run |
