@@ -608,6 +608,7 @@ An I/O request for a page with an active filter entry is retried by the I/O port
 ``SnpRename`` is a snoop on S's DN channel with all 16 target bits set.
 It carries a line of the old name in ``line`` and the new color in ``color``, and ``snp_tag`` holds owner ``RENAME`` with the context number.
 Each core answers with one ``RenameAck`` on REQ to S, carrying that ``snp_tag``, after renaming as section `Core agent obligations`_ requires.
+A ``SnpRename`` waiting to be sent goes ahead of every ``Retry`` of S, so requests retried at the full rate of all 16 cores cannot delay COMMIT without bound.
 Until RELEASE ends, a core's ``TtLookup`` of the page is answered with ``Retry``.
 
 A line of a page that has a filter entry in a slice is never chosen as a victim there, so no slice snoops a line of a moving page.
