@@ -469,9 +469,11 @@ module tsp_page_filter
   end
 
   assign pend_push = !pipe_rsp_valid_i && |pend_q;
+  // A forward leaves one slot free, because an operation accepted in the same
+  // cycle reserves a slot against the same count.
   assign fwd_rsp_push = pop_any && !pop_is_d && !pop_is_clear && head_valid &&
       !pipe_rsp_valid_i && !(|pend_q) &&
-      ({1'b0, rsp_count} + {1'b0, resv_count}) < (RSP_CNT_W + 1)'(RSP_DEPTH);
+      ({1'b0, rsp_count} + {1'b0, resv_count}) < (RSP_CNT_W + 1)'(RSP_DEPTH - 1);
   assign rsp_push = pipe_rsp_valid_i || pend_push || fwd_rsp_push;
 
   always_comb begin
@@ -887,6 +889,7 @@ module tsp_page_filter
   `TSP_ASSERT_HANDSHAKE(IoRsp_A, io_rsp_valid_o, io_rsp_ready_i, io_rsp_o)
   `TSP_ASSERT(RspNeverOver_A, rsp_push |-> rsp_count < RSP_CNT_W'(RSP_DEPTH))
   `TSP_ASSERT(ReserveCovers_A, resv_count <= RSP_CNT_W'(RSP_DEPTH))
+  `TSP_ASSERT(SlotsCover_A, 32'(rsp_count) + 32'(resv_count) <= RSP_DEPTH)
   `TSP_ASSERT(TakeOnlyHit_A, cand_take_i |-> cand_hit_o && cand_ok_o)
   `TSP_ASSERT(RenameBeforeRetry_A, take_retry |-> !snp_want)
   `TSP_ASSERT(MoveAnswerIssued_A, pipe_rsp_valid_i |-> moves_issued_q != '0)
