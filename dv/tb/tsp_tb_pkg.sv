@@ -17,5 +17,6 @@ package tsp_tb_pkg;
   `include "tsp_backdoor.svh"
   `include "tsp_scoreboard.svh"
   `include "tsp_adv_model.svh"
+  `include "tsp_trk_outcomes.svh"
   `include "tsp_env.svh"
 endpackage
