@@ -415,6 +415,11 @@ class tsp_scoreboard;
     int unsigned open_snp;
     open_rsp = open_requests();
     foreach (open_snoops[s]) open_snp += open_snoops[s].num();
+    foreach (exp[c, t])
+      if (exp[c][t].valid)
+        $display("[%0d] open request: core %0d txn %0d %s line %h slice %0d, accepted at cycle %0d",
+                 tsp_log::cycle, c, t, exp[c][t].op.name(), exp[c][t].pa, exp[c][t].slice,
+                 exp[c][t].accept_cycle);
     tsp_log::check(open_rsp == 0, $sformatf("%0d requests never answered", open_rsp));
     tsp_log::check(open_snp == 0, $sformatf("%0d snoops never fully answered", open_snp));
     model.final_checks();
