@@ -22,49 +22,10 @@ module tsp_secded_dec #(
   // Parity-check matrix
   // ==========================================================================
 
-  // Must match the column order of tsp_secded_enc.
-  function automatic logic [CHECK_W-1:0] hsiao_column(int unsigned index);
-    int unsigned found;
-    int unsigned ones;
-    found = 0;
-    for (int unsigned weight = 3; weight <= CHECK_W; weight += 2) begin
-      for (int unsigned value = 0; value < (1 << CHECK_W); value++) begin
-        ones = 0;
-        for (int unsigned bit_index = 0; bit_index < CHECK_W; bit_index++) begin
-          ones += (value >> bit_index) & 1;
-        end
-        if (ones == weight) begin
-          if (found == index) return CHECK_W'(value);
-          found++;
-        end
-      end
-    end
-    return '0;
-  endfunction
-
-  function automatic logic [DATA_W-1:0][CHECK_W-1:0] columns();
-    logic [DATA_W-1:0][CHECK_W-1:0] table_of_columns;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      table_of_columns[i] = hsiao_column(i);
-    end
-    return table_of_columns;
-  endfunction
-
-  function automatic logic [CHECK_W-1:0][DATA_W-1:0] check_masks();
-    logic [CHECK_W-1:0][DATA_W-1:0] masks;
-    logic [CHECK_W-1:0]             column;
-    masks = '0;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      column = hsiao_column(i);
-      for (int unsigned j = 0; j < CHECK_W; j++) begin
-        masks[j][i] = column[j];
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam logic [DATA_W-1:0][CHECK_W-1:0] COLUMN = columns();
-  localparam logic [CHECK_W-1:0][DATA_W-1:0] CHECK_MASK = check_masks();
+  localparam logic [DATA_W-1:0][CHECK_W-1:0] COLUMN =
+      (DATA_W * CHECK_W)'(tsp_pkg::secded_matrix(DATA_W, CHECK_W, 1'b0));
+  localparam logic [CHECK_W-1:0][DATA_W-1:0] CHECK_MASK =
+      (CHECK_W * DATA_W)'(tsp_pkg::secded_matrix(DATA_W, CHECK_W, 1'b1));
 
   // ==========================================================================
   // Syndrome
@@ -107,6 +68,10 @@ module tsp_secded_dec #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  if (DATA_W > tsp_pkg::SECDED_MAX_DATA_W) begin : g_above_table
+    $error("tsp_secded_dec: %0d data bits exceed the code table", DATA_W);
+  end
+
   // This block has no clock, so its invariant is a deferred immediate check.
   always_comb begin
     if (!$isunknown(code_i)) begin

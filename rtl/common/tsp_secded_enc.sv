@@ -20,40 +20,8 @@ module tsp_secded_enc #(
   // Parity-check matrix
   // ==========================================================================
 
-  // Data columns are the odd-weight values of weight 3 and up, in increasing weight and value.
-  function automatic logic [CHECK_W-1:0] hsiao_column(int unsigned index);
-    int unsigned found;
-    int unsigned ones;
-    found = 0;
-    for (int unsigned weight = 3; weight <= CHECK_W; weight += 2) begin
-      for (int unsigned value = 0; value < (1 << CHECK_W); value++) begin
-        ones = 0;
-        for (int unsigned bit_index = 0; bit_index < CHECK_W; bit_index++) begin
-          ones += (value >> bit_index) & 1;
-        end
-        if (ones == weight) begin
-          if (found == index) return CHECK_W'(value);
-          found++;
-        end
-      end
-    end
-    return '0;
-  endfunction
-
-  function automatic logic [CHECK_W-1:0][DATA_W-1:0] check_masks();
-    logic [CHECK_W-1:0][DATA_W-1:0] masks;
-    logic [CHECK_W-1:0]             column;
-    masks = '0;
-    for (int unsigned i = 0; i < DATA_W; i++) begin
-      column = hsiao_column(i);
-      for (int unsigned j = 0; j < CHECK_W; j++) begin
-        masks[j][i] = column[j];
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam logic [CHECK_W-1:0][DATA_W-1:0] CHECK_MASK = check_masks();
+  localparam logic [CHECK_W-1:0][DATA_W-1:0] CHECK_MASK =
+      (CHECK_W * DATA_W)'(tsp_pkg::secded_matrix(DATA_W, CHECK_W, 1'b1));
 
   // Two flipped check bits give an even syndrome, which always decodes as uncorrectable.
   localparam logic [CHECK_W-1:0] POISON_FLIP = CHECK_W'(2'b11);
@@ -80,6 +48,9 @@ module tsp_secded_enc #(
   // The code needs 2^(CHECK_W-1) - CHECK_W odd columns of weight 3 or more.
   if ((1 << (CHECK_W - 1)) - CHECK_W < DATA_W) begin : g_too_wide
     $error("tsp_secded_enc: %0d check bits cannot cover %0d data bits", CHECK_W, DATA_W);
+  end
+  if (DATA_W > tsp_pkg::SECDED_MAX_DATA_W) begin : g_above_table
+    $error("tsp_secded_enc: %0d data bits exceed the code table", DATA_W);
   end
 `endif
 

@@ -322,6 +322,57 @@ package tsp_pkg;
   localparam int unsigned DATA_ROW_BITS = WORDS_PER_LINE * DATA_CODE_W;
 
   // ==========================================================================
+  // SECDED code
+  // ==========================================================================
+
+  // The code tables are returned as flat vectors sized for the widest word.
+  localparam int unsigned SECDED_MAX_DATA_W  = 256;
+  localparam int unsigned SECDED_MAX_CHECK_W = secded_check_bits(SECDED_MAX_DATA_W);
+
+  typedef logic [SECDED_MAX_DATA_W*SECDED_MAX_CHECK_W-1:0] secded_matrix_t;
+
+  // Data columns are the odd-weight values of weight 3 and up, in increasing weight and value.
+  function automatic int unsigned secded_column(int unsigned check_w, int unsigned index);
+    int unsigned found;
+    int unsigned ones;
+    found = 0;
+    for (int unsigned weight = 3; weight <= check_w; weight += 2) begin
+      for (int unsigned value = 0; value < (1 << check_w); value++) begin
+        ones = 0;
+        for (int unsigned bit_index = 0; bit_index < check_w; bit_index++) begin
+          ones += (value >> bit_index) & 1;
+        end
+        if (ones == weight) begin
+          if (found == index) return value;
+          found++;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // Data part of the parity-check matrix. By columns, column i is at [i*check_w +: check_w],
+  // as in a packed [data_w][check_w] array. By rows, the mask of check bit j is at
+  // [j*data_w +: data_w], as in a packed [check_w][data_w] array.
+  function automatic secded_matrix_t secded_matrix(int unsigned data_w, int unsigned check_w,
+                                                   bit by_rows);
+    secded_matrix_t matrix;
+    int unsigned    column;
+    matrix = '0;
+    for (int unsigned i = 0; i < data_w; i++) begin
+      column = secded_column(check_w, i);
+      for (int unsigned j = 0; j < check_w; j++) begin
+        if (by_rows) begin
+          matrix[j*data_w+i] = column[j];
+        end else begin
+          matrix[i*check_w+j] = column[j];
+        end
+      end
+    end
+    return matrix;
+  endfunction
+
+  // ==========================================================================
   // Memory side (slice to memory master)
   // ==========================================================================
 
