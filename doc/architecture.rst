@@ -37,6 +37,7 @@ The design runs on one clock, ``clk_i``, with a 2.60 ns period (384 MHz).
 The asynchronous active-low reset ``rst_ni`` is deasserted through the synchronizer wrapper ``tsp_rst_sync``.
 RAMs are reached only through two wrappers, which keep arrays of up to 4,096 bits in flops and map larger ones onto ASAP7 macros.
 The one-port wrapper ``tsp_ram_1p`` uses the fakeram macros, and the one-read one-write wrapper ``tsp_ram_2p`` uses the fakeregfile register files.
+Both choose a macro and its tiling by the same cost rule, from one table of macro sizes and areas in ``tsp_pkg``.
 
 Geometry
 ========

@@ -81,80 +81,7 @@ module tsp_ram_1p #(
 
 `else
 
-  // smaller arrays stay in flops
-  localparam int unsigned MACRO_MIN_BITS = 4096;
-  localparam bit USE_MACRO = (DEPTH * WIDTH > MACRO_MIN_BITS);
-
-  // ==========================================================================
-  // Macro choice
-  // ==========================================================================
-
-  typedef enum int unsigned {
-    MACRO_64X256   = 0,
-    MACRO_256X256  = 1,
-    MACRO_128X64   = 2,
-    MACRO_256X32   = 3,
-    MACRO_2048X39  = 4,
-    NUM_MACRO_KIND = 5
-  } macro_kind_e;
-
-  function automatic int unsigned macro_depth(macro_kind_e kind);
-    case (kind)
-      MACRO_64X256:  return 64;
-      MACRO_256X256: return 256;
-      MACRO_128X64:  return 128;
-      MACRO_256X32:  return 256;
-      default:       return 2048;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(macro_kind_e kind);
-    case (kind)
-      MACRO_64X256:  return 256;
-      MACRO_256X256: return 256;
-      MACRO_128X64:  return 64;
-      MACRO_256X32:  return 32;
-      default:       return 39;
-    endcase
-  endfunction
-
-  // placement area in um^2, with the 2 um halo on every side
-  function automatic longint unsigned macro_area(macro_kind_e kind);
-    case (kind)
-      MACRO_64X256:  return 1892;
-      MACRO_256X256: return 3278;
-      MACRO_128X64:  return 530;
-      MACRO_256X32:  return 569;
-      default:       return 4151;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles_of(int unsigned size, int unsigned tile);
-    return (size + tile - 1) / tile;
-  endfunction
-
-  // Each instance is charged its area plus a fixed 500 um^2 for straps and pin access, which
-  // keeps deep arrays from splintering into many small macros. The cheapest choice wins, the
-  // first listed on a tie.
-  localparam longint unsigned INSTANCE_COST = 500;
-
-  function automatic macro_kind_e pick_macro();
-    macro_kind_e     best;
-    longint unsigned best_cost;
-    longint unsigned cost;
-    best      = MACRO_64X256;
-    best_cost = 0;
-    for (int unsigned k = 0; k < NUM_MACRO_KIND; k++) begin
-      cost = longint'(tiles_of(DEPTH, macro_depth(macro_kind_e'(k)))) *
-          longint'(tiles_of(WIDTH, macro_width(macro_kind_e'(k)))) *
-          (macro_area(macro_kind_e'(k)) + INSTANCE_COST);
-      if (k == 0 || cost < best_cost) begin
-        best      = macro_kind_e'(k);
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
+  localparam bit USE_MACRO = (DEPTH * WIDTH > tsp_pkg::RAM_MACRO_MIN_BITS);
 
   // ==========================================================================
   // Storage
@@ -216,12 +143,13 @@ module tsp_ram_1p #(
 
   end else begin : g_macro
 
-    localparam macro_kind_e KIND = pick_macro();
-    localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
-    localparam int unsigned MACRO_WIDTH = macro_width(KIND);
+    localparam tsp_pkg::ram_macro_e KIND =
+        tsp_pkg::ram_pick_macro(DEPTH, WIDTH, tsp_pkg::RAM_64X256, tsp_pkg::RAM_2048X39);
+    localparam int unsigned MACRO_DEPTH = tsp_pkg::ram_macro_depth(KIND);
+    localparam int unsigned MACRO_WIDTH = tsp_pkg::ram_macro_width(KIND);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = tiles_of(DEPTH, MACRO_DEPTH);
-    localparam int unsigned COLS = tiles_of(WIDTH, MACRO_WIDTH);
+    localparam int unsigned ROWS = tsp_pkg::ram_tiles(DEPTH, MACRO_DEPTH);
+    localparam int unsigned COLS = tsp_pkg::ram_tiles(WIDTH, MACRO_WIDTH);
     localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
     localparam int unsigned SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
@@ -315,7 +243,7 @@ module tsp_ram_1p #(
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        if (KIND == MACRO_64X256) begin : g_64x256
+        if (KIND == tsp_pkg::RAM_64X256) begin : g_64x256
           fakeram7_64x256 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce[r]),
@@ -324,7 +252,7 @@ module tsp_ram_1p #(
               .wd_in  (row_wdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (KIND == MACRO_256X256) begin : g_256x256
+        end else if (KIND == tsp_pkg::RAM_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce[r]),
@@ -333,7 +261,7 @@ module tsp_ram_1p #(
               .wd_in  (row_wdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (KIND == MACRO_128X64) begin : g_128x64
+        end else if (KIND == tsp_pkg::RAM_128X64) begin : g_128x64
           fakeram7_128x64 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce[r]),
@@ -342,7 +270,7 @@ module tsp_ram_1p #(
               .wd_in  (row_wdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (KIND == MACRO_256X32) begin : g_256x32
+        end else if (KIND == tsp_pkg::RAM_256X32) begin : g_256x32
           fakeram7_256x32 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce[r]),

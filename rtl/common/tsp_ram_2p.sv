@@ -47,68 +47,7 @@ module tsp_ram_2p #(
 
 `else
 
-  localparam int unsigned MACRO_MIN_BITS = 4096;
-  localparam bit USE_MACRO = (DEPTH * WIDTH > MACRO_MIN_BITS);
-
-  // ==========================================================================
-  // Macro choice
-  // ==========================================================================
-
-  typedef enum int unsigned {
-    MACRO_32X46    = 0,
-    MACRO_64X64    = 1,
-    MACRO_128X64   = 2,
-    NUM_MACRO_KIND = 3
-  } macro_kind_e;
-
-  function automatic int unsigned macro_depth(macro_kind_e kind);
-    case (kind)
-      MACRO_32X46: return 32;
-      MACRO_64X64: return 64;
-      default:     return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(macro_kind_e kind);
-    case (kind)
-      MACRO_32X46: return 46;
-      default:     return 64;
-    endcase
-  endfunction
-
-  // placement area in um^2, with the 2 um halo on every side
-  function automatic longint unsigned macro_area(macro_kind_e kind);
-    case (kind)
-      MACRO_32X46: return 210;
-      MACRO_64X64: return 396;
-      default:     return 465;
-    endcase
-  endfunction
-
-  function automatic int unsigned tiles_of(int unsigned size, int unsigned tile);
-    return (size + tile - 1) / tile;
-  endfunction
-
-  // The same charge per instance as the one-port wrapper, the cheapest first.
-  localparam longint unsigned INSTANCE_COST = 500;
-
-  function automatic macro_kind_e pick_macro();
-    macro_kind_e     best;
-    longint unsigned best_cost;
-    longint unsigned cost;
-    best      = MACRO_32X46;
-    best_cost = 0;
-    for (int unsigned k = 0; k < NUM_MACRO_KIND; k++) begin
-      cost = longint'(tiles_of(DEPTH, macro_depth(macro_kind_e'(k)))) *
-          longint'(tiles_of(WIDTH, macro_width(macro_kind_e'(k)))) *
-          (macro_area(macro_kind_e'(k)) + INSTANCE_COST);
-      if (k == 0 || cost < best_cost) begin
-        best      = macro_kind_e'(k);
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
+  localparam bit USE_MACRO = (DEPTH * WIDTH > tsp_pkg::RAM_MACRO_MIN_BITS);
 
   // ==========================================================================
   // Storage
@@ -135,12 +74,13 @@ module tsp_ram_2p #(
 
   end else begin : g_macro
 
-    localparam macro_kind_e KIND = pick_macro();
-    localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
-    localparam int unsigned MACRO_WIDTH = macro_width(KIND);
+    localparam tsp_pkg::ram_macro_e KIND =
+        tsp_pkg::ram_pick_macro(DEPTH, WIDTH, tsp_pkg::RF_32X46, tsp_pkg::RF_128X64);
+    localparam int unsigned MACRO_DEPTH = tsp_pkg::ram_macro_depth(KIND);
+    localparam int unsigned MACRO_WIDTH = tsp_pkg::ram_macro_width(KIND);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = tiles_of(DEPTH, MACRO_DEPTH);
-    localparam int unsigned COLS = tiles_of(WIDTH, MACRO_WIDTH);
+    localparam int unsigned ROWS = tsp_pkg::ram_tiles(DEPTH, MACRO_DEPTH);
+    localparam int unsigned COLS = tsp_pkg::ram_tiles(WIDTH, MACRO_WIDTH);
     localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
     localparam int unsigned SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
@@ -179,7 +119,7 @@ module tsp_ram_2p #(
 
       // no write mask is used: every write replaces the whole word
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        if (KIND == MACRO_32X46) begin : g_32x46
+        if (KIND == tsp_pkg::RF_32X46) begin : g_32x46
           fakeregfile_32x46 u_macro (
               .rclk     (clk_i),
               .wclk     (clk_i),
@@ -191,7 +131,7 @@ module tsp_ram_2p #(
               .wdata_in (wdata_pad[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in ('1)
           );
-        end else if (KIND == MACRO_64X64) begin : g_64x64
+        end else if (KIND == tsp_pkg::RF_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk_i),
               .wclk     (clk_i),

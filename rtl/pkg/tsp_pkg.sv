@@ -373,6 +373,92 @@ package tsp_pkg;
   endfunction
 
   // ==========================================================================
+  // RAM macros
+  // ==========================================================================
+
+  // smaller arrays stay in flops
+  localparam int unsigned RAM_MACRO_MIN_BITS = 4096;
+
+  // one-port SRAMs first, then register files with one read and one write port
+  typedef enum int unsigned {
+    RAM_64X256,
+    RAM_256X256,
+    RAM_128X64,
+    RAM_256X32,
+    RAM_2048X39,
+    RF_32X46,
+    RF_64X64,
+    RF_128X64
+  } ram_macro_e;
+
+  function automatic int unsigned ram_macro_depth(ram_macro_e kind);
+    case (kind)
+      RAM_64X256:  return 64;
+      RAM_256X256: return 256;
+      RAM_128X64:  return 128;
+      RAM_256X32:  return 256;
+      RAM_2048X39: return 2048;
+      RF_32X46:    return 32;
+      RF_64X64:    return 64;
+      default:     return 128;
+    endcase
+  endfunction
+
+  function automatic int unsigned ram_macro_width(ram_macro_e kind);
+    case (kind)
+      RAM_64X256:  return 256;
+      RAM_256X256: return 256;
+      RAM_128X64:  return 64;
+      RAM_256X32:  return 32;
+      RAM_2048X39: return 39;
+      RF_32X46:    return 46;
+      default:     return 64;
+    endcase
+  endfunction
+
+  // placement area in um^2, with the 2 um halo on every side
+  function automatic longint unsigned ram_macro_area(ram_macro_e kind);
+    case (kind)
+      RAM_64X256:  return 1892;
+      RAM_256X256: return 3278;
+      RAM_128X64:  return 530;
+      RAM_256X32:  return 569;
+      RAM_2048X39: return 4151;
+      RF_32X46:    return 210;
+      RF_64X64:    return 396;
+      default:     return 465;
+    endcase
+  endfunction
+
+  function automatic int unsigned ram_tiles(int unsigned size, int unsigned tile);
+    return (size + tile - 1) / tile;
+  endfunction
+
+  // Each instance is charged its area plus a fixed 500 um^2 for straps and pin access, which
+  // keeps deep arrays from splintering into many small macros. The cheapest of the kinds from
+  // first to last wins, the first listed on a tie.
+  localparam longint unsigned RAM_INSTANCE_COST = 500;
+
+  function automatic ram_macro_e ram_pick_macro(int unsigned depth, int unsigned width,
+                                                ram_macro_e first, ram_macro_e last);
+    ram_macro_e      best;
+    longint unsigned best_cost;
+    longint unsigned cost;
+    best      = first;
+    best_cost = 0;
+    for (int unsigned k = first; k <= last; k++) begin
+      cost = longint'(ram_tiles(depth, ram_macro_depth(ram_macro_e'(k)))) *
+          longint'(ram_tiles(width, ram_macro_width(ram_macro_e'(k)))) *
+          (ram_macro_area(ram_macro_e'(k)) + RAM_INSTANCE_COST);
+      if (k == first || cost < best_cost) begin
+        best      = ram_macro_e'(k);
+        best_cost = cost;
+      end
+    end
+    return best;
+  endfunction
+
+  // ==========================================================================
   // Memory side (slice to memory master)
   // ==========================================================================
 
