@@ -322,6 +322,143 @@ package tsp_pkg;
   localparam int unsigned DATA_ROW_BITS = WORDS_PER_LINE * DATA_CODE_W;
 
   // ==========================================================================
+  // SECDED code
+  // ==========================================================================
+
+  // The code tables are returned as flat vectors sized for the widest word.
+  localparam int unsigned SECDED_MAX_DATA_W  = 256;
+  localparam int unsigned SECDED_MAX_CHECK_W = secded_check_bits(SECDED_MAX_DATA_W);
+
+  typedef logic [SECDED_MAX_DATA_W*SECDED_MAX_CHECK_W-1:0] secded_matrix_t;
+
+  // Data columns are the odd-weight values of weight 3 and up, in increasing weight and value.
+  function automatic int unsigned secded_column(int unsigned check_w, int unsigned index);
+    int unsigned found;
+    int unsigned ones;
+    found = 0;
+    for (int unsigned weight = 3; weight <= check_w; weight += 2) begin
+      for (int unsigned value = 0; value < (1 << check_w); value++) begin
+        ones = 0;
+        for (int unsigned bit_index = 0; bit_index < check_w; bit_index++) begin
+          ones += (value >> bit_index) & 1;
+        end
+        if (ones == weight) begin
+          if (found == index) return value;
+          found++;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // Data part of the parity-check matrix. By columns, column i is at [i*check_w +: check_w],
+  // as in a packed [data_w][check_w] array. By rows, the mask of check bit j is at
+  // [j*data_w +: data_w], as in a packed [check_w][data_w] array.
+  function automatic secded_matrix_t secded_matrix(int unsigned data_w, int unsigned check_w,
+                                                   bit by_rows);
+    secded_matrix_t matrix;
+    int unsigned    column;
+    matrix = '0;
+    for (int unsigned i = 0; i < data_w; i++) begin
+      column = secded_column(check_w, i);
+      for (int unsigned j = 0; j < check_w; j++) begin
+        if (by_rows) begin
+          matrix[j*data_w+i] = column[j];
+        end else begin
+          matrix[i*check_w+j] = column[j];
+        end
+      end
+    end
+    return matrix;
+  endfunction
+
+  // ==========================================================================
+  // RAM macros
+  // ==========================================================================
+
+  // smaller arrays stay in flops
+  localparam int unsigned RAM_MACRO_MIN_BITS = 4096;
+
+  // one-port SRAMs first, then register files with one read and one write port
+  typedef enum int unsigned {
+    RAM_64X256,
+    RAM_256X256,
+    RAM_128X64,
+    RAM_256X32,
+    RAM_2048X39,
+    RF_32X46,
+    RF_64X64,
+    RF_128X64
+  } ram_macro_e;
+
+  function automatic int unsigned ram_macro_depth(ram_macro_e kind);
+    case (kind)
+      RAM_64X256:  return 64;
+      RAM_256X256: return 256;
+      RAM_128X64:  return 128;
+      RAM_256X32:  return 256;
+      RAM_2048X39: return 2048;
+      RF_32X46:    return 32;
+      RF_64X64:    return 64;
+      default:     return 128;
+    endcase
+  endfunction
+
+  function automatic int unsigned ram_macro_width(ram_macro_e kind);
+    case (kind)
+      RAM_64X256:  return 256;
+      RAM_256X256: return 256;
+      RAM_128X64:  return 64;
+      RAM_256X32:  return 32;
+      RAM_2048X39: return 39;
+      RF_32X46:    return 46;
+      default:     return 64;
+    endcase
+  endfunction
+
+  // placement area in um^2, with the 2 um halo on every side
+  function automatic longint unsigned ram_macro_area(ram_macro_e kind);
+    case (kind)
+      RAM_64X256:  return 1892;
+      RAM_256X256: return 3278;
+      RAM_128X64:  return 530;
+      RAM_256X32:  return 569;
+      RAM_2048X39: return 4151;
+      RF_32X46:    return 210;
+      RF_64X64:    return 396;
+      default:     return 465;
+    endcase
+  endfunction
+
+  function automatic int unsigned ram_tiles(int unsigned size, int unsigned tile);
+    return (size + tile - 1) / tile;
+  endfunction
+
+  // Each instance is charged its area plus a fixed 500 um^2 for straps and pin access, which
+  // keeps deep arrays from splintering into many small macros. The cheapest of the kinds from
+  // first to last wins, the first listed on a tie.
+  localparam longint unsigned RAM_INSTANCE_COST = 500;
+
+  function automatic ram_macro_e ram_pick_macro(int unsigned depth, int unsigned width,
+                                                ram_macro_e first, ram_macro_e last);
+    ram_macro_e      best;
+    longint unsigned best_cost;
+    longint unsigned cost;
+    best      = first;
+    best_cost = 0;
+    for (int unsigned k = first; k <= last; k++) begin
+      cost = longint'(ram_tiles(depth, ram_macro_depth(ram_macro_e'(k)))) *
+          longint'(ram_tiles(width, ram_macro_width(ram_macro_e'(k)))) *
+          (ram_macro_area(ram_macro_e'(k)) + RAM_INSTANCE_COST);
+      if (k == first || cost < best_cost) begin
+        best      = ram_macro_e'(k);
+        best_cost = cost;
+      end
+    end
+    return best;
+  endfunction
+
+  // ==========================================================================
   // Memory side (slice to memory master)
   // ==========================================================================
 
