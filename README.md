@@ -91,8 +91,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Line and branch coverage of the RTL, 20 top-level Verilator runs | at least 90% | 89.9% of line points, 92.8% of branch points | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -165.3 ps after synthesis (before the migration slice merge) | `make synth-slice` |
-| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -570.8 ps after synthesis (before the migration merge) | `make synth` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -278.3 ps after synthesis, 1,964 failing endpoints (+8.3 ps by the synthesis estimate of the layout) | `make synth-slice` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -641.9 ps after synthesis, 55,045 failing endpoints (-186.5 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
 | Message model, states explored without error | within 5 minutes | 6,103,070 in 167 s | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,202,358 in 147 s | `make model` |
 
@@ -112,7 +112,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Top test `mshr_full` seed 2 fails under Verilator: one request is never answered | the team simulator passes the seed; not yet traced, so a request can be lost while every MSHR is busy |
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seed 1 under the simulator matched every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided (seed 2 was not run) |
 | Mutant survivor M38 (page filter), so that share is not run in CI | M38 differs from the product only for a RenameAck that no SnpRename of its context asked for, or one whose tag owner is not RENAME, which the unit's own assertion forbids; it is believed equivalent at the ports under that rule, but no equivalence proof has been run |
-| Full-size timing is not closed | `make synth` missed 2.60 ns by 570.8 ps (memory master read response into the MSHR fault record, I/O bridge read path, ingress into the I/O bridge and TT) and `make synth-slice` by 165.3 ps (tag array output through the T3 decision), both before the migration merge; the page filter's checks at A and in T3 have not been through synthesis |
+| Full-size timing is not closed | `make synth` missed 2.60 ns by 641.9 ps and `make synth-slice` by 278.3 ps. The worst paths of the top run from the memory masters' read response into the registered fault records and the MSHR error and done flags of every slice (-641.9 ps, led by one net of 54 loads that is not yet buffered), from the page filter's answer FIFO of each slice through the engine's answer arbiter into its line buffer (-454.3 ps), inside the hold buffer of the full-size slice (-340.3 ps), from the TT into the I/O bridge lookup (-244.7 ps) and from the tag array rows into the writeback buffer (-169.4 ps). In the layout slice, 1,946 of the 1,964 failing endpoints start at the hold buffer's list sizes, because the size of a list selects the held request to release, whose set is checked by the slice arbiter, and the grant returns to the hold buffer as a pop and a push in the same cycle. The layout slice's tag array path through the T3 decision now meets the clock, and the filter's way exclusion in T3 misses it by 39.0 ps into the writeback buffer's snoop FIFO |
 | Line coverage can stay under the 90% target, and `make coverage` then reports it as a known issue | only the top-level tests are counted; 20 of their Verilator runs covered 89.9% of line points and 92.8% of branch points (`make coverage`), and the full list's figure was not seen before landing |
 | `make pnr`, equivalence of the netlist and the gate-level test are not run | layout has not started |
 | The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
