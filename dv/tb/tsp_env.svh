@@ -25,6 +25,9 @@ class tsp_env;
   longint      first_req_ready = -1;
   longint      reset_release_cycle;
   int unsigned early_valids;
+  // The tracker model keeps every counting order the ports allow, which costs
+  // more simulation time than the design itself, so only tests that read it turn it on.
+  bit          trk_model_on;
   // while set, counted requests wait in trk_held for the test to apply them
   bit          trk_hold;
   tsp_req_msg_t trk_held[NUM_SLICES][$];
@@ -114,11 +117,11 @@ class tsp_env;
         tsp_req_msg_t msg;
         msg = mesh.pop_req(s);
         sb.req_accepted(s, msg);
-        track_request(s, msg);
+        if (trk_model_on) track_request(s, msg);
       end
       if (mesh.srsp_fire[s]) sb.srsp_accepted(s, mesh.pop_srsp(s));
       if (mesh.dn_fire[s]) begin
-        track_response(s, mesh.dn_msg[s]);
+        if (trk_model_on) track_response(s, mesh.dn_msg[s]);
         sb.dn_accepted(s, mesh.dn_msg[s], mesh.dn_first[s]);
         mesh.carry_dn(s, mesh.dn_msg[s]);
       end

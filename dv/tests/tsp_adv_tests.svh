@@ -34,6 +34,7 @@ class tsp_adv_test extends tsp_test;
 
   function new(tsp_env env);
     super.new(env);
+    env.trk_model_on = 1'b1;
     foreach (usage_snap[c]) usage_snap[c] = 0;
     adv_mask = '1;
     adv_weights = 32'h1000_1000;
