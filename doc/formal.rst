@@ -287,10 +287,56 @@ sets_full       full package sizes               prove, k-induction, depth 2    
 
 Left out: the credit checks, the class order and which op is issued.
 
+Page filter RenameAck rule and mutant M38
+-----------------------------------------
+
+The wrapper drives every input of the page filter freely and rebuilds from its ports which SnpRename messages
+are open.
+A SnpRename is open from the cycle after it leaves on DN until each of the 16 cores has answered it once with
+its tag, which is the rule that the top-level scoreboard checks for every RenameAck.
+No other input is restricted.
+The proofs read the unit with ``SYNTHESIS`` defined, which leaves out its own assertions, because several of
+them are rules on its inputs that these proofs do not assume.
+
+The task ``m38_equal`` reads the product beside a copy with mutant M38 of ``dv/mutants/mutants.tsv`` applied,
+written under the build folder by ``formal/mutant_copy.sh`` (a deliberate test bug, never in the product).
+Both copies share every input and power up alike, including the flops without reset.
+It assumes the product's own rule ``RenameAckExpected_A``, which ``rename_ack`` proves from the port rule, so
+the two tasks together show that the copies cannot be told apart while the cores keep the RenameAck rule.
+This wrapper has no random testbench, because ``RenameAckExpected_A`` and ``RenameAckOnce_A`` already run in
+every slice and top-level simulation.
+The properties are listed below.
+
+==============  =====================================================================================
+Property        Meaning
+==============  =====================================================================================
+AckExpected     a RenameAck is taken only for a context whose SnpRename is out (``RenameAckExpected_A``)
+AckOnce         no core's acknowledgement is counted twice (``RenameAckOnce_A``)
+RenameNotOpen   a SnpRename leaves only for a context with none open, so the port model is exact
+RenameAckTaken  cover: a RenameAck for an open SnpRename is reached under the rule
+SamePorts       every output of the product and of the M38 copy is equal in every cycle
+SameState       every flop of the two copies is equal in every cycle
+==============  =====================================================================================
+
+The tasks are given below.
+
+==============  ===============================  ========================================  ========
+Task            Size                             Mode and depth                            Time
+==============  ===============================  ========================================  ========
+rename_ack      full package sizes               prove, abc pdr, unbounded                  33 s
+rename_cover    full package sizes               cover, depth 12                             9 s
+m38_equal       full package sizes               prove, k-induction, depth 2               328 s
+==============  ===============================  ========================================  ========
+
+These times were measured by running only this file's tasks under ``make formal``, two at a time.
+In trial runs outside ``make formal``, ``m38_equal`` without its assumption failed SameState at step 3, and
+``rename_ack`` without the port rule failed AckExpected at step 2.
+Left out: the unit's other assertions and any property of the page filter beyond the RenameAck rule.
+
 Not proved
 ==========
 
 The MSHRs, the pipeline stages, the arrays, the translation table, the memory master and the migration
 protocol have no property proofs here.
 Progress of the replay queue and of the writeback buffer is not proved, and no proof covers a unit at its
-full size except the slice arbiter's set rule.
+full size except the slice arbiter's set rule and the page filter's RenameAck proofs.

@@ -42,12 +42,24 @@ $(FORMAL_DIR)/pkg/tsp_slice_pkg.sv: rtl/pkg/tsp_slice_pkg.sv
 	@mv $@.tmp $@
 
 # ============================================================================
+# Mutant copies
+# ============================================================================
+
+# A proof of a mutant's equivalence reads the product beside a copy with the
+# row of dv/mutants/mutants.tsv applied and the module renamed.
+FORMAL_MUTANTS := $(FORMAL_DIR)/mutants/tsp_page_filter_m38.sv
+
+$(FORMAL_DIR)/mutants/tsp_page_filter_m38.sv: rtl/slice/tsp_page_filter.sv dv/mutants/mutants.tsv \
+    formal/mutant_copy.sh
+	formal/mutant_copy.sh M38 $@
+
+# ============================================================================
 # Proofs and simulation runs
 # ============================================================================
 
 # Every task of every .sby file is one proof. A proof that fails, errors,
 # times out or ends undecided counts as failed.
-formal-proofs: $(FORMAL_PKG)
+formal-proofs: $(FORMAL_PKG) $(FORMAL_MUTANTS)
 	@mkdir -p $(FORMAL_DIR)/results
 	@rm -f $(FORMAL_DIR)/*.result $(FORMAL_DIR)/results/proofs.*
 	@for sby in $(FORMAL_SBY); do \
@@ -86,6 +98,7 @@ formal-sva:
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
+	@rm -rf $(FORMAL_DIR)/results
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-proofs formal-sva \
 	  > $(FORMAL_DIR).out 2>&1 || true
 	@cat $(FORMAL_DIR)/results/proofs.lines $(FORMAL_DIR)/results/sva.lines 2> /dev/null

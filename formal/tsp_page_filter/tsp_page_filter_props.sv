@@ -1,0 +1,243 @@
+// ============================================================================
+// tsp_page_filter_props.sv : RenameAck rule and mutant M38 miter
+// ============================================================================
+
+module tsp_page_filter_props
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+(
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input logic                                              mig_valid_i,
+    input tsp_mig_op_t                                       mig_i,
+    input logic                                              mig_rsp_ready_i,
+    input logic                                              fwd_valid_i,
+    input tsp_mig_fwd_t                                      fwd_i,
+    input logic                                              cand_valid_i,
+    input tsp_slice_op_t                                     cand_op_i,
+    input logic                                              cand_take_i,
+    input logic                                              op_ready_i,
+    input logic                                              issue_valid_i,
+    input tsp_slice_op_t                                     issue_op_i,
+    input tsp_tag_row_t                                      t3_row_i,
+    input logic                                              pipe_rsp_valid_i,
+    input tsp_mig_rsp_t                                      pipe_rsp_i,
+    input logic          [  NUM_MSHR-1:0]                    mshr_valid_i,
+    input tsp_line_t     [  NUM_MSHR-1:0]                    mshr_line_i,
+    input logic          [   NUM_WBB-1:0]                    wbb_busy_i,
+    input tsp_line_t     [   NUM_WBB-1:0]                    wbb_line_i,
+    input logic          [NUM_REPLAY-1:0]                    replay_valid_i,
+    input tsp_line_t     [NUM_REPLAY-1:0]                    replay_line_i,
+    input logic          [ NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_valid_i,
+    input tsp_set_t      [ NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_set_i,
+    input logic          [ NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_valid_i,
+    input tsp_set_t      [ NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_set_i,
+    input logic                                              ack_valid_i,
+    input tsp_core_id_t                                      ack_src_i,
+    input tsp_snp_tag_t                                      ack_tag_i,
+    input logic                                              dn_ready_i,
+    input logic                                              io_rsp_ready_i,
+    input logic                                              rsp_check_valid_i,
+    input tsp_slice_op_t                                     rsp_check_op_i,
+    input tsp_dn_op_e                                        rsp_check_dn_i
+);
+
+  // ==========================================================================
+  // Product and mutant copy
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                         mig_ready;
+    logic                         mig_rsp_valid;
+    tsp_mig_rsp_t                 mig_rsp;
+    logic                         fwd_ready;
+    logic                         cand_hit;
+    logic                         cand_ok;
+    logic                         op_valid;
+    tsp_slice_op_t                op;
+    logic          [NUM_WAYS-1:0] exclude;
+    logic                         dn_valid;
+    tsp_dn_msg_t                  dn;
+    logic                         io_rsp_valid;
+    tsp_io_rsp_t                  io_rsp;
+    logic                         set_s_valid;
+    tsp_page_t                    set_s_page;
+  } ports_t;
+
+  ports_t gold;
+
+`define TSP_PAGE_FILTER_PORTS(out) \
+      .clk_i            (clk_i), \
+      .rst_ni           (rst_ni), \
+      .mig_valid_i      (mig_valid_i), \
+      .mig_ready_o      (out.mig_ready), \
+      .mig_i            (mig_i), \
+      .mig_rsp_valid_o  (out.mig_rsp_valid), \
+      .mig_rsp_ready_i  (mig_rsp_ready_i), \
+      .mig_rsp_o        (out.mig_rsp), \
+      .fwd_valid_i      (fwd_valid_i), \
+      .fwd_ready_o      (out.fwd_ready), \
+      .fwd_i            (fwd_i), \
+      .cand_valid_i     (cand_valid_i), \
+      .cand_op_i        (cand_op_i), \
+      .cand_hit_o       (out.cand_hit), \
+      .cand_ok_o        (out.cand_ok), \
+      .cand_take_i      (cand_take_i), \
+      .op_valid_o       (out.op_valid), \
+      .op_ready_i       (op_ready_i), \
+      .op_o             (out.op), \
+      .issue_valid_i    (issue_valid_i), \
+      .issue_op_i       (issue_op_i), \
+      .t3_row_i         (t3_row_i), \
+      .exclude_o        (out.exclude), \
+      .pipe_rsp_valid_i (pipe_rsp_valid_i), \
+      .pipe_rsp_i       (pipe_rsp_i), \
+      .mshr_valid_i     (mshr_valid_i), \
+      .mshr_line_i      (mshr_line_i), \
+      .wbb_busy_i       (wbb_busy_i), \
+      .wbb_line_i       (wbb_line_i), \
+      .replay_valid_i   (replay_valid_i), \
+      .replay_line_i    (replay_line_i), \
+      .tag_wq_valid_i   (tag_wq_valid_i), \
+      .tag_wq_set_i     (tag_wq_set_i), \
+      .data_wq_valid_i  (data_wq_valid_i), \
+      .data_wq_set_i    (data_wq_set_i), \
+      .ack_valid_i      (ack_valid_i), \
+      .ack_src_i        (ack_src_i), \
+      .ack_tag_i        (ack_tag_i), \
+      .dn_valid_o       (out.dn_valid), \
+      .dn_ready_i       (dn_ready_i), \
+      .dn_o             (out.dn), \
+      .io_rsp_valid_o   (out.io_rsp_valid), \
+      .io_rsp_ready_i   (io_rsp_ready_i), \
+      .io_rsp_o         (out.io_rsp), \
+      .rsp_check_valid_i(rsp_check_valid_i), \
+      .rsp_check_op_i   (rsp_check_op_i), \
+      .rsp_check_dn_i   (rsp_check_dn_i), \
+      .set_s_valid_o    (out.set_s_valid), \
+      .set_s_page_o     (out.set_s_page)
+
+  tsp_page_filter u_gold (`TSP_PAGE_FILTER_PORTS(gold));
+
+`ifdef M38_EQUAL
+  ports_t mutant;
+
+  tsp_page_filter_m38 u_mutant (`TSP_PAGE_FILTER_PORTS(mutant));
+`endif
+
+`undef TSP_PAGE_FILTER_PORTS
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  AsmResetFirst: assume property (@(posedge clk_i) started_q || !rst_ni);
+
+`ifndef M38_EQUAL
+
+  // ==========================================================================
+  // RenameAck rule at the ports
+  // ==========================================================================
+
+  // A SnpRename is open from the cycle after it leaves on DN until each of
+  // the 16 cores has answered it once with its own tag. Acknowledgements are
+  // tracked by the context bits of the tag, as the unit numbers them.
+  localparam int unsigned TAG_W = $bits(tsp_snp_tag_t);
+
+  logic          [NUM_MIG_CTX-1:0] open_q;
+  tsp_snp_tag_t  [NUM_MIG_CTX-1:0] open_tag_q;
+  tsp_core_vec_t [NUM_MIG_CTX-1:0] acked_q;
+  logic                            rename_out;
+  logic          [  MIG_CTX_W-1:0] rename_ctx;
+  logic          [  MIG_CTX_W-1:0] ack_ctx;
+  tsp_core_vec_t                   acked_next;
+
+  assign rename_out = gold.dn_valid && dn_ready_i && gold.dn.op == DN_SNP_RENAME;
+  assign rename_ctx = gold.dn.snp_tag.entry[MIG_CTX_W-1:0];
+  assign ack_ctx    = ack_tag_i.entry[MIG_CTX_W-1:0];
+  assign acked_next = acked_q[ack_ctx] | core_onehot(ack_src_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q     <= '0;
+      open_tag_q <= '0;
+      acked_q    <= '0;
+    end else begin
+      if (ack_valid_i) begin
+        acked_q[ack_ctx] <= acked_next;
+        if (&acked_next) begin
+          open_q[ack_ctx] <= 1'b0;
+        end
+      end
+      if (rename_out) begin
+        open_q[rename_ctx]     <= 1'b1;
+        open_tag_q[rename_ctx] <= gold.dn.snp_tag;
+        acked_q[rename_ctx]    <= '0;
+      end
+    end
+  end
+
+  AsmAckAnswersRename:
+  assume property (@(posedge clk_i) !rst_ni || !ack_valid_i ||
+                   (open_q[ack_ctx] && TAG_W'(ack_tag_i) == TAG_W'(open_tag_q[ack_ctx])));
+  AsmAckOnce: assume property (@(posedge clk_i) !rst_ni || !ack_valid_i || !acked_q[ack_ctx][ack_src_i]);
+
+  // the unit's RenameAckExpected_A and RenameAckOnce_A rules
+  AckExpected: assert property (@(posedge clk_i) !rst_ni || !ack_valid_i || u_gold.ack_ctx_ok);
+  AckOnce:
+  assert property (@(posedge clk_i) !rst_ni || !ack_valid_i || !u_gold.ack_q[ack_ctx][ack_src_i]);
+  // a context has one SnpRename open at a time, so the model above is exact
+  RenameNotOpen: assert property (@(posedge clk_i) !rst_ni || !rename_out || !open_q[rename_ctx]);
+
+  // the rule still lets a RenameAck reach an open rename
+  RenameAckTaken: cover property (@(posedge clk_i) rst_ni && ack_valid_i && open_q[ack_ctx]);
+
+`else
+
+  // ==========================================================================
+  // Miter of the product and the M38 copy
+  // ==========================================================================
+
+  // The product's own RenameAckExpected_A rule is assumed here. The task
+  // rename_ack proves that the unit keeps it under the RenameAck rule at its
+  // ports, which the top-level scoreboard checks.
+  AsmAckExpected: assume property (@(posedge clk_i) !rst_ni || !ack_valid_i || u_gold.ack_ctx_ok);
+
+  // every flop of both copies, product first
+  `define TSP_PAGE_FILTER_STATE(u) { \
+      u.ent_valid_q, u.ent_page_q, u.ent_tag_q, u.ent_color_q, u.ent_release_q, u.ent_clear_q, \
+      u.ack_q, u.renaming_q, u.rename_sent_q, u.drained_q, u.ctx_busy_q, u.ctx_moves_q, \
+      u.io_slot_q, u.io_tag_q, u.moves_issued_q, u.resv_count, \
+      u.poll1_q, u.poll2_q, u.poll_ctx_q, u.poll_page_q, u.poll_found_q, u.poll_exact_q, \
+      u.stage_page_q, u.stage_valid_q, u.near_t1_q, u.near_t2_q, u.near_t3_q, \
+      u.pend_q, u.pend_op_q, u.pend_done_q, \
+      u.u_hold_buf.valid_q, u.u_hold_buf.entry_q, u.u_hold_buf.next_q, u.u_hold_buf.head_q, \
+      u.u_hold_buf.tail_q, u.u_hold_buf.size_q, u.u_hold_buf.buf_valid_q, \
+      u.u_hold_buf.buf_data_q, u.u_hold_buf.buf_poison_q, u.u_hold_buf.count_q, \
+      u.u_move_fifo.entry_q, u.u_move_fifo.wr_ptr_q, u.u_move_fifo.rd_ptr_q, u.u_move_fifo.count_q, \
+      u.u_fwd_fifo.entry_q, u.u_fwd_fifo.wr_ptr_q, u.u_fwd_fifo.rd_ptr_q, u.u_fwd_fifo.count_q, \
+      u.u_dn_fifo.entry_q, u.u_dn_fifo.wr_ptr_q, u.u_dn_fifo.rd_ptr_q, u.u_dn_fifo.count_q, \
+      u.u_rsp_fifo.entry_q, u.u_rsp_fifo.wr_ptr_q, u.u_rsp_fifo.rd_ptr_q, u.u_rsp_fifo.count_q, \
+      u.u_src_arb.mask_q}
+
+  logic same_state;
+
+  assign same_state = `TSP_PAGE_FILTER_STATE(u_gold) == `TSP_PAGE_FILTER_STATE(u_mutant);
+
+  `undef TSP_PAGE_FILTER_STATE
+
+  // Both copies power up alike, including the flops that have no reset.
+  AsmSameStart: assume property (@(posedge clk_i) started_q || same_state);
+
+  SamePorts: assert property (@(posedge clk_i) gold == mutant);
+  SameState: assert property (@(posedge clk_i) same_state);
+
+`endif
+
+endmodule
