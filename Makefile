@@ -125,10 +125,10 @@ mig-2000: $(BUILD)/vl/top/Vtb_top
 # Mutants (deliberate test bugs, applied to copies only)
 # ============================================================================
 
-# units whose own tests pass and whose rows are all caught; the page filter share is left out
-# while it has a survivor (README, known issues)
+# units whose own tests pass and whose rows are all caught or proved equivalent; a proved row
+# counts only after make formal has passed its proofs in the same build
 MUTANT_UNITS ?= common secded arrays wbb_snoop color_mon egress fault_merge mem_master tt io_bridge \
-                ctrl slice advisor mig_engine
+                ctrl slice advisor mig_engine page_filter
 
 mutants:
 	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)

@@ -83,18 +83,47 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
 done < "$table"
 wait
 
+# A survivor proved equivalent names its proofs in waivers.tsv, and counts
+# only if each of them passed in the last make formal of this build.
+proofs_passed() {
+  local lines=${BUILD:-build}/formal/results/proofs.lines
+  local proof
+  local count=0
+  [ -f "$lines" ] || return 1
+  while read -r proof; do
+    [ -n "$proof" ] || continue
+    grep -q "^PASS $proof " "$lines" || return 1
+    count=$((count + 1))
+  done < <(sed -E 's/^equivalent, proved by make formal: ([^;]*);.*/\1/' <<< "$1" | tr ',' '\n' |
+           sed -E 's/^ +| +$//g')
+  [ "$count" -gt 0 ]
+}
+
 killed=0
 survived=0
 waived=0
+proved=0
 broken=0
 for id in "${ids[@]}"; do
   result=$(cat "$work/$id.result" 2>/dev/null || echo "survived no result")
+  reason=""
+  if [ -f "$waivers" ]; then
+    reason=$(grep "^$id"$'\t' "$waivers" | cut -f2)
+  fi
   case "$result" in
     killed*) killed=$((killed + 1)) ;;
     gone*|broken*) broken=$((broken + 1)) ;;
     *)
-      if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
-        result="waived: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
+      if [[ $reason == "equivalent, proved by make formal: "* ]]; then
+        if proofs_passed "$reason"; then
+          result="proved: $reason"
+          proved=$((proved + 1))
+        else
+          result="$result, and its proofs have not passed in this build's make formal"
+          survived=$((survived + 1))
+        fi
+      elif [ -n "$reason" ]; then
+        result="waived: $reason"
         waived=$((waived + 1))
       else
         survived=$((survived + 1))
@@ -104,7 +133,7 @@ for id in "${ids[@]}"; do
   echo "$id $result"
 done
 
-echo "mutants waived: $waived, not built or line gone: $broken"
+echo "mutants waived: $waived, proved equivalent: $proved, not built or line gone: $broken"
 echo "mutants: $killed passed, $survived failed"
 [ "$waived" -le 2 ] || { echo "more than two waivers"; exit 1; }
 # a row that does not build or whose line is gone must leave the table, so it fails the run until then

@@ -93,6 +93,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -165.3 ps after synthesis (before the migration slice merge) | `make synth-slice` |
 | Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -570.8 ps after synthesis (before the migration merge) | `make synth` |
+| Page filter mutants killed or proved equivalent | every row | 3 killed, M38 proved equivalent | `make formal`, then `make mutants` (`page_filter` share) |
 | Message model, states explored without error | within 5 minutes | 6,103,070 in 167 s | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,202,358 in 147 s | `make model` |
 
@@ -114,7 +115,6 @@ The Murphi figures are from the models as they were before migration was built; 
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seed 1 under the simulator matched every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided (seed 2 was not run) |
 | Slice test `random_rd_err` of the layout configuration is still listed as a known issue | seeds 1 to 3 pass under both simulators in the full configuration and under the team simulator in the layout one, where they have not been run under Verilator |
 | The four migration slice tests of the layout configuration are listed as known issues | they pass under the team simulator in that configuration and have not been run there under Verilator |
-| Mutant survivor M38 (page filter), so that share is not run in CI | M38 differs from the product only for a RenameAck that no SnpRename of its context asked for, or one whose tag owner is not RENAME, which the unit's own assertion forbids; it is believed equivalent at the ports under that rule, but no equivalence proof has been run |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 570.8 ps (memory master read response into the MSHR fault record, I/O bridge read path, ingress into the I/O bridge and TT) and `make synth-slice` by 165.3 ps (tag array output through the T3 decision), both before the migration merge; the page filter's checks at A and in T3 have not been through synthesis |
 | Line coverage can stay under the 90% target, and `make coverage` then reports it as a known issue | only the top-level tests are counted; 20 of their Verilator runs covered 89.9% of line points and 92.8% of branch points (`make coverage`), and the full list's figure was not seen before landing |
 | `make pnr`, equivalence of the netlist and the gate-level test are not run | layout has not started |
