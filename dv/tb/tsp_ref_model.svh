@@ -454,6 +454,7 @@ class tsp_ref_model;
           return $sformatf("victim page %h left color %h, model %h", vpage, result2[15:8], m.from);
         if (m.renamed < 0 || m.acked < 0) return $sformatf("victim move of page %h completed without its rename", vpage);
         m.done = cycle;
+        drop_page_snoops(vpage);
         tt_color.delete(vpage);
         tt_permit.delete(vpage);
         return "";
@@ -462,6 +463,7 @@ class tsp_ref_model;
       if (result[7:0] != m.from) return $sformatf("%s: result %h, expected the color it left", m.describe(), result);
       if (m.renamed < 0 || m.acked < 0) return $sformatf("%s completed without SnpRename and every RenameAck", m.describe());
       m.done = cycle;
+      drop_page_snoops(m.page);
       if (m.to == tsp_color_t'(m.page)) begin
         tt_color.delete(m.page);
         tt_permit.delete(m.page);
@@ -473,6 +475,16 @@ class tsp_ref_model;
     end
     done_move = null;
     return $sformatf("completion tag %h status %s matches no move", tag, status.name());
+  endfunction
+
+  // A snoop expected for a request accepted before the move was pushed is not
+  // sent when S holds the request and D serves it under the new name. Such an
+  // expectation is dropped once the move has ended, so that it cannot be
+  // matched after the page has returned to the old name.
+  function void drop_page_snoops(u64_t page);
+    foreach (exp_snoops[s])
+      for (int i = exp_snoops[s].size() - 1; i >= 0; i--)
+        if (pa_page(line_to_pa(exp_snoops[s][i].line)) == page) exp_snoops[s].delete(i);
   endfunction
 
   // A move that software gave up on (the design answered without moving).
@@ -755,11 +767,14 @@ class tsp_ref_model;
   // --------------------------------------------------------------------------
   // Finds the expected snoop for a DN snoop message; returns 0 if none matched.
   // alloc_id is the allocation the snoop was sent for, -1 if no snoop matched.
+  // found is clear when a snoop of a line without exact tracking matched
+  // nothing, so that the caller checks its targets against bounds.
   function bit match_snoop(int unsigned slice, tsp_dn_msg_t msg, output bit victim, output string why,
-                           output longint alloc_id);
+                           output longint alloc_id, output bit found);
     victim = 1'b0;
     why = "";
     alloc_id = -1;
+    found = 1'b0;
     for (int i = 0; i < exp_snoops[slice].size(); i++) begin
       if (exp_snoops[slice][i].line == msg.line && exp_snoops[slice][i].op == msg.op) begin
         if (exp_snoops[slice][i].targets != msg.target)
@@ -767,6 +782,7 @@ class tsp_ref_model;
         victim = exp_snoops[slice][i].victim;
         alloc_id = exp_snoops[slice][i].alloc_id;
         exp_snoops[slice].delete(i);
+        found = 1'b1;
         return (why == "");
       end
     end
