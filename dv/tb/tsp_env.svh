@@ -47,7 +47,9 @@ class tsp_env;
     for (int c = 0; c < NUM_CORES; c++) begin
       cores[c] = new(c, chk);
       mesh.cores[c] = cores[c];
+      sb.cores[c] = cores[c];
     end
+    sb.mesh = mesh;
     foreach (trk[s]) trk[s] = new(s);
   endfunction
 

@@ -16,6 +16,15 @@ class tsp_scoreboard;
   tsp_expect_t     exp[NUM_CORES][256];
   tsp_open_snoop_t open_snoops[NUM_SLICES][int];
 
+  // cores whose directory bit a line may hold, by PA line: set by Data (or
+  // Ack for an Upgrade) to the core, cleared by a SnpInv that targets it
+  tsp_core_vec_t   may_share[u64_t];
+
+  // L1 copies and messages in flight, for snoops without exact tracking
+  tsp_l1_agent     cores[NUM_CORES];
+  tsp_mesh         mesh;
+  longint unsigned bounded_snoops;
+
   // --------------------------------------------------------------------------
   // Measurements
   // --------------------------------------------------------------------------
@@ -155,6 +164,7 @@ class tsp_scoreboard;
   function void reset();
     foreach (exp[c, t]) exp[c][t].valid = 1'b0;
     foreach (open_snoops[s]) open_snoops[s].delete();
+    may_share.delete();
   endfunction
 
   function int unsigned open_requests();
@@ -196,6 +206,7 @@ class tsp_scoreboard;
 
   local function void snoop_sent(int unsigned s, tsp_dn_msg_t msg);
     bit victim;
+    bit found;
     string why;
     longint alloc_id;
     int tag;
@@ -223,9 +234,16 @@ class tsp_scoreboard;
       if (m != null && m.renamed >= 0 && m.acked < 0 && !(m.victim && m.candidates.size() > 1))
         tsp_log::fail($sformatf("slice %0d: %s line %h during COMMIT of the %s", s, msg.op.name(), msg.line, m.describe()));
     end
-    if (!model.match_snoop(s, msg, victim, why, alloc_id))
+    if (!model.match_snoop(s, msg, victim, why, alloc_id, found))
+      tsp_log::fail($sformatf("slice %0d: %s line %h targets %h: %s", s, msg.op.name(), msg.line, msg.target, why));
+    else if (!found && !bounded_targets(msg, why))
       tsp_log::fail($sformatf("slice %0d: %s line %h targets %h: %s", s, msg.op.name(), msg.line, msg.target, why));
     else tsp_log::passed++;
+    if (msg.op == DN_SNP_INV) begin
+      u64_t k;
+      k = pa_key(line_to_pa(msg.line));
+      if (may_share.exists(k)) may_share[k] &= ~msg.target;
+    end
     if (open_snoops[s].exists(tag))
       tsp_log::fail($sformatf("slice %0d: snoop tag %h reused while %h still owes responses", s, tag, open_snoops[s][tag].open));
     snoops_seen++;
@@ -234,6 +252,56 @@ class tsp_scoreboard;
     open_snoops[s][tag].victim = victim;
     open_snoops[s][tag].alloc_id = alloc_id;
     open_snoops[s][tag].open = msg.target;
+  endfunction
+
+  // ==========================================================================
+  // Snoop targets of a line without exact tracking
+  // ==========================================================================
+  // The directory is a superset of the L1 copies, so every core that holds
+  // the line under the snooped name must be a target (for SnpShr, every core
+  // holding it E or M). A holder is left out when its own request for the
+  // line is open, since it may be the requester, or when a snoop that takes
+  // its copy away is still on its way to it. Every target must be a core
+  // that may still have its directory bit.
+  local function bit bounded_targets(tsp_dn_msg_t msg, output string why);
+    tsp_pa_line_t  pa;
+    u64_t          k;
+    tsp_core_vec_t must;
+    tsp_core_vec_t may;
+    why = "";
+    pa = line_to_pa(msg.line);
+    k = pa_key(pa);
+    must = '0;
+    may = may_share.exists(k) ? may_share[k] : '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      tsp_l1_line l;
+      if (cores[c] == null || !cores[c].lines.exists(k)) continue;
+      l = cores[c].lines[k];
+      if (l.name != msg.line || cores[c].busy_line.exists(k)) continue;
+      if (msg.op == DN_SNP_SHR && l.state == GRANT_S) continue;
+      if (copy_leaving(c, pa, msg.op)) continue;
+      must[c] = 1'b1;
+    end
+    bounded_snoops++;
+    if ((must & ~msg.target) != '0)
+      why = $sformatf("cores %h hold the line and are not targeted", must & ~msg.target);
+    else if ((msg.target & ~may) != '0)
+      why = $sformatf("cores %h were never granted the line since their last SnpInv", msg.target & ~may);
+    return why == "";
+  endfunction
+
+  // A snoop of the line on its way to core c ends the copy that op needs:
+  // any SnpInv, or for SnpShr also a SnpShr.
+  local function bit copy_leaving(int unsigned c, tsp_pa_line_t pa, tsp_dn_op_e op);
+    if (mesh == null) return 1'b0;
+    for (int s = 0; s < NUM_SLICES; s++)
+      foreach (mesh.dn_q[c][s][i]) begin
+        tsp_dn_msg_t m;
+        m = mesh.dn_q[c][s][i].msg;
+        if (line_to_pa(m.line) != pa) continue;
+        if (m.op == DN_SNP_INV || (op == DN_SNP_SHR && m.op == DN_SNP_SHR)) return 1'b1;
+      end
+    return 1'b0;
   endfunction
 
   local function void response(int unsigned s, tsp_dn_msg_t msg, longint first);
@@ -252,6 +320,10 @@ class tsp_scoreboard;
     if (!e.valid) begin
       tsp_log::fail($sformatf("slice %0d: %s to core %0d txn %0d, which has no open request", s, msg.op.name(), core, msg.txn_id));
       return;
+    end
+    if (msg.op == DN_DATA || (msg.op == DN_ACK && e.op == REQ_UPGRADE)) begin
+      if (!may_share.exists(pa_key(e.pa))) may_share[pa_key(e.pa)] = '0;
+      may_share[pa_key(e.pa)][core] = 1'b1;
     end
     mv = model.move_for(e.pa, e.accept_cycle, tsp_log::cycle);
     if (mv == null && e.slice != s) tsp_log::fail($sformatf("slice %0d answered a request sent to slice %0d", s, e.slice));

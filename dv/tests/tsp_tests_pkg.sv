@@ -229,6 +229,8 @@ package tsp_tests_pkg;
                               env.chk.checked_loads, env.chk.store_count, env.sb.responses, env.sb.exact_responses));
       tsp_log::info($sformatf("%0d snoops (%0d back-invalidations), %0d snoop responses with data, %0d Upgrades served as RdUnique",
                               env.sb.snoops_seen, env.sb.victim_snoops, env.sb.snoop_data, env.sb.upgrade_as_unique));
+      tsp_log::info($sformatf("%0d snoops of lines without exact tracking checked against their L1 holders and possible sharers",
+                              env.sb.bounded_snoops));
     endtask
 
     virtual task invariants();
