@@ -107,7 +107,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | `make mig-2000` was last seen failing on three snoops, and has not been run since the model's fix | on the RTL of that time, from a build without coverage counters, all 2,000 moves completed under traffic with no load value, memory image or invariant check failing (938,526 checks passed), but three SnpInv or SnpShr messages went to other cores than the model expected; `mig_swap` and `mig_random` seed 7 failed in the same way because the model kept the expected snoop of a request that S held and D served under the new name, and matched it to a later snoop of that line after the page had returned to its old color; the model now drops such expectations when the move completes, but the three mismatches of the long run are not confirmed to have this cause; a first run had stopped at `RspNeverOver_A` at cycle 105,155, since fixed |
 | Top test `mig_random` seed 7 fails under Verilator: one WriteBack is open at the end checks | the core that sent it had been idle, and the only source of a new WriteBack then is the core agent's spontaneous eviction, which goes on after random traffic stops, so a WriteBack can leave in the four cycles between the end of the drain and the checks; the team simulator passes the seed, and the testbench has not been changed |
 | Snoops of lines without exact tracking are checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv, but a holder with its own request for the line open, or with a snoop of the line on its way, is not required, and a wrong choice among the possible sharers is not caught |
-| A page move takes 639 cycles (target 400), `mig_bandwidth` fails | a probe of the engine's phases in a copy of the tree (not in the repository) gave 18 cycles of HOLD, 206 of MOVE, 379 of COMMIT and 16 of RELEASE; COMMIT waits for the SnpRename of S and the RenameAcks, which S takes only from the heads of its REQ queues behind the demand traffic of the test, and this wait has not been shortened; the figure was 555 cycles with a 7-entry line buffer before the forward channel and the 16-entry line buffer, and MOVE alone was not measured then |
+| A page move takes 639 cycles (target 400), `mig_bandwidth` fails, after two attempts at the target | a probe of the engine's phases in a copy of the tree (not in the repository) gave 18 cycles of HOLD, 206 of MOVE, 379 of COMMIT and 16 of RELEASE; COMMIT waits for the SnpRename of S and the RenameAcks, which S takes only from the heads of its REQ queues behind the demand traffic of the test, and this wait has not been shortened; the figure was 555 cycles with a 7-entry line buffer before the forward channel and the 16-entry line buffer, and MOVE alone was not measured then |
 | A move between two colors of one slice takes 711 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
