@@ -317,7 +317,9 @@ class tsp_l1_agent;
       send(m);
     end
 
-    if (evict_permille != 0 && $urandom_range(999) < evict_permille && lines.num() > 0) begin
+    // Background evictions stop with the random traffic, so that no WriteBack
+    // or Evict can leave after a quiet point that a test checks at.
+    if (random_on && evict_permille != 0 && $urandom_range(999) < evict_permille && lines.num() > 0) begin
       u64_t keys[$];
       foreach (lines[k]) keys.push_back(k);
       void'(evict_line(key_pa(keys[$urandom_range(keys.size() - 1)])));

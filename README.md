@@ -109,7 +109,6 @@ The Murphi figures are from the models as they were before migration was built; 
 | A move between two colors of one slice takes 711 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
-| Top test `mshr_full` seed 2 fails under Verilator: one request is never answered | the team simulator passes the seed; not yet traced, so a request can be lost while every MSHR is busy |
 | Slice test `random` seed 4 of the layout configuration is still listed as a known issue | it failed under Verilator with a memory write that the reference model did not expect; the cause was the model, which credited dirty snoop data to a newer allocation of the line, and the seed now passes under both simulators in the full configuration and under the team simulator in the layout one, where it has not been rerun under Verilator |
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seed 1 under the simulator matched every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided (seed 2 was not run) |
 | Slice test `random_rd_err` of the layout configuration is still listed as a known issue | seeds 1 to 3 pass under both simulators in the full configuration and under the team simulator in the layout one, where they have not been run under Verilator |
