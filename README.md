@@ -105,13 +105,11 @@ The Murphi figures are from the models as they were before migration was built; 
 | Issue | Reason |
 | --- | --- |
 | `make mig-2000` was last seen failing on three snoops, and has not been run since the model's fix | on the RTL of that time, from a build without coverage counters, all 2,000 moves completed under traffic with no load value, memory image or invariant check failing (938,526 checks passed), but three SnpInv or SnpShr messages went to other cores than the model expected; `mig_swap` and `mig_random` seed 7 failed in the same way because the model kept the expected snoop of a request that S held and D served under the new name, and matched it to a later snoop of that line after the page had returned to its old color; the model now drops such expectations when the move completes, but the three mismatches of the long run are not confirmed to have this cause; a first run had stopped at `RspNeverOver_A` at cycle 105,155, since fixed |
-| Top test `mig_random` seed 7 fails under Verilator: one WriteBack is open at the end checks | the core that sent it had been idle, and the only source of a new WriteBack then is the core agent's spontaneous eviction, which goes on after random traffic stops, so a WriteBack can leave in the four cycles between the end of the drain and the checks; the team simulator passes the seed, and the testbench has not been changed |
 | Snoops of lines without exact tracking are checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv, but a holder with its own request for the line open, or with a snoop of the line on its way, is not required, and a wrong choice among the possible sharers is not caught |
 | A page move takes 639 cycles (target 400), `mig_bandwidth` fails, after two attempts at the target | a probe of the engine's phases in a copy of the tree (not in the repository) gave 18 cycles of HOLD, 206 of MOVE, 379 of COMMIT and 16 of RELEASE; COMMIT waits for the SnpRename of S and the RenameAcks, which S takes only from the heads of its REQ queues behind the demand traffic of the test, and this wait has not been shortened; the figure was 555 cycles with a 7-entry line buffer before the forward channel and the 16-entry line buffer, and MOVE alone was not measured then |
 | A move between two colors of one slice takes 711 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
-| Top test `mshr_full` seed 2 fails under Verilator: one request is never answered | the team simulator passes the seed; not yet traced, so a request can be lost while every MSHR is busy |
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seeds 1 and 2 under Verilator match every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided on each seed |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 641.9 ps and `make synth-slice` by 278.3 ps. The worst paths of the top run from the memory masters' read response into the registered fault records and the MSHR error and done flags of every slice (-641.9 ps, led by one net of 54 loads that is not yet buffered), from the page filter's answer FIFO of each slice through the engine's answer arbiter into its line buffer (-454.3 ps), inside the hold buffer of the full-size slice (-340.3 ps), from the TT into the I/O bridge lookup (-244.7 ps) and from the tag array rows into the writeback buffer (-169.4 ps). In the layout slice, 1,946 of the 1,964 failing endpoints start at the hold buffer's list sizes, because the size of a list selects the held request to release, whose set is checked by the slice arbiter, and the grant returns to the hold buffer as a pop and a push in the same cycle. The layout slice's tag array path through the T3 decision now meets the clock, and the filter's way exclusion in T3 misses it by 39.0 ps into the writeback buffer's snoop FIFO |
 | Line coverage can stay under the 90% target, and `make coverage` then reports it as a known issue | only the top-level tests are counted; 20 of their Verilator runs covered 89.9% of line points and 92.8% of branch points (`make coverage`), and the full list's figure was not seen before landing |
