@@ -503,9 +503,10 @@
       bit     victim;
       string  why;
       longint alloc_id;
+      bit     found;
       model_sync();
       model_checks++;
-      check(model.match_snoop(slice_id, msg, victim, why, alloc_id),
+      check(model.match_snoop(slice_id, msg, victim, why, alloc_id, found),
             $sformatf("%s line %h targets %h: %s", msg.op.name(), msg.line, msg.target, why));
       snoop_info[msg.snp_tag] = '{msg.line, victim, $countones(msg.target), alloc_id};
     end
