@@ -85,6 +85,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 55.9 to 56.6 average | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
+| Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves | `make mig-2000` (its command, run on a build without coverage counters) |
 | Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 639 cycles | `make test` (top bench, `mig_bandwidth`) |
 | Demand to S and D during that move, share of unloaded | at least 80% | 117% | `make test` (top bench, `mig_bandwidth`) |
 | Page move between two colors of one slice | 400 cycles, a known limit | 711 cycles | `make test` (top bench, `mig_one_slice`) |
@@ -104,7 +105,6 @@ The Murphi figures are from the models as they were before migration was built; 
 
 | Issue | Reason |
 | --- | --- |
-| `make mig-2000` was last seen failing on three snoops, and has not been run since the model's fix | on the RTL of that time, from a build without coverage counters, all 2,000 moves completed under traffic with no load value, memory image or invariant check failing (938,526 checks passed), but three SnpInv or SnpShr messages went to other cores than the model expected; `mig_swap` and `mig_random` seed 7 failed in the same way because the model kept the expected snoop of a request that S held and D served under the new name, and matched it to a later snoop of that line after the page had returned to its old color; the model now drops such expectations when the move completes, but the three mismatches of the long run are not confirmed to have this cause; a first run had stopped at `RspNeverOver_A` at cycle 105,155, since fixed |
 | Snoops of lines without exact tracking are checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv, but a holder with its own request for the line open, or with a snoop of the line on its way, is not required, and a wrong choice among the possible sharers is not caught |
 | A page move takes 639 cycles (target 400), `mig_bandwidth` fails, after two attempts at the target | a probe of the engine's phases in a copy of the tree (not in the repository) gave 18 cycles of HOLD, 206 of MOVE, 379 of COMMIT and 16 of RELEASE; COMMIT waits for the SnpRename of S and the RenameAcks, which S takes only from the heads of its REQ queues behind the demand traffic of the test, and this wait has not been shortened; the figure was 555 cycles with a 7-entry line buffer before the forward channel and the 16-entry line buffer, and MOVE alone was not measured then |
 | A move between two colors of one slice takes 711 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
