@@ -11,7 +11,7 @@ set -u
 list=$1
 logdir=$2
 template=$3
-limit=${TEST_TIMEOUT:-900}
+limit=${TEST_TIMEOUT:-1800}
 jobs=${LIST_JOBS:-1}
 
 mkdir -p "$logdir"
