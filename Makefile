@@ -25,7 +25,7 @@ VL_RUN   := +verilator+rand+reset+2 +verilator+seed+@SEED@ +TEST=@TEST@
 COV_BUILD_FLAGS := --coverage-line --coverage-user dv/coverage/coverage.vlt
 COV_RUN_ARGS    := +verilator+coverage+file+$(BUILD)/coverage/runs/@TEST@.@SEED@.dat
 COVERAGE_TARGET := 90
-COVERAGE_KNOWN_ISSUE ?= only the top-level tests are counted, and 20 of their runs reached 89.9% of line points
+COVERAGE_KNOWN_ISSUE ?=
 
 .PHONY: all lint elab test coverage mutants clean
 
