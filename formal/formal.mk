@@ -50,7 +50,7 @@ $(FORMAL_DIR)/pkg/tsp_slice_pkg.sv: rtl/pkg/tsp_slice_pkg.sv
 FORMAL_MUTANTS := $(FORMAL_DIR)/mutants/tsp_page_filter_m38.sv
 
 $(FORMAL_DIR)/mutants/tsp_page_filter_m38.sv: rtl/slice/tsp_page_filter.sv dv/mutants/mutants.tsv \
-    formal/mutant_copy.sh
+    formal/mutant_copy.sh dv/mutants/apply.py
 	formal/mutant_copy.sh M38 $@
 
 # ============================================================================

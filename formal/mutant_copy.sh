@@ -20,26 +20,16 @@ module=$(basename "$file" .sv)
 suffix=$(tr '[:upper:]' '[:lower:]' <<< "$id")
 
 mkdir -p "$(dirname "$out")"
-python3 - "$file" "$line" "$old" "$new" "$module" "${module}_$suffix" "$out.tmp" <<'PY'
+dv/mutants/apply.py "$file" "$line" "$old" "$new" "$out.tmp" > /dev/null
+python3 - "$module" "${module}_$suffix" "$out.tmp" <<'PY'
 import re
 import sys
 
-path, number, old, new, module, renamed, out = sys.argv[1:]
-lines = open(path).read().split("\n")
-
-# the drawn text must stand at its line, or at exactly one other line, as run.sh finds it
-hits = [i for i, text in enumerate(lines) if text.strip() == old]
-at = int(number) - 1
-if at not in hits:
-    if len(hits) != 1:
-        sys.exit(f"{path}:{number} no longer holds the drawn text")
-    at = hits[0]
-lines[at] = lines[at].replace(old, new, 1)
-
-text = "\n".join(lines)
+module, renamed, path = sys.argv[1:]
+text = open(path).read()
 text, count = re.subn(rf"^module\s+{module}\b", f"module {renamed}", text, flags=re.M)
 if count != 1:
     sys.exit(f"{path} does not declare module {module} once")
-open(out, "w").write(text)
+open(path, "w").write(text)
 PY
 mv "$out.tmp" "$out"

@@ -37,21 +37,10 @@ run_one() {
 
   # the drawn text must still stand, at its line or at exactly one other line
   local at
-  at=$(awk -v n="$line" -v t="$old" '{ s = $0; gsub(/^[ \t]+|[ \t]+$/, "", s) }
-                                     s == t { hits[++k] = NR }
-                                     END { for (i = 1; i <= k; i++) if (hits[i] == n) { print n; exit }
-                                           if (k == 1) print hits[1] }' "$copy/$file")
-  if [ -z "$at" ]; then
+  if ! at=$(dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new" "$copy/$file" 2> /dev/null); then
     echo "gone $file:$line no longer holds the drawn text" > "$work/$id.result"
     return
   fi
-  python3 - "$copy/$file" "$at" "$old" "$new" <<'EOF'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-lines[number - 1] = lines[number - 1].replace(old, new, 1)
-open(path, "w").write("\n".join(lines))
-EOF
 
   if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 "build/vl/$bench/V$top" \
       > "$copy/build.log" 2>&1; then
