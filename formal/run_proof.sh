@@ -10,7 +10,10 @@ task=$2
 prefix=$3
 sby=${SBY:-sby}
 unit=$(basename "$(dirname "$sby_file")")
-workdir=${prefix}_${task}
+# The proof tool keeps a status database in the folder named by the prefix;
+# tasks of one file run side by side, so each task gets a folder of its own.
+taskdir=${prefix}_${task}
+workdir=$taskdir/proof_${task}
 
 config=$($sby --dumpcfg "$sby_file" "$task" 2> /dev/null)
 mode=$(awk '/^\[options\]/ { on = 1; next } /^\[/ { on = 0 } on && $1 == "mode" { print $2 }' <<< "$config")
@@ -25,7 +28,9 @@ case "$mode $engine" in
 esac
 
 start=$(date +%s)
-$sby -f --prefix "$prefix" "$sby_file" "$task" > "${workdir}.log" 2>&1
+rm -rf "$taskdir"
+mkdir -p "$taskdir"
+$sby -f --prefix "$taskdir/proof" "$sby_file" "$task" > "${taskdir}.log" 2>&1
 rc=$?
 seconds=$(($(date +%s) - start))
 
@@ -39,5 +44,5 @@ else
 fi
 
 printf '%s %s %s (%s): %s in %s s\n' "$verdict" "$unit" "$task" "$how" "$result" "$seconds" \
-  | tee "${workdir}.result"
+  | tee "${taskdir}.result"
 [ "$verdict" = PASS ]
