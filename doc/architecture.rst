@@ -385,7 +385,11 @@ Resource            Count  Use
 Entries             32     request, source core, transaction ID, partition, line in the page
 Line buffers        8      data and poison of a held WriteBack
 Lists               8      one per filter entry, in arrival order
+Release register    1      D's next held request, taken from its list as the one before issues
 ==================  =====  ==================================================================
+
+A request in the release register keeps its entry and line buffer until it issues, so the buffer holds 32 requests in all.
+The migration class therefore offers a held request from flops, and the arbiter's grant only moves the list pointers.
 
 The slice carries out the engine's operations as listed below.
 

@@ -220,6 +220,7 @@ module tsp_page_filter_props
       u.u_hold_buf.valid_q, u.u_hold_buf.entry_q, u.u_hold_buf.next_q, u.u_hold_buf.head_q, \
       u.u_hold_buf.tail_q, u.u_hold_buf.size_q, u.u_hold_buf.buf_valid_q, \
       u.u_hold_buf.buf_data_q, u.u_hold_buf.buf_poison_q, u.u_hold_buf.count_q, \
+      u.u_hold_buf.rel_valid_q, u.u_hold_buf.rel_id_q, u.u_hold_buf.rel_list_q, u.u_hold_buf.rel_q, \
       u.u_move_fifo.entry_q, u.u_move_fifo.wr_ptr_q, u.u_move_fifo.rd_ptr_q, u.u_move_fifo.count_q, \
       u.u_fwd_fifo.entry_q, u.u_fwd_fifo.wr_ptr_q, u.u_fwd_fifo.rd_ptr_q, u.u_fwd_fifo.count_q, \
       u.u_dn_fifo.entry_q, u.u_dn_fifo.wr_ptr_q, u.u_dn_fifo.rd_ptr_q, u.u_dn_fifo.count_q, \

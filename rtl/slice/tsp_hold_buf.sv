@@ -13,6 +13,7 @@ module tsp_hold_buf
     input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // push onto the tail of one list
+    input  logic                            push_early_i,
     input  logic                            push_valid_i,
     input  tsp_filter_id_t                  push_list_i,
     input  tsp_held_t                       push_i,
@@ -20,15 +21,24 @@ module tsp_hold_buf
     input  tsp_line_data_t                  push_data_i,
     output logic                            entry_free_o,
     output logic                            buf_free_o,
-    // head of one list
+    // head of one list, freed or moved to the release register
     input  tsp_filter_id_t                  pop_list_i,
     output logic                            head_valid_o,
     output tsp_held_t                       head_o,
     output tsp_poison_t                     head_poison_o,
     output tsp_line_data_t                  head_data_o,
     input  logic                            pop_i,
-    // lists with an entry
+    input  logic                            stage_i,
+    // release register
+    output logic                            rel_valid_o,
+    output tsp_filter_id_t                  rel_list_o,
+    output tsp_held_t                       rel_o,
+    output tsp_poison_t                     rel_poison_o,
+    output tsp_line_data_t                  rel_data_o,
+    input  logic                            rel_take_i,
+    // lists with an entry, in the list or in the release register
     output logic           [NUM_FILTER-1:0] list_busy_o,
+    output logic           [NUM_FILTER-1:0] list_queued_o,
     output logic           [   HOLD_ID_W:0] count_o
 );
 
@@ -46,11 +56,16 @@ module tsp_hold_buf
   tsp_line_data_t   [NUM_HOLD_BUF-1:0]              buf_data_q;
   tsp_poison_t      [NUM_HOLD_BUF-1:0]              buf_poison_q;
   logic             [     HOLD_ID_W:0]              count_q;
+  logic                                             rel_valid_q;
+  tsp_hold_id_t                                     rel_id_q;
+  tsp_filter_id_t                                   rel_list_q;
+  tsp_held_t                                        rel_q;
 
   tsp_hold_id_t                                     free_id;
   tsp_hold_buf_id_t                                 free_buf;
   tsp_hold_id_t                                     pop_id;
   logic                                             push_buf;
+  logic                                             unlink;
 
   always_comb begin
     free_id = '0;
@@ -70,6 +85,7 @@ module tsp_hold_buf
   assign entry_free_o  = !(&valid_q);
   assign buf_free_o    = !(&buf_valid_q);
   assign push_buf      = push_valid_i && push_i.has_buf;
+  assign unlink        = pop_i || stage_i;
 
   assign pop_id        = head_q[pop_list_i];
   assign head_valid_o  = size_q[pop_list_i] != '0;
@@ -77,8 +93,17 @@ module tsp_hold_buf
   assign head_data_o   = buf_data_q[entry_q[pop_id].buf_id];
   assign head_poison_o = buf_poison_q[entry_q[pop_id].buf_id];
 
+  // A staged request keeps its entry and line buffer until it issues, so the
+  // buffer still holds 32 requests and the data is read from its own slot.
+  assign rel_valid_o  = rel_valid_q;
+  assign rel_list_o   = rel_list_q;
+  assign rel_o        = rel_q;
+  assign rel_data_o   = buf_data_q[rel_q.buf_id];
+  assign rel_poison_o = buf_poison_q[rel_q.buf_id];
+
   for (genvar l = 0; l < NUM_FILTER; l++) begin : g_busy
-    assign list_busy_o[l] = size_q[l] != '0;
+    assign list_queued_o[l] = size_q[l] != '0;
+    assign list_busy_o[l]   = list_queued_o[l] || (rel_valid_q && rel_list_q == tsp_filter_id_t'(l));
   end
 
   assign count_o = count_q;
@@ -96,13 +121,34 @@ module tsp_hold_buf
       tail_q      <= '0;
       size_q      <= '0;
       count_q     <= '0;
+      rel_valid_q <= 1'b0;
+      rel_id_q    <= '0;
+      rel_list_q  <= '0;
     end else begin
+      if (unlink) begin
+        head_q[pop_list_i] <= next_q[pop_id];
+      end
+
       if (pop_i) begin
         valid_q[pop_id] <= 1'b0;
         if (entry_q[pop_id].has_buf) begin
           buf_valid_q[entry_q[pop_id].buf_id] <= 1'b0;
         end
-        head_q[pop_list_i] <= next_q[pop_id];
+      end
+
+      // release register
+      if (rel_take_i) begin
+        valid_q[rel_id_q] <= 1'b0;
+        if (rel_q.has_buf) begin
+          buf_valid_q[rel_q.buf_id] <= 1'b0;
+        end
+      end
+      if (stage_i) begin
+        rel_valid_q <= 1'b1;
+        rel_id_q    <= pop_id;
+        rel_list_q  <= pop_list_i;
+      end else if (rel_take_i) begin
+        rel_valid_q <= 1'b0;
       end
 
       if (push_valid_i) begin
@@ -113,7 +159,7 @@ module tsp_hold_buf
         end
         // an empty list, or one whose last entry leaves now, starts at the new entry
         if (size_q[push_list_i] == '0 ||
-            (pop_i && pop_list_i == push_list_i && size_q[push_list_i] == (HOLD_ID_W + 1)'(1))) begin
+            (unlink && pop_list_i == push_list_i && size_q[push_list_i] == (HOLD_ID_W + 1)'(1))) begin
           head_q[push_list_i] <= free_id;
         end else begin
           next_q[tail_q[push_list_i]] <= free_id;
@@ -123,7 +169,7 @@ module tsp_hold_buf
       for (int l = 0; l < NUM_FILTER; l++) begin
         case ({
           push_valid_i && push_list_i == tsp_filter_id_t'(l),
-          pop_i && pop_list_i == tsp_filter_id_t'(l)
+          unlink && pop_list_i == tsp_filter_id_t'(l)
         })
           2'b10:   size_q[l] <= size_q[l] + 1'b1;
           2'b01:   size_q[l] <= size_q[l] - 1'b1;
@@ -131,23 +177,24 @@ module tsp_hold_buf
         endcase
       end
 
-      case ({
-        push_valid_i, pop_i
-      })
-        2'b10:   count_q <= count_q + 1'b1;
-        2'b01:   count_q <= count_q - 1'b1;
-        default: count_q <= count_q;
-      endcase
+      count_q <= count_q + (HOLD_ID_W + 1)'(push_valid_i) - (HOLD_ID_W + 1)'(pop_i) -
+          (HOLD_ID_W + 1)'(rel_take_i);
     end
   end
 
-  // payloads are not reset
+  // Payloads are not reset. They are written into the free entry and line
+  // buffer whenever a push may come and there is room, before the push itself
+  // is granted, so the grant drives only the valid bits and list pointers. A
+  // free slot written without a push stays free.
   always_ff @(posedge clk_i) begin
-    if (push_valid_i) begin
+    if (stage_i) begin
+      rel_q <= entry_q[pop_id];
+    end
+    if (push_early_i) begin
       entry_q[free_id]        <= push_i;
       entry_q[free_id].buf_id <= free_buf;
     end
-    if (push_buf) begin
+    if (push_early_i && push_i.has_buf) begin
       buf_data_q[free_buf]   <= push_data_i;
       buf_poison_q[free_buf] <= push_poison_i;
     end
@@ -170,6 +217,7 @@ module tsp_hold_buf
     for (int l = 0; l < NUM_FILTER; l++) begin
       size_sum = size_sum + size_q[l];
     end
+    size_sum = size_sum + (HOLD_ID_W + 1)'(rel_valid_q);
     for (int i = 0; i < NUM_HOLD; i++) begin
       valid_sum = valid_sum + (HOLD_ID_W + 1)'(valid_q[i]);
       buf_used  = buf_used + (HOLD_ID_W + 1)'(valid_q[i] && entry_q[i].has_buf);
@@ -183,8 +231,13 @@ module tsp_hold_buf
   `TSP_ASSERT(CountExact_A, count_q == valid_sum && count_q == size_sum)
   `TSP_ASSERT(BufExact_A, buf_sum == buf_used)
   `TSP_ASSERT(PushHasEntry_A, push_valid_i |-> entry_free_o)
+  `TSP_ASSERT(PushWritten_A, push_valid_i |-> push_early_i)
+  `TSP_ASSERT(EarlyHasRoom_A, push_early_i |-> entry_free_o && (!push_i.has_buf || buf_free_o))
   `TSP_ASSERT(PushHasBuf_A, push_buf |-> buf_free_o)
-  `TSP_ASSERT(PopHasHead_A, pop_i |-> head_valid_o && valid_q[pop_id])
+  `TSP_ASSERT(PopHasHead_A, unlink |-> head_valid_o && valid_q[pop_id])
+  `TSP_ASSERT(PopOrStage_A, !(pop_i && stage_i))
+  `TSP_ASSERT(StageHasRoom_A, stage_i |-> !rel_valid_q || rel_take_i)
+  `TSP_ASSERT(TakeHasRelease_A, rel_take_i |-> rel_valid_q && valid_q[rel_id_q])
   `TSP_ASSERT(BufOnlyWriteBack_A,
               push_valid_i |-> push_i.has_buf == (push_i.req_op == REQ_WRITEBACK))
 

@@ -201,7 +201,17 @@ module tsp_page_filter
   tsp_poison_t                     head_poison;
   tsp_line_data_t                  head_data;
   logic                            pop;
+  logic                            stage;
+  logic                            held_pop;
+  logic                            rel_valid;
+  tsp_filter_id_t                  rel_list;
+  /* verilator lint_off UNUSEDSIGNAL */  // the line buffer fields are read inside the hold buffer
+  tsp_held_t                       rel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tsp_poison_t                     rel_poison;
+  tsp_line_data_t                  rel_data;
   logic           [NUM_FILTER-1:0] list_busy;
+  logic           [NUM_FILTER-1:0] list_queued;
   /* verilator lint_off UNUSEDSIGNAL */  // the count is read by the assertions only
   logic           [   HOLD_ID_W:0] hold_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -219,6 +229,7 @@ module tsp_page_filter
   tsp_hold_buf u_hold_buf (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .push_early_i (cand_hit_o && cand_core && hold_room),
       .push_valid_i (take_hold),
       .push_list_i  (cand_list),
       .push_i       (push_held),
@@ -232,7 +243,15 @@ module tsp_page_filter
       .head_poison_o(head_poison),
       .head_data_o  (head_data),
       .pop_i        (pop),
+      .stage_i      (stage),
+      .rel_valid_o  (rel_valid),
+      .rel_list_o   (rel_list),
+      .rel_o        (rel),
+      .rel_poison_o (rel_poison),
+      .rel_data_o   (rel_data),
+      .rel_take_i   (held_pop),
       .list_busy_o  (list_busy),
+      .list_queued_o(list_queued),
       .count_o      (hold_count)
   );
 
@@ -370,7 +389,6 @@ module tsp_page_filter
   logic                           pop_is_clear;
   logic                           held_valid;
   tsp_slice_op_t                  held_op;
-  logic                           held_pop;
   logic                           fwd_rsp_push;
   logic                           retry_push;
 
@@ -378,7 +396,7 @@ module tsp_page_filter
     pop_list = '0;
     pop_any  = 1'b0;
     for (int e = NUM_FILTER - 1; e >= 0; e--) begin
-      pop_want[e] = list_busy[e] && (ent_release_q[e] || ent_clear_q[e]);
+      pop_want[e] = list_queued[e] && (ent_release_q[e] || ent_clear_q[e]);
       if (pop_want[e]) begin
         pop_list = tsp_filter_id_t'(e);
         pop_any  = 1'b1;
@@ -393,18 +411,23 @@ module tsp_page_filter
     held_op              = '0;
     held_op.kind         = OPK_CORE;
     held_op.dest         = DEST_CORE;
-    held_op.req_op       = head.req_op;
-    held_op.src          = head.src;
-    held_op.txn_id       = head.txn_id;
-    held_op.part         = head.part;
-    held_op.line         = page_line(ent_page_q[pop_list], head.line_index);
+    held_op.req_op       = rel.req_op;
+    held_op.src          = rel.src;
+    held_op.txn_id       = rel.txn_id;
+    held_op.part         = rel.part;
+    held_op.line         = page_line(ent_page_q[rel_list], rel.line_index);
     held_op.mig.released = 1'b1;
     held_op.strb         = '1;
-    held_op.poison       = head_poison;
-    held_op.data         = head_data;
+    held_op.poison       = rel_poison;
+    held_op.data         = rel_data;
   end
 
-  assign held_valid = pop_any && pop_is_d && head_valid;
+  // D's held requests issue from the hold buffer's release register, which
+  // takes the next head as the current one issues. The slice arbiter then
+  // checks a request that starts at flops, and its grant only enables the
+  // list updates.
+  assign held_valid = rel_valid;
+  assign stage      = pop_any && pop_is_d && head_valid && (!rel_valid || held_pop);
 
   // ==========================================================================
   // Migration-class candidate
@@ -726,7 +749,7 @@ module tsp_page_filter
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign pop = held_pop || fwd_rsp_push || retry_push;
+  assign pop = fwd_rsp_push || retry_push;
 
   // ==========================================================================
   // Entry and context state
