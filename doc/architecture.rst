@@ -104,6 +104,7 @@ No operation is issued to a busy set, so no operation ever reads a row that an o
 An operation issued when an older one of its set is in D1 reaches T3 no earlier than the older one reaches E, so the older response enters egress before any DN message of the younger operation.
 This holds while ``TAG_RD_LATENCY + 1`` is at least ``DATA_RD_LATENCY``, which the arbiter asserts for every pair of operations in flight.
 The arbiter also holds credits, so that nothing after stage A ever stalls.
+Its counts of operations in flight are kept in flops and moved by the operation that enters T1 and the one that leaves the counted stages.
 An operation issues only if the egress FIFO can take its response, and a request-class operation issues only if an MSHR, a writeback entry and a replay slot are free for it.
 
 Arrays

@@ -184,6 +184,76 @@ module tsp_slice_arb
   // Reservations held in flight
   // ==========================================================================
 
+  // The counts are kept in flops and moved by the op that enters T1 and the
+  // one that leaves the counted stages, so that the credit checks of the
+  // next issue start at flops instead of at a sum over every stage.
+  typedef struct packed {
+    logic [EGRESS_CREDIT_W-1:0]                  core;
+    logic [       IO_CNT_W-1:0]                  io;
+    logic [        MSHR_ID_W:0]                  req;
+    logic [         WBB_ID_W:0]                  wbb;
+    logic [      REPLAY_ID_W:0]                  fresh;
+    logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] tag;
+    logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] data;
+  } held_t;
+
+  held_t held_q;
+  held_t held_next;
+
+  flight_t   enter;
+  /* verilator lint_off UNUSEDSIGNAL */  // each leaving stage moves only the counts it ends
+  flight_t   leave_tag;
+  flight_t   leave_all;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tsp_bank_t enter_bank;
+  tsp_bank_t tag_bank;
+  tsp_bank_t all_bank;
+
+  assign enter      = issue_flight;
+  assign leave_tag  = flight_q[LAST_TAG_STAGE];
+  assign leave_all  = flight_q[NUM_STAGES-1];
+  assign enter_bank = enter.set[BANK_W-1:0];
+  assign tag_bank   = leave_tag.set[BANK_W-1:0];
+  assign all_bank   = leave_all.set[BANK_W-1:0];
+
+  always_comb begin
+    held_next = held_q;
+
+    // every stage
+    held_next.core = held_next.core + EGRESS_CREDIT_W'(enter.valid && enter.dest == DEST_CORE) -
+        EGRESS_CREDIT_W'(leave_all.valid && leave_all.dest == DEST_CORE);
+    held_next.io = held_next.io + IO_CNT_W'(enter.valid && enter.dest == DEST_IO) -
+        IO_CNT_W'(leave_all.valid && leave_all.dest == DEST_IO);
+    if (enter.valid && enter.data_wr) begin
+      held_next.data[enter_bank] = held_next.data[enter_bank] + 1'b1;
+    end
+    if (leave_all.valid && leave_all.data_wr) begin
+      held_next.data[all_bank] = held_next.data[all_bank] - 1'b1;
+    end
+
+    // T1 .. T3
+    held_next.req = held_next.req + (MSHR_ID_W + 1)'(enter.valid && enter.req_class) -
+        (MSHR_ID_W + 1)'(leave_tag.valid && leave_tag.req_class);
+    held_next.wbb = held_next.wbb + (WBB_ID_W + 1)'(enter.valid && enter.wbb_class) -
+        (WBB_ID_W + 1)'(leave_tag.valid && leave_tag.wbb_class);
+    held_next.fresh = held_next.fresh + (REPLAY_ID_W + 1)'(enter.valid && enter.req_new) -
+        (REPLAY_ID_W + 1)'(leave_tag.valid && leave_tag.req_new);
+    if (enter.valid) begin
+      held_next.tag[enter_bank] = held_next.tag[enter_bank] + 1'b1;
+    end
+    if (leave_tag.valid) begin
+      held_next.tag[tag_bank] = held_next.tag[tag_bank] - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_next;
+    end
+  end
+
   logic [EGRESS_CREDIT_W-1:0]                  core_held;
   logic [       IO_CNT_W-1:0]                  io_held;
   logic [        MSHR_ID_W:0]                  req_held;
@@ -192,40 +262,13 @@ module tsp_slice_arb
   logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] tag_held;
   logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] data_held;
 
-  always_comb begin
-    core_held = '0;
-    io_held   = '0;
-    req_held  = '0;
-    wbb_held  = '0;
-    new_held  = '0;
-    tag_held  = '0;
-    data_held = '0;
-    for (int s = 0; s < NUM_STAGES; s++) begin
-      if (flight_q[s].valid) begin
-        if (flight_q[s].dest == DEST_CORE) begin
-          core_held = core_held + 1'b1;
-        end
-        if (flight_q[s].dest == DEST_IO) begin
-          io_held = io_held + 1'b1;
-        end
-        if (flight_q[s].data_wr) begin
-          data_held[flight_q[s].set[BANK_W-1:0]] = data_held[flight_q[s].set[BANK_W-1:0]] + 1'b1;
-        end
-        if (s <= LAST_TAG_STAGE) begin
-          tag_held[flight_q[s].set[BANK_W-1:0]] = tag_held[flight_q[s].set[BANK_W-1:0]] + 1'b1;
-          if (flight_q[s].req_class) begin
-            req_held = req_held + 1'b1;
-          end
-          if (flight_q[s].wbb_class) begin
-            wbb_held = wbb_held + 1'b1;
-          end
-          if (flight_q[s].req_new) begin
-            new_held = new_held + 1'b1;
-          end
-        end
-      end
-    end
-  end
+  assign core_held = held_q.core;
+  assign io_held   = held_q.io;
+  assign req_held  = held_q.req;
+  assign wbb_held  = held_q.wbb;
+  assign new_held  = held_q.fresh;
+  assign tag_held  = held_q.tag;
+  assign data_held = held_q.data;
 
   assign io_inflight_o = io_held;
 
@@ -351,6 +394,31 @@ module tsp_slice_arb
   // ==========================================================================
   // Assertions
   // ==========================================================================
+
+`ifndef SYNTHESIS
+  held_t held_sum;
+
+  always_comb begin
+    held_sum = '0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      if (flight_q[s].valid) begin
+        held_sum.core += EGRESS_CREDIT_W'(flight_q[s].dest == DEST_CORE);
+        held_sum.io += IO_CNT_W'(flight_q[s].dest == DEST_IO);
+        if (flight_q[s].data_wr) begin
+          held_sum.data[flight_q[s].set[BANK_W-1:0]] += 1'b1;
+        end
+        if (s <= LAST_TAG_STAGE) begin
+          held_sum.tag[flight_q[s].set[BANK_W-1:0]] += 1'b1;
+          held_sum.req += (MSHR_ID_W + 1)'(flight_q[s].req_class);
+          held_sum.wbb += (WBB_ID_W + 1)'(flight_q[s].wbb_class);
+          held_sum.fresh += (REPLAY_ID_W + 1)'(flight_q[s].req_new);
+        end
+      end
+    end
+  end
+
+  `TSP_ASSERT(HeldCountsExact_A, held_q == held_sum)
+`endif
 
   `TSP_ASSERT(NoIssueBeforeInit_A, !init_done_i |-> !issue_valid_o)
   `TSP_ASSERT(NoIssueToBusySet_A, issue_valid_o |-> !set_busy(line_set(issue_op_o.line), flight_q,
