@@ -71,19 +71,33 @@ module tsp_rrip
     end
   end
 
+  // The first candidate of every level is found beside the search for the
+  // top level and picked by it at the end, which keeps the late exclusion
+  // mask off the level search.
+  logic     [3:0][NUM_WAYS-1:0] first_at;
+  tsp_way_t [3:0]               victim_at;
+
   always_comb begin
-    victim_o = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (candidate[w] && rrpv_i[w] == top) begin
-        victim_o = tsp_way_t'(w);
+    for (int l = 0; l < 4; l++) begin
+      logic seen;
+      seen         = 1'b0;
+      victim_at[l] = '0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        first_at[l][w] = candidate[w] && rrpv_i[w] == tsp_rrpv_t'(l) && !seen;
+        if (first_at[l][w]) begin
+          victim_at[l] = tsp_way_t'(w);
+        end
+        seen |= candidate[w] && rrpv_i[w] == tsp_rrpv_t'(l);
       end
     end
   end
 
+  assign victim_o        = victim_at[top];
+  assign victim_onehot_o = first_at[top];
+
   assign victim_valid_o = |candidate;
 
-  // candidates at the top level, and ways below the victim, for the checks;
-  // the first way at the top level is also given as a one-hot vector
+  // candidates at the top level, and ways below the victim, for the checks
   logic [NUM_WAYS-1:0] at_top;
   logic [NUM_WAYS-1:0] below_victim;
 
@@ -94,14 +108,6 @@ module tsp_rrip
     end
   end
 
-  always_comb begin
-    logic seen;
-    seen = 1'b0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      victim_onehot_o[w] = at_top[w] && !seen;
-      seen |= at_top[w];
-    end
-  end
 
   // ==========================================================================
   // Assertions
