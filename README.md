@@ -92,7 +92,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.4% of line points (893 of 936), 96.7% of branch points (1,416 of 1,464), 49 runs | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -278.3 ps after synthesis, 1,964 failing endpoints (+8.3 ps by the synthesis estimate of the layout) | `make synth-slice` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -205.5 ps after synthesis, 3,647 failing endpoints (+2.1 ps by the synthesis estimate of the layout) | `make synth-slice` |
 | Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -641.9 ps after synthesis, 55,045 failing endpoints (-186.5 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
 | Page filter mutants killed or proved equivalent | every row | 3 killed, M38 proved equivalent | `make formal`, then `make mutants` (`page_filter` share) |
 | Message model, states explored without error | within 5 minutes | 6,103,070 in 167 s | `make model` |
@@ -111,7 +111,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seeds 1 and 2 under Verilator match every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided on each seed |
-| Full-size timing is not closed | `make synth` missed 2.60 ns by 641.9 ps and `make synth-slice` by 278.3 ps. The worst paths of the top run from the memory masters' read response into the registered fault records and the MSHR error and done flags of every slice (-641.9 ps, led by one net of 54 loads that is not yet buffered), from the page filter's answer FIFO of each slice through the engine's answer arbiter into its line buffer (-454.3 ps), inside the hold buffer of the full-size slice (-340.3 ps), from the TT into the I/O bridge lookup (-244.7 ps) and from the tag array rows into the writeback buffer (-169.4 ps). In the layout slice, 1,946 of the 1,964 failing endpoints start at the hold buffer's list sizes, because the size of a list selects the held request to release, whose set is checked by the slice arbiter, and the grant returns to the hold buffer as a pop and a push in the same cycle. The layout slice's tag array path through the T3 decision now meets the clock, and the filter's way exclusion in T3 misses it by 39.0 ps into the writeback buffer's snoop FIFO |
+| Full-size timing is not closed | `make synth` missed 2.60 ns by 641.9 ps and `make synth-slice` by 205.5 ps. The worst paths of the top run from the memory masters' read response into the registered fault records and the MSHR error and done flags of every slice (-641.9 ps, led by one net of 54 loads that is not yet buffered), from the page filter's answer FIFO of each slice through the engine's answer arbiter into its line buffer (-454.3 ps), inside the hold buffer of the full-size slice (-340.3 ps, measured before the hold buffer's release register and the arbiter's registered counts, and not measured since), from the TT into the I/O bridge lookup (-244.7 ps) and from the tag array rows into the writeback buffer (-169.4 ps). In the layout slice no failing path starts in the hold buffer or the slice arbiter. 2,608 of the 3,647 failing endpoints are in the hot tracker, from its update page into its access counts (-205.5 ps). 989 run from the page filter's entry tags through the way exclusion and the T3 decision into the replay queue, the tag write queues and the writeback buffer (-101.0 ps), and 50 from the ingress request FIFO through the filter check and the arbiter's grant into the hold buffer's list links (-12.8 ps). The T3 paths move with small changes elsewhere in the slice, and missed by 163.4 to 274.7 ps before the victim choice was retimed. The way exclusion itself is still compared in T3 |
 | `make pnr`, equivalence of the netlist and the gate-level test are not run | layout has not started |
 | The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
