@@ -104,6 +104,7 @@ No operation is issued to a busy set, so no operation ever reads a row that an o
 An operation issued when an older one of its set is in D1 reaches T3 no earlier than the older one reaches E, so the older response enters egress before any DN message of the younger operation.
 This holds while ``TAG_RD_LATENCY + 1`` is at least ``DATA_RD_LATENCY``, which the arbiter asserts for every pair of operations in flight.
 The arbiter also holds credits, so that nothing after stage A ever stalls.
+Its counts of operations in flight are kept in flops and moved by the operation that enters T1 and the one that leaves the counted stages.
 An operation issues only if the egress FIFO can take its response, and a request-class operation issues only if an MSHR, a writeback entry and a replay slot are free for it.
 
 Arrays
@@ -385,7 +386,11 @@ Resource            Count  Use
 Entries             32     request, source core, transaction ID, partition, line in the page
 Line buffers        8      data and poison of a held WriteBack
 Lists               8      one per filter entry, in arrival order
+Release register    1      D's next held request, taken from its list as the one before issues
 ==================  =====  ==================================================================
+
+A request in the release register keeps its entry and line buffer until it issues, so the buffer holds 32 requests in all.
+The migration class therefore offers a held request from flops, and the arbiter's grant only moves the list pointers.
 
 The slice carries out the engine's operations as listed below.
 
