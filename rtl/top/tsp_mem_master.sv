@@ -298,7 +298,10 @@ module tsp_mem_master
   slice_sel_t                            b_slice;
   logic            [SLICES_PER_PORT-1:0] rd_rsp_valid_q;
   logic            [SLICES_PER_PORT-1:0] wr_rsp_valid_q;
-  tsp_mem_rd_rsp_t                       rd_rsp_q;
+  tsp_mshr_id_t    [SLICES_PER_PORT-1:0] rd_rsp_id_q;
+  logic            [SLICES_PER_PORT-1:0] rd_rsp_err_q;
+  tsp_poison_t                           rd_rsp_poison_q;
+  tsp_line_data_t                        rd_rsp_data_q;
   tsp_mem_wr_rsp_t                       wr_rsp_q;
 
   assign m_axi_rready_o = init_done_i;
@@ -325,12 +328,19 @@ module tsp_mem_master
   end
 
   // response payloads
+  // Each slice gets its own copy of the read ID and error, loaded only for its
+  // own responses, because one copy driving the MSHR decode of four slices
+  // missed the clock.
   always_ff @(posedge clk_i) begin
+    for (int s = 0; s < SLICES_PER_PORT; s++) begin
+      if (r_fire && (r_slice == slice_sel_t'(s))) begin
+        rd_rsp_id_q[s]  <= m_axi_rid_i[0+:MSHR_ID_W];
+        rd_rsp_err_q[s] <= m_axi_rresp_i[1];
+      end
+    end
     if (r_fire) begin
-      rd_rsp_q.id     <= m_axi_rid_i[0+:MSHR_ID_W];
-      rd_rsp_q.err    <= m_axi_rresp_i[1];
-      rd_rsp_q.poison <= m_axi_ruser_i;
-      rd_rsp_q.data   <= m_axi_rdata_i;
+      rd_rsp_poison_q <= m_axi_ruser_i;
+      rd_rsp_data_q   <= m_axi_rdata_i;
     end
     if (b_fire) begin
       wr_rsp_q.id  <= m_axi_bid_i[0+:WBB_ID_W];
@@ -340,8 +350,14 @@ module tsp_mem_master
 
   assign rd_rsp_valid_o = rd_rsp_valid_q;
   assign wr_rsp_valid_o = wr_rsp_valid_q;
-  assign rd_rsp_o       = {SLICES_PER_PORT{rd_rsp_q}};
   assign wr_rsp_o       = {SLICES_PER_PORT{wr_rsp_q}};
+
+  for (genvar s = 0; s < SLICES_PER_PORT; s++) begin : g_rd_rsp
+    assign rd_rsp_o[s].id     = rd_rsp_id_q[s];
+    assign rd_rsp_o[s].err    = rd_rsp_err_q[s];
+    assign rd_rsp_o[s].poison = rd_rsp_poison_q;
+    assign rd_rsp_o[s].data   = rd_rsp_data_q;
+  end
 
   // ==========================================================================
   // Assertions
