@@ -91,6 +91,11 @@ module tsp_io_bridge
     logic [REF_IDX_W-1:0] idx;
   } lookup_ref_t;
 
+  typedef struct packed {
+    lookup_ref_t  owner;
+    tsp_pa_page_t page;
+  } lookup_t;
+
   typedef enum logic [1:0] {
     LK_RD_SLOT  = 2'd0,
     LK_WR_SLOT  = 2'd1,
@@ -315,9 +320,12 @@ module tsp_io_bridge
   // ==========================================================================
 
   // Retried requests, reads and writes take turns for the one lookup port.
-  logic                        lk_valid_q;
-  lookup_ref_t                 lk_ref_q;
-  tsp_pa_page_t                lk_page_q;
+  // Chosen lookups wait in a two-entry queue, so the choice depends on the
+  // queue's room and not on the table's ready, which arrives late.
+  logic                        lk_valid;
+  logic                        lk_room;
+  lookup_t                     lk_in;
+  lookup_t                     lk_out;
   logic         [LK_CNT_W-1:0] lk_inuse_q;
   logic                        lk_fire;
   logic                        lk_load;
@@ -331,8 +339,8 @@ module tsp_io_bridge
   logic                        order_push_ready;
 
   assign lk_want = {wr_lk_want, rd_lk_want, wr_slk_want, rd_slk_want};
-  assign lk_fire = lk_valid_q && tt_req_ready_i;
-  assign lk_load = (!lk_valid_q || tt_req_ready_i) && (lk_inuse_q < LK_MAX) && (|lk_want);
+  assign lk_fire = lk_valid && tt_req_ready_i;
+  assign lk_load = lk_room && (lk_inuse_q < LK_MAX) && (|lk_want);
   assign lk_src  = lookup_src_e'(lk_grant_idx);
 
   tsp_rr_arb #(
@@ -374,18 +382,30 @@ module tsp_io_bridge
     endcase
   end
 
+  assign lk_in.owner = lk_ref_d;
+  assign lk_in.page  = lk_page_d;
+
+  tsp_fifo #(
+      .T    (lookup_t),
+      .DEPTH(2)
+  ) u_lookup_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (lk_load),
+      .in_ready_o (lk_room),
+      .in_data_i  (lk_in),
+      .out_valid_o(lk_valid),
+      .out_ready_i(tt_req_ready_i),
+      .out_data_o (lk_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // the lookup count is kept in lk_inuse_q
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lk_valid_q <= 1'b0;
-      lk_ref_q   <= '0;
       lk_inuse_q <= '0;
     end else begin
-      if (lk_load) begin
-        lk_valid_q <= 1'b1;
-        lk_ref_q   <= lk_ref_d;
-      end else if (lk_fire) begin
-        lk_valid_q <= 1'b0;
-      end
       if (lk_load && !tt_rsp_valid_i) begin
         lk_inuse_q <= lk_inuse_q + 1'b1;
       end else if (!lk_load && tt_rsp_valid_i) begin
@@ -394,14 +414,8 @@ module tsp_io_bridge
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (lk_load) begin
-      lk_page_q <= lk_page_d;
-    end
-  end
-
-  assign tt_req_valid_o = lk_valid_q;
-  assign tt_req_page_o  = lk_page_q;
+  assign tt_req_valid_o = lk_valid;
+  assign tt_req_page_o  = lk_out.page;
 
   // answers come back in request order
   tsp_fifo #(
@@ -412,7 +426,7 @@ module tsp_io_bridge
       .rst_ni     (rst_ni),
       .in_valid_i (lk_fire),
       .in_ready_o (order_push_ready),
-      .in_data_i  (lk_ref_q),
+      .in_data_i  (lk_out.owner),
       .out_valid_o(order_valid),
       .out_ready_i(tt_rsp_valid_i),
       .out_data_o (answer_ref),
