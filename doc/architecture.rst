@@ -337,8 +337,8 @@ A slice that holds its ready low keeps the register, and delays the operations o
 Forwarded requests leave through a second register with its own valid and ready per slice, the forward channel, which is loaded from the one-entry forward buffer whenever it is free.
 A forward therefore never waits for the operation register.
 This breaks a loop that a shared register would close: an operation waiting for answer room in slice X, X's answer FIFO headed by a forward, and the forward buffer waiting for the register.
-Responses are taken round-robin from the 16 slices, one per cycle.
-A forward is taken only while the forward buffer is empty, and every other response is always taken, so D's answers never wait behind a forward.
+Responses are taken round-robin from the 16 slices, one per cycle, into an answer register, and are acted on from that register in the next cycle.
+A forward is taken only while the forward buffer is empty and the answer register holds no forward, and every other response is always taken, so D's answers never wait behind a forward.
 TT updates are chosen round-robin among the contexts, with at most one in flight per context, and a FIFO of context numbers routes the in-order answers.
 
 Token bucket
@@ -359,8 +359,7 @@ With the bucket full at its reset depth of 16, the remaining 48 of 64 resident l
 
 The budget test of ``make test-mig_engine-vl`` moves a page with 64 resident lines, 16 of them dirty, at the reset rate and depth.
 Its slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, and the bridge model answers the notice within 10 cycles.
-It measures 378 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, and migration operations in 18.0% of the cycles of S and 17.5% of D.
-A rate of 0x30 measured 388 cycles in the same test.
+It measures 388 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, and migration operations in 17.5% of the cycles of S and 17.0% of D.
 These figures come from the testbench's slice models, not from the slices, and depend on their answer latencies.
 
 Page filter

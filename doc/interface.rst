@@ -737,6 +737,7 @@ Operation             Role    Action in the slice                               
 ====================  ======  ========================================================  ==============================================
 
 A slice never refuses an operation for lack of room after it has taken it, and keeps every response until the engine takes it.
+The engine acts on a response one cycle after it takes it.
 The engine keeps a taken line until D answers its install with ``done`` = 1, and issues the install again after ``done`` = 0.
 An install never meets a line of the page already present in D.
 A context whose ``MIG_DRAIN_POLL`` is answered with ``done`` = 0 offers its next poll no sooner than 8 cycles after the engine took that answer, so a slice that has not drained is not polled in every cycle.
@@ -762,7 +763,7 @@ A forward has no response.
 D takes a forward whenever its forward queue (2 entries) has room, without waiting for answer room or for other operations of the context.
 The queue drains into D's own pipeline, where each forward issues under the new name ahead of D's held requests.
 D takes ``MIG_RELEASE`` in the D role only while its forward queue is empty.
-The engine issues ``MIG_RELEASE`` to D only when no forward of the context is left in its forward buffer or its forward register.
+The engine issues ``MIG_RELEASE`` to D only when no forward of the context is left in its answer register, its forward buffer or its forward register.
 S's ``MIG_RELEASE`` response follows its last forward in S's response queue, so every forward of the context has reached D's queue before D's ``MIG_RELEASE`` is taken.
 
 Progress
@@ -775,7 +776,7 @@ Wait                                                      Rule that ends it
 ========================================================  ===================================================================
 an operation waits for answer room in its slice           the engine takes every response other than ``MIG_FORWARD`` without
                                                           condition, and takes ``MIG_FORWARD`` whenever its forward buffer is
-                                                          empty
+                                                          empty and its answer register holds no forward
 the forward buffer waits for the forward register         the register is loaded whenever it is empty or its forward is
                                                           taken, and never waits for the operation register
 the forward register waits for room in D's forward queue  the queue drains into D's pipeline and never waits for the engine

@@ -342,7 +342,8 @@ module tsp_mig_engine
 
   // D's RELEASE waits while a forward of its context is still in the engine
   for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_fwd_busy
-    assign fwd_busy[k] = (fwd_valid_q && (fwd_q.ctx == tsp_mig_ctx_t'(k))) ||
+    assign fwd_busy[k] = (fwd_load && (rsp_ctx == tsp_mig_ctx_t'(k))) ||
+        (fwd_valid_q && (fwd_q.ctx == tsp_mig_ctx_t'(k))) ||
         (fwd_out_valid_q && (fwd_out_q.ctx == tsp_mig_ctx_t'(k)));
   end
 
@@ -452,15 +453,21 @@ module tsp_mig_engine
   // Slice responses
   // ==========================================================================
 
-  // A forward is taken only while the forward buffer is empty. Every other
-  // response is always taken, so a waiting forward never blocks D's answers.
+  // A forward is taken only while the forward buffer is empty and the answer
+  // register holds no forward. Every other response is always taken, so a
+  // waiting forward never blocks D's answers.
   logic [NUM_SLICES-1:0] rsp_req;
   logic [NUM_SLICES-1:0] rsp_grant;
   logic [   SLICE_W-1:0] rsp_grant_idx;
   logic                  rsp_is_line;
+  logic                  fwd_full;
+  logic                  rsp_valid_q;
+  tsp_mig_rsp_t          rsp_q;
+
+  assign fwd_full = fwd_valid_q || fwd_load;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rsp_req
-    assign rsp_req[s] = mig_rsp_valid_i[s] && !((mig_rsp_i[s].op == MIG_FORWARD) && fwd_valid_q);
+    assign rsp_req[s] = mig_rsp_valid_i[s] && !((mig_rsp_i[s].op == MIG_FORWARD) && fwd_full);
   end
 
   tsp_rr_arb #(
@@ -475,8 +482,26 @@ module tsp_mig_engine
   );
 
   assign mig_rsp_ready_o = rsp_grant;
-  assign rsp_take        = |rsp_req;
-  assign rsp             = mig_rsp_i[rsp_grant_idx];
+
+  // answer register
+  // The chosen response is acted on in the next cycle. The arbiter and the
+  // 16-way select leave no time for the line buffer match in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= |rsp_req;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|rsp_req) begin
+      rsp_q <= mig_rsp_i[rsp_grant_idx];
+    end
+  end
+
+  assign rsp_take        = rsp_valid_q;
+  assign rsp             = rsp_q;
   assign rsp_ctx         = rsp.ctx;
   assign rsp_is_line     = rsp.op inside {MIG_LINE_TAKE, MIG_LINE_INSTALL};
   assign fwd_load        = rsp_take && (rsp.op == MIG_FORWARD);
@@ -741,6 +766,7 @@ module tsp_mig_engine
   `TSP_ASSERT(StartAccepted_A, (|ctx_start) |-> (cmd_valid_i && cmd_ready_o))
   `TSP_ASSERT(OneOpSource_A, $onehot0({install_fire, ctx_fire}))
   `TSP_ASSERT(NoForwardOp_A, op_valid_q |-> (op_q.op != MIG_FORWARD))
+  `TSP_ASSERT(ForwardBufferFree_A, fwd_load |-> !fwd_valid_q)
   `TSP_ASSERT(TakeHasEntry_A, take_fire |-> (lb_free_any && token))
   `TSP_ASSERT(InstallDataRead_A, install_fire |-> (lb_read_q && lb_wait[lb_install_idx]))
   `TSP_ASSERT(LineRspMatches_A, (rsp_take && rsp_is_line) |-> $onehot(lb_rsp_hit))
