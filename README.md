@@ -86,14 +86,14 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 55.9 to 56.6 average | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves | `make mig-2000` (its command, run under Verilator on a build without coverage counters) |
-| Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 639 cycles | `make test` (top bench, `mig_bandwidth`) |
+| Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 567 cycles | `make test` (top bench, `mig_bandwidth`) |
 | Demand to S and D during that move, share of unloaded | at least 80% | 117% | `make test` (top bench, `mig_bandwidth`) |
 | Page move between two colors of one slice | 400 cycles, a known limit | 711 cycles | `make test` (top bench, `mig_one_slice`) |
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.4% of line points (893 of 936), 96.7% of branch points (1,416 of 1,464), 49 runs | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -278.3 ps after synthesis, 1,964 failing endpoints (+8.3 ps by the synthesis estimate of the layout) | `make synth-slice` |
-| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -641.9 ps after synthesis, 55,045 failing endpoints (-186.5 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -403.6 ps after synthesis, 97,681 failing endpoints (-28.6 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
 | Page filter mutants killed or proved equivalent | every row | 3 killed, M38 proved equivalent | `make formal`, then `make mutants` (`page_filter` share) |
 | Message model, states explored without error | within 5 minutes | 6,103,070 in 167 s | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,202,358 in 147 s | `make model` |
@@ -106,12 +106,12 @@ The Murphi figures are from the models as they were before migration was built; 
 | Issue | Reason |
 | --- | --- |
 | Snoops of lines without exact tracking are checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv, but a holder with its own request for the line open, or with a snoop of the line on its way, is not required, and a wrong choice among the possible sharers is not caught |
-| A page move takes 639 cycles (target 400), `mig_bandwidth` fails, after two attempts at the target | a probe of the engine's phases in a copy of the tree (not in the repository) gave 18 cycles of HOLD, 206 of MOVE, 379 of COMMIT and 16 of RELEASE; COMMIT waits for the SnpRename of S and the RenameAcks, which S takes only from the heads of its REQ queues behind the demand traffic of the test, and this wait has not been shortened; the figure was 555 cycles with a 7-entry line buffer before the forward channel and the 16-entry line buffer, and MOVE alone was not measured then |
+| A page move takes 567 cycles (target 400), `mig_bandwidth` fails, after two attempts at the target | on an earlier revision that measured 639 cycles, a probe of the engine's phases in a copy of the tree (not in the repository) gave 18 cycles of HOLD, 206 of MOVE, 379 of COMMIT and 16 of RELEASE; COMMIT waits for the SnpRename of S and the RenameAcks, which S takes only from the heads of its REQ queues behind the demand traffic of the test, and this wait has not been shortened; the figure was 555 cycles with a 7-entry line buffer before the forward channel and the 16-entry line buffer, and MOVE alone was not measured then |
 | A move between two colors of one slice takes 711 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seeds 1 and 2 under Verilator match every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided on each seed |
-| Full-size timing is not closed | `make synth` missed 2.60 ns by 641.9 ps and `make synth-slice` by 278.3 ps. The worst paths of the top run from the memory masters' read response into the registered fault records and the MSHR error and done flags of every slice (-641.9 ps, led by one net of 54 loads that is not yet buffered), from the page filter's answer FIFO of each slice through the engine's answer arbiter into its line buffer (-454.3 ps), inside the hold buffer of the full-size slice (-340.3 ps), from the TT into the I/O bridge lookup (-244.7 ps) and from the tag array rows into the writeback buffer (-169.4 ps). In the layout slice, 1,946 of the 1,964 failing endpoints start at the hold buffer's list sizes, because the size of a list selects the held request to release, whose set is checked by the slice arbiter, and the grant returns to the hold buffer as a pop and a push in the same cycle. The layout slice's tag array path through the T3 decision now meets the clock, and the filter's way exclusion in T3 misses it by 39.0 ps into the writeback buffer's snoop FIFO |
+| Full-size timing is not closed | `make synth` missed 2.60 ns by 403.6 ps and `make synth-slice` by 278.3 ps. The worst paths of the top are inside the hold buffer of the full-size slice (-403.6 ps from its list sizes), in the I/O bridge from the write path's burst split through the same-line check into the slot names and states of both paths (-280.7 ps), from the tag array's error flags into the replay queue's order matrix (-224.3 ps), from the page filter's entry tags into the writeback buffer's snoop FIFO (-208.0 ps) and in the migration engine from the operation register through the slices' ready into the token bucket (-124.4 ps). 93,056 of the 97,681 failing endpoints are inside the slices, although the slice RTL did not change since the previous run, which had 53,858 of 55,045 there. In the layout slice, 1,946 of the 1,964 failing endpoints start at the hold buffer's list sizes, because the size of a list selects the held request to release, whose set is checked by the slice arbiter, and the grant returns to the hold buffer as a pop and a push in the same cycle. The layout slice's tag array path through the T3 decision now meets the clock, and the filter's way exclusion in T3 misses it by 39.0 ps into the writeback buffer's snoop FIFO |
 | `make pnr`, equivalence of the netlist and the gate-level test are not run | layout has not started |
 | The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
