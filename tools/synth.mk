@@ -25,14 +25,14 @@ SYNTH_MACRO_LIBS = $(foreach m,$(SYNTH_MACROS),$(ASAP7_LIB_DIR)/$(m).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # $(1) top, $(2) file list, $(3) defines, $(4) build folder, $(5) modules built once,
-# $(6) netlist for layout, if any
+# $(6) netlist for layout, if any, $(7) folder of inner stages for the equivalence check, if any
 define synth_run
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set: the ASAP7 platform is not found"; exit 1; }
 	@mkdir -p $(4)
 	$(TEAM_SYNTH) --run-record $(4)/run.json $(SYNTH_SCRIPT) \
 	  -top $(1) -f $(2) -out $(4) -sdc $(SYNTH_SDC) -threads $(SYNTH_THREADS) \
 	  -memory_max_bits $(SYNTH_MEMORY_MAX_BITS) \
-	  $(if $(6),-netlist $(6)) -reset rst_ni \
+	  $(if $(6),-netlist $(6)) $(if $(7),-stages $(7)) -reset rst_ni \
 	  $(foreach k,$(5),-keep $(k)) \
 	  $(foreach d,SYNTHESIS $(3),-define $(d)) \
 	  $(foreach l,$(SYNTH_LIBS),-lib $(l)) \
@@ -44,10 +44,16 @@ define synth_run
 	exit $$status
 endef
 
-.PHONY: synth synth-slice
+.PHONY: synth synth-slice synth-unit
 
 synth:
 	$(call synth_run,tsp_llc_top,rtl/tsp_llc.f,TSP_ASAP7_MACROS,$(SYNTH_DIR)/tsp_llc_top,tsp_slice)
 
 synth-slice:
-	$(call synth_run,tsp_slice,rtl/tsp_slice.f,TSP_LAYOUT_SLICE TSP_ASAP7_MACROS,$(SYNTH_DIR)/tsp_slice,,$(SYNTH_DIR)/tsp_slice/tsp_slice.v)
+	$(call synth_run,tsp_slice,rtl/tsp_slice.f,TSP_LAYOUT_SLICE TSP_ASAP7_MACROS,$(SYNTH_DIR)/tsp_slice,,$(SYNTH_DIR)/tsp_slice/tsp_slice.v,$(SYNTH_DIR)/tsp_slice/stages)
+
+# one unit of the layout slice, for layout and proof unit by unit
+SYNTH_UNIT ?= tsp_data_array
+
+synth-unit:
+	$(call synth_run,$(SYNTH_UNIT),rtl/tsp_slice.f,TSP_LAYOUT_SLICE TSP_ASAP7_MACROS,$(SYNTH_DIR)/$(SYNTH_UNIT),,$(SYNTH_DIR)/$(SYNTH_UNIT)/$(SYNTH_UNIT).v,$(SYNTH_DIR)/$(SYNTH_UNIT)/stages)

@@ -6,12 +6,13 @@
 #                         [-macro_lib FILE..] [-define NAME..] [-dont_use CELL..]
 #                         [-threads N] [-netlist FILE] [-fail_on_slack 0|1]
 #                         [-memory_max_bits N] [-keep MODULE..] [-reset PORT..]
+#                         [-stages DIR]
 
 # ============================================================================
 # Arguments
 # ============================================================================
 
-array set opt {top {} out {} sdc {} threads 1 netlist {} fail_on_slack 1 memory_max_bits 4096}
+array set opt {top {} out {} sdc {} threads 1 netlist {} stages {} fail_on_slack 1 memory_max_bits 4096}
 set file_lists {}
 set libs       {}
 set macro_libs {}
@@ -29,6 +30,7 @@ while {[llength $words] > 0} {
     -sdc           { set opt(sdc) $value }
     -threads       { set opt(threads) $value }
     -netlist       { set opt(netlist) $value }
+    -stages        { set opt(stages) $value }
     -fail_on_slack { set opt(fail_on_slack) $value }
     -memory_max_bits { set opt(memory_max_bits) $value }
     -f             { lappend file_lists $value }
@@ -150,7 +152,13 @@ read_rtl {*}$read_words $sources
 
 read_sdc $opt(sdc)
 
-synthesize
+# inner stages guide the equivalence check and leave the netlist as it is
+if {$opt(stages) ne {}} {
+  file delete -force $opt(stages)
+  synthesize -stages $opt(stages)
+} else {
+  synthesize
+}
 
 # ============================================================================
 # Reports
