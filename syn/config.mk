@@ -1,0 +1,49 @@
+# ============================================================================
+# config.mk : layout settings of the layout slice on ASAP7
+# ============================================================================
+
+LAYOUT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+# ============================================================================
+# Design
+# ============================================================================
+
+export PLATFORM        = asap7
+export DESIGN_NAME     ?= tsp_slice
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# The netlist comes from synthesis (SYNTH_NETLIST_FILES on the command line),
+# so the flow's own synthesis is never run.
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE      = $(LAYOUT_DIR)constraints.sdc
+
+include $(LAYOUT_DIR)macros.mk
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+# Setup is signed off at WC (SS, 0.63 V, 100 C) and hold at BC (FF, 0.77 V,
+# 25 C); the macros have one library, which serves both.
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+export CORE_UTILIZATION   = 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY      = 0.60
+export MACRO_PLACE_HALO   = 4 4
+
+# ============================================================================
+# Repair
+# ============================================================================
+
+# Hold is fixed with a small margin at BC, where the ports' minimum delays
+# give the shortest paths.
+export HOLD_SLACK_MARGIN  = 10
+export TNS_END_PERCENT    = 100
