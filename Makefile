@@ -9,6 +9,9 @@ SLANG    ?= slang
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/equiv.mk
+include tools/gl.mk
 include formal/formal.mk
 -include model/model.mk
 

@@ -1,0 +1,3 @@
++define+TSP_LAYOUT_SLICE
+-f rtl/tsp_slice.f
+dv/gl/tb_slice_gl.sv
