@@ -5,7 +5,7 @@
 # The routed netlist of EQUIV_TOP by default; EQUIV_NETLIST=$(PNR_NETLIST)
 # proves the netlist of synthesis instead.
 EQUIV_TOP     ?= $(PNR_TOP)
-EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQUIV_NETLIST ?= $(PNR_WORK)/results/asap7/$(EQUIV_TOP)/base/6_final.v
 EQUIV_DIR      = $(BUILD)/eq/$(EQUIV_TOP)
 EQUIV_STAGES   = $(SYNTH_DIR)/$(EQUIV_TOP)/stages
 EQUIV_DEFINES := SYNTHESIS TSP_LAYOUT_SLICE TSP_ASAP7_MACROS
