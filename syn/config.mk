@@ -43,7 +43,9 @@ export MACRO_PLACE_HALO   = 4 4
 # Repair
 # ============================================================================
 
-# Hold is fixed with a small margin at BC, where the ports' minimum delays
-# give the shortest paths.
-export HOLD_SLACK_MARGIN  = 10
+# Hold is repaired with 40 ps of margin, because after detailed routing the
+# hold slack into the fakeram write data pins came out up to 16 ps below the
+# estimate from global routing.
+export HOLD_SLACK_MARGIN  = 40
+export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)hold_repair.tcl
 export TNS_END_PERCENT    = 100

@@ -20,18 +20,20 @@ set out   [open $::env(REPORTS_DIR)/pnr_summary.rpt w]
 # Cells
 # ============================================================================
 
-set physical_only [find_physical_only_masters]
+# Cells with no signal pin (fill, decap and tap cells) are left out.
 set cells  0
 set macros 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[lsearch -exact $physical_only $master] >= 0} {
-    continue
-  }
   if {[$master isBlock]} {
     incr macros
-  } else {
-    incr cells
+    continue
+  }
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] in {SIGNAL CLOCK}} {
+      incr cells
+      break
+    }
   }
 }
 puts $out [format "%-22s %d" cells $cells]

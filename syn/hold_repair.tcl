@@ -1,0 +1,18 @@
+# ============================================================================
+# hold_repair.tcl : hold repair on global routes past the buffer cap
+# ============================================================================
+
+# The flow's hold repair stops at its cap of 20% more buffers, which left the
+# paths from input ports and from pin flops into the macro write pins short of
+# hold. Repair hold again on the global routes with a wider cap, then legalize
+# and reroute what moved. The margin is 100 ps because the fast corner's hold
+# slack after detailed routing came out up to 54 ps below this estimate.
+estimate_parasitics -global_routing
+repair_timing -hold -hold_margin 100 -max_buffer_percent 60 -verbose
+
+global_route -start_incremental
+detailed_placement
+global_route -end_incremental
+
+estimate_parasitics -global_routing
+report_worst_slack -min
