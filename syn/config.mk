@@ -43,9 +43,9 @@ export MACRO_PLACE_HALO   = 4 4
 # Repair
 # ============================================================================
 
-# Hold is repaired with 40 ps of margin, because after detailed routing the
-# hold slack into the fakeram write data pins came out up to 16 ps below the
-# estimate from global routing.
+# Hold repair aims at 40 ps in the flow's own steps and at 100 ps in the hook
+# after global routing, because the fast corner's hold slack after detailed
+# routing came out up to 54 ps below the estimate from global routing.
 export HOLD_SLACK_MARGIN  = 40
 export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)hold_repair.tcl
 export TNS_END_PERCENT    = 100

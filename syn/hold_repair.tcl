@@ -10,6 +10,9 @@
 estimate_parasitics -global_routing
 repair_timing -hold -hold_margin 100 -max_buffer_percent 60 -verbose
 
+# setup that the hold buffers took, with room for detailed routing
+repair_timing -setup -setup_margin 40 -verbose
+
 global_route -start_incremental
 detailed_placement
 global_route -end_incremental
