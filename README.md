@@ -99,16 +99,16 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -278.3 ps after synthesis, 1,964 failing endpoints (+8.3 ps by the synthesis estimate of the layout) | `make synth-slice` |
 | Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -641.9 ps after synthesis, 55,045 failing endpoints (-186.5 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
-| Layout of unit `tsp_data_array` (31,977 cells and 48 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 113,454 cells after repair, setup -39.6 ps (WC, 13 failing endpoints, TNS -244.3 ps) and +966.0 ps (BC), hold +66.1 ps (WC) and +15.0 ps (BC), die 593.0 um square, 1,006 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_data_array`, then `make pnr PNR_TOP=tsp_data_array` |
-| Layout of unit `tsp_mshr` (18,924 cells and 18 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 57,454 cells after repair, setup +92.6 ps (WC) and +545.3 ps (BC), hold +149.7 ps (WC) and +94.6 ps (BC), die 137.8 um square, 401 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_mshr`, then `make pnr PNR_TOP=tsp_mshr` |
-| Routed netlists of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 42 s and 65 s | `make equiv EQUIV_TOP=<unit>` |
+| Layout of unit `tsp_data_array` (31,977 cells and 48 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 113,613 cells after repair, setup +145.2 ps (WC) and +1,045.2 ps (BC), hold +73.6 ps (WC) and +25.0 ps (BC), die 593.0 um square, 1,006 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_data_array`, then `make pnr PNR_TOP=tsp_data_array` |
+| Layout of unit `tsp_mshr` (18,924 cells and 18 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 57,477 cells after repair, setup +103.7 ps (WC) and +566.7 ps (BC), hold +149.8 ps (WC) and +93.5 ps (BC), die 137.8 um square, 401 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_mshr`, then `make pnr PNR_TOP=tsp_mshr` |
+| Routed netlists of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 33 s and 46 s | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Gate-level test, netlist of synthesis of the layout slice, four-state from unknown values | passes, every control output known from the first edge after reset | 39 checks passed and 0 failed, no cycle with an unknown control output (seed 1) | `make gl-slice` |
 | Page filter mutants killed or proved equivalent | every row | 3 killed, M38 proved equivalent | `make formal`, then `make mutants` (`page_filter` share) |
 | Message model, states explored without error | within 5 minutes | 6,103,070 in 167 s | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,202,358 in 147 s | `make model` |
 
-The two unit layouts were run again from clock tree synthesis or global routing on after the hold settings of `syn/config.mk` were changed, because the earlier steps do not read them.
+The two unit layouts were run again from clock tree synthesis or global routing on after the hold and setup repair settings of `syn/config.mk` and `syn/hold_repair.tcl` were changed, because the earlier steps do not read them.
 The 400-cycle move was measured with `TOKEN_RATE` at 128 and `TOKEN_DEPTH` at 16, as the test sets them.
 The Murphi figures are from the models as they were before migration was built; `make model` was not run again.
 
@@ -124,7 +124,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seeds 1 and 2 under Verilator match every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided on each seed |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 641.9 ps and `make synth-slice` by 278.3 ps. The worst paths of the top run from the memory masters' read response into the registered fault records and the MSHR error and done flags of every slice (-641.9 ps, led by one net of 54 loads that is not yet buffered), from the page filter's answer FIFO of each slice through the engine's answer arbiter into its line buffer (-454.3 ps), inside the hold buffer of the full-size slice (-340.3 ps), from the TT into the I/O bridge lookup (-244.7 ps) and from the tag array rows into the writeback buffer (-169.4 ps). In the layout slice, 1,946 of the 1,964 failing endpoints start at the hold buffer's list sizes, because the size of a list selects the held request to release, whose set is checked by the slice arbiter, and the grant returns to the hold buffer as a pop and a push in the same cycle. The layout slice's tag array path through the T3 decision now meets the clock, and the filter's way exclusion in T3 misses it by 39.0 ps into the writeback buffer's snoop FIFO |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
-| Unit `tsp_data_array` misses setup at WC by 39.6 ps after layout (13 endpoints, TNS -244.3 ps) | the input ports carry a minimum delay of 50 ps from the ideal clock, while the registers behind them are clocked about 300 ps later through the clock tree, so hold repair pads the paths from the ports. The worst path runs from `wr_valid_i` (maximum input delay 780 ps) through 30 hold buffers into `u_bank[0].slot_index_q[15]`. The stock flow's own hold repair stops at its cap of 20% more buffers, and with only its 40 ps margin the same unit met setup (+4.5 ps) but missed hold at BC by 13.8 ps at the fakeram write data pins, because the fast corner's hold slack after detailed routing came out up to 54 ps below its estimate from global routing. `syn/hold_repair.tcl` now repairs hold again after global routing with a 100 ps margin and a 60% cap, which met both corners on `tsp_mshr`. The port model has not been changed |
+| Hold at the units' input ports is met only by long chains of hold buffers | the input ports carry a minimum delay of 50 ps from the ideal clock, while the registers behind them are clocked about 300 ps later through the clock tree, so hold repair pads every path from a port (74,196 timing repair buffers in `tsp_data_array`). The stock flow's own hold repair stops at its cap of 20% more buffers and left hold at BC 13.8 ps short at the fakeram write data pins of `tsp_data_array`, and padding to a 100 ps margin without a later setup repair left setup at WC 39.6 ps short. `syn/hold_repair.tcl` now repairs hold after global routing with a 100 ps margin and a 60% cap, then setup with a 40 ps margin, which meets both corners on both units. The port model has not been changed |
 | The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
