@@ -529,6 +529,16 @@ class tsp_ref_model;
   // --------------------------------------------------------------------------
   // One request at its lookup in the home slice, in REQ arrival order
   // --------------------------------------------------------------------------
+  // the response a request may get when its order against other requests is not known
+  function tsp_exp_kind_e inexact_kind(tsp_req_op_e op);
+    case (op)
+      REQ_RD_SHARED: return EXP_ANY;
+      REQ_RD_UNIQUE: return EXP_DATA_E;
+      REQ_UPGRADE:   return EXP_ANY;
+      default:       return EXP_ACK;
+    endcase
+  endfunction
+
   function tsp_expect_t lookup(int unsigned slice, tsp_req_msg_t req, longint cycle);
     tsp_expect_t   e;
     tsp_ref_set    set;
@@ -589,12 +599,7 @@ class tsp_ref_model;
 
     if (!set.exact || inexact_pa.exists(pa_key(e.pa))) begin
       e.exact = 1'b0;
-      case (op)
-        REQ_RD_SHARED: e.kind = EXP_ANY;
-        REQ_RD_UNIQUE: e.kind = EXP_DATA_E;
-        REQ_UPGRADE:   e.kind = EXP_ANY;
-        default:       e.kind = EXP_ACK;
-      endcase
+      e.kind = inexact_kind(op);
       // a planned read error may or may not meet this request
       if (req_is_checked(op) && rd_err_plan.exists(pa_key(e.pa)) && rd_err_plan[pa_key(e.pa)] > 0) e.kind = EXP_ANY;
       return e;

@@ -55,6 +55,7 @@ class tsp_scoreboard;
   longint unsigned tt_retries;
   longint unsigned forwarded;
   longint unsigned held_answers;
+  longint unsigned released_inexact;
   longint unsigned moves_done;
   longint unsigned swap_moves;
   longint unsigned victim_moves;
@@ -330,6 +331,16 @@ class tsp_scoreboard;
     if (mv != null && !move_response(s, core, e, msg, mv)) begin
       exp[core][msg.txn_id].valid = 1'b0;
       return;
+    end
+
+    // A request accepted before its page's move was pushed, and held by the
+    // move, is looked up again in D after the RenameAcks. Other cores' held
+    // requests for the line may go first, so its exact expectation no longer holds.
+    if (mv != null && e.exact && e.kind != EXP_ERROR && mv.pushed >= e.accept_cycle && mv.renamed >= 0 &&
+        tsp_log::cycle > mv.renamed) begin
+      e.exact = 1'b0;
+      e.kind = model.inexact_kind(e.op);
+      released_inexact++;
     end
 
     if (msg.op == DN_RETRY) begin

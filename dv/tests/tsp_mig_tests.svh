@@ -37,8 +37,9 @@
       end
       tsp_log::info($sformatf("%0d moves completed (%0d victim moves), %0d SnpRename, %0d RenameAck, %0d Retry in moves, %0d TtLookup Retry",
                               moves_ok, victim_moves, env.sb.renames, env.sb.rename_acks, env.sb.move_retries, env.sb.tt_retries));
-      tsp_log::info($sformatf("%0d requests forwarded from S to D, %0d held requests answered by D, %0d I/O bursts met a move (longest %0d cycles)",
-                              env.sb.forwarded, env.sb.held_answers, env.dma.move_bursts, env.dma.move_latency_max));
+      tsp_log::info($sformatf("%0d requests forwarded from S to D, %0d held requests answered by D (%0d accepted before the push), %0d I/O bursts met a move (longest %0d cycles)",
+                              env.sb.forwarded, env.sb.held_answers, env.sb.released_inexact, env.dma.move_bursts,
+                              env.dma.move_latency_max));
       tsp_log::info($sformatf("moves: %0d swap, %0d victim, %0d within one slice", env.sb.swap_moves, env.sb.victim_moves,
                               env.sb.one_slice_moves));
       for (int p = 0; p < 3; p++)
