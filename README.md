@@ -106,6 +106,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Issue | Reason |
 | --- | --- |
 | Snoops of lines without exact tracking are checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv, but a holder with its own request for the line open, or with a snoop of the line on its way, is not required, and a wrong choice among the possible sharers is not caught |
+| A request held by a page move and accepted before the `MIGRATE` push is checked only by the rules of lines without exact tracking | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model; a RdUnique must still get Data E and a WriteBack or Evict an Ack |
 | A page move takes 639 cycles (target 400), `mig_bandwidth` fails, after two attempts at the target | a probe of the engine's phases in a copy of the tree (not in the repository) gave 18 cycles of HOLD, 206 of MOVE, 379 of COMMIT and 16 of RELEASE; COMMIT waits for the SnpRename of S and the RenameAcks, which S takes only from the heads of its REQ queues behind the demand traffic of the test, and this wait has not been shortened; the figure was 555 cycles with a 7-entry line buffer before the forward channel and the 16-entry line buffer, and MOVE alone was not measured then |
 | A move between two colors of one slice takes 711 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
 | Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
