@@ -130,7 +130,11 @@ module tb_slice;
     .fault_valid_o    (fault_valid),
     .fault_ready_i    (fault_ready),
     .fault_o          (fault),
-    .fault_lost_o     (fault_lost)
+    .fault_lost_o     (fault_lost),
+    .trk_lookup_valid_i(1'b0),
+    .trk_lookup_page_i('0),
+    .trk_rd_valid_i   (1'b0),
+    .trk_rd_addr_i    ('0)
   );
 
   assign snapshot      = 1'b0;

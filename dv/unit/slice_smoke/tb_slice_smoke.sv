@@ -133,7 +133,11 @@ module tb_slice_smoke;
       .fault_valid_o     (fault_valid),
       .fault_ready_i     (1'b1),
       .fault_o           (fault),
-      .fault_lost_o      (fault_lost)
+      .fault_lost_o      (fault_lost),
+      .trk_lookup_valid_i(1'b0),
+      .trk_lookup_page_i ('0),
+      .trk_rd_valid_i    (1'b0),
+      .trk_rd_addr_i     ('0)
   );
 
   // ==========================================================================
