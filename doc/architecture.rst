@@ -119,10 +119,14 @@ A data row holds one line as eight 64-bit words, each protected by a (72,64) SEC
 The macros have no write mask, so every write rewrites a whole row.
 
 Writes enter a queue per bank and array, of four entries for tags and two for data.
-Every operation holds a tag write from its issue until T3, so two tag entries allowed only about 0.72 issues per cycle on uniform hits, and four allow one.
 A hit that changes nothing in its way writes no tag row.
 A queue drains in any cycle in which its bank is not read.
-The arbiter counts queued and in-flight writes of each bank and does not issue an operation that could overflow a queue.
+The arbiter does not issue an operation that could overflow a queue.
+For data it counts the queued and in-flight writes of the bank.
+For tags, every operation in T1 to T3 may still queue a write, but the queue also drains.
+The arbiter follows the bank's tag queue from its count up to the T3 of the new operation, with the reads and writes of the operations in flight and of the new operation, and a drain in each cycle without a read while the queue holds a write.
+The operation issues only if no read or write on the way meets a full queue.
+A later operation of the bank can take away one of these drains, but it passes the same check with the earlier one in flight.
 Each operation reads at most one tag row and one data row and queues at most one write of each, so a read-modify-write of one line takes a single pass.
 
 At initialization every tag row is written invalid through the write queues, four banks in parallel.

@@ -10,8 +10,8 @@ package tsp_slice_pkg;
   // Queue sizes
   // ==========================================================================
 
-  // Every op holds a tag write slot from A to T3, so two entries per bank
-  // would hold uniform hits near 0.72 issues per cycle.
+  // The arbiter counts the drains of a tag queue ahead of each issue, so four
+  // entries per bank keep uniform read hits near one issue per cycle.
   localparam int unsigned TAG_WQ_DEPTH = 4;
   localparam int unsigned DATA_WQ_DEPTH = 2;
   localparam int unsigned TAG_WQ_CNT_W = $clog2(TAG_WQ_DEPTH + 1);

@@ -189,7 +189,6 @@ module tsp_slice_arb
   logic [        MSHR_ID_W:0]                  req_held;
   logic [         WBB_ID_W:0]                  wbb_held;
   logic [      REPLAY_ID_W:0]                  new_held;
-  logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] tag_held;
   logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] data_held;
 
   always_comb begin
@@ -198,7 +197,6 @@ module tsp_slice_arb
     req_held  = '0;
     wbb_held  = '0;
     new_held  = '0;
-    tag_held  = '0;
     data_held = '0;
     for (int s = 0; s < NUM_STAGES; s++) begin
       if (flight_q[s].valid) begin
@@ -212,7 +210,6 @@ module tsp_slice_arb
           data_held[flight_q[s].set[BANK_W-1:0]] = data_held[flight_q[s].set[BANK_W-1:0]] + 1'b1;
         end
         if (s <= LAST_TAG_STAGE) begin
-          tag_held[flight_q[s].set[BANK_W-1:0]] = tag_held[flight_q[s].set[BANK_W-1:0]] + 1'b1;
           if (flight_q[s].req_class) begin
             req_held = req_held + 1'b1;
           end
@@ -228,6 +225,60 @@ module tsp_slice_arb
   end
 
   assign io_inflight_o = io_held;
+
+  // ==========================================================================
+  // Tag write queue room per bank
+  // ==========================================================================
+
+  // Every op in T1..T3 may still queue a tag write, and a queue drains in each
+  // cycle without a read of its bank. The check follows the bank's queue from
+  // its count up to the T3 of an op issued now, as if no later op read the
+  // bank, and refuses the op if any read or write on the way meets a full
+  // queue. A later op of the bank can take away a drain counted here, but it
+  // issues only if the same check, made with this op in flight, still finds
+  // room for every write.
+  function automatic logic tag_queue_room(logic [TAG_WQ_CNT_W-1:0] count,
+                                          logic [LAST_TAG_STAGE:0] bank_ops);
+    int unsigned level;
+    logic        room;
+    logic        read;
+    logic        write;
+    level = 32'(count);
+    room  = 1'b1;
+
+    // ops in flight write in turn, T3 first; T1 reads now, the new op next
+    for (int c = 0; c <= LAST_TAG_STAGE; c++) begin
+      read  = (c == 0) ? bank_ops[0] : (c == 1);
+      write = bank_ops[LAST_TAG_STAGE-c];
+      if ((read || write) && level >= TAG_WQ_DEPTH) begin
+        room = 1'b0;
+      end
+      if (!read && level != 0) begin
+        level--;
+      end
+      if (write) begin
+        level++;
+      end
+    end
+
+    // write of the new op
+    if (level >= TAG_WQ_DEPTH) begin
+      room = 1'b0;
+    end
+    return room;
+  endfunction
+
+  logic [NUM_BANKS-1:0][LAST_TAG_STAGE:0] tag_bank_ops;
+  logic [NUM_BANKS-1:0]                   tag_room;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int s = 0; s <= LAST_TAG_STAGE; s++) begin
+        tag_bank_ops[b][s] = flight_q[s].valid && flight_q[s].set[BANK_W-1:0] == BANK_W'(b);
+      end
+      tag_room[b] = tag_queue_room(tag_wq_count_i[b], tag_bank_ops[b]);
+    end
+  end
 
   // ==========================================================================
   // Issue check per candidate
@@ -281,7 +332,7 @@ module tsp_slice_arb
     if (op_wbb_class(kind, mig_op)) begin
       ok &= ({1'b0, wbb_held} + 1'b1) <= {1'b0, wbb_free_i};
     end
-    ok &= (32'(tag_wq_count_i[bank]) + 32'(tag_held[bank]) + 1) <= TAG_WQ_DEPTH;
+    ok &= tag_room[bank];
     ok &= (32'(data_wq_count_i[bank]) + 32'(data_held[bank]) + 1) <= DATA_WQ_DEPTH;
     return ok;
   endfunction
@@ -389,7 +440,6 @@ module tsp_slice_arb
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
-    `TSP_ASSERT(TagQueueNeverOver_A, 32'(tag_wq_count_i[b]) + 32'(tag_held[b]) <= TAG_WQ_DEPTH)
     `TSP_ASSERT(DataQueueNeverOver_A, 32'(data_wq_count_i[b]) + 32'(data_held[b]) <= DATA_WQ_DEPTH)
   end
 
