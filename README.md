@@ -108,7 +108,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Snoops of lines without exact tracking are checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv, but a holder with its own request for the line open, or with a snoop of the line on its way, is not required, and a wrong choice among the possible sharers is not caught |
 | A page move takes 639 cycles (target 400), `mig_bandwidth` fails, after two attempts at the target | a probe of the engine's phases in a copy of the tree (not in the repository) gave 18 cycles of HOLD, 206 of MOVE, 379 of COMMIT and 16 of RELEASE; COMMIT waits for the SnpRename of S and the RenameAcks, which S takes only from the heads of its REQ queues behind the demand traffic of the test, and this wait has not been shortened; the figure was 555 cycles with a 7-entry line buffer before the forward channel and the 16-entry line buffer, and MOVE alone was not measured then |
 | A move between two colors of one slice takes 711 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
-| Top test `hit_rate` fails: first data under load reaches 15 cycles (target 12), 174 of 31,909 reads over 12 | The test offers each slice one read per cycle, which is all that the pipeline can issue, so REQ is never idle and the ingress FIFO stays near full. A read accepted behind three others takes 12 cycles, and each cycle in which the arbiter cannot issue adds one cycle to every read waiting behind it. A trace of seed 1 (team simulator) gave 8 cycles from issue to E and 1 from E to DN for every read, so all extra cycles are spent before issue. Every cycle without an issue waited for room in the tag write queue of the read's bank. These are bank conflicts, where the bank is read so often that its queue cannot drain. No cycle was lost to the other classes, to replays, to set conflicts or to credits. A deeper tag queue would make them rarer, but at this load any such cycle makes reads late |
+| Top test `hit_rate` fails: first data under load reaches 15 cycles (target 12), 174 of 31,909 reads over 12, and 16 cycles with 218 of 31,897 over 12 under Verilator | The test offers each slice one read per cycle, which is all that the pipeline can issue, so REQ is never idle and the ingress FIFO stays near full. A read accepted behind three others takes 12 cycles, and each cycle in which the arbiter cannot issue adds one cycle to every read waiting behind it. A trace of seed 1 (team simulator) gave 8 cycles from issue to E and 1 from E to DN for every read, so all extra cycles are spent before issue. Every cycle without an issue waited for room in the tag write queue of the read's bank. These are bank conflicts, where the bank is read so often that its queue cannot drain. No cycle was lost to the other classes, to replays, to set conflicts or to credits. A deeper tag queue would make them rarer, but at this load any such cycle makes reads late |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seeds 1 and 2 under Verilator match every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided on each seed |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 641.9 ps and `make synth-slice` by 227.9 ps. The worst paths of the top run from the memory masters' read response into the registered fault records and the MSHR error and done flags of every slice (-641.9 ps, led by one net of 54 loads that is not yet buffered), from the page filter's answer FIFO of each slice through the engine's answer arbiter into its line buffer (-454.3 ps), inside the hold buffer of the full-size slice (-340.3 ps), from the TT into the I/O bridge lookup (-244.7 ps) and from the tag array rows into the writeback buffer (-169.4 ps). In the layout slice, the worst paths start at the hold buffer's list sizes (1,790 of the 6,182 failing endpoints), because the size of a list selects the held request to release, whose set is checked by the slice arbiter, and the grant returns to the hold buffer as a pop and a push in the same cycle. Another 3,902 start at the tag array's read row and run through the T3 decision into the writeback buffer (-186.9 ps). The worst slack of the layout slice moved by more than 200 ps between equivalent forms of the same RTL |
