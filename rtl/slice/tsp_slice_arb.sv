@@ -193,7 +193,6 @@ module tsp_slice_arb
     logic [        MSHR_ID_W:0]                  req;
     logic [         WBB_ID_W:0]                  wbb;
     logic [      REPLAY_ID_W:0]                  fresh;
-    logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] tag;
     logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] data;
   } held_t;
 
@@ -206,14 +205,12 @@ module tsp_slice_arb
   flight_t   leave_all;
   /* verilator lint_on UNUSEDSIGNAL */
   tsp_bank_t enter_bank;
-  tsp_bank_t tag_bank;
   tsp_bank_t all_bank;
 
   assign enter      = issue_flight;
   assign leave_tag  = flight_q[LAST_TAG_STAGE];
   assign leave_all  = flight_q[NUM_STAGES-1];
   assign enter_bank = enter.set[BANK_W-1:0];
-  assign tag_bank   = leave_tag.set[BANK_W-1:0];
   assign all_bank   = leave_all.set[BANK_W-1:0];
 
   always_comb begin
@@ -238,12 +235,6 @@ module tsp_slice_arb
         (WBB_ID_W + 1)'(leave_tag.valid && leave_tag.wbb_class);
     held_next.fresh = held_next.fresh + (REPLAY_ID_W + 1)'(enter.valid && enter.req_new) -
         (REPLAY_ID_W + 1)'(leave_tag.valid && leave_tag.req_new);
-    if (enter.valid) begin
-      held_next.tag[enter_bank] = held_next.tag[enter_bank] + 1'b1;
-    end
-    if (leave_tag.valid) begin
-      held_next.tag[tag_bank] = held_next.tag[tag_bank] - 1'b1;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -259,7 +250,6 @@ module tsp_slice_arb
   logic [        MSHR_ID_W:0]                  req_held;
   logic [         WBB_ID_W:0]                  wbb_held;
   logic [      REPLAY_ID_W:0]                  new_held;
-  logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] tag_held;
   logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] data_held;
 
   assign core_held = held_q.core;
@@ -267,10 +257,63 @@ module tsp_slice_arb
   assign req_held  = held_q.req;
   assign wbb_held  = held_q.wbb;
   assign new_held  = held_q.fresh;
-  assign tag_held  = held_q.tag;
   assign data_held = held_q.data;
 
   assign io_inflight_o = io_held;
+
+  // ==========================================================================
+  // Tag write queue room per bank
+  // ==========================================================================
+
+  // Every op in T1..T3 may still queue a tag write, and a queue drains in each
+  // cycle without a read of its bank. The check follows the bank's queue from
+  // its count up to the T3 of an op issued now, as if no later op read the
+  // bank, and refuses the op if any read or write on the way meets a full
+  // queue. A later op of the bank can take away a drain counted here, but it
+  // issues only if the same check, made with this op in flight, still finds
+  // room for every write.
+  function automatic logic tag_queue_room(logic [TAG_WQ_CNT_W-1:0] count,
+                                          logic [LAST_TAG_STAGE:0] bank_ops);
+    int unsigned level;
+    logic        room;
+    logic        read;
+    logic        write;
+    level = 32'(count);
+    room  = 1'b1;
+
+    // ops in flight write in turn, T3 first; T1 reads now, the new op next
+    for (int c = 0; c <= LAST_TAG_STAGE; c++) begin
+      read  = (c == 0) ? bank_ops[0] : (c == 1);
+      write = bank_ops[LAST_TAG_STAGE-c];
+      if ((read || write) && level >= TAG_WQ_DEPTH) begin
+        room = 1'b0;
+      end
+      if (!read && level != 0) begin
+        level--;
+      end
+      if (write) begin
+        level++;
+      end
+    end
+
+    // write of the new op
+    if (level >= TAG_WQ_DEPTH) begin
+      room = 1'b0;
+    end
+    return room;
+  endfunction
+
+  logic [NUM_BANKS-1:0][LAST_TAG_STAGE:0] tag_bank_ops;
+  logic [NUM_BANKS-1:0]                   tag_room;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int s = 0; s <= LAST_TAG_STAGE; s++) begin
+        tag_bank_ops[b][s] = flight_q[s].valid && flight_q[s].set[BANK_W-1:0] == BANK_W'(b);
+      end
+      tag_room[b] = tag_queue_room(tag_wq_count_i[b], tag_bank_ops[b]);
+    end
+  end
 
   // ==========================================================================
   // Issue check per candidate
@@ -324,7 +367,7 @@ module tsp_slice_arb
     if (op_wbb_class(kind, mig_op)) begin
       ok &= ({1'b0, wbb_held} + 1'b1) <= {1'b0, wbb_free_i};
     end
-    ok &= (32'(tag_wq_count_i[bank]) + 32'(tag_held[bank]) + 1) <= TAG_WQ_DEPTH;
+    ok &= tag_room[bank];
     if (data_wr) begin
       ok &= (32'(data_wq_count_i[bank]) + 32'(data_held[bank]) + 1) <= DATA_WQ_DEPTH;
     end
@@ -414,7 +457,6 @@ module tsp_slice_arb
           held_sum.data[flight_q[s].set[BANK_W-1:0]] += 1'b1;
         end
         if (s <= LAST_TAG_STAGE) begin
-          held_sum.tag[flight_q[s].set[BANK_W-1:0]] += 1'b1;
           held_sum.req += (MSHR_ID_W + 1)'(flight_q[s].req_class);
           held_sum.wbb += (WBB_ID_W + 1)'(flight_q[s].wbb_class);
           held_sum.fresh += (REPLAY_ID_W + 1)'(flight_q[s].req_new);
@@ -463,7 +505,6 @@ module tsp_slice_arb
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
-    `TSP_ASSERT(TagQueueNeverOver_A, 32'(tag_wq_count_i[b]) + 32'(tag_held[b]) <= TAG_WQ_DEPTH)
     `TSP_ASSERT(DataQueueNeverOver_A, 32'(data_wq_count_i[b]) + 32'(data_held[b]) <= DATA_WQ_DEPTH)
   end
 

@@ -83,9 +83,9 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Read hits per cycle per slice, every slice fed each cycle | at least 0.9 | 1.000 | `make test` (slice bench, `measure`) |
-| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 0.974 | `make test` (top bench, `hit_rate`) |
+| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 0.994 | `make test` (top bench, `hit_rate`) |
 | First data after REQ acceptance, read hit, slice bench | at most 12 cycles | 10 cycles | `make test` (slice bench, `measure`) |
-| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | 10.08 average, 14 most | `make test` (top bench, `hit_rate`) |
+| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | 11.72 average, 15 most, 174 of 31,909 over 12 | `make test` (top bench, `hit_rate`) |
 | Snooping read hit, first data, slice bench | reported only | 31 cycles | `make test` (slice bench, `measure`) |
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 55.9 to 56.6 average | `make test` (top bench, `mem_stream`) |
@@ -120,7 +120,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | A request held by a page move and accepted before the `MIGRATE` push is checked only by the rules of lines without exact tracking | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model; a RdUnique must still get Data E and a WriteBack or Evict an Ack |
 | A page move takes 567 cycles (target 400), `mig_bandwidth` fails, after two attempts at the target | on an earlier revision that measured 639 cycles, a probe of the engine's phases in a copy of the tree (not in the repository) gave 18 cycles of HOLD, 206 of MOVE, 379 of COMMIT and 16 of RELEASE; COMMIT waits for the SnpRename of S and the RenameAcks, which S takes only from the heads of its REQ queues behind the demand traffic of the test, and this wait has not been shortened; the figure was 555 cycles with a 7-entry line buffer before the forward channel and the 16-entry line buffer, and MOVE alone was not measured then |
 | A move between two colors of one slice takes 711 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
-| Top test `hit_rate` fails: first data under load reaches 14 cycles (target 12), 39 of 31,402 reads over 12 | the extra cycles are spent in the slice before lookup; not traced further |
+| Top test `hit_rate` fails: first data under load reaches 15 cycles (target 12), 174 of 31,909 reads over 12, and 16 cycles with 218 of 31,897 over 12 under Verilator | The test offers each slice one read per cycle, which is all that the pipeline can issue, so REQ is never idle and the ingress FIFO stays near full. A read accepted behind three others takes 12 cycles, and each cycle in which the arbiter cannot issue adds one cycle to every read waiting behind it. A trace of seed 1 (team simulator) gave 8 cycles from issue to E and 1 from E to DN for every read, so all extra cycles are spent before issue. Every cycle without an issue waited for room in the tag write queue of the read's bank. These are bank conflicts, where the bank is read so often that its queue cannot drain. No cycle was lost to the other classes, to replays, to set conflicts or to credits. A deeper tag queue would make them rarer, but at this load any such cycle makes reads late |
 | Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seeds 1 and 2 under Verilator match every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided on each seed |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 403.6 ps, measured before the hold buffer's release register and the arbiter's registered counts, and `make synth-slice` missed it by 205.5 ps. The worst paths of the top in that run were inside the hold buffer of the full-size slice (-403.6 ps from its list sizes), in the I/O bridge from the write path's burst split through the same-line check into the slot names and states of both paths (-280.7 ps), from the tag array's error flags into the replay queue's order matrix (-224.3 ps), from the page filter's entry tags into the writeback buffer's snoop FIFO (-208.0 ps) and in the migration engine from the operation register through the slices' ready into the token bucket (-124.4 ps). In the layout slice no failing path starts in the hold buffer or the slice arbiter. 2,608 of the 3,647 failing endpoints are in the hot tracker, from its update page into its access counts (-205.5 ps). 989 run from the page filter's entry tags through the way exclusion and the T3 decision into the replay queue, the tag write queues and the writeback buffer (-101.0 ps), and 50 from the ingress request FIFO through the filter check and the arbiter's grant into the hold buffer's list links (-12.8 ps). The T3 paths move with small changes elsewhere in the slice, and missed by 163.4 to 274.7 ps before the victim choice was retimed. The way exclusion itself is still compared in T3 |
