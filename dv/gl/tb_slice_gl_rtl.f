@@ -1,3 +1,4 @@
 +define+TSP_LAYOUT_SLICE
++define+TSP_GATE_LEVEL
 -f rtl/tsp_slice.f
-dv/gl/tb_slice_gl.sv
+dv/unit/slice_smoke/tb_slice_smoke.sv

@@ -38,6 +38,7 @@ module tb_slice_smoke;
   // ==========================================================================
 
   logic                                            init_done;
+  logic                                            trk_rsp_valid;
   logic                                            req_valid;
   logic                                            req_ready;
   tsp_req_msg_t                                    req;
@@ -137,7 +138,8 @@ module tb_slice_smoke;
       .trk_lookup_valid_i(1'b0),
       .trk_lookup_page_i ('0),
       .trk_rd_valid_i    (1'b0),
-      .trk_rd_addr_i     ('0)
+      .trk_rd_addr_i     ('0),
+      .trk_rsp_valid_o   (trk_rsp_valid)
   );
 
   // ==========================================================================
@@ -508,6 +510,7 @@ module tb_slice_smoke;
     if (counting && req_valid && req_ready) accepted_in_window++;
   end
 
+`ifndef TSP_GATE_LEVEL
   // ==========================================================================
   // RAM backdoor for error injection
   // ==========================================================================
@@ -540,6 +543,8 @@ module tb_slice_smoke;
     endcase
   endtask
 
+`endif
+
   task automatic expect_poison(input int core, input int txn, input tsp_poison_t poison,
                                input string what);
     int waited;
@@ -568,6 +573,7 @@ module tb_slice_smoke;
     end
   endtask
 
+`ifndef TSP_GATE_LEVEL
   // ==========================================================================
   // Reached paths (read from inside the slice, never used as expected values)
   // ==========================================================================
@@ -579,6 +585,30 @@ module tb_slice_smoke;
     if (rst_n && dut.rq_enq_valid && !dut.rq_enq_op.replay) begin
       if (dut.rq_enq_dep.kind == DEP_MSHR) waits_on_mshr++;
       if (dut.rq_enq_dep.kind == DEP_NONE) waits_on_set++;
+    end
+  end
+
+`endif
+
+  // ==========================================================================
+  // Unknown values on the outputs
+  // ==========================================================================
+
+  logic [15:0] controls;
+
+  assign controls = {init_done, req_ready, srsp_ready, dn_valid, io_req_ready, io_rsp_valid,
+                     tt_lookup_valid, tt_answer_ready, mem_rd_valid, mem_wr_valid, mig_ready,
+                     mig_rsp_valid, mig_fwd_ready, fault_valid, fault_lost, trk_rsp_valid};
+
+  // A netlist starts from unknown values, so every control output must be
+  // known from the first edge after reset, and a message whenever its valid is.
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if ($isunknown(controls)) check(1'b0, $sformatf("control outputs unknown: %b", controls));
+      if (dn_valid === 1'b1 && $isunknown(dn)) check(1'b0, "DN message unknown");
+      if (mem_rd_valid === 1'b1 && $isunknown(mem_rd)) check(1'b0, "memory read unknown");
+      if (mem_wr_valid === 1'b1 && $isunknown(mem_wr)) check(1'b0, "memory write unknown");
+      if (fault_valid === 1'b1 && $isunknown(fault)) check(1'b0, "fault record unknown");
     end
   end
 
@@ -615,18 +645,24 @@ module tb_slice_smoke;
     mon_rd_valid       = 1'b0;
     mon_rd_addr        = '0;
     passed             = 0;
-    waits_on_mshr      = 0;
-    waits_on_set       = 0;
     failed             = 0;
     cycle              = 0;
     counting           = 1'b0;
     accepted_in_window = 0;
-    rst_n              = 1'b0;
+`ifndef TSP_GATE_LEVEL
+    waits_on_mshr = 0;
+    waits_on_set  = 0;
+`endif
+    rst_n = 1'b0;
     repeat (5) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    check(!$isunknown(controls), $sformatf("control outputs after reset: %b", controls));
 
-    while (!init_done) @(posedge clk);
-    check(1'b1, "initialization ended");
+    while (init_done !== 1'b1 && cycle < 4 * TIMEOUT) @(posedge clk);
+    check(init_done === 1'b1, "initialization ended");
 
     set_a  = tsp_set_t'(10'h125);
     line_a = make_line(tsp_tag_t'(36'h1_2345_6789), set_a);
@@ -834,6 +870,7 @@ module tb_slice_smoke;
     txn = (txn + 16) % 256;
     idle(40);
 
+`ifndef TSP_GATE_LEVEL
     // ECC: a corrected tag bit is scrubbed, a corrected data bit is fixed on
     // the way out, two bad bits in a data word come back as poison
     line_h = make_line(tsp_tag_t'(36'h3_0000_0500), tsp_set_t'(10'h305));
@@ -869,6 +906,8 @@ module tb_slice_smoke;
     expect_poison(4, txn, tsp_poison_t'(8'b0000_0100), "read through a data UE");
     expect_fault(FAULT_DATA_UE, line_h, "data UE");
     txn++;
+
+`endif
 
     // hit throughput: 64 lines shared by cores 0 and 1, then read by the others
     hit_lines = 64;
@@ -954,9 +993,11 @@ module tb_slice_smoke;
     check(rsp_seen.size() == 0, "no unexpected response");
     check(io_seen.size() == 0, "no unexpected I/O response");
     check(faults_seen.size() == 0, "no unexpected fault record");
+`ifndef TSP_GATE_LEVEL
     $display("replay waits: %0d on an MSHR, %0d behind an older request of the set", waits_on_mshr,
              waits_on_set);
     check(waits_on_mshr > 0 && waits_on_set > 0, "replay paths reached");
+`endif
     $display("slice_smoke: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("slice_smoke failed");
     $finish;

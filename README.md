@@ -68,7 +68,7 @@ make lint elab formal mutants test coverage
 `make mig-2000` runs 2,000 random page moves under traffic in the top bench, outside CI.
 `make model` runs the Murphi models, and `make synth-slice` and `make synth` run synthesis; these three are outside CI.
 `make pnr` places and routes a netlist of synthesis under the stock OpenROAD flow at the slow (WC) and fast (BC) ASAP7 corners, with the settings of `syn/config.mk` and the constraints of `syn/constraints.sdc`, and reports routing, router DRC and the slack of each corner.
-`make equiv` proves a routed or synthesized netlist equal to its RTL, and `make gl-slice` runs the gate-level bench `dv/gl/tb_slice_gl.sv` on the netlist of the layout slice from unknown values.
+`make equiv` proves a routed or synthesized netlist equal to its RTL, and `make gl-slice` runs the slice smoke bench without its backdoor error injection (`dv/gl/tb_slice_gl.f`) on the netlist of the layout slice from unknown values.
 These three also run outside CI.
 The layout slice has 412,333 cells after synthesis, past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
 A unit keeps the slice's clock and port delays at its own ports, and so far only `tsp_data_array` and `tsp_mshr` have been taken through layout and proof.
