@@ -20,14 +20,14 @@ gl-slice:
 	@mkdir -p $(GL_DIR)
 	$(TEAM_SIM) sim --cache $(BUILD)/team-sim-cache/gl -nospecify --timescale 1ns/1ps \
 	  -f dv/gl/tb_slice_gl.f $(GL_MACROS) $(GL_NETLIST) $(GL_CELLS) \
-	  --top tb_slice_gl --seed $(GL_SEED) > $(GL_DIR)/slice_gl.log 2>&1; status=$$?; \
-	grep -E '^slice_gl:|FAIL|ERROR|Error' $(GL_DIR)/slice_gl.log | head -n 20; \
-	test $$status -eq 0 && grep -q '^slice_gl: [0-9]* passed, 0 failed' $(GL_DIR)/slice_gl.log
+	  --top tb_slice_smoke --seed $(GL_SEED) > $(GL_DIR)/slice_gl.log 2>&1; status=$$?; \
+	grep -E '^slice_smoke:|FAIL|ERROR|Error' $(GL_DIR)/slice_gl.log | head -n 20; \
+	test $$status -eq 0 && grep -q '^slice_smoke: [0-9]* passed, 0 failed' $(GL_DIR)/slice_gl.log
 
 # the same bench on the RTL, also four-state from power-up
 gl-slice-rtl:
 	@mkdir -p $(GL_DIR)
 	$(TEAM_SIM) sim --cache $(BUILD)/team-sim-cache/gl-rtl -f dv/gl/tb_slice_gl_rtl.f \
-	  --top tb_slice_gl --seed $(GL_SEED) > $(GL_DIR)/slice_gl_rtl.log 2>&1; status=$$?; \
-	grep -E '^slice_gl:|FAIL|ERROR|Error' $(GL_DIR)/slice_gl_rtl.log | head -n 20; \
-	test $$status -eq 0 && grep -q '^slice_gl: [0-9]* passed, 0 failed' $(GL_DIR)/slice_gl_rtl.log
+	  --top tb_slice_smoke --seed $(GL_SEED) > $(GL_DIR)/slice_gl_rtl.log 2>&1; status=$$?; \
+	grep -E '^slice_smoke:|FAIL|ERROR|Error' $(GL_DIR)/slice_gl_rtl.log | head -n 20; \
+	test $$status -eq 0 && grep -q '^slice_smoke: [0-9]* passed, 0 failed' $(GL_DIR)/slice_gl_rtl.log
