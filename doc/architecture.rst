@@ -123,7 +123,7 @@ Writes enter a queue per bank and array, of four entries for tags and two for da
 A hit that changes nothing in its way writes no tag row.
 A queue drains in any cycle in which its bank is not read.
 The arbiter does not issue an operation that could overflow a queue.
-For data it counts the queued and in-flight writes of the bank, and checks only operations that write data, so that a read never waits for a data queue that a fill or writeback holds.
+For data it counts the queued and in-flight writes of the bank, and refuses any operation of a bank whose queue would be full, so that a full queue always drains.
 For tags, every operation in T1 to T3 may still queue a write, but the queue also drains.
 The arbiter follows the bank's tag queue from its count up to the T3 of the new operation, with the reads and writes of the operations in flight and of the new operation, and a drain in each cycle without a read while the queue holds a write.
 The operation issues only if no read or write on the way meets a full queue.

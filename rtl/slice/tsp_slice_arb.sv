@@ -347,7 +347,7 @@ module tsp_slice_arb
   endfunction
 
   function automatic logic can_issue(tsp_op_kind_e kind, tsp_rsp_dest_e dest, tsp_set_t set,
-                                     logic replay, tsp_mig_op_e mig_op, logic data_wr);
+                                     logic replay, tsp_mig_op_e mig_op);
     tsp_bank_t bank;
     logic      ok;
     bank = set[BANK_W-1:0];
@@ -368,9 +368,7 @@ module tsp_slice_arb
       ok &= ({1'b0, wbb_held} + 1'b1) <= {1'b0, wbb_free_i};
     end
     ok &= tag_room[bank];
-    if (data_wr) begin
-      ok &= (32'(data_wq_count_i[bank]) + 32'(data_held[bank]) + 1) <= DATA_WQ_DEPTH;
-    end
+    ok &= (32'(data_wq_count_i[bank]) + 32'(data_held[bank]) + 1) <= DATA_WQ_DEPTH;
     return ok;
   endfunction
 
@@ -390,16 +388,12 @@ module tsp_slice_arb
   // whatever the hazards and credits, when the filter can hold or retry it.
   always_comb begin
     cmp_ok = init_done_i && cmp_valid &&
-        can_issue(cmp_op.kind, cmp_op.dest, line_set(cmp_op.line), cmp_op.replay, cmp_op.mig.op,
-                  op_data_wr(cmp_op.kind, cmp_op.err, cmp_op.has_data, cmp_op.req_op, cmp_op.mig.op));
+        can_issue(cmp_op.kind, cmp_op.dest, line_set(cmp_op.line), cmp_op.replay, cmp_op.mig.op);
     req_ok = init_done_i && (rq_valid || in_valid_i) &&
         (hold_hit_i ? hold_ok_i :
-         can_issue(req_op.kind, req_op.dest, line_set(req_op.line), req_op.replay, req_op.mig.op,
-                   op_data_wr(req_op.kind, req_op.err, req_op.has_data, req_op.req_op, req_op.mig.op)));
-    mig_ok = init_done_i && mig_valid_i &&
-        can_issue(mig_op_i.kind, mig_op_i.dest, line_set(mig_op_i.line), mig_op_i.replay,
-                  mig_op_i.mig.op, op_data_wr(mig_op_i.kind, mig_op_i.err, mig_op_i.has_data,
-                                              mig_op_i.req_op, mig_op_i.mig.op));
+         can_issue(req_op.kind, req_op.dest, line_set(req_op.line), req_op.replay, req_op.mig.op));
+    mig_ok = init_done_i && mig_valid_i && can_issue(
+        mig_op_i.kind, mig_op_i.dest, line_set(mig_op_i.line), mig_op_i.replay, mig_op_i.mig.op);
   end
 
   assign req_cand_valid_o = rq_valid || in_valid_i;
