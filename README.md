@@ -88,7 +88,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | 11.72 average, 15 most, 174 of 31,909 over 12 | `make test` (top bench, `hit_rate`) |
 | Snooping read hit, first data, slice bench | reported only | 31 cycles | `make test` (slice bench, `measure`) |
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle | `make test` (top bench, `mem_stream`) |
-| Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 55.9 to 56.6 average | `make test` (top bench, `mem_stream`) |
+| Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 56.5 to 56.9 average over the four ports | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves | `make mig-2000` (its command, run under Verilator on a build without coverage counters) |
 | Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 567 cycles | `make test` (top bench, `mig_bandwidth`) |
@@ -121,7 +121,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | A page move takes 567 cycles (target 400), `mig_bandwidth` fails, after two attempts at the target | on an earlier revision that measured 639 cycles, a probe of the engine's phases in a copy of the tree (not in the repository) gave 18 cycles of HOLD, 206 of MOVE, 379 of COMMIT and 16 of RELEASE; COMMIT waits for the SnpRename of S and the RenameAcks, which S takes only from the heads of its REQ queues behind the demand traffic of the test, and this wait has not been shortened; the figure was 555 cycles with a 7-entry line buffer before the forward channel and the 16-entry line buffer, and MOVE alone was not measured then |
 | A move between two colors of one slice takes 711 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
 | Top test `hit_rate` fails: first data under load reaches 15 cycles (target 12), 174 of 31,909 reads over 12, and 16 cycles with 218 of 31,897 over 12 under Verilator | The test offers each slice one read per cycle, which is all that the pipeline can issue, so REQ is never idle and the ingress FIFO stays near full. A read accepted behind three others takes 12 cycles, and each cycle in which the arbiter cannot issue adds one cycle to every read waiting behind it. A trace of seed 1 (team simulator) gave 8 cycles from issue to E and 1 from E to DN for every read, so all extra cycles are spent before issue. Every cycle without an issue waited for room in the tag write queue of the read's bank. These are bank conflicts, where the bank is read so often that its queue cannot drain. No cycle was lost to the other classes, to replays, to set conflicts or to credits. A deeper tag queue would make them rarer, but at this load any such cycle makes reads late |
-| Top test `mem_stream` fails on the dirty-victim stream: 55.9 to 56.6 reads in flight per port (target 58) | the writeback buffer's data moved into register-file RAMs and starts at most one memory write every three cycles per slice; not confirmed as the cause |
+| Top test `mem_stream` fails on the dirty-victim stream: 56.5 to 56.9 reads in flight per port (target 58) | a trace of seed 1 under the team simulator rules out the writeback buffer, whose credit never stopped a request. The slice arbiter refuses every op of a bank while its two-entry data write queue would be full, counting the fills and writebacks in flight from issue to E, and the stream's requests met that refusal in 0.33 of slice cycles. Letting only data writers wait gave 59.0 on every port, but it let a read meet a full queue, which the data array forbids so that a full queue always drains, and an assertion failed in mig_random seed 7. A third queue entry per bank also gave 59.0, but `make synth-slice` then missed the clock by 463.0 ps. Neither change is in this revision |
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seeds 1 and 2 under Verilator match every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided on each seed |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 422.5 ps and `make synth-slice` by 194.6 ps. The worst paths of the top run inside the I/O bridge, from the write path's burst split through the same-line check into the slot names of the read path (-422.5 ps, 1,638 endpoints), and in every slice from the page filter's entry tags through the way exclusion and the T3 decision into the replay queue's order matrix (-267.4 ps), the slice arbiter (-142.8 ps), the writeback buffer (-141.7 ps, 22,712 endpoints), the tag write queues (-85.4 ps) and the MSHRs (-34.0 ps), and inside the hot tracker from its update page into its access counts (-174.3 ps). No failing path of the top starts in the hold buffer, the memory masters or the migration engine. In the layout slice the worst path runs from the ingress request FIFO through the filter check and the arbiter's issue decision into its in-flight counts (-194.6 ps, 17 endpoints). The others run inside the MSHRs (-181.6 ps), from the tag array's error flags into the writeback buffer (-169.1 ps, 962 endpoints), from the ingress request FIFO into the page filter's DN FIFO (-163.8 ps), inside the hot tracker (-91.9 ps, 1,609 endpoints) and from the tag array into the MSHRs (-69.2 ps). The slack of one path moves by up to about 200 ps between runs after small changes elsewhere in the slice, and the way exclusion of the page filter is still compared in T3 |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
