@@ -91,9 +91,9 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 56.5 to 56.9 average over the four ports | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves | `make mig-2000` (its command, run under Verilator on a build without coverage counters) |
-| Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 567 cycles | `make test` (top bench, `mig_bandwidth`) |
-| Demand to S and D during that move, share of unloaded | at least 80% | 117% | `make test` (top bench, `mig_bandwidth`) |
-| Page move between two colors of one slice | 400 cycles, a known limit | 711 cycles | `make test` (top bench, `mig_one_slice`) |
+| Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 531 cycles | `make test` (top bench, `mig_bandwidth`) |
+| Demand to S and D during that move, share of unloaded | at least 80% | 109% | `make test` (top bench, `mig_bandwidth`) |
+| Page move between two colors of one slice | 400 cycles, a known limit | 675 cycles | `make test` (top bench, `mig_one_slice`) |
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.4% of line points (893 of 936), 96.7% of branch points (1,416 of 1,464), 49 runs | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
@@ -118,8 +118,8 @@ The Murphi figures are from the models as they were before migration was built; 
 | --- | --- |
 | Snoops of lines without exact tracking are checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv, but a holder with its own request for the line open, or with a snoop of the line on its way, is not required, and a wrong choice among the possible sharers is not caught |
 | A request held by a page move and accepted before the `MIGRATE` push is checked only by the rules of lines without exact tracking | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model; a RdUnique must still get Data E and a WriteBack or Evict an Ack. The run that showed the case (mig_random under the team simulator, seed 31 with 400 moves) is longer than the list's runs and is not in it, so no CI run is known to reach it |
-| A page move takes 567 cycles (target 400), `mig_bandwidth` fails, after two attempts at the target | on an earlier revision that measured 639 cycles, a probe of the engine's phases in a copy of the tree (not in the repository) gave 18 cycles of HOLD, 206 of MOVE, 379 of COMMIT and 16 of RELEASE; COMMIT waits for the SnpRename of S and the RenameAcks, which S takes only from the heads of its REQ queues behind the demand traffic of the test, and this wait has not been shortened; the figure was 555 cycles with a 7-entry line buffer before the forward channel and the 16-entry line buffer, and MOVE alone was not measured then |
-| A move between two colors of one slice takes 711 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
+| A page move takes 531 cycles (target 400), `mig_bandwidth` fails, after three attempts at the target | a probe of the engine's phases under the team simulator, in a copy of the tree (not in the repository), gave 263 cycles of COMMIT, of which about 250 were RenameAcks waiting in S's REQ queues behind up to 9 demand requests per core, while S accepted about 0.35 requests per cycle. SnpRename waited 3 cycles for DN and the cores answered in 2 to 7 cycles. A trial in which each core also answers SnpRename on SRSP, so that COMMIT no longer waits on REQ, gave 285 cycles, but the page filter's proofs did not finish on it and it is not in this revision |
+| A move between two colors of one slice takes 675 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
 | Top test `hit_rate` fails: first data under load reaches 15 cycles (target 12), 174 of 31,909 reads over 12, and 16 cycles with 218 of 31,897 over 12 under Verilator | The test offers each slice one read per cycle, which is all that the pipeline can issue, so REQ is never idle and the ingress FIFO stays near full. A read accepted behind three others takes 12 cycles, and each cycle in which the arbiter cannot issue adds one cycle to every read waiting behind it. A trace of seed 1 (team simulator) gave 8 cycles from issue to E and 1 from E to DN for every read, so all extra cycles are spent before issue. Every cycle without an issue waited for room in the tag write queue of the read's bank. These are bank conflicts, where the bank is read so often that its queue cannot drain. No cycle was lost to the other classes, to replays, to set conflicts or to credits. A deeper tag queue would make them rarer, but at this load any such cycle makes reads late |
 | Top test `mem_stream` fails on the dirty-victim stream: 56.5 to 56.9 reads in flight per port (target 58) | a trace of seed 1 under the team simulator rules out the writeback buffer, whose credit never stopped a request. The slice arbiter refuses every op of a bank while its two-entry data write queue would be full, counting the fills and writebacks in flight from issue to E, and the stream's requests met that refusal in 0.33 of slice cycles. Letting only data writers wait gave 59.0 on every port, but it let a read meet a full queue, which the data array forbids so that a full queue always drains, and an assertion failed in mig_random seed 7. A third queue entry per bank also gave 59.0, but `make synth-slice` then missed the clock by 463.0 ps. Neither change is in this revision |
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seeds 1 and 2 under Verilator match every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided on each seed |
