@@ -90,11 +90,11 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 56.5 to 56.9 average over the four ports | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
-| Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves | `make mig-2000` (its command, run under Verilator on a build without coverage counters) |
+| Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves, on the revision before the timing changes of the memory masters, I/O bridge, engine, hold buffer and arbiter | `make mig-2000` (its command, run under Verilator on a build without coverage counters) |
 | Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 531 cycles | `make test` (top bench, `mig_bandwidth`) |
 | Demand to S and D during that move, share of unloaded | at least 80% | 109% | `make test` (top bench, `mig_bandwidth`) |
 | Page move between two colors of one slice | 400 cycles, a known limit | 675 cycles | `make test` (top bench, `mig_one_slice`) |
-| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.4% of line points (893 of 936), 96.7% of branch points (1,416 of 1,464), 49 runs | `make coverage` |
+| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.4% of line points (893 of 936), 96.7% of branch points (1,416 of 1,464), 49 runs, on the revision before the same timing changes | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -259.9 ps after synthesis, 3,246 failing endpoints (+2.5 ps by the synthesis estimate of the layout) | `make synth-slice` |
