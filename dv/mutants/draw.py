@@ -82,13 +82,18 @@ def main():
                         help="NAME=TEST=FILE[,FILE...]")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=384)
+    parser.add_argument("--per-unit", type=int, default=0,
+                        help="draw this many rows from every unit instead of --count shares")
+    parser.add_argument("--first-id", type=int, default=0,
+                        help="number of the first new row (default: one past the highest)")
     args = parser.parse_args()
 
     existing = []
     if TABLE.exists():
         existing = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
     taken = {(row[3], row[4]) for row in existing}
-    next_id = len(existing) + 1
+    used = {int(row[0][1:]) for row in existing}
+    next_id = args.first_id or max(used, default=0) + 1
 
     units = []
     for spec in args.unit:
@@ -101,6 +106,12 @@ def main():
         units.append((name, test, pool))
 
     rows = []
+    if args.per_unit:
+        for name, test, pool in units:
+            rows += draw_unit(name, test, pool, args.per_unit, args.seed)
+        write_rows(existing, rows, next_id)
+        return
+
     for kind, want in (("control", args.count - args.count // 2), ("data", args.count // 2)):
         sizes = [sum(1 for *_, k in pool if k == kind) for _, _, pool in units]
         total = sum(sizes)
@@ -115,14 +126,44 @@ def main():
         for (name, test, pool), share in zip(units, shares):
             keys = [f"{f}:{n}" for f, n, _, k in pool if k == kind]
             for key in shuf(keys, args.seed)[:share]:
-                file, number = key.rsplit(":", 1)
-                text = next(t for f, n, t, _ in pool if f == file and n == int(number))
-                ops = [op for op in OPERATORS if re.search(op[1], text)]
-                start = int(shuf([str(i) for i in range(len(ops))], args.seed + int(number))[0])
-                op = ops[start]
-                new_text = re.sub(op[1], op[2], text, count=1)
-                rows.append([name, kind, file, number, text.strip(), new_text.strip(), test])
+                rows.append(make_row(name, test, pool, kind, key, args.seed))
 
+    write_rows(existing, rows, next_id)
+
+
+def make_row(name, test, pool, kind, key, seed):
+    """One fault on a drawn line, from the first operator that applies."""
+    file, number = key.rsplit(":", 1)
+    text = next(t for f, n, t, _ in pool if f == file and n == int(number))
+    ops = [op for op in OPERATORS if re.search(op[1], text)]
+    start = int(shuf([str(i) for i in range(len(ops))], seed + int(number))[0])
+    op = ops[start]
+    new_text = re.sub(op[1], op[2], text, count=1)
+    return [name, kind, file, number, text.strip(), new_text.strip(), test]
+
+
+def draw_unit(name, test, pool, count, seed):
+    """A fixed number of rows from one unit, half of them control lines.
+
+    A unit with too few lines of one kind gives the rest of its rows from the
+    other kind, so that every unit gets its rows.
+    """
+    keys = {kind: shuf([f"{f}:{n}" for f, n, _, k in pool if k == kind], seed)
+            for kind in ("control", "data")}
+    want = {"control": count - count // 2, "data": count // 2}
+    for kind, other in (("data", "control"), ("control", "data")):
+        short = max(0, want[kind] - len(keys[kind]))
+        want[kind] -= short
+        want[other] += short
+    rows = []
+    for kind in ("control", "data"):
+        for key in keys[kind][:want[kind]]:
+            rows.append(make_row(name, test, pool, kind, key, seed))
+    return rows
+
+
+def write_rows(existing, rows, next_id):
+    """Append the new rows, numbered from next_id."""
     with TABLE.open("a") as table:
         if not existing:
             table.write("\t".join(HEADER) + "\n")
