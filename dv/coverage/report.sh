@@ -6,6 +6,8 @@
 # DIR holds one coverage file per test run. A missing run, a merge error or
 # an unparsed summary fails. A figure under the target fails unless a known
 # issue reason is given, in which case it is reported as a known issue.
+# Every cover point of cover_points.tsv must be hit or waived in
+# cover_waivers.tsv with its reason.
 set -u
 
 dir=$1
@@ -41,8 +43,9 @@ for type in line branch; do
   fi
 done
 
-rm -rf "$dir/annotated-user"
-user=$(verilator_coverage --filter-type user --annotate "$dir/annotated-user" "$dir/merged.dat" 2>&1 \
-  | grep -E 'lines with all attached points covered' | tail -n 1)
-echo "coverage: cover point lines with every bin hit: ${user#*: }"
+# cover points
+here=$(dirname "$0")
+"$here/cover_check.py" "$dir/merged.dat" "$here/cover_points.tsv" "$here/cover_waivers.tsv" \
+  > "$dir/cover_points.log" 2>&1 || status=1
+grep -v '^PASS' "$dir/cover_points.log"
 exit $status
