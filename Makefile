@@ -75,22 +75,37 @@ $(BUILD)/vl/$(1)/V$(3): $(2) $$(BENCH_SOURCES)
 	  > $$(@D)/build.log 2>&1 \
 	  || { tail -n 40 $$(@D)/build.log; exit 1; }
 
+BENCH_FILES_$(1)  := $(2)
+BENCH_TOP_$(1)    := $(3)
+BENCH_DESIGN_$(1) := $(5)
+
 .PHONY: test-$(1)-vl test-$(1)-team
 test-$(1)-vl: $(BUILD)/vl/$(1)/V$(3)
 	LIST_JOBS=$$(VL_LIST_JOBS) dv/run_tests.sh $(4) $(BUILD)/results/$(1)-vl "$(BUILD)/vl/$(1)/V$(3) $(VL_RUN) $(7)"
 
 test-$(1)-team:
-	dv/run_tests.sh $(4) $(BUILD)/results/$(1)-team "$(call team_sim_cmd,$(2),$(3),$(5),$(1))"
+	LIST_JOBS=$$(if $$(filter $(1),$$(VL_TEST_BENCHES)),$$(TEAM_LIST_JOBS),1) \
+	  dv/run_tests.sh $(4) $(BUILD)/results/$(1)-team "$(call team_sim_cmd,$(2),$(3),$(5),$(1)-@SLOT@)"
 
-TEST_RUNS += test-$(1)-vl test-$(1)-team
+TEST_RUNS += $(if $(filter $(1),$(VL_TEST_BENCHES)),test-$(1)-vl) test-$(1)-team
 endef
+
+# Every bench runs under the team simulator. Only the top bench also runs under Verilator in
+# make test, because its runs give the line, branch and cover point figures and the
+# testbench must run under both simulators; a unit bench's Verilator build is made only by
+# make mutants and on request (make test-NAME-vl).
+VL_TEST_BENCHES := top
 
 include dv/benches.mk
 
-TEST_JOBS ?= 4
-# Verilator runs of one list side by side; the team simulator's runs of a bench share its
-# compile cache, so they stay one at a time
-VL_LIST_JOBS ?= 3
+# The top bench's Verilator build and its two lists go first, because they take longest.
+TEST_RUNS := $(filter test-top-%,$(TEST_RUNS)) $(filter-out test-top-%,$(TEST_RUNS))
+
+# Bench lists side by side, and runs of one list side by side. Each run of the team
+# simulator gets a compile cache of its own run slot, so that no two runs share one.
+TEST_JOBS      ?= $(JOBS)
+VL_LIST_JOBS   ?= 4
+TEAM_LIST_JOBS ?= 4
 
 test:
 	@rm -rf $(BUILD)/results $(BUILD)/coverage
@@ -133,8 +148,30 @@ mig-2000: $(BUILD)/vl/top/Vtb_top
 MUTANT_UNITS ?= common secded arrays wbb_snoop color_mon egress fault_merge mem_master tt io_bridge \
                 ctrl slice advisor mig_engine page_filter
 
+MUTANT_JOBS ?= 4
+
 mutants:
-	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)
+	BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_UNITS)
+
+# the two halves of make mutants, so that the rows can run beside make formal and be
+# reported once its proofs are known
+.PHONY: mutants-run mutants-report
+mutants-run:
+	BUILD=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_STEP=run dv/mutants/run.sh $(MUTANT_UNITS)
+
+mutants-report:
+	BUILD=$(BUILD) MUTANT_STEP=report dv/mutants/run.sh $(MUTANT_UNITS)
+
+# One mutant copy's bench in the simulator, called by dv/mutants/run.sh inside the copy.
+# Elaboration comes first, so that a fault that does not build is not taken for a kill.
+.PHONY: mutant-elab mutant-sim
+mutant-elab:
+	$(if $(BENCH_FILES_$(MUTANT_BENCH)),,$(error no bench named $(MUTANT_BENCH)))
+	$(call team_sim_elab_cmd,$(BENCH_FILES_$(MUTANT_BENCH)),$(BENCH_TOP_$(MUTANT_BENCH)))
+
+mutant-sim:
+	$(if $(BENCH_FILES_$(MUTANT_BENCH)),,$(error no bench named $(MUTANT_BENCH)))
+	$(subst @SEED@,1,$(subst @TEST@,$(MUTANT_TEST),$(call team_sim_cmd,$(BENCH_FILES_$(MUTANT_BENCH)),$(BENCH_TOP_$(MUTANT_BENCH)),$(BENCH_DESIGN_$(MUTANT_BENCH)),mutant)))
 
 clean:
 	rm -rf $(BUILD)

@@ -3,7 +3,9 @@
 # run_tests.sh : run one test list through one simulator command
 # ============================================================================
 # usage: run_tests.sh LIST LOGDIR COMMAND
-# COMMAND holds @TEST@ and @SEED@, which are replaced for every run.
+# COMMAND holds @TEST@ and @SEED@, which are replaced for every run, and may hold
+# @SLOT@, which is replaced by the number of the run slot (0 to LIST_JOBS-1).
+# No two runs at the same time share a slot.
 # A list line is "name seed [seed ...] [known-issue: reason]".
 # LIST_JOBS runs that many tests of the list side by side (default 1).
 set -u
@@ -13,6 +15,7 @@ logdir=$2
 template=$3
 limit=${TEST_TIMEOUT:-1800}
 jobs=${LIST_JOBS:-1}
+[ "$jobs" -ge 1 ] 2> /dev/null || jobs=1
 
 mkdir -p "$logdir"
 passed=0
@@ -21,9 +24,10 @@ known=0
 
 # one run: its verdict line goes to LOG.verdict
 run_one() {
-  local name=$1 seed=$2 reason=$3
+  local name=$1 seed=$2 reason=$3 slot=$4
   local cmd=${template//@TEST@/$name}
   cmd=${cmd//@SEED@/$seed}
+  cmd=${cmd//@SLOT@/$slot}
   local log="$logdir/$name.$seed.log"
   timeout "$limit" bash -c "$cmd" > "$log" 2>&1
   local rc=$?
@@ -53,6 +57,15 @@ run_one() {
   fi > "$log.verdict"
 }
 
+# run slots, handed out through a pipe and given back when a run ends
+slots=$(mktemp -u)
+mkfifo "$slots"
+exec 3<> "$slots"
+rm -f "$slots"
+for ((slot = 0; slot < jobs; slot++)); do
+  echo "$slot" >&3
+done
+
 runs=()
 while IFS= read -r entry || [ -n "$entry" ]; do
   case "$entry" in ''|'#'*) continue ;; esac
@@ -72,13 +85,12 @@ while IFS= read -r entry || [ -n "$entry" ]; do
   for seed in $seeds; do
     rm -f "$logdir/$name.$seed.log.verdict"
     runs+=("$logdir/$name.$seed.log.verdict")
-    run_one "$name" "$seed" "$reason" &
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-      wait -n
-    done
+    read -r slot <&3
+    { run_one "$name" "$seed" "$reason" "$slot"; echo "$slot" >&3; } &
   done
 done < "$list"
 wait
+exec 3>&-
 
 # verdicts in list order; a run that left none has failed
 for verdict in "${runs[@]}"; do

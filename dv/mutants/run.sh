@@ -6,6 +6,8 @@
 # These are deliberate test bugs, applied only to copies under the build folder.
 # A mutant is killed when its test fails, by a check, an assertion or the
 # test's cycle watchdog. A build error or a wall-clock time-out is no kill.
+# MUTANT_STEP=run only runs the rows, MUTANT_STEP=report only reports the
+# results of an earlier run; the default does both.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -14,24 +16,23 @@ waivers=dv/mutants/waivers.tsv
 work=${BUILD:-build}/mutants
 limit=${MUTANT_TIMEOUT:-900}
 parallel=${MUTANT_JOBS:-4}
+step=${MUTANT_STEP:-all}
 units=" $* "
 
 [ -f "$table" ] || { echo "no mutant table"; exit 1; }
-rm -rf "$work"
+case "$step" in
+  all|run) rm -rf "$work" ;;
+  report) ;;
+  *) echo "unknown MUTANT_STEP $step"; exit 1 ;;
+esac
 mkdir -p "$work"
 
-bench_top() {
-  awk -v b="$1" '$0 ~ "call bench,"b"," {split($0, f, ","); print f[4]}' dv/benches.mk
-}
-
-# one mutant: copy, apply, build, run; the verdict goes to $work/$id.result
+# one mutant: copy, apply, elaborate, run in the simulator; the verdict goes to $work/$id.result
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy="$work/$id"
   local bench=${test%%:*}
   local name=${test#*:}
-  local top
-  top=$(bench_top "$bench")
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
@@ -42,13 +43,13 @@ run_one() {
     return
   fi
 
-  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 "build/vl/$bench/V$top" \
+  if ! make -C "$copy" --no-print-directory BUILD=build mutant-elab MUTANT_BENCH="$bench" \
       > "$copy/build.log" 2>&1; then
     echo "broken does not build" > "$work/$id.result"
     return
   fi
-  timeout "$limit" "$copy/build/vl/$bench/V$top" +TEST="$name" +verilator+seed+1 \
-    +verilator+rand+reset+2 > "$copy/run.log" 2>&1
+  timeout "$limit" make -C "$copy" --no-print-directory BUILD=build mutant-sim \
+    MUTANT_BENCH="$bench" MUTANT_TEST="$name" > "$copy/run.log" 2>&1
   local rc=$?
   if [ "$rc" -eq 124 ]; then
     echo "survived wall-clock time-out, not a kill" > "$work/$id.result"
@@ -65,12 +66,18 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   [ "$id" = id ] && continue
   [[ $units == *" $unit "* ]] || continue
   ids+=("$id")
+  [ "$step" != report ] || continue
   run_one "$id" "$file" "$line" "$old" "$new" "$test" &
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
     wait -n
   done
 done < "$table"
 wait
+
+if [ "$step" = run ]; then
+  echo "mutants: ${#ids[@]} rows run, results in $work"
+  exit 0
+fi
 
 # A survivor proved equivalent names its proofs in waivers.tsv, and counts
 # only if each of them passed in the last make formal of this build.
