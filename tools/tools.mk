@@ -13,10 +13,6 @@ TEAM_EQUIV    := eqcheck
 team_sim_cmd = $(TEAM_SIM) sim --cache $(BUILD)/team-sim-cache/$(or $(4),shared) -f $(1) --top $(2) \
   --seed @SEED@ --two-state=random:@SEED@ --two-state-module $(3) +TEST=@TEST@
 
-# team simulator: elaborate only, so that a source that does not build is told apart
-# from a run that fails; $(1) file list, $(2) top
-team_sim_elab_cmd = $(TEAM_SIM) elab -f $(1) --top $(2)
-
 # elaboration check: no latch, loop, undriven or multiply driven net
 # $(1) top, $(2) file list
 team_elab = $(TEAM_SYNTH) lint --top $(1) --rules chip --no-latches --portable -f $(2)
