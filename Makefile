@@ -75,10 +75,6 @@ $(BUILD)/vl/$(1)/V$(3): $(2) $$(BENCH_SOURCES)
 	  > $$(@D)/build.log 2>&1 \
 	  || { tail -n 40 $$(@D)/build.log; exit 1; }
 
-BENCH_FILES_$(1)  := $(2)
-BENCH_TOP_$(1)    := $(3)
-BENCH_DESIGN_$(1) := $(5)
-
 .PHONY: test-$(1)-vl test-$(1)-team
 test-$(1)-vl: $(BUILD)/vl/$(1)/V$(3)
 	LIST_JOBS=$$(VL_LIST_JOBS) dv/run_tests.sh $(4) $(BUILD)/results/$(1)-vl "$(BUILD)/vl/$(1)/V$(3) $(VL_RUN) $(7)"
@@ -161,17 +157,6 @@ mutants-run:
 
 mutants-report:
 	BUILD=$(BUILD) MUTANT_STEP=report dv/mutants/run.sh $(MUTANT_UNITS)
-
-# One mutant copy's bench in the simulator, called by dv/mutants/run.sh inside the copy.
-# Elaboration comes first, so that a fault that does not build is not taken for a kill.
-.PHONY: mutant-elab mutant-sim
-mutant-elab:
-	$(if $(BENCH_FILES_$(MUTANT_BENCH)),,$(error no bench named $(MUTANT_BENCH)))
-	$(call team_sim_elab_cmd,$(BENCH_FILES_$(MUTANT_BENCH)),$(BENCH_TOP_$(MUTANT_BENCH)))
-
-mutant-sim:
-	$(if $(BENCH_FILES_$(MUTANT_BENCH)),,$(error no bench named $(MUTANT_BENCH)))
-	$(subst @SEED@,1,$(subst @TEST@,$(MUTANT_TEST),$(call team_sim_cmd,$(BENCH_FILES_$(MUTANT_BENCH)),$(BENCH_TOP_$(MUTANT_BENCH)),$(BENCH_DESIGN_$(MUTANT_BENCH)),mutant)))
 
 clean:
 	rm -rf $(BUILD)

@@ -27,12 +27,18 @@ case "$step" in
 esac
 mkdir -p "$work"
 
-# one mutant: copy, apply, elaborate, run in the simulator; the verdict goes to $work/$id.result
+bench_top() {
+  awk -v b="$1" '$0 ~ "call bench,"b"," {split($0, f, ","); print f[4]}' dv/benches.mk
+}
+
+# one mutant: copy, apply, build, run; the verdict goes to $work/$id.result
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy="$work/$id"
   local bench=${test%%:*}
   local name=${test#*:}
+  local top
+  top=$(bench_top "$bench")
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
@@ -43,13 +49,13 @@ run_one() {
     return
   fi
 
-  if ! make -C "$copy" --no-print-directory BUILD=build mutant-elab MUTANT_BENCH="$bench" \
+  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 "build/vl/$bench/V$top" \
       > "$copy/build.log" 2>&1; then
     echo "broken does not build" > "$work/$id.result"
     return
   fi
-  timeout "$limit" make -C "$copy" --no-print-directory BUILD=build mutant-sim \
-    MUTANT_BENCH="$bench" MUTANT_TEST="$name" > "$copy/run.log" 2>&1
+  timeout "$limit" "$copy/build/vl/$bench/V$top" +TEST="$name" +verilator+seed+1 \
+    +verilator+rand+reset+2 > "$copy/run.log" 2>&1
   local rc=$?
   if [ "$rc" -eq 124 ]; then
     echo "survived wall-clock time-out, not a kill" > "$work/$id.result"
