@@ -53,18 +53,22 @@ The target is ASAP7 at 384 MHz on one clock.
 
 ## Building and testing
 
-The test command, which CI runs, is:
+The test command is:
 
 ```
 make lint elab formal mutants test coverage
 ```
 
+CI runs the same steps with `.ci/run`, which starts `make test`, `make lint`, `make elab`, `make formal` and `make mutants-run` side by side, then reports the mutant rows with `make mutants-report` and ends with `make coverage`.
+Each step's log is shown whole at the end, and a step that fails or does not run fails CI.
 `make lint` runs Verilator and slang on the full design and on the layout slice.
 `make elab` checks the elaboration of the whole design in synthesis for latches, loops and undriven or multiply driven nets.
-`make test` runs every bench under Verilator and under the team simulator, and ends with a line of passed and failed runs.
+`make test` runs every bench under the team simulator, and the top bench also under Verilator, with coverage counters, and ends with a line of passed and failed runs.
+The top bench's Verilator build goes first, and the runs of one list go side by side (`VL_LIST_JOBS` and `TEAM_LIST_JOBS`, 4 each).
+A unit bench is built under Verilator only for the copies of `make mutants` and by `make test-<bench>-vl`, which CI does not run.
 `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and the simulation runs of their assertions.
-`make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies and checks that their tests catch them.
-`make coverage` merges the line and branch coverage of the top bench's Verilator runs in `make test` and compares it with the target.
+`make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies and checks under Verilator that their tests catch them.
+`make coverage` merges the line, branch and cover point data of the top bench's Verilator runs in `make test`, compares line and branch coverage with the target and checks that every cover point of `doc/test_plan.rst` is hit or waived with its reason in `dv/coverage/cover_waivers.tsv`.
 `make mig-2000` runs 2,000 random page moves under traffic in the top bench, outside CI.
 `make model` runs the Murphi models, and `make synth-slice` and `make synth` run synthesis; these three are outside CI.
 `make pnr` places and routes a netlist of synthesis under the stock OpenROAD flow at the slow (WC) and fast (BC) ASAP7 corners, with the settings of `syn/config.mk` and the constraints of `syn/constraints.sdc`, and reports routing, router DRC and the slack of each corner.
@@ -127,7 +131,9 @@ The Murphi figures are from the models as they were before migration was built; 
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
 | Hold at the units' input ports is met only by long chains of hold buffers | the input ports carry a minimum delay of 50 ps from the ideal clock, while the registers behind them are clocked about 300 ps later through the clock tree, so hold repair pads every path from a port (74,196 timing repair buffers in `tsp_data_array`). The stock flow's own hold repair stops at its cap of 20% more buffers and left hold at BC 13.8 ps short at the fakeram write data pins of `tsp_data_array`, and padding to a 100 ps margin without a later setup repair left setup at WC 39.6 ps short. `syn/hold_repair.tcl` now repairs hold after global routing with a 100 ps margin and a 60% cap, then setup with a 40 ps margin, which meets both corners on both units. The port model has not been changed |
 | A `MIG_FILTER_CLEAR` of a D entry during its release would not stop the held request already taken into the hold buffer's release register | that request would still issue instead of getting Retry; the engine never sends `MIG_FILTER_CLEAR` to a releasing D entry, so the case is not reachable through the ports, and no test or proof covers it |
-| The scoreboard's cover points are not measured | `make coverage` reports 0 of 0 user cover points, because the covergroups of the top bench's scoreboard are not counted in the Verilator coverage data, so no cover point target is checked |
+| The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
+| The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
+| The cover points have not been counted in a Verilator run of the top bench | no Verilator build of the top bench with `dv/tb/tsp_tb_cover.sv` has finished on this revision, so `make coverage` has not checked a point. The checker passes Verilator's lint of the top bench and ran in one team simulator run of `smoke` (seed 1, 635 checks passed, 0 failed), which counts no coverage. It is not known which points the tests named in `doc/test_plan.rst` reach |
 | The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
