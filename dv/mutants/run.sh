@@ -6,6 +6,8 @@
 # These are deliberate test bugs, applied only to copies under the build folder.
 # A mutant is killed when its test fails, by a check, an assertion or the
 # test's cycle watchdog. A build error or a wall-clock time-out is no kill.
+# MUTANT_STEP=run only runs the rows, MUTANT_STEP=report only reports the
+# results of an earlier run; the default does both.
 set -u
 cd "$(dirname "$0")/../.."
 
@@ -14,10 +16,15 @@ waivers=dv/mutants/waivers.tsv
 work=${BUILD:-build}/mutants
 limit=${MUTANT_TIMEOUT:-900}
 parallel=${MUTANT_JOBS:-4}
+step=${MUTANT_STEP:-all}
 units=" $* "
 
 [ -f "$table" ] || { echo "no mutant table"; exit 1; }
-rm -rf "$work"
+case "$step" in
+  all|run) rm -rf "$work" ;;
+  report) ;;
+  *) echo "unknown MUTANT_STEP $step"; exit 1 ;;
+esac
 mkdir -p "$work"
 
 bench_top() {
@@ -65,12 +72,18 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   [ "$id" = id ] && continue
   [[ $units == *" $unit "* ]] || continue
   ids+=("$id")
+  [ "$step" != report ] || continue
   run_one "$id" "$file" "$line" "$old" "$new" "$test" &
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
     wait -n
   done
 done < "$table"
 wait
+
+if [ "$step" = run ]; then
+  echo "mutants: ${#ids[@]} rows run, results in $work"
+  exit 0
+fi
 
 # A survivor proved equivalent names its proofs in waivers.tsv, and counts
 # only if each of them passed in the last make formal of this build.
