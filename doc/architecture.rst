@@ -140,6 +140,11 @@ An uncorrectable data word is poisoned.
 It travels with its poison bit on DN, in the writeback buffer and on the memory ports, and is stored again with check bits that still decode as uncorrectable.
 A partial write that does not cover the whole word keeps it poisoned.
 An uncorrectable tag error invalidates the way and reports a fatal fault.
+A way in error that an active MSHR owns is written invalid too, but the MSHR keeps it reserved.
+The T2 lookup of way owners tells T3 which ways are owned, and T3 treats an owned way that reads invalid or uncorrectable as reserved.
+A reserved way is never a victim, and a request of its set that matches no way waits in the replay queue for the owning MSHR, so the MSHR's line never gets a second way.
+The fill or snoop completion writes the whole entry again from the MSHR, which holds the line, the way, the partition of the line and the snoop's targets.
+The occupancy of a lost way is lowered from its entry as read, without correction, through a two-stage count in the color monitor, so several lost ways of one row are lowered in one pass without a long path from the tag read.
 
 Misses, writebacks and replays
 ------------------------------

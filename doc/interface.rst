@@ -229,6 +229,7 @@ A filled line is inserted at 2, a hit promotes to 0, and the victim is the lowes
 The choice ignores whether a way is busy, and it treats an invalid way like a valid one, with the RRPV that the way holds.
 Initialization leaves every way invalid at RRPV 0.
 A way that is invalidated, by a fill that ends in a memory error or by an uncorrectable tag error, is set to RRPV 3 in the same pass, so it is the next victim of its set unless a lower-numbered way also holds 3.
+A way reserved for its MSHR after an uncorrectable tag error (section `Uncorrectable tag errors`_) is also set to RRPV 3, and its line keeps RRPV 3 when the MSHR's completion writes it again.
 If the chosen way is busy, or the requested line still has a writeback entry, the request waits, and every later request to the same set waits behind it.
 A request is classified as a hit when its tag matches a valid way (busy or not) at its first lookup, otherwise as a miss.
 Replacement state and the hit and miss counters are updated at the first lookup only.
@@ -463,7 +464,7 @@ Kind   Name              Cause
 =====  ================  ===========================================================
 0      ``PART_VIOL``     partition violation
 1      ``TAG_CE``        corrected tag error
-2      ``TAG_UE``        uncorrectable tag error, way invalidated (fatal)
+2      ``TAG_UE``        uncorrectable tag error (fatal)
 3      ``DATA_CE``       corrected data error
 4      ``DATA_UE``       uncorrectable data word returned with poison
 5      ``MEM_RD_ERR``    memory read error response
@@ -550,8 +551,9 @@ Monitor counters
 ``MON_SEL`` selects one counter of one slice, and ``MON_DATA`` returns it.
 The counter kinds are hits (0), misses (1) and usage (2) of a color in the current epoch or its snapshot copy, occupancy of a color (3) and occupancy of a partition in that slice (4).
 Usage counts the lines of a color hit for the first time in an epoch.
-Occupancy counts valid lines.
+Occupancy counts valid lines, and a way reserved for its MSHR stays counted as the line it was counted as.
 Every counter saturates at its maximum.
+The lowering of occupancy after an uncorrectable tag error is given in section `Uncorrectable tag errors`_.
 An increment in the cycle of a snapshot is counted in the epoch that ends.
 
 Page migration
@@ -690,8 +692,9 @@ Correctable tag or data ECC error     corrected, counted, ``TAG_CE`` or ``DATA_C
 Uncorrectable data word               data returned with its poison bit, ``DATA_UE`` record,
                                       ``IRQ_STATUS.UE``; the word stays poisoned in the cache and in
                                       memory until a write covers the whole word
-Uncorrectable tag error               way invalidated, ``Error`` response to a request that needed
-                                      it, ``TAG_UE`` record, ``IRQ_STATUS.FATAL``
+Uncorrectable tag error               way invalidated or reserved for its MSHR, ``Error`` response
+                                      to a request that needed it, ``TAG_UE`` record,
+                                      ``IRQ_STATUS.FATAL``, see below
 Memory read error                     ``Error`` or SLVERR, ``MEM_RD_ERR`` record, no allocation
 Memory write error                    ``MEM_WR_ERR`` record
 Unsupported I/O burst                 SLVERR, ``IO_BURST`` record, no access
@@ -701,6 +704,69 @@ Correctable translation-table entry   corrected, counted, ``TT_CE`` record
 Uncorrectable translation-table       ``Error`` or SLVERR, ``TT_ERROR`` for a command, ``TT_UE``
 entry                                 record, ``IRQ_STATUS.FATAL``
 ====================================  ============================================================
+
+Uncorrectable tag errors
+------------------------
+
+Every pipeline pass reads the whole tag row of its set and checks each way's SECDED code.
+A pass that finds one or more uncorrectable ways raises one ``TAG_UE`` record, as in section `Register map`_.
+The record carries the pass's line, core and partition: those of the request for a request, and for a fill or snoop completion the line and core of its MSHR's request and the partition of the line.
+The pass writes the row back, so a later pass finds no error in it.
+
+An uncorrectable way is treated according to whether an active MSHR owns it, as given below.
+An MSHR owns its way from the pass that allocates it, for a miss or for a hit that must snoop, until its fill or snoop completion has passed T3.
+
+=============================  ==================================================================
+Uncorrectable way              Outcome of the pass that finds it
+=============================  ==================================================================
+no active MSHR owns it         the way is invalidated (lost), the line's data is not written
+                               back and its L1 copies are not snooped
+an active MSHR owns it         the way is written invalid but stays reserved for that MSHR, which
+                               completes as below
+=============================  ==================================================================
+
+A reserved way is never chosen for another line.
+Until its MSHR retires, every request to the set that matches no valid way waits in the replay queue for that MSHR and is replayed after it.
+Requests that hit another valid way of the set are served normally.
+
+The outcome for the request whose lookup found the error is given below.
+
+====================================================  ===========================================================
+Lookup                                                Outcome
+====================================================  ===========================================================
+hits a valid, correct way                             served normally
+matches no way, a lost way in the row                 ``Error`` (SLVERR for I/O), no allocation, no memory read
+matches no way, only reserved ways in error           waits for the owning MSHR of the lowest such way, then is
+                                                      replayed
+====================================================  ===========================================================
+
+The completion of an MSHR whose way is reserved, or whose own pass finds its way in error, writes the way again from what the MSHR holds, as given below.
+A fill's request is answered as it would be without the error.
+
+==================  ===================================================================================
+Completion          Line state afterwards
+==================  ===================================================================================
+fill                as after any fill: valid, clean, the MSHR's line and partition, owner and sole
+                    sharer the requesting core (no sharer for an I/O request), RRPV 3
+fill with a memory  as after any failed fill: invalidated at RRPV 3, ``Error`` (SLVERR for I/O) to the
+read error          requester, ``MEM_RD_ERR`` record
+snoop               valid, dirty, the MSHR's line, the partition the line had when the MSHR was
+                    allocated, no owner, RRPV 3; the sharers are the snoop's targets for ``SnpShr``
+                    and none for ``SnpInv``
+==================  ===================================================================================
+
+The dirty bit of a snooped line is lost with its entry, so the line is kept dirty to avoid losing its data, and its next eviction writes memory even if the data is clean.
+The request that waited for the snoop is then replayed and served by the service rules from that state.
+A ``RdShared`` gets ``Data`` S and an ``Upgrade`` gets ``Data`` E, because the upgrading core is no longer listed as a sharer.
+A line is never held in two ways, a dirty line is never dropped without a ``TAG_UE`` record, and the MSHR always completes.
+
+A lost way lowers the occupancy counters once, in the slice that holds it.
+Its color is the color of its set (name bits [15:12]).
+Its valid bit and partition are unknown, so the slice takes them from the way's entry as read, without correction.
+If that entry reads valid, the occupancy of the set's color and of the partition in the entry are each lowered by one, and a counter at 0 stays at 0.
+Several lost ways of one pass are lowered together.
+A reserved way is not lowered, and its completion neither raises nor lowers a counter, except that a failed fill lowers the counters of its line's color and the MSHR's partition, as every failed fill does.
+The counters are therefore exact after every uncorrectable error whose flipped bits leave the way's valid bit and partition field (entry bits [66] and [3:0]) intact.
 
 Internal interfaces
 ===================
