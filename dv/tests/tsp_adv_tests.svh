@@ -450,9 +450,15 @@ class test_trk_window extends tsp_adv_test;
     end
   endtask
 
+  localparam int unsigned RANDOM_READS = 600;
+  localparam int unsigned RANDOM_WAVE  = 16;
+
   virtual task body();
     tsp_pa_line_t pages[$];
     bit [7:0] seen[TRK_SEEN_ENTRIES][NUM_CORES];
+    int unsigned late_before;
+    int unsigned late_after;
+    int unsigned sent;
     read_through();
     env.watchdog_limit = 1000000;
     foreach (seen[e, k]) seen[e][k] = 0;
@@ -484,13 +490,33 @@ class test_trk_window extends tsp_adv_test;
     env.wait_quiet();
     check_tracker(12, "saturated count");
 
-    // many cores on many pages across slices, then at rest
-    for (int n = 0; n < 600; n++) begin
-      int unsigned color;
-      color = $urandom_range(0, 5) * 51;
-      load($urandom_range(0, NUM_CORES - 1), make_pa(150 + $urandom_range(0, 39), color, $urandom_range(0, 3)));
+    // Many cores on many pages across slices, then at rest. Each wave sends at
+    // most one read to a set and drains before the next, so no read waits
+    // behind another of its set and every count has one order. Reads that
+    // overlap in a set are checked by the live phase above.
+    late_before = 0;
+    foreach (env.trk[s]) late_before += env.trk[s].next_id;
+    sent = 0;
+    while (sent < RANDOM_READS) begin
+      bit wave_set[u64_t];
+      for (int n = 0; n < RANDOM_WAVE && sent < RANDOM_READS; n++) begin
+        tsp_pa_line_t pa;
+        tsp_line_t    name;
+        u64_t         key;
+        pa = make_pa(150 + $urandom_range(0, 39), $urandom_range(0, 5) * 51, $urandom_range(0, 15));
+        name = pa_to_line(pa, pa_color(pa));
+        key = u64_t'(line_slice(name)) * NUM_SETS + u64_t'(line_set(name));
+        if (wave_set.exists(key)) continue;
+        wave_set[key] = 1'b1;
+        load($urandom_range(0, NUM_CORES - 1), pa);
+        sent++;
+      end
+      env.wait_quiet();
     end
-    env.wait_quiet();
+    late_after = 0;
+    foreach (env.trk[s]) late_after += env.trk[s].next_id;
+    tsp_log::check(late_after == late_before,
+                   $sformatf("random phase: %0d reads met an open read of their set", late_after - late_before));
     for (int s = 0; s < NUM_SLICES; s++) check_tracker(s, "random traffic at rest");
     snapshot();
     for (int s = 0; s < NUM_SLICES; s++) check_tracker(s, "after a snapshot");
