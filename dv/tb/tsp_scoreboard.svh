@@ -19,6 +19,9 @@ class tsp_scoreboard;
   // cores whose directory bit a line may hold, by PA line: set by Data (or
   // Ack for an Upgrade) to the core, cleared by a SnpInv that targets it
   tsp_core_vec_t   may_share[u64_t];
+  // cores that may be the line's owner: set by Data E (or Ack for an
+  // Upgrade), cleared by any snoop that targets the core
+  tsp_core_vec_t   may_own[u64_t];
 
   // L1 copies and messages in flight, for snoops without exact tracking
   tsp_l1_agent     cores[NUM_CORES];
@@ -166,6 +169,7 @@ class tsp_scoreboard;
     foreach (exp[c, t]) exp[c][t].valid = 1'b0;
     foreach (open_snoops[s]) open_snoops[s].delete();
     may_share.delete();
+    may_own.delete();
   endfunction
 
   function int unsigned open_requests();
@@ -240,10 +244,11 @@ class tsp_scoreboard;
     else if (!found && !bounded_targets(msg, why))
       tsp_log::fail($sformatf("slice %0d: %s line %h targets %h: %s", s, msg.op.name(), msg.line, msg.target, why));
     else tsp_log::passed++;
-    if (msg.op == DN_SNP_INV) begin
+    begin
       u64_t k;
       k = pa_key(line_to_pa(msg.line));
-      if (may_share.exists(k)) may_share[k] &= ~msg.target;
+      if (msg.op == DN_SNP_INV && may_share.exists(k)) may_share[k] &= ~msg.target;
+      if (may_own.exists(k)) may_own[k] &= ~msg.target;
     end
     if (open_snoops[s].exists(tag))
       tsp_log::fail($sformatf("slice %0d: snoop tag %h reused while %h still owes responses", s, tag, open_snoops[s][tag].open));
@@ -264,16 +269,26 @@ class tsp_scoreboard;
   // line is open, since it may be the requester, or when a snoop that takes
   // its copy away is still on its way to it. Every target must be a core
   // that may still have its directory bit.
+  //
+  // SnpShr goes only to the owner, so it has exactly one target, and that
+  // core must have been granted E since it was last snooped.
+  //
+  // A SnpInv stays bounded. Cores drop S lines silently, and the order of
+  // these lines' requests is not seen at the ports, so which of the possible
+  // sharers still have their directory bit is not known, nor which holder
+  // with an open request for the line is the requester.
   local function bit bounded_targets(tsp_dn_msg_t msg, output string why);
     tsp_pa_line_t  pa;
     u64_t          k;
     tsp_core_vec_t must;
     tsp_core_vec_t may;
+    tsp_core_vec_t owners;
     why = "";
     pa = line_to_pa(msg.line);
     k = pa_key(pa);
     must = '0;
     may = may_share.exists(k) ? may_share[k] : '0;
+    owners = may_own.exists(k) ? may_own[k] : '0;
     for (int c = 0; c < NUM_CORES; c++) begin
       tsp_l1_line l;
       if (cores[c] == null || !cores[c].lines.exists(k)) continue;
@@ -288,6 +303,10 @@ class tsp_scoreboard;
       why = $sformatf("cores %h hold the line and are not targeted", must & ~msg.target);
     else if ((msg.target & ~may) != '0)
       why = $sformatf("cores %h were never granted the line since their last SnpInv", msg.target & ~may);
+    else if (msg.op == DN_SNP_SHR && !$onehot(msg.target))
+      why = "a SnpShr goes to the one owner";
+    else if (msg.op == DN_SNP_SHR && (msg.target & ~owners) != '0)
+      why = $sformatf("core %h was not granted E since it was last snooped", msg.target);
     return why == "";
   endfunction
 
@@ -325,6 +344,10 @@ class tsp_scoreboard;
     if (msg.op == DN_DATA || (msg.op == DN_ACK && e.op == REQ_UPGRADE)) begin
       if (!may_share.exists(pa_key(e.pa))) may_share[pa_key(e.pa)] = '0;
       may_share[pa_key(e.pa)][core] = 1'b1;
+    end
+    if ((msg.op == DN_DATA && msg.grant == GRANT_E) || (msg.op == DN_ACK && e.op == REQ_UPGRADE)) begin
+      if (!may_own.exists(pa_key(e.pa))) may_own[pa_key(e.pa)] = '0;
+      may_own[pa_key(e.pa)][core] = 1'b1;
     end
     mv = model.move_for(e.pa, e.accept_cycle, tsp_log::cycle);
     if (mv == null && e.slice != s) tsp_log::fail($sformatf("slice %0d answered a request sent to slice %0d", s, e.slice));
