@@ -2216,6 +2216,7 @@ package tsp_tests_pkg;
   endclass
 
   `include "tsp_mig_tests.svh"
+  `include "tsp_check_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -2244,6 +2245,7 @@ package tsp_tests_pkg;
         tsp_test t;
         t = create_adv_test(name, env);
         if (t == null) t = create_mig_test(name, env);
+        if (t == null) t = create_check_test(name, env);
         return t;
       end
     endcase

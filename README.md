@@ -117,7 +117,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Issue | Reason |
 | --- | --- |
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
-| A request held by a page move and accepted before the `MIGRATE` push is checked only by the rules of lines without exact tracking | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model; a RdUnique must still get Data E and a WriteBack or Evict an Ack. The run that showed the case (mig_random under the team simulator, seed 31 with 400 moves) is longer than the list's runs and is not in it, so no CI run is known to reach it |
+| A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. It has not yet run under either simulator |
 | A page move takes 531 cycles (target 400), `mig_bandwidth` fails, after three attempts at the target | a probe of the engine's phases under the team simulator, in a copy of the tree (not in the repository), gave 263 cycles of COMMIT, of which about 250 were RenameAcks waiting in S's REQ queues behind up to 9 demand requests per core, while S accepted about 0.35 requests per cycle. SnpRename waited 3 cycles for DN and the cores answered in 2 to 7 cycles. A trial in which each core also answers SnpRename on SRSP, so that COMMIT no longer waits on REQ, gave 285 cycles, but the page filter's proofs did not finish on it and it is not in this revision |
 | A move between two colors of one slice takes 675 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
 | Top test `hit_rate` fails: first data under load reaches 15 cycles (target 12), 174 of 31,909 reads over 12, and 16 cycles with 218 of 31,897 over 12 under Verilator | The test offers each slice one read per cycle, which is all that the pipeline can issue, so REQ is never idle and the ingress FIFO stays near full. A read accepted behind three others takes 12 cycles, and each cycle in which the arbiter cannot issue adds one cycle to every read waiting behind it. A trace of seed 1 (team simulator) gave 8 cycles from issue to E and 1 from E to DN for every read, so all extra cycles are spent before issue. Every cycle without an issue waited for room in the tag write queue of the read's bank. These are bank conflicts, where the bank is read so often that its queue cannot drain. No cycle was lost to the other classes, to replays, to set conflicts or to credits. A deeper tag queue would make them rarer, but at this load any such cycle makes reads late |
