@@ -191,6 +191,8 @@ module tb_slice;
       "mem_error":         test_mem_error();
       "poison":            test_poison();
       "ecc_tag":           test_ecc_tag();
+      "ecc_tag_busy":      test_ecc_tag_busy();
+      "ecc_tag_occ":       test_ecc_tag_occ();
       "ecc_data":          test_ecc_data();
       "reset_traffic":     test_reset_traffic();
       "tt_lookup":         test_tt_lookup();

@@ -928,6 +928,264 @@
     wait_idle();
   endtask
 
+  // ==========================================================================
+  // Directed: uncorrectable tag errors on owned ways, occupancy of lost ways
+  // ==========================================================================
+
+  localparam int unsigned TagFieldLsb = $bits(tsp_tag_entry_t) - 3 - TAG_W;
+
+  // two distinct bits of the tag field, so valid and partition read true
+  task automatic flip_tag_field(tsp_line_t line, int way);
+    int a = $urandom_range(TAG_W - 1);
+    int b = (a + 1 + $urandom_range(TAG_W - 2)) % TAG_W;
+    tag_flip(line, way, TagFieldLsb + a, TagFieldLsb + b);
+  endtask
+
+  // The slice stops tracking the set exactly once the testbench breaks a way
+  // the reference model does not know about; the test checks those lines.
+  function automatic void model_leave_set(tsp_set_t set);
+    tb_slice_pkg::tsp_ref_set ref_set = model.get_set(slice_id, set);
+    ref_set.exact = 1'b0;
+    model.counters_exact[slice_id] = 1'b0;
+  endfunction
+
+  // Occupancy must equal the valid ways of the tag array, by color and by
+  // partition, whenever no MSHR is active.
+  task automatic check_occ_against_tags(string what);
+    int unsigned color_count[COLORS_PER_SLICE];
+    int unsigned part_count[NUM_PARTS];
+    repeat (20) @(posedge clk);
+    foreach (color_count[c]) color_count[c] = 0;
+    foreach (part_count[p]) part_count[p] = 0;
+    for (int set = 0; set < NUM_SETS; set++) begin
+      tag_ram_row_t row = tag_ram_get(tsp_bank_t'(set), int'(set_row(tsp_set_t'(set))));
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        tsp_tag_entry_t entry = tsp_tag_entry_t'(row[w*TAG_CODE_W+:TAG_ENTRY_W]);
+        if (entry.valid) begin
+          color_count[set >> (SET_W - LOCAL_COLOR_W)]++;
+          part_count[entry.part]++;
+        end
+      end
+    end
+    foreach (color_count[c]) begin
+      check(int'(dut.u_color_mon.occ_color_q[c]) == color_count[c],
+            $sformatf("%s: color %0d occupancy %0d, %0d valid ways", what, c,
+                      dut.u_color_mon.occ_color_q[c], color_count[c]));
+    end
+    foreach (part_count[p]) begin
+      check(int'(dut.u_color_mon.occ_part_q[p]) == part_count[p],
+            $sformatf("%s: partition %0d occupancy %0d, %0d valid ways", what, p,
+                      dut.u_color_mon.occ_part_q[p], part_count[p]));
+    end
+  endtask
+
+  function automatic bit model_holds(tsp_line_t line);
+    foreach (model_set[w]) if (model_set[w].valid && model_set[w].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic test_ecc_tag_busy();
+    tsp_set_t    set_a = pick_set(2);
+    tsp_set_t    set_c = pick_set(3);
+    tsp_set_t    set_e = pick_set(5);
+    tsp_line_t   a = make_line(set_a, 1400);
+    tsp_line_t   b = make_line(set_a, 1401);
+    tsp_line_t   c = make_line(set_c, 1410);
+    tsp_line_t   d = make_line(set_c, 1411);
+    tsp_line_t   e = make_line(set_e, 1420);
+    tsp_txn_id_t id_a;
+    tsp_txn_id_t id_b;
+    tsp_txn_id_t id_c;
+    tsp_txn_id_t id_d;
+    tsp_dn_msg_t rsp;
+    int          way;
+    int          snp_mark;
+    int          wr_mark;
+    bit          hit;
+
+    // fill in flight, the error found by a miss to the same set
+    model_clear();
+    mem_lat_min = 600;
+    mem_lat_max = 600;
+    id_a = send_req(0, REQ_RD_SHARED, a);
+    void'(model_access(a));
+    repeat (60) @(posedge clk);
+    way = tag_find_way(a);
+    check(way >= 0, "filling line not found in its tag row");
+    model_leave_set(set_a);
+    if (way >= 0) begin
+      flip_tag_field(a, way);
+      model_set[way].rrpv = 3;
+    end
+    mem_lat_min = 50;
+    mem_lat_max = 66;
+    id_b = send_req(1, REQ_RD_SHARED, b);
+    repeat (200) @(posedge clk);
+    check(!txns[txn_key(0, id_a)].done, "fill answered before its memory read");
+    check(!txns[txn_key(1, id_b)].done, "miss beside a reserved way did not wait");
+    check(reads_of(b, 0) == 0, "miss beside a reserved way read memory");
+    expect_fault(FAULT_TAG_UE, 1, b, 1'b1, 0);
+    wait_rsp(0, id_a, rsp);
+    expect_rsp(rsp, DN_DATA, GRANT_E, "fill of a reserved way");
+    wait_rsp(1, id_b, rsp);
+    expect_rsp(rsp, DN_DATA, GRANT_E, "miss replayed after the reserved way's fill");
+    void'(model_access(b));
+    wait_idle();
+    check(reads_of(a, 0) == 1 && reads_of(b, 0) == 1,
+          $sformatf("reads %0d and %0d, expected one each", reads_of(a, 0), reads_of(b, 0)));
+    check((tag_find_way(a) >= 0) == model_holds(a), "line of the reserved way: presence");
+    check(tag_find_way(b) >= 0, "line allocated after the reserved way's fill is absent");
+    check_occ_against_tags("after a fill of a reserved way");
+    hit = model_holds(a);
+    void'(model_access(a));
+    req_expect(2, REQ_RD_SHARED, a, DN_DATA, hit ? GRANT_S : GRANT_E, hit ? 0 : 1, 1'b0,
+               "read after the reserved fill");
+    wait_idle();
+
+    // fill in flight, the error found by the fill's own pass
+    mem_lat_min = 600;
+    mem_lat_max = 600;
+    do_req(6, REQ_RD_SHARED, e, rsp, 1'b0, 2);
+    expect_rsp(rsp, DN_DATA, GRANT_E, "warm-up of the set");
+    id_a = send_req(7, REQ_RD_SHARED, make_line(set_e, 1421), 1'b0, 3);
+    repeat (60) @(posedge clk);
+    way = tag_find_way(make_line(set_e, 1421));
+    check(way >= 0, "second filling line not found in its tag row");
+    model_leave_set(set_e);
+    if (way >= 0) flip_tag_field(make_line(set_e, 1421), way);
+    mem_lat_min = 50;
+    mem_lat_max = 66;
+    wait_rsp(7, id_a, rsp);
+    expect_rsp(rsp, DN_DATA, GRANT_E, "fill that finds its own way in error");
+    expect_fault(FAULT_TAG_UE, 7, make_line(set_e, 1421), 1'b1, 3);
+    wait_idle();
+    check(tag_find_way(make_line(set_e, 1421)) >= 0, "fill did not write its line again");
+    check_occ_against_tags("after a fill that found its own way in error");
+    snp_mark = snoop_log.size();
+    req_expect(8, REQ_RD_SHARED, make_line(set_e, 1421), DN_DATA, GRANT_S, 0, 1'b0,
+               "read of the rewritten line");
+    expect_snoops(make_line(set_e, 1421), DN_SNP_SHR, snp_mark, 16'h0080, 16'hff7f,
+                  "owner of the rewritten line");
+    wait_idle();
+
+    // snoop in flight on a line dirty only in the slice
+    model_clear();
+    req_expect(2, REQ_RD_UNIQUE, c, DN_DATA, GRANT_E, 1, 1'b1, "owner");
+    void'(model_access(c));
+    req_expect(2, REQ_WRITEBACK, c, DN_ACK, GRANT_I, 0, 1'b0, "dirty in the slice");
+    req_expect(5, REQ_RD_SHARED, c, DN_DATA, GRANT_E, 0, 1'b0, "clean owner");
+    void'(model_access(c));
+    snp_hold[5] = 1'b1;
+    snp_mark = snoop_log.size();
+    id_c = send_req(3, REQ_RD_UNIQUE, c);
+    void'(model_access(c));
+    repeat (60) @(posedge clk);
+    way = tag_find_way(c);
+    check(way >= 0, "snooped line not found in its tag row");
+    model_leave_set(set_c);
+    if (way >= 0) flip_tag_field(c, way);
+    id_d = send_req(4, REQ_RD_SHARED, d);
+    repeat (200) @(posedge clk);
+    check(!txns[txn_key(3, id_c)].done, "snooping request answered while its snoop is held");
+    check(!txns[txn_key(4, id_d)].done, "miss beside a reserved way did not wait");
+    check(reads_of(d, 0) == 0, "miss beside a reserved way read memory");
+    expect_fault(FAULT_TAG_UE, 4, d, 1'b1, 0);
+    snp_hold[5] = 1'b0;
+    wait_rsp(3, id_c, rsp);
+    expect_rsp(rsp, DN_DATA, GRANT_E, "RdUnique whose snoop completed on a reserved way");
+    expect_snoops(c, DN_SNP_INV, snp_mark, 16'h0020, 16'hffdf, "snoop of the reserved line");
+    wait_rsp(4, id_d, rsp);
+    expect_rsp(rsp, DN_DATA, GRANT_E, "miss replayed after the snoop");
+    void'(model_access(d));
+    wait_idle();
+    check(reads_of(c, 0) == 1, $sformatf("snooped line read %0d times", reads_of(c, 0)));
+    check_occ_against_tags("after a snoop of a reserved way");
+
+    // the new owner is known, and the line is still dirty in the slice
+    snp_mark = snoop_log.size();
+    req_expect(6, REQ_RD_SHARED, c, DN_DATA, GRANT_S, 0, 1'b0, "read of the rewritten line");
+    expect_snoops(c, DN_SNP_SHR, snp_mark, 16'h0008, 16'hfff7, "owner after the snoop");
+    wr_mark = mem_wr_log.size();
+    evict_set_by_pressure(set_c, 1430);
+    check(writes_of(c, wr_mark) == 1,
+          $sformatf("line dirty in the slice written back %0d times", writes_of(c, wr_mark)));
+    req_expect(9, REQ_RD_SHARED, c, DN_DATA, GRANT_E, 1, 1'b0, "read back from memory");
+    wait_idle();
+    check_occ_against_tags("at the end");
+  endtask
+
+  // Lost ways lower occupancy by the entry as read: one way against the
+  // reference model, then two ways of one row in one pass.
+  task automatic test_ecc_tag_occ();
+    tsp_set_t    set = pick_set(6);
+    tsp_line_t   lines[4];
+    tsp_dn_msg_t rsp;
+    int          way[4];
+    int unsigned color = set >> (SET_W - LOCAL_COLOR_W);
+    longint unsigned exp_color;
+    longint unsigned exp_part[NUM_PARTS];
+
+    foreach (lines[i]) begin
+      lines[i] = make_line(set, 1600 + i);
+      do_req(i, REQ_RD_SHARED, lines[i], rsp, 1'b0, i + 1);
+      expect_rsp(rsp, DN_DATA, GRANT_E, "fill");
+      do_req(i, REQ_EVICT, lines[i], rsp);
+    end
+    wait_idle();
+    repeat (20) @(posedge clk);
+
+    // one lost way, found by a request for its own line
+    way[1] = tag_find_way(lines[1]);
+    check(way[1] >= 0, "line not found in its tag row");
+    model.tag_ue_plan[tb_slice_pkg::u64_t'(slice_id) * NUM_SETS + tb_slice_pkg::u64_t'(set)] = 1'b1;
+    if (way[1] >= 0) flip_tag_field(lines[1], way[1]);
+    do_req(5, REQ_RD_SHARED, lines[1], rsp);
+    expect_rsp(rsp, DN_ERROR, GRANT_I, "request for a lost line");
+    expect_fault(FAULT_TAG_UE, 5, lines[1], 1'b1);
+    wait_idle();
+    repeat (10) @(posedge clk);
+    check(model.counters_exact[slice_id], "reference model lost exact counters");
+    check(longint'(dut.u_color_mon.occ_color_q[color]) == model.occ_color[slice_id][color],
+          $sformatf("color %0d occupancy %0d, model %0d", color, dut.u_color_mon.occ_color_q[color],
+                    model.occ_color[slice_id][color]));
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      check(longint'(dut.u_color_mon.occ_part_q[p]) == model.occ_part[slice_id][p],
+            $sformatf("partition %0d occupancy %0d, model %0d", p, dut.u_color_mon.occ_part_q[p],
+                      model.occ_part[slice_id][p]));
+    end
+    check_occ_against_tags("after one lost way");
+
+    // two lost ways in one row: the model loses the one it does not know of
+    exp_color = model.occ_color[slice_id][color] - 2;
+    foreach (exp_part[p]) exp_part[p] = model.occ_part[slice_id][p];
+    exp_part[1]--;
+    exp_part[3]--;
+    way[0] = tag_find_way(lines[0]);
+    way[2] = tag_find_way(lines[2]);
+    check(way[0] >= 0 && way[2] >= 0, "lines not found in their tag row");
+    model_leave_set(set);
+    if (way[0] >= 0) flip_tag_field(lines[0], way[0]);
+    if (way[2] >= 0) flip_tag_field(lines[2], way[2]);
+    do_req(5, REQ_RD_SHARED, make_line(set, 1610), rsp);
+    expect_rsp(rsp, DN_ERROR, GRANT_I, "miss in a row with two lost ways");
+    expect_fault(FAULT_TAG_UE, 5, make_line(set, 1610), 1'b1);
+    wait_idle();
+    repeat (10) @(posedge clk);
+    check(longint'(dut.u_color_mon.occ_color_q[color]) == exp_color,
+          $sformatf("color %0d occupancy %0d after two lost ways, expected %0d", color,
+                    dut.u_color_mon.occ_color_q[color], exp_color));
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      check(longint'(dut.u_color_mon.occ_part_q[p]) == exp_part[p],
+            $sformatf("partition %0d occupancy %0d after two lost ways, expected %0d", p,
+                      dut.u_color_mon.occ_part_q[p], exp_part[p]));
+    end
+    check_occ_against_tags("after two lost ways");
+    req_expect(6, REQ_RD_SHARED, lines[3], DN_DATA, GRANT_E, 0, 1'b0, "line that stayed valid");
+    req_expect(6, REQ_RD_SHARED, lines[2], DN_DATA, GRANT_E, 1, 1'b0, "lost line read again");
+    wait_idle();
+    check_occ_against_tags("at the end");
+  endtask
+
   task automatic test_ecc_data();
     tsp_line_t   x = make_line(pick_set(0), 1300);
     tsp_line_t   y = make_line(pick_set(1), 1301);
