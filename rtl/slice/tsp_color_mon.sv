@@ -12,25 +12,30 @@ module tsp_color_mon
     parameter int unsigned EPOCH_W = EPOCH_CNT_W,
     parameter int unsigned OCC_W   = OCC_CNT_W
 ) (
-    input  logic                            clk_i,
+    input  logic                              clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
-    input  logic                            rst_ni,
+    input  logic                              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // T3 event of a request-class or completion op
-    input  logic                            evt_valid_i,
-    input  tsp_mon_evt_t                    evt_i,
+    input  logic                              evt_valid_i,
+    input  tsp_mon_evt_t                      evt_i,
+    // T3: ways lost to an uncorrectable tag error, with their entries as read
+    input  logic                              lost_valid_i,
+    input  tsp_local_color_t                  lost_color_i,
+    input  logic             [  NUM_WAYS-1:0] lost_ways_i,
+    input  tsp_part_t        [  NUM_WAYS-1:0] lost_part_i,
     // epoch-valid flops: read in T2, set in T3 for the set read one cycle earlier
-    input  tsp_set_t                        epoch_set_i,
-    output logic                            epoch_valid_o,
-    input  logic                            epoch_set_valid_i,
+    input  tsp_set_t                          epoch_set_i,
+    output logic                              epoch_valid_o,
+    input  logic                              epoch_set_valid_i,
     // epoch end, same cycle in every slice
-    input  logic                            snapshot_i,
+    input  logic                              snapshot_i,
     // read port
-    input  logic                            rd_valid_i,
-    input  tsp_mon_addr_t                   rd_addr_i,
-    output logic           [APB_DATA_W-1:0] rd_data_o,
+    input  logic                              rd_valid_i,
+    input  tsp_mon_addr_t                     rd_addr_i,
+    output logic             [APB_DATA_W-1:0] rd_data_o,
     // snapshot usage for the placement advisor
-    output tsp_usage_row_t                  snap_usage_o
+    output tsp_usage_row_t                    snap_usage_o
 );
 
   typedef logic [EPOCH_W-1:0] epoch_cnt_t;
@@ -149,11 +154,81 @@ module tsp_color_mon
   end
 
   // ==========================================================================
+  // Lost ways
+  // ==========================================================================
+
+  // Lost ways are counted over two registered stages, the popcounts in the
+  // second, so the tag read reaches no counter adder in one cycle. The
+  // lowering therefore lands one cycle after the event of the same pass.
+  localparam int unsigned LOST_W = $clog2(NUM_WAYS + 1);
+  localparam int unsigned PART_SUM_W = $clog2(NUM_PARTS);
+
+  typedef logic [LOST_W-1:0] lost_cnt_t;
+
+  tsp_local_color_t                 lost_color_q;
+  logic             [ NUM_WAYS-1:0] lost_ways_q;
+  tsp_part_t        [ NUM_WAYS-1:0] lost_part_q;
+  lost_cnt_t                        lost_color_cnt_d;
+  lost_cnt_t        [NUM_PARTS-1:0] lost_part_cnt_d;
+  tsp_local_color_t                 lost_cnt_color_q;
+  lost_cnt_t                        lost_color_cnt_q;
+  lost_cnt_t        [NUM_PARTS-1:0] lost_part_cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_color_q <= '0;
+      lost_ways_q  <= '0;
+      lost_part_q  <= '0;
+    end else begin
+      lost_color_q <= lost_color_i;
+      lost_ways_q  <= lost_valid_i ? lost_ways_i : '0;
+      lost_part_q  <= lost_part_i;
+    end
+  end
+
+  always_comb begin
+    lost_color_cnt_d = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      lost_color_cnt_d += lost_cnt_t'(lost_ways_q[w]);
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_lost_part
+    always_comb begin
+      lost_part_cnt_d[p] = '0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        lost_part_cnt_d[p] += lost_cnt_t'(lost_ways_q[w] && lost_part_q[w] == tsp_part_t'(p));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_cnt_color_q <= '0;
+      lost_color_cnt_q <= '0;
+      lost_part_cnt_q  <= '0;
+    end else begin
+      lost_cnt_color_q <= lost_color_q;
+      lost_color_cnt_q <= lost_color_cnt_d;
+      lost_part_cnt_q  <= lost_part_cnt_d;
+    end
+  end
+
+  // ==========================================================================
   // Occupancy levels
   // ==========================================================================
 
   occ_cnt_t [COLORS_PER_SLICE-1:0] occ_color_q;
   occ_cnt_t [       NUM_PARTS-1:0] occ_part_q;
+
+  // A lowering for lost ways stops at 0, because the entry read after a
+  // double error may claim a line that was never counted.
+  function automatic occ_cnt_t occ_lower(occ_cnt_t count, lost_cnt_t amount);
+    if (count < occ_cnt_t'(amount)) begin
+      return '0;
+    end
+    return count - occ_cnt_t'(amount);
+  endfunction
 
   function automatic occ_cnt_t occ_step(occ_cnt_t count, logic up, logic down);
     occ_cnt_t next;
@@ -173,11 +248,17 @@ module tsp_color_mon
     assign up   = evt_valid_q && evt_q.alloc && (evt_q.alloc_color == tsp_local_color_t'(c));
     assign down = evt_valid_q && evt_q.evict && (evt_q.evict_color == tsp_local_color_t'(c));
 
+    logic      lost_match;
+    lost_cnt_t lost_amount;
+
+    assign lost_match  = lost_cnt_color_q == tsp_local_color_t'(c);
+    assign lost_amount = lost_match ? lost_color_cnt_q : '0;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         occ_color_q[c] <= '0;
       end else begin
-        occ_color_q[c] <= occ_step(occ_color_q[c], up, down);
+        occ_color_q[c] <= occ_lower(occ_step(occ_color_q[c], up, down), lost_amount);
       end
     end
   end
@@ -193,7 +274,7 @@ module tsp_color_mon
       if (!rst_ni) begin
         occ_part_q[p] <= '0;
       end else begin
-        occ_part_q[p] <= occ_step(occ_part_q[p], up, down);
+        occ_part_q[p] <= occ_lower(occ_step(occ_part_q[p], up, down), lost_part_cnt_q[p]);
       end
     end
   end
@@ -268,7 +349,19 @@ module tsp_color_mon
   `TSP_ASSERT(NoPartUnderflow_A, part_down_only |-> (occ_part_q[evt_q.evict_part] != '0))
   `TSP_ASSERT(SnapshotClearsEpoch_A, snapshot_i |=> (epoch_valid_q == '0))
   `TSP_ASSERT(SnapshotClearsCounters_A, snapshot_q |=> (hits_q == '0 && misses_q == '0))
+  // every lost way is lowered in exactly one partition
+  logic [LOST_W+PART_SUM_W-1:0] lost_part_sum;
+
+  always_comb begin
+    lost_part_sum = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      lost_part_sum += (LOST_W + PART_SUM_W)'(lost_part_cnt_d[p]);
+    end
+  end
+
+  `TSP_ASSERT(LostPartSumIsColorCount_A, lost_part_sum == (LOST_W + PART_SUM_W)'(lost_color_cnt_d))
   `TSP_ASSERT_KNOWN(EvtValidKnown_A, evt_valid_i)
+  `TSP_ASSERT_KNOWN(LostValidKnown_A, lost_valid_i)
   `TSP_ASSERT_KNOWN(SnapshotKnown_A, snapshot_i)
   `TSP_ASSERT_KNOWN(EpochSetValidKnown_A, epoch_set_valid_i)
   `TSP_ASSERT_KNOWN(RdValidKnown_A, rd_valid_i)

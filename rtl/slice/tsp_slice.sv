@@ -330,6 +330,9 @@ module tsp_slice
   tsp_replay_id_t                  rq_done_id;
   logic                            mon_evt_valid;
   tsp_mon_evt_t                    mon_evt;
+  logic                            mon_lost_valid;
+  logic             [NUM_WAYS-1:0] mon_lost_ways;
+  tsp_part_t        [NUM_WAYS-1:0] mon_lost_part;
   logic                            epoch_set_valid;
   logic                            d1_valid;
   tsp_dstage_t                     d1;
@@ -378,6 +381,9 @@ module tsp_slice
       .rq_done_id_o       (rq_done_id),
       .mon_evt_valid_o    (mon_evt_valid),
       .mon_evt_o          (mon_evt),
+      .mon_lost_valid_o   (mon_lost_valid),
+      .mon_lost_ways_o    (mon_lost_ways),
+      .mon_lost_part_o    (mon_lost_part),
       .epoch_set_valid_o  (epoch_set_valid),
       .first_lookup_valid_o(first_lookup_valid),
       .first_lookup_op_o  (first_lookup_op),
@@ -739,6 +745,10 @@ module tsp_slice
       .rst_ni           (rst_ni),
       .evt_valid_i      (mon_evt_valid),
       .evt_i            (mon_evt),
+      .lost_valid_i     (mon_lost_valid),
+      .lost_color_i     (mon_evt.color),
+      .lost_ways_i      (mon_lost_ways),
+      .lost_part_i      (mon_lost_part),
       .epoch_set_i      (cam_set),
       .epoch_valid_o    (epoch_valid),
       .epoch_set_valid_i(epoch_set_valid),

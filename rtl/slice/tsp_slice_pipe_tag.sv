@@ -60,6 +60,9 @@ module tsp_slice_pipe_tag
     // T3: monitor
     output logic                           mon_evt_valid_o,
     output tsp_mon_evt_t                   mon_evt_o,
+    output logic                           mon_lost_valid_o,
+    output logic            [NUM_WAYS-1:0] mon_lost_ways_o,
+    output tsp_part_t       [NUM_WAYS-1:0] mon_lost_part_o,
     output logic                           epoch_set_valid_o,
     // T3: first lookup of a core read or upgrade, for the hot-page tracker
     output logic                           first_lookup_valid_o,
@@ -229,9 +232,38 @@ module tsp_slice_pipe_tag
   end
 
   assign hit         = |match;
+
   assign others      = hit_entry.sharers & ~src_bit;
   assign owner_other = hit_entry.owner_valid && hit_entry.owner != op.src;
   assign is_sharer   = hit_entry.sharers[op.src];
+
+  // Ways in error that no MSHR owns are lost. An owned way that reads
+  // invalid or uncorrectable is reserved: its MSHR still holds the line,
+  // and its completion writes the entry again.
+  logic         [NUM_WAYS-1:0] lost;
+  logic         [NUM_WAYS-1:0] reserved;
+  logic                        lost_any;
+  logic                        reserved_any;
+  tsp_mshr_id_t                reserved_owner_id;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      lost[w]     = tag_ue_i[w] && !owner_valid_q[w];
+      reserved[w] = owner_valid_q[w] && (tag_ue_i[w] || !tag_row_i[w].valid);
+    end
+  end
+
+  assign lost_any     = |lost;
+  assign reserved_any = |reserved;
+
+  always_comb begin
+    reserved_owner_id = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (reserved[w]) begin
+        reserved_owner_id = owner_id_q[w];
+      end
+    end
+  end
 
   // ==========================================================================
   // Victim
@@ -240,6 +272,7 @@ module tsp_slice_pipe_tag
   logic                          victim_valid;
   tsp_way_t                      victim;
   logic           [NUM_WAYS-1:0] victim_onehot;
+  logic                          victim_owned;
   tsp_mshr_id_t                  hit_owner_id;
   tsp_mshr_id_t                  victim_owner_id;
   tsp_rrpv_t      [NUM_WAYS-1:0] rrpv_now;
@@ -277,6 +310,8 @@ module tsp_slice_pipe_tag
     end
   end
 
+  assign victim_owned = |(victim_onehot & owner_valid_q);
+
   // ==========================================================================
   // Directory decision
   // ==========================================================================
@@ -291,6 +326,7 @@ module tsp_slice_pipe_tag
   } action_e;
 
   action_e        action;
+  logic           reserve_wait;
   logic           lookup_kind;
   logic           count_now;
   logic           needs_alloc;
@@ -321,13 +357,14 @@ module tsp_slice_pipe_tag
 
   // What a request does when it is not made to wait
   always_comb begin
-    action      = ACT_NONE;
-    needs_alloc = 1'b0;
-    fetch       = 1'b0;
-    snp_inv     = 1'b0;
-    snp_targets = '0;
-    dep         = '0;
-    count_now   = 1'b0;
+    action       = ACT_NONE;
+    reserve_wait = 1'b0;
+    needs_alloc  = 1'b0;
+    fetch        = 1'b0;
+    snp_inv      = 1'b0;
+    snp_targets  = '0;
+    dep          = '0;
+    count_now    = 1'b0;
 
     if (t3_valid_q && is_req) begin
       if (op.err) begin
@@ -342,8 +379,14 @@ module tsp_slice_pipe_tag
           action   = ACT_WAIT;
           dep.kind = DEP_MSHR;
           dep.id   = hit_owner_id;
-        end else if (!hit && ue_any) begin
+        end else if (!hit && lost_any) begin
           action = ACT_ERROR;
+        end else if (!hit && reserved_any) begin
+          // the reserved way may hold this line, so nothing allocates
+          action       = ACT_WAIT;
+          reserve_wait = 1'b1;
+          dep.kind     = DEP_MSHR;
+          dep.id       = reserved_owner_id;
         end else begin
           unique case (op.kind)
             OPK_CORE: begin
@@ -437,7 +480,7 @@ module tsp_slice_pipe_tag
   assign is_take = t3_valid_q && op.kind == OPK_MIG && op.mig.op == MIG_LINE_TAKE;
   assign is_install = t3_valid_q && op.kind == OPK_MIG && op.mig.op == MIG_LINE_INSTALL;
   assign install_ok = is_install && !hit && !ue_any && victim_valid &&
-      !(victim_entry.valid && victim_entry.busy);
+      !(victim_entry.valid && victim_entry.busy) && !victim_owned;
 
   always_comb begin
     hit_state             = '0;
@@ -467,6 +510,9 @@ module tsp_slice_pipe_tag
   // ==========================================================================
 
   tsp_tag_entry_t new_entry;
+  tsp_tag_entry_t fill_entry;
+  tsp_tag_entry_t snoop_entry;
+  logic           snoop_rebuild;
 
   always_comb begin
     new_entry       = '0;
@@ -476,6 +522,36 @@ module tsp_slice_pipe_tag
     new_entry.tag   = tag;
     new_entry.rrpv  = RRPV_INSERT;
     new_entry.part  = op.part;
+  end
+
+  // A fill writes the whole entry from its MSHR, so a reserved way gets its
+  // line back. RRPV and touched stay as read.
+  always_comb begin
+    fill_entry         = '0;
+    fill_entry.valid   = 1'b1;
+    fill_entry.tag     = tag;
+    fill_entry.part    = op.part;
+    fill_entry.rrpv    = clean_row[op.way].rrpv;
+    fill_entry.touched = clean_row[op.way].touched;
+    if (op.dest == DEST_CORE) begin
+      fill_entry.owner_valid = 1'b1;
+      fill_entry.owner       = op.src;
+      fill_entry.sharers     = src_bit;
+    end
+  end
+
+  // A snooped line whose entry was lost is kept dirty, because its dirty bit
+  // went with the entry.
+  assign snoop_rebuild = tag_ue_i[op.way] || !tag_row_i[op.way].valid;
+
+  always_comb begin
+    snoop_entry         = '0;
+    snoop_entry.valid   = 1'b1;
+    snoop_entry.dirty   = 1'b1;
+    snoop_entry.tag     = tag;
+    snoop_entry.sharers = op.snp_inv ? '0 : op.snp_targets;
+    snoop_entry.rrpv    = RRPV_EVICT;
+    snoop_entry.part    = op.part;
   end
 
   always_comb begin
@@ -540,6 +616,7 @@ module tsp_slice_pipe_tag
         mshr_alloc_valid_o       = 1'b1;
         mshr_alloc_o.snoop       = 1'b1;
         mshr_alloc_o.way         = hit_way;
+        mshr_alloc_o.part        = hit_entry.part;
         mshr_alloc_o.snp_inv     = snp_inv;
         mshr_alloc_o.snp_targets = snp_targets;
         rq_enq_valid_o           = 1'b1;
@@ -673,12 +750,12 @@ module tsp_slice_pipe_tag
       row_wr              = 1'b1;
       mshr_retire_valid_o = 1'b1;
       ds.way              = op.way;
-      row_d[op.way].busy  = 1'b0;
+      row_d[op.way]       = fill_entry;
       if (op.err) begin
         row_d[op.way]      = '0;
         row_d[op.way].rrpv = RRPV_EVICT;
         evt_evict          = 1'b1;
-        evict_part         = clean_row[op.way].part;
+        evict_part         = op.part;
         ds.rsp_valid       = op.dest != DEST_NONE;
         ds.rsp_op          = DN_ERROR;
         ds.io_status       = IO_RSP_MEMERR;
@@ -689,11 +766,6 @@ module tsp_slice_pipe_tag
         ds.rsp_op    = DN_DATA;
         ds.grant     = GRANT_E;
         ds.rsp_src   = DSRC_OP;
-        if (op.dest == DEST_CORE) begin
-          row_d[op.way].owner_valid = 1'b1;
-          row_d[op.way].owner       = op.src;
-          row_d[op.way].sharers     = src_bit;
-        end
       end
     end
 
@@ -702,7 +774,9 @@ module tsp_slice_pipe_tag
       mshr_retire_valid_o = 1'b1;
       ds.way              = op.way;
       row_d[op.way].busy  = 1'b0;
-      if (op.snp_inv) begin
+      if (snoop_rebuild) begin
+        row_d[op.way] = snoop_entry;
+      end else if (op.snp_inv) begin
         row_d[op.way].sharers = clean_row[op.way].sharers & ~op.snp_targets;
         if (op.snp_targets[clean_row[op.way].owner]) begin
           row_d[op.way].owner_valid = 1'b0;
@@ -832,6 +906,16 @@ module tsp_slice_pipe_tag
     mon_evt_o.evict_part  = evict_part;
   end
 
+  // Lost ways are counted from their entries as read, without correction,
+  // because a double error leaves the stored bits as they are.
+  always_comb begin
+    mon_lost_valid_o = t3_valid_q && lost_any;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      mon_lost_ways_o[w] = lost[w] && tag_row_i[w].valid;
+      mon_lost_part_o[w] = tag_row_i[w].part;
+    end
+  end
+
   always_comb begin
     fault_valid_o   = t3_valid_q && (ue_any || ce_any);
     fault_o         = '0;
@@ -883,13 +967,36 @@ module tsp_slice_pipe_tag
       t3_valid_q && is_req && needs_alloc && !wbb_hit_q && victim_entry.valid && victim_entry.busy |-> action == ACT_WAIT && dep.kind == DEP_MSHR)
   `TSP_ASSERT(
       BusyWayHasOwner_A,
-      t3_valid_q && action == ACT_WAIT && dep.kind == DEP_MSHR |-> owner_valid_q[hit&&hit_entry.busy?hit_way : victim])
+      t3_valid_q && action == ACT_WAIT && dep.kind == DEP_MSHR && !reserve_wait |-> owner_valid_q[hit&&hit_entry.busy?hit_way : victim])
   `TSP_ASSERT(
       CompletionWayBusy_A,
-      t3_valid_q && op.kind inside {OPK_FILL, OPK_SNOOP} && !tag_ue_i[op.way] |-> clean_row[op.way].valid && clean_row[op.way].busy)
+      t3_valid_q && op.kind inside {OPK_FILL, OPK_SNOOP} && !reserved[op.way] |-> clean_row[op.way].valid && clean_row[op.way].busy)
   `TSP_ASSERT(HitNotInWbb_A, t3_valid_q && is_req && hit |-> !wbb_hit_q)
   `TSP_ASSERT(AllocRowClean_A, t3_valid_q && action == ACT_ALLOC |-> !ue_any)
   `TSP_ASSERT(SkippedWriteSameRow_A, row_wr && hit_same |-> row_d == tag_row_i)
+
+  // ways owned by an MSHR
+  logic completion;
+
+  assign completion = t3_valid_q && op.kind inside {OPK_FILL, OPK_SNOOP};
+
+  `TSP_ASSERT(CompletionOwnsWay_A,
+              completion |-> owner_valid_q[op.way] && owner_id_q[op.way] == op.mshr_id)
+  `TSP_ASSERT(NoAllocBesideReserved_A, t3_valid_q && action == ACT_ALLOC |-> !reserved_any)
+  `TSP_ASSERT(
+      FillEntryAsAllocated_A,
+      completion && op.kind == OPK_FILL && !reserved[op.way] |-> clean_row[op.way].tag == tag && clean_row[op.way].part == op.part && !clean_row[op.way].dirty)
+  `TSP_ASSERT(
+      CompletionRewritesWay_A,
+      completion && !op.err |-> row_wr && row_d[op.way].valid && !row_d[op.way].busy && row_d[op.way].tag == tag)
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_owned_check
+    // an owned way keeps its line, or is reserved, until its own completion
+    `TSP_ASSERT(OwnedWayKept_A,
+                row_wr && owner_valid_q[w] && !(completion && op.way == tsp_way_t'(w)) |->
+                (reserved[w] && !row_d[w].valid) ||
+                (row_d[w].valid && row_d[w].busy && row_d[w].tag == tag_row_i[w].tag))
+  end
 
   // owner-valid means the owner's sharer bit is set and it is the only sharer
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dir_check

@@ -55,6 +55,11 @@ module tb_color_mon;
     longint unsigned snap_usage[COLORS_PER_SLICE];
     longint unsigned occ_color[COLORS_PER_SLICE];
     longint unsigned occ_part[NUM_PARTS];
+    // ways lost in the previous cycle, lowered one cycle after an event
+    bit              lost_pending;
+    int unsigned     lost_color;
+    bit              lost_ways[NUM_WAYS];
+    int unsigned     lost_part[NUM_WAYS];
 
     function new(int unsigned epoch_w, int unsigned occ_w);
       epoch_max = (longint'(1) << epoch_w) - 1;
@@ -69,6 +74,31 @@ module tb_color_mon;
         occ_color[c] = 0;
       end
       foreach (occ_part[p]) occ_part[p] = 0;
+      lost_pending = 0;
+    endfunction
+
+    // each lost way that reads valid lowers its color and its partition by
+    // one, and a level at 0 stays at 0
+    function void lower_lost();
+      if (lost_pending) begin
+        foreach (lost_ways[w]) begin
+          if (lost_ways[w]) begin
+            drop(occ_color[lost_color]);
+            drop(occ_part[lost_part[w]]);
+          end
+        end
+      end
+      lost_pending = 0;
+    endfunction
+
+    function void take_lost(bit valid, tsp_local_color_t color, logic [NUM_WAYS-1:0] ways,
+                            tsp_part_t [NUM_WAYS-1:0] parts);
+      lost_pending = valid;
+      lost_color   = color;
+      foreach (lost_ways[w]) begin
+        lost_ways[w] = ways[w];
+        lost_part[w] = parts[w];
+      end
     endfunction
 
     function void bump(ref longint unsigned count, input longint unsigned max);
@@ -95,6 +125,7 @@ module tb_color_mon;
         if (evt.evict && !(evt.alloc && evt.evict_part == evt.alloc_part))
           drop(occ_part[evt.evict_part]);
       end
+      lower_lost();
       if (snapshot) begin
         foreach (hits[c]) begin
           snap_hits[c] = hits[c];
@@ -137,12 +168,20 @@ module tb_color_mon;
   logic           [31:0] rd_data_small;
   tsp_usage_row_t        snap_usage;
   tsp_usage_row_t        snap_usage_small;
+  logic                  lost_valid;
+  tsp_local_color_t      lost_color;
+  logic           [NUM_WAYS-1:0] lost_ways;
+  tsp_part_t      [NUM_WAYS-1:0] lost_part;
 
   tsp_color_mon u_mon (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .evt_valid_i      (evt_valid),
       .evt_i            (evt),
+      .lost_valid_i     (lost_valid),
+      .lost_color_i     (lost_color),
+      .lost_ways_i      (lost_ways),
+      .lost_part_i      (lost_part),
       .epoch_set_i      (epoch_set),
       .epoch_valid_o    (epoch_valid),
       .epoch_set_valid_i(epoch_set_valid),
@@ -161,6 +200,10 @@ module tb_color_mon;
       .rst_ni           (rst_n),
       .evt_valid_i      (evt_valid),
       .evt_i            (evt_small),
+      .lost_valid_i     (lost_valid),
+      .lost_color_i     (lost_color),
+      .lost_ways_i      (lost_ways),
+      .lost_part_i      (lost_part),
       .epoch_set_i      (epoch_set),
       .epoch_valid_o    (epoch_valid_small),
       .epoch_set_valid_i(epoch_set_valid),
@@ -196,6 +239,10 @@ module tb_color_mon;
     snapshot        = 1'b0;
     rd_valid        = 1'b0;
     rd_addr         = '0;
+    lost_valid      = 1'b0;
+    lost_color      = '0;
+    lost_ways       = '0;
+    lost_part       = '0;
   endtask
 
   function automatic tsp_mon_evt_t random_event(bit allow_evict);
@@ -224,13 +271,20 @@ module tb_color_mon;
   // One clock: apply inputs, check the combinational epoch-valid output,
   // then advance the models as the design will at the edge.
   task automatic cycle_step(input bit v, input tsp_mon_evt_t e, input bit snap, input tsp_set_t set,
-                            input bit set_valid);
+                            input bit set_valid, input bit lv = 1'b0,
+                            input tsp_local_color_t lc = '0,
+                            input logic [NUM_WAYS-1:0] lw = '0,
+                            input tsp_part_t [NUM_WAYS-1:0] lp = '0);
     bit expected_valid;
     evt_valid       = v;
     evt             = e;
     snapshot        = snap;
     epoch_set       = set;
     epoch_set_valid = set_valid;
+    lost_valid      = lv;
+    lost_color      = lc;
+    lost_ways       = lw;
+    lost_part       = lp;
     #1;
     expected_valid = epoch_flop[set] && !snap;
     check(epoch_valid == expected_valid, $sformatf(
@@ -238,6 +292,8 @@ module tb_color_mon;
     check(epoch_valid_small == expected_valid, "small monitor epoch_valid");
     model.step(v, e, snap);
     model_small.step(v, evt_small, snap);
+    model.take_lost(lv, lc, lw, lp);
+    model_small.take_lost(lv, lc, lw, lp);
     if (snap) begin
       foreach (epoch_flop[s]) epoch_flop[s] = 0;
     end else if (set_valid) begin
@@ -253,6 +309,8 @@ module tb_color_mon;
     tsp_mon_addr_t addr;
     idle_inputs();
     epoch_set_last = '0;
+    model.lower_lost();
+    model_small.lower_lost();
     repeat (3) @(posedge clk);
     #1;
     for (int c = 0; c < COLORS_PER_SLICE; c++) begin
@@ -366,6 +424,36 @@ module tb_color_mon;
     cycle_step(1'b1, e, 1'b0, '0, 1'b0);
     read_all("alloc and evict together");
 
+    // directed: ways lost to a tag error in one pass, three partitions, one
+    // of them lowered below what it holds, alongside an allocation
+    e = '0;
+    e.alloc = 1'b1;
+    e.alloc_color = 4'd6;
+    e.alloc_part = 4'd4;
+    repeat (3) cycle_step(1'b1, e, 1'b0, '0, 1'b0);
+    e.alloc_part = 4'd5;
+    cycle_step(1'b1, e, 1'b0, '0, 1'b0);
+    begin
+      logic      [NUM_WAYS-1:0] ways;
+      tsp_part_t [NUM_WAYS-1:0] parts;
+      ways      = '0;
+      parts     = '0;
+      ways[1]   = 1'b1;
+      parts[1]  = 4'd4;
+      ways[7]   = 1'b1;
+      parts[7]  = 4'd4;
+      ways[12]  = 1'b1;
+      parts[12] = 4'd5;
+      ways[15]  = 1'b1;
+      parts[15] = 4'd9;
+      parts[3]  = 4'd5;
+      cycle_step(1'b1, e, 1'b0, '0, 1'b0, 1'b1, 4'd6, ways, parts);
+      cycle_step(1'b1, e, 1'b0, '0, 1'b0);
+    end
+    read_all("lost ways");
+    check(model.occ_color[6] == 2 && model.occ_part[4] == 1 && model.occ_part[5] == 2 &&
+          model.occ_part[9] == 0, "model: lost ways lowered");
+
     // random rounds: traffic, snapshots, flop sets and reads
     for (int round = 0; round < NUM_ROUNDS; round++) begin
       int unsigned length;
@@ -378,7 +466,19 @@ module tb_color_mon;
         e    = random_event(1'b1);
         if (snap && v) snapshots_with_event++;
         set = tsp_set_t'($urandom_range(0, 63));
-        cycle_step(v, e, snap, set, $urandom_range(0, 1) == 1);
+        if ($urandom_range(0, 15) == 0) begin
+          logic      [NUM_WAYS-1:0] ways;
+          tsp_part_t [NUM_WAYS-1:0] parts;
+          ways = '0;
+          for (int w = 0; w < NUM_WAYS; w++) begin
+            ways[w]  = ($urandom_range(0, 7) == 0);
+            parts[w] = tsp_part_t'($urandom_range(0, 3));
+          end
+          cycle_step(v, e, snap, set, $urandom_range(0, 1) == 1, 1'b1,
+                     tsp_local_color_t'($urandom_range(0, 3)), ways, parts);
+        end else begin
+          cycle_step(v, e, snap, set, $urandom_range(0, 1) == 1);
+        end
       end
       read_all($sformatf("round %0d", round));
     end
