@@ -86,18 +86,50 @@ module tsp_hot_tracker
   tsp_trk_counts_t [NUM_ENTRIES-1:0] counts_q;
   tsp_trk_total_t  [NUM_ENTRIES-1:0] total_q;
   entry_vec_t                        hit_vec;
+  entry_vec_t                        free_vec;
   entry_vec_t                        victim;
   entry_vec_t                        target;
+  entry_vec_t                        replace_vec;
   logic                              hit;
   logic                              free_new;
 
+  // ==========================================================================
+  // Page match
+  // ==========================================================================
+
+  // The names are compared in the input cycle and the counts are updated in
+  // the next. The entry replaced in the update cycle still holds its old name
+  // during the compare, so that entry is matched against the replacing page
+  // instead, which also covers back-to-back requests to one page.
+  entry_vec_t                        upd_match_d;
+  entry_vec_t                        upd_match_q;
+  entry_vec_t                        free_match_d;
+  entry_vec_t                        free_match_q;
+  logic                              free_same_q;
+
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_match
-    assign hit_vec[i] = valid_q[i] && (page_q[i] == upd_page_q);
+    assign upd_match_d[i] = replace_vec[i] ? (upd_page_q == upd_page_i) : (page_q[i] == upd_page_i);
+    assign free_match_d[i] = replace_vec[i] ? (upd_page_q == free_page_i) :
+                                              (page_q[i] == free_page_i);
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_match_q  <= '0;
+      free_match_q <= '0;
+      free_same_q  <= 1'b0;
+    end else begin
+      upd_match_q  <= upd_match_d;
+      free_match_q <= free_match_d;
+      free_same_q  <= free_page_i == upd_page_i;
+    end
+  end
+
+  assign hit_vec  = valid_q & upd_match_q;
+  assign free_vec = valid_q & free_match_q;
   assign hit      = |hit_vec;
   assign target   = upd_valid_q ? (hit ? hit_vec : victim) : '0;
-  assign free_new = free_valid_q && upd_valid_q && !hit && (free_page_q == upd_page_q);
+  assign free_new = free_valid_q && upd_valid_q && !hit && free_same_q;
 
   // The totals are compared pairwise in parallel so that the victim is ready
   // early in the cycle that uses it.
@@ -127,9 +159,9 @@ module tsp_hot_tracker
 
     assign core_count = counts_q[i][upd_core_q];
     assign replace = target[i] && !hit;
+    assign replace_vec[i] = replace;
     assign bump = target[i] && (replace || (core_count != COUNT_MAX));
-    assign freed      = free_valid_q && (replace ? free_new :
-                                         (valid_q[i] && (page_q[i] == free_page_q)));
+    assign freed = free_valid_q && (replace ? free_new : free_vec[i]);
 
     // counts after this cycle's increment
     always_comb begin
@@ -279,6 +311,10 @@ module tsp_hot_tracker
   end
 
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_check
+    `TSP_ASSERT(HitMatchesName_A,
+                upd_valid_q |-> (hit_vec[i] == (valid_q[i] && (page_q[i] == upd_page_q))))
+    `TSP_ASSERT(FreeMatchesName_A,
+                free_valid_q |-> (free_vec[i] == (valid_q[i] && (page_q[i] == free_page_q))))
     `TSP_ASSERT(TotalMatchesCounts_A, TRK_TOTAL_W'(count_sum[i]) == total_q[i])
     `TSP_ASSERT(ValidIffCounted_A, valid_q[i] == (total_q[i] != '0))
   end
