@@ -387,7 +387,7 @@ APB register file
 =================
 
 The APB4 port has the signals listed below.
-Every access completes with ``pready_o``; a register read may insert wait states.
+Every access completes with ``pready_o``.
 An access to an unmapped address, or a write to a read-only register, completes with ``pslverr_o`` and changes nothing.
 
 ================  =====  =====  ======================
@@ -404,6 +404,17 @@ Signal            Dir    Bits   Description
 ``prdata_o``      out    32
 ``pslverr_o``     out    1
 ================  =====  =====  ======================
+
+The port takes its inputs into registers in the first cycle of the access phase, and the access completes from those registers, so no input reaches the register decode in the cycle it arrives.
+The wait states of each kind of access are given below.
+
+==================================================  ===========
+Access                                              Wait states
+==================================================  ===========
+Write                                               1
+Read, other than ``MON_DATA`` and ``TRK_DATA``      2
+Read of ``MON_DATA`` or ``TRK_DATA``                3
+==================================================  ===========
 
 Register map
 ------------

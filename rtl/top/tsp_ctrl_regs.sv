@@ -97,7 +97,7 @@ module tsp_ctrl_regs
   // Accesses are ignored until the cycle after the block leaves reset, so one set up
   // earlier waits with PREADY low. A write completed while the registers are still
   // held in reset would be lost.
-  logic port_open_q;
+  logic                   port_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,18 +107,46 @@ module tsp_ctrl_regs
     end
   end
 
-  assign access = psel_i && penable_i && port_open_q;
-  assign in_part_mask = (paddr_i >= REG_PART_MASK) && (paddr_i <= REG_PART_MASK_END) &&
-                        (paddr_i[1:0] == 2'b00);
-  assign in_adv_mask = (paddr_i >= REG_ADV_MASK) && (paddr_i <= REG_ADV_MASK_END) &&
-                       (paddr_i[1:0] == 2'b00);
-  assign mask_part = paddr_i[5+:PART_W];
-  assign mask_word = paddr_i[2+:MASK_WORD_W];
+  // ==========================================================================
+  // APB input register
+  // ==========================================================================
+
+  // The port is taken into registers in the first access cycle and every access
+  // completes from them, one cycle later at the earliest. No port input reaches
+  // the decode, the register enables or the read multiplexer.
+  logic          req_q;
+  logic          req_write_q;
+  tsp_reg_addr_t req_addr_q;
+  tsp_reg_data_t req_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q       <= 1'b0;
+      req_write_q <= 1'b0;
+      req_addr_q  <= '0;
+      req_wdata_q <= '0;
+    end else begin
+      req_q <= psel_i && penable_i && port_open_q && !pready_o;
+      if (psel_i) begin
+        req_write_q <= pwrite_i;
+        req_addr_q  <= paddr_i;
+        req_wdata_q <= pwdata_i;
+      end
+    end
+  end
+
+  assign access = req_q;
+  assign in_part_mask = (req_addr_q >= REG_PART_MASK) && (req_addr_q <= REG_PART_MASK_END) &&
+                        (req_addr_q[1:0] == 2'b00);
+  assign in_adv_mask = (req_addr_q >= REG_ADV_MASK) && (req_addr_q <= REG_ADV_MASK_END) &&
+                       (req_addr_q[1:0] == 2'b00);
+  assign mask_part = req_addr_q[5+:PART_W];
+  assign mask_word = req_addr_q[2+:MASK_WORD_W];
 
   always_comb begin
     known     = 1'b1;
     read_only = 1'b0;
-    unique case (paddr_i)
+    unique case (req_addr_q)
       REG_ID, REG_STATUS, REG_CE_COUNT, REG_UE_COUNT, REG_VIOL_COUNT, REG_FAULT_LOST,
       REG_FAULT_REC0, REG_FAULT_REC1, REG_FAULT_REC2, REG_FAULT_COUNT, REG_CPL0, REG_CPL1, REG_CPL2,
       REG_MON_DATA, REG_TRK_DATA:
@@ -132,9 +160,9 @@ module tsp_ctrl_regs
   end
 
   // a push to a full command queue is refused
-  assign write_err = !known || read_only || ((paddr_i == REG_CMD_PUSH) && cmd_full_i);
-  assign is_write  = access && pwrite_i;
-  assign is_read   = access && !pwrite_i;
+  assign write_err = !known || read_only || ((req_addr_q == REG_CMD_PUSH) && cmd_full_i);
+  assign is_write  = access && req_write_q;
+  assign is_read   = access && !req_write_q;
   assign do_write  = is_write && !write_err;
 
   // ==========================================================================
@@ -159,7 +187,7 @@ module tsp_ctrl_regs
   tsp_irq_t                                                       irq_clear;
   tsp_irq_t                                                       irq_set;
 
-  assign irq_clear = (do_write && (paddr_i == REG_IRQ_STATUS)) ? tsp_irq_t'(pwdata_i[IRQ_W-1:0]) : '0;
+  assign irq_clear = (do_write && (req_addr_q == REG_IRQ_STATUS)) ? tsp_irq_t'(req_wdata_q[IRQ_W-1:0]) : '0;
 
   always_comb begin
     irq_set     = irq_set_i;
@@ -189,7 +217,7 @@ module tsp_ctrl_regs
       // set wins over a clear in the same cycle
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       snapshot_q   <= epoch_tick || cmd_snapshot_i;
-      if (do_write && (paddr_i == REG_EPOCH_LEN)) begin
+      if (do_write && (req_addr_q == REG_EPOCH_LEN)) begin
         epoch_count_q <= '0;
       end else if (epoch_tick || (epoch_len_q == '0)) begin
         epoch_count_q <= '0;
@@ -197,26 +225,26 @@ module tsp_ctrl_regs
         epoch_count_q <= epoch_count_q + 1'b1;
       end
       if (do_write) begin
-        unique case (paddr_i)
-          REG_IRQ_MASK:    irq_mask_q <= tsp_irq_t'(pwdata_i[IRQ_W-1:0]);
+        unique case (req_addr_q)
+          REG_IRQ_MASK:    irq_mask_q <= tsp_irq_t'(req_wdata_q[IRQ_W-1:0]);
           REG_EPOCH_LEN: begin
-            epoch_len_q  <= pwdata_i;
-            epoch_last_q <= pwdata_i - 1'b1;
+            epoch_len_q  <= req_wdata_q;
+            epoch_last_q <= req_wdata_q - 1'b1;
           end
-          REG_TOKEN_RATE:  token_rate_q <= pwdata_i;
-          REG_TOKEN_DEPTH: token_depth_q <= pwdata_i;
-          REG_ADV_WEIGHTS: adv_weights_q <= pwdata_i;
-          REG_CMD_ARG0:    arg_q[0] <= pwdata_i;
-          REG_CMD_ARG1:    arg_q[1] <= pwdata_i;
-          REG_CMD_ARG2:    arg_q[2] <= pwdata_i;
-          REG_MON_SEL:     mon_sel_q <= pwdata_i & MON_SEL_MASK;
-          REG_TRK_SEL:     trk_sel_q <= pwdata_i & TRK_SEL_MASK;
+          REG_TOKEN_RATE:  token_rate_q <= req_wdata_q;
+          REG_TOKEN_DEPTH: token_depth_q <= req_wdata_q;
+          REG_ADV_WEIGHTS: adv_weights_q <= req_wdata_q;
+          REG_CMD_ARG0:    arg_q[0] <= req_wdata_q;
+          REG_CMD_ARG1:    arg_q[1] <= req_wdata_q;
+          REG_CMD_ARG2:    arg_q[2] <= req_wdata_q;
+          REG_MON_SEL:     mon_sel_q <= req_wdata_q & MON_SEL_MASK;
+          REG_TRK_SEL:     trk_sel_q <= req_wdata_q & TRK_SEL_MASK;
           default: begin
             if (in_part_mask) begin
-              part_mask_q[mask_part][mask_word] <= pwdata_i;
+              part_mask_q[mask_part][mask_word] <= req_wdata_q;
             end
             if (in_adv_mask) begin
-              adv_mask_q[mask_word] <= pwdata_i;
+              adv_mask_q[mask_word] <= req_wdata_q;
             end
           end
         endcase
@@ -236,11 +264,11 @@ module tsp_ctrl_regs
   // Queue strobes
   // ==========================================================================
 
-  assign fault_pop_o   = do_write && (paddr_i == REG_FAULT_POP) && fault_valid_i;
-  assign cpl_pop_o     = do_write && (paddr_i == REG_CPL_POP) && cpl_valid_i;
-  assign cmd_push_o    = do_write && (paddr_i == REG_CMD_PUSH);
-  assign cmd_o.opcode  = pwdata_i[3:0];
-  assign cmd_o.tag     = pwdata_i[15:8];
+  assign fault_pop_o   = do_write && (req_addr_q == REG_FAULT_POP) && fault_valid_i;
+  assign cpl_pop_o     = do_write && (req_addr_q == REG_CPL_POP) && cpl_valid_i;
+  assign cmd_push_o    = do_write && (req_addr_q == REG_CMD_PUSH);
+  assign cmd_o.opcode  = req_wdata_q[3:0];
+  assign cmd_o.tag     = req_wdata_q[15:8];
   assign cmd_o.arg0    = arg_q[0];
   assign cmd_o.arg1    = arg_q[1];
   assign cmd_o.arg2    = arg_q[2];
@@ -263,7 +291,7 @@ module tsp_ctrl_regs
 
   always_comb begin
     read_word = '0;
-    unique case (paddr_i)
+    unique case (req_addr_q)
       REG_ID: read_word = ID_VALUE;
       REG_STATUS: read_word = {28'd0, fault_valid_i, cpl_valid_i, cmd_full_i, init_done_i};
       REG_IRQ_STATUS: read_word = APB_DATA_W'(irq_status_q);
@@ -311,8 +339,9 @@ module tsp_ctrl_regs
   // Access steps
   // ==========================================================================
 
-  // Reads take one wait state so that the read multiplexer has a whole cycle.
-  // MON_DATA and TRK_DATA take two, for the slice's one-cycle read port.
+  // A read latches the read multiplexer in the cycle after the input register,
+  // so it completes with two wait states. MON_DATA and TRK_DATA take three, for
+  // the slice's one-cycle read port.
   step_e         step_q;
   tsp_reg_data_t rdata_q;
   logic          rd_err_q;
@@ -321,9 +350,9 @@ module tsp_ctrl_regs
   logic          trk_read;
   tsp_slice_id_t trk_slice;
 
-  assign mon_read  = is_read && (paddr_i == REG_MON_DATA);
+  assign mon_read  = is_read && (req_addr_q == REG_MON_DATA);
   assign mon_slice = mon_sel_q[16+:SLICE_W];
-  assign trk_read  = is_read && (paddr_i == REG_TRK_DATA);
+  assign trk_read  = is_read && (req_addr_q == REG_TRK_DATA);
   assign trk_slice = trk_sel_q[16+:SLICE_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -382,6 +411,9 @@ module tsp_ctrl_regs
   `TSP_ASSUME(ApbStable_M, (psel_i && !(penable_i && pready_o)) |=> $stable({pwrite_i, paddr_i,
                                                                              pwdata_i}))
   `TSP_ASSERT(ApbReadyOnlyInAccess_A, pready_o |-> access)
+  `TSP_ASSERT(
+      ReqMatchesPort_A,
+      req_q |-> (psel_i && penable_i && (req_write_q == pwrite_i) && (req_addr_q == paddr_i) && (req_wdata_q == pwdata_i)))
   `TSP_ASSERT(StepOnlyInRead_A, (step_q != STEP_START) |-> is_read)
   `TSP_ASSERT(FaultPopNonEmpty_A, fault_pop_o |-> fault_valid_i)
   `TSP_ASSERT(CmdPushNotFull_A, cmd_push_o |-> !cmd_full_i)
