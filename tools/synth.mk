@@ -5,7 +5,10 @@
 SYNTH_DIR     := $(BUILD)/synth
 SYNTH_SDC     := syn/constraints.sdc
 SYNTH_SCRIPT  := tools/synth.tcl
+# The netlist does not depend on the thread count; the seed is fixed so that
+# every run of one text gives the same cells.
 SYNTH_THREADS ?= $(JOBS)
+SYNTH_SEED    ?= 0
 
 # the layout flow's limit on an array built from flops (SYNTH_MEMORY_MAX_BITS)
 SYNTH_MEMORY_MAX_BITS ?= 4096
@@ -30,7 +33,7 @@ define synth_run
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set: the ASAP7 platform is not found"; exit 1; }
 	@mkdir -p $(4)
 	$(TEAM_SYNTH) --run-record $(4)/run.json $(SYNTH_SCRIPT) \
-	  -top $(1) -f $(2) -out $(4) -sdc $(SYNTH_SDC) -threads $(SYNTH_THREADS) \
+	  -top $(1) -f $(2) -out $(4) -sdc $(SYNTH_SDC) -threads $(SYNTH_THREADS) -seed $(SYNTH_SEED) \
 	  -memory_max_bits $(SYNTH_MEMORY_MAX_BITS) \
 	  $(if $(6),-netlist $(6)) $(if $(7),-stages $(7)) -reset rst_ni \
 	  $(foreach k,$(5),-keep $(k)) \

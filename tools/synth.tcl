@@ -6,13 +6,13 @@
 #                         [-macro_lib FILE..] [-define NAME..] [-dont_use CELL..]
 #                         [-threads N] [-netlist FILE] [-fail_on_slack 0|1]
 #                         [-memory_max_bits N] [-keep MODULE..] [-reset PORT..]
-#                         [-stages DIR]
+#                         [-stages DIR] [-seed N]
 
 # ============================================================================
 # Arguments
 # ============================================================================
 
-array set opt {top {} out {} sdc {} threads 1 netlist {} stages {} fail_on_slack 1 memory_max_bits 4096}
+array set opt {top {} out {} sdc {} threads 1 seed 0 netlist {} stages {} fail_on_slack 1 memory_max_bits 4096}
 set file_lists {}
 set libs       {}
 set macro_libs {}
@@ -29,6 +29,7 @@ while {[llength $words] > 0} {
     -out           { set opt(out) $value }
     -sdc           { set opt(sdc) $value }
     -threads       { set opt(threads) $value }
+    -seed          { set opt(seed) $value }
     -netlist       { set opt(netlist) $value }
     -stages        { set opt(stages) $value }
     -fail_on_slack { set opt(fail_on_slack) $value }
@@ -152,12 +153,14 @@ read_rtl {*}$read_words $sources
 
 read_sdc $opt(sdc)
 
-# inner stages guide the equivalence check and leave the netlist as it is
+# The seed fixes the order in which gatesyn meets the gates, and with it the
+# cells of one text. Inner stages guide the equivalence check and leave the
+# netlist as it is.
 if {$opt(stages) ne {}} {
   file delete -force $opt(stages)
-  synthesize -stages $opt(stages)
+  synthesize -seed $opt(seed) -stages $opt(stages)
 } else {
-  synthesize
+  synthesize -seed $opt(seed)
 }
 
 # ============================================================================
