@@ -90,8 +90,6 @@ module tsp_io_wr_path
 );
 
   localparam int unsigned SLOT_PTR_W = IO_SLOT_W + 1;
-  localparam int unsigned GAP_W = $clog2(IO_RETRY_GAP + 1);
-  localparam logic [GAP_W-1:0] GAP_START = GAP_W'(IO_RETRY_GAP);
   localparam logic [SLOT_PTR_W-1:0] SLOTS_CNT = SLOT_PTR_W'(IO_WR_SLOTS);
 
   // ==========================================================================
@@ -215,80 +213,46 @@ module tsp_io_wr_path
   assign cand_pa_o = cand_pa;
 
   // ==========================================================================
-  // Retry lookups
+  // Retry lookups and resend choice
   // ==========================================================================
 
-  // A retried request is named again from a fresh lookup before it is resent,
-  // and looks up again, after a gap, while the page is moving. A rename notice
-  // for its slice sends it back for another lookup, because a name looked up
-  // before the move began may be resent only after S has let the page go.
-  logic         [IO_WR_SLOTS-1:0] relook_q;
-  logic         [IO_WR_SLOTS-1:0] relook_pend_q;
-  logic         [      GAP_W-1:0] relook_gap_q;
-  tsp_pa_line_t                   answer_pa;
+  logic          [IO_WR_SLOTS-1:0] resend_mask;
+  tsp_slice_id_t [IO_WR_SLOTS-1:0] slot_slice;
+  logic                            retry_valid;
+  logic                            resend_any;
+  tsp_io_slot_t                    resend_slot;
+  tsp_pa_line_t                    answer_pa;
 
-  always_comb begin
-    slot_lookup_want_o = 1'b0;
-    slot_lookup_slot_o = '0;
-    for (int i = IO_WR_SLOTS - 1; i >= 0; i--) begin
-      if (relook_q[i] && !relook_pend_q[i] && (relook_gap_q == '0)) begin
-        slot_lookup_want_o = 1'b1;
-        slot_lookup_slot_o = tsp_io_slot_t'(i);
-      end
-    end
+  for (genvar i = 0; i < IO_WR_SLOTS; i++) begin : g_slot_view
+    assign resend_mask[i] = (state_q[i] == SLOT_RESEND);
+    assign slot_slice[i]  = line_slice(name_q[i]);
   end
+
+  assign retry_valid = rsp_valid_i && rsp_retry_i;
+
+  tsp_io_relook #(
+      .NUM_SLOTS(IO_WR_SLOTS)
+  ) u_relook (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .resend_i       (resend_mask),
+      .slot_slice_i   (slot_slice),
+      .lookup_want_o  (slot_lookup_want_o),
+      .lookup_slot_o  (slot_lookup_slot_o),
+      .lookup_take_i  (slot_lookup_take_i),
+      .answer_valid_i (slot_answer_valid_i),
+      .answer_slot_i  (slot_answer_slot_i),
+      .answer_moving_i(answer_moving_i),
+      .retry_valid_i  (retry_valid),
+      .retry_slot_i   (rsp_slot_i),
+      .renamed_i      (renamed_i),
+      .renamed_slice_i(renamed_slice_i),
+      .resend_any_o   (resend_any),
+      .resend_slot_o  (resend_slot)
+  );
 
   assign slot_lookup_page_o = page_of(name_q[slot_lookup_slot_o]);
   assign answer_pa          = line_to_pa(name_q[slot_answer_slot_i]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      relook_q      <= '0;
-      relook_pend_q <= '0;
-      relook_gap_q  <= '0;
-    end else begin
-      if (slot_lookup_take_i) begin
-        relook_pend_q[slot_lookup_slot_o] <= 1'b1;
-      end
-      if (slot_answer_valid_i) begin
-        relook_pend_q[slot_answer_slot_i] <= 1'b0;
-        relook_q[slot_answer_slot_i]      <= answer_moving_i;
-      end
-      if (rsp_valid_i && rsp_retry_i) begin
-        relook_q[rsp_slot_i] <= 1'b1;
-      end
-      for (int i = 0; i < IO_WR_SLOTS; i++) begin
-        if (renamed_i && (state_q[i] == SLOT_RESEND) && !relook_pend_q[i] && (line_slice(
-                name_q[i]
-            ) == renamed_slice_i)) begin
-          relook_q[i] <= 1'b1;
-        end
-      end
-      if (slot_answer_valid_i && answer_moving_i) begin
-        relook_gap_q <= GAP_START;
-      end else if (relook_gap_q != '0) begin
-        relook_gap_q <= relook_gap_q - 1'b1;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Resend choice
-  // ==========================================================================
-
-  logic         resend_any;
-  tsp_io_slot_t resend_slot;
-
-  always_comb begin
-    resend_any  = 1'b0;
-    resend_slot = '0;
-    for (int i = IO_WR_SLOTS - 1; i >= 0; i--) begin
-      if ((state_q[i] == SLOT_RESEND) && !relook_q[i] && !relook_pend_q[i]) begin
-        resend_any  = 1'b1;
-        resend_slot = tsp_io_slot_t'(i);
-      end
-    end
-  end
 
   // ==========================================================================
   // Output stage
@@ -482,12 +446,6 @@ module tsp_io_wr_path
   // Assertions
   // ==========================================================================
 
-  logic [IO_WR_SLOTS-1:0] resend_mask;
-
-  for (genvar i = 0; i < IO_WR_SLOTS; i++) begin : g_resend_mask
-    assign resend_mask[i] = (state_q[i] == SLOT_RESEND);
-  end
-
   `TSP_ASSUME(
       AwHandshake_M,
       (s_axi_awvalid_i && !s_axi_awready_o) |=> (s_axi_awvalid_i && $stable
@@ -504,9 +462,6 @@ module tsp_io_wr_path
   `TSP_ASSERT(WrRspWhileSent_A, rsp_valid_i |-> (state_q[rsp_slot_i] == SLOT_SENT))
   `TSP_ASSERT(WlastMatches_A, (w_fire && head_valid) |-> (s_axi_wlast_i == cand_last))
   `TSP_ASSERT(DataRamOnePort_A, !(load_new && load_resend))
-  `TSP_ASSERT(RelookTaken_A, slot_lookup_take_i |-> slot_lookup_want_o)
-  `TSP_ASSERT(RelookAnswered_A, slot_answer_valid_i |-> relook_pend_q[slot_answer_slot_i])
-  `TSP_ASSERT(RelookOnlyResend_A, ((relook_q | relook_pend_q) & ~resend_mask) == '0)
   `TSP_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
 
 endmodule
