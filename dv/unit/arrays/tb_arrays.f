@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/pkg/tsp_pkg.sv
 rtl/pkg/tsp_slice_pkg.sv
+rtl/common/tsp_ram_tiles.sv
 rtl/common/tsp_ram_1p.sv
 rtl/common/tsp_secded_enc.sv
 rtl/common/tsp_secded_dec.sv

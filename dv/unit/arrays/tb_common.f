@@ -4,6 +4,7 @@ rtl/pkg/tsp_pkg.sv
 rtl/common/tsp_fifo.sv
 rtl/common/tsp_rr_arb.sv
 rtl/common/tsp_rst_sync.sv
+rtl/common/tsp_ram_tiles.sv
 rtl/common/tsp_ram_1p.sv
 rtl/common/tsp_ram_2p.sv
 rtl/macros/fakeram7_64x256.sv

@@ -5,6 +5,7 @@ rtl/pkg/tsp_tt_pkg.sv
 rtl/pkg/tsp_ctrl_pkg.sv
 rtl/pkg/tsp_mig_pkg.sv
 rtl/common/tsp_fifo.sv
+rtl/common/tsp_ram_tiles.sv
 rtl/common/tsp_ram_2p.sv
 rtl/common/tsp_rr_arb.sv
 rtl/top/tsp_token_bucket.sv

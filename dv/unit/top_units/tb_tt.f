@@ -3,6 +3,7 @@ rtl/pkg/tsp_pkg.sv
 rtl/pkg/tsp_tt_pkg.sv
 rtl/common/tsp_fifo.sv
 rtl/common/tsp_rr_arb.sv
+rtl/common/tsp_ram_tiles.sv
 rtl/common/tsp_ram_1p.sv
 rtl/common/tsp_secded_enc.sv
 rtl/common/tsp_secded_dec.sv
