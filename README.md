@@ -97,8 +97,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.2% of line points (902 of 947), 96.2% of branch points (1,441 of 1,498), 49 runs | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -259.9 ps after synthesis, 3,246 failing endpoints (+2.5 ps by the synthesis estimate of the layout) | `make synth-slice` |
-| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -352.8 ps after synthesis, 11,045 failing endpoints (-26.1 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -259.9 ps after synthesis, 3,246 failing endpoints (+2.5 ps by the synthesis estimate of the layout), on the revision before the timing changes of the APB port, tracker, advisor and RAM wrappers | `make synth-slice` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -352.8 ps after synthesis, 11,045 failing endpoints (-26.1 ps by the layout estimate, which leaves out paths between modules), on the revision before the timing changes of the APB port, tracker, advisor and RAM wrappers | `make synth` |
 | Layout of unit `tsp_data_array` (31,977 cells and 48 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 113,613 cells after repair, setup +145.2 ps (WC) and +1,045.2 ps (BC), hold +73.6 ps (WC) and +25.0 ps (BC), die 593.0 um square, 1,006 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_data_array`, then `make pnr PNR_TOP=tsp_data_array` |
 | Layout of unit `tsp_mshr` (18,924 cells and 18 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 57,477 cells after repair, setup +103.7 ps (WC) and +566.7 ps (BC), hold +149.8 ps (WC) and +93.5 ps (BC), die 137.8 um square, 401 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_mshr`, then `make pnr PNR_TOP=tsp_mshr` |
 | Routed netlists of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 33 s and 46 s | `make equiv EQUIV_TOP=<unit>` |
@@ -123,7 +123,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Top test `hit_rate` fails: first data under load reaches 15 cycles (target 12), 174 of 31,909 reads over 12, and 16 cycles with 218 of 31,897 over 12 under Verilator | The test offers each slice one read per cycle, which is all that the pipeline can issue, so REQ is never idle and the ingress FIFO stays near full. A read accepted behind three others takes 12 cycles, and each cycle in which the arbiter cannot issue adds one cycle to every read waiting behind it. A trace of seed 1 (team simulator) gave 8 cycles from issue to E and 1 from E to DN for every read, so all extra cycles are spent before issue. Every cycle without an issue waited for room in the tag write queue of the read's bank. These are bank conflicts, where the bank is read so often that its queue cannot drain. No cycle was lost to the other classes, to replays, to set conflicts or to credits. A deeper tag queue would make them rarer, but at this load any such cycle makes reads late |
 | Top test `mem_stream` fails on the dirty-victim stream: 56.5 to 56.9 reads in flight per port (target 58) | a trace of seed 1 under the team simulator rules out the writeback buffer, whose credit never stopped a request. The slice arbiter refuses every op of a bank while its two-entry data write queue would be full, counting the fills and writebacks in flight from issue to E, and the stream's requests met that refusal in 0.33 of slice cycles. Letting only data writers wait gave 59.0 on every port, but it let a read meet a full queue, which the data array forbids so that a full queue always drains, and an assertion failed in mig_random seed 7. A third queue entry per bank also gave 59.0, but `make synth-slice` then missed the clock by 463.0 ps. Neither change is in this revision |
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seeds 1 and 2 under Verilator match every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided on each seed |
-| Full-size timing is not closed | `make synth` missed 2.60 ns by 352.8 ps and `make synth-slice` by 259.9 ps. The worst paths of the top run from the APB address input into the register file (-352.8 ps, 2,176 endpoints), inside the migration engine (-205.3 ps), inside the I/O bridge (-154.4 ps) and the register file (-142.4 ps), and in every slice inside the page filter (-138.8 ps), from the tag array into the replay queue's order matrix (-129.1 ps), inside the hot tracker from its update page into its access counts (-126.5 ps), and from the TT into the slices' ingress (-90.4 ps). In the layout slice the worst paths run inside the hot tracker (-259.9 ps, 832 endpoints), inside the MSHRs (-187.4 ps), from the ingress request FIFO through the filter check and the arbiter's issue decision into its in-flight counts (-174.5 ps), inside the tag array (-140.8 ps), from the page filter's entry tags through the way exclusion in T3 into the tag write queues (-139.3 ps, 1,014 endpoints) and the writeback buffer (-102.6 ps), and from the tag array into the writeback buffer (-117.2 ps). No failing path starts in the hold buffer or the memory masters. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the hot tracker, which did not change, gave -91.9 ps in the run before the last arbiter change), so a single run ranks the paths only roughly |
+| Full-size timing is not closed | `make synth` missed 2.60 ns by 352.8 ps and `make synth-slice` by 259.9 ps. The worst paths of the top run from the APB address input into the register file (-352.8 ps, 2,176 endpoints), inside the migration engine (-205.3 ps), inside the I/O bridge (-154.4 ps) and the placement advisor (-142.4 ps), and in every slice inside the page filter (-138.8 ps), from the tag array into the replay queue's order matrix (-129.1 ps), inside the hot tracker from its update page into its access counts (-126.5 ps), and from the TT into the slices' ingress (-90.4 ps). In the layout slice the worst paths run inside the hot tracker (-259.9 ps, 832 endpoints), inside the MSHRs (-187.4 ps), from the ingress request FIFO through the filter check and the arbiter's issue decision into its in-flight counts (-174.5 ps), inside the tag array (-140.8 ps), from the page filter's entry tags through the way exclusion in T3 into the tag write queues (-139.3 ps, 1,014 endpoints) and the writeback buffer (-102.6 ps), and from the tag array into the writeback buffer (-117.2 ps). No failing path starts in the hold buffer or the memory masters. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the hot tracker, which did not change, gave -91.9 ps in the run before the last arbiter change), so a single run ranks the paths only roughly. These figures are from the revision before the APB input register, the two-cycle tracker update, the added add stage of the advisor and the shared RAM unit, and neither run has been repeated since. `make synth-unit SYNTH_UNIT=tsp_hot_tracker` gives the tracker alone +230.5 ps with its ports at the slice's port delays |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
 | Hold at the units' input ports is met only by long chains of hold buffers | the input ports carry a minimum delay of 50 ps from the ideal clock, while the registers behind them are clocked about 300 ps later through the clock tree, so hold repair pads every path from a port (74,196 timing repair buffers in `tsp_data_array`). The stock flow's own hold repair stops at its cap of 20% more buffers and left hold at BC 13.8 ps short at the fakeram write data pins of `tsp_data_array`, and padding to a 100 ps margin without a later setup repair left setup at WC 39.6 ps short. `syn/hold_repair.tcl` now repairs hold after global routing with a 100 ps margin and a 60% cap, then setup with a 40 ps margin, which meets both corners on both units. The port model has not been changed |
 | A `MIG_FILTER_CLEAR` of a D entry during its release would not stop the held request already taken into the hold buffer's release register | that request would still issue instead of getting Retry; the engine never sends `MIG_FILTER_CLEAR` to a releasing D entry, so the case is not reachable through the ports, and no test or proof covers it |
