@@ -243,6 +243,11 @@ module tsp_advisor
   logic           [     HALF_PROD_W-1:0]                  prod_a_high_q;
   logic           [COLORS_PER_SLICE-1:0][HALF_PROD_W-1:0] prod_b_low_q;
   logic           [COLORS_PER_SLICE-1:0][HALF_PROD_W-1:0] prod_b_high_q;
+  logic                                                   part_valid_q;
+  tsp_slice_id_t                                          part_slice_q;
+  slice_mask_t                                            part_mask_q;
+  tsp_adv_cost_t                                          part_a_q;
+  tsp_adv_cost_t  [COLORS_PER_SLICE-1:0]                  part_b_q;
   logic                                                   sum_valid_q;
   tsp_slice_id_t                                          sum_slice_q;
   slice_mask_t                                            sum_mask_q;
@@ -291,6 +296,11 @@ module tsp_advisor
       prod_a_high_q <= '0;
       prod_b_low_q  <= '0;
       prod_b_high_q <= '0;
+      part_valid_q  <= 1'b0;
+      part_slice_q  <= '0;
+      part_mask_q   <= '0;
+      part_a_q      <= '0;
+      part_b_q      <= '0;
       sum_valid_q   <= 1'b0;
       sum_slice_q   <= '0;
       sum_mask_q    <= '0;
@@ -310,8 +320,10 @@ module tsp_advisor
       sel_dist_q <= dist_q[step_q];
       sel_usage_q <= usage_i[step_q];
 
-      // Each product is formed from two 16 x 8 halves and summed in the add
-      // stage, because a whole 16 x 16 multiply misses the clock at the slow corner.
+      // Each product is formed from two 16 x 8 halves, because a whole 16 x 16
+      // multiply misses the clock at the slow corner. The halves of each term are
+      // summed first and the two terms in the next stage, because a sum of all four
+      // halves in one stage misses it too.
       mul_valid_q <= sel_valid_q;
       mul_slice_q <= sel_slice_q;
       mul_mask_q <= sel_mask_q;
@@ -322,13 +334,21 @@ module tsp_advisor
         prod_b_high_q[i] <= HALF_PROD_W'(alpha_b_q) * HALF_PROD_W'(sel_usage_q[i][USAGE_W-1:HALF_W]);
       end
 
-      // add
-      sum_valid_q <= mul_valid_q;
-      sum_slice_q <= mul_slice_q;
-      sum_mask_q  <= mul_mask_q;
+      // products
+      part_valid_q <= mul_valid_q;
+      part_slice_q <= mul_slice_q;
+      part_mask_q  <= mul_mask_q;
+      part_a_q     <= ADV_COST_W'(prod_a_low_q) + (ADV_COST_W'(prod_a_high_q) << HALF_W);
       for (int unsigned i = 0; i < COLORS_PER_SLICE; i++) begin
-        cost_q[i] <= ADV_COST_W'(prod_a_low_q) + (ADV_COST_W'(prod_a_high_q) << HALF_W) +
-            ADV_COST_W'(prod_b_low_q[i]) + (ADV_COST_W'(prod_b_high_q[i]) << HALF_W);
+        part_b_q[i] <= ADV_COST_W'(prod_b_low_q[i]) + (ADV_COST_W'(prod_b_high_q[i]) << HALF_W);
+      end
+
+      // costs
+      sum_valid_q <= part_valid_q;
+      sum_slice_q <= part_slice_q;
+      sum_mask_q  <= part_mask_q;
+      for (int unsigned i = 0; i < COLORS_PER_SLICE; i++) begin
+        cost_q[i] <= part_a_q + part_b_q[i];
       end
 
       // least of the slice
@@ -350,7 +370,7 @@ module tsp_advisor
     end
   end
 
-  assign pipe_busy = sel_valid_q || mul_valid_q || sum_valid_q || min_valid_q;
+  assign pipe_busy = sel_valid_q || mul_valid_q || part_valid_q || sum_valid_q || min_valid_q;
 
   // ==========================================================================
   // Result
