@@ -132,4 +132,5 @@ The Murphi figures are from the models as they were before migration was built; 
 | The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | An uncorrectable tag error on a busy way can break that MSHR's ownership, and invalidated ways do not lower the occupancy counters | double faults are not handled |
+| Mutant M73 of the hot tracker, a reset value of 1 for its registered snapshot, survives `hot_tracker:random` and is neither tested nor proved | by reasoning it is equivalent: in the first cycle after reset every entry is free with all counts 0 and no update or free is registered, so a halving leaves every entry as the cycle without it would. No proof has been run, so the row counts as a survivor |
 | The replay queue's proof leaves its payload out | the payload is in a register-file RAM that the prover does not read; the simulation run of the same properties checks it |
