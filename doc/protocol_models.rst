@@ -16,12 +16,14 @@ and page filter. Both are checked with rumur.
 ``make model`` builds each model into ``build/model/``, runs it, and fails when
 rumur or the C compiler is missing, when a model reports an error or a
 deadlock, or when a run passes the limit of 300 s. The generated C is compiled
-with ``-O2 -mcx16``. Deadlock detection is in stuttering mode, and a finished
+with ``-O2 -mcx16``, and each verifier runs two threads (``MODEL_THREADS``). Deadlock detection is in stuttering mode, and a finished
 run toggles a flag so that its end state is not taken for a deadlock. The
 liveness property of each model is checked in the same run.
 
 The results below were measured by ``make model`` on an 8-core machine, with
-rumur 2025.02.02.
+rumur 2025.02.02, on the revision of the models before the rename answer on
+SRSP, the fence and the retiring entry. The current revision has not yet
+completed a ``make model`` run, so it has no figures and no pass.
 
 =====  =========  ===========  ========  ========
 Model  States     Rules fired  Time (s)  Result
@@ -40,6 +42,15 @@ deliberate model bugs of section 6.
 2.1 Contents
 ------------
 
+The model follows the rename of section 8.3 of the architecture. A core
+answers ``SnpRename`` with a rename answer on SRSP once it has renamed, and
+sends ``RenameAck`` on REQ to S behind its earlier requests as a fence. COMMIT
+ends when S has every rename answer and the I/O bridge has acknowledged the
+rename. At RELEASE, S's filter entry becomes a retiring entry, which answers
+old-name requests with Retry until every fence has been counted, and D's
+entry issues the requests in its list at that moment and answers later ones
+with Retry.
+
 The model holds the agents and structures listed below.
 
 ================  ============================================================
@@ -52,19 +63,23 @@ Cores             Core 0 at the mesh position of slice S, core 1 at that of D.
                   state.
 I/O bridge        Full-line writes, one in flight per line. A write is formed
                   from the TT in the step that sends it, and carries a
-                  sequence bit.
+                  sequence bit. The rename notice is acknowledged to the
+                  engine, with no fence.
 Slices S and D    Per line a directory entry (valid, dirty, data, sharer
                   vector, owner), one MSHR that collects snoop responses and
                   one writeback buffer entry for a capacity eviction with
-                  back-invalidation. A page filter, a hold buffer of one
-                  request and the set of RenameAcks received.
+                  back-invalidation. A filter entry that holds, retires (S)
+                  or releases (D), a hold buffer of one request, and the
+                  rename answers and fences received, counted apart.
 Channels          One in-order FIFO per sender, receiver and channel (REQ,
                   SRSP, DN), four messages deep. Responses and snoops of one
                   slice share its DN channel to each agent.
 Memory and TT     One value per line. The TT holds the page's current name and
                   its moving mark.
 Engine            One move of the page from S to D through HOLD, MOVE, COMMIT
-                  and RELEASE, which may start in any state.
+                  and RELEASE, which may start in any state. The moving mark
+                  is cleared when D has issued its list, and the move
+                  completes when the retiring entry has ended as well.
 ================  ============================================================
 
 Data is kept as an age per copy, 0 for the last value stored and 1 for any
@@ -93,16 +108,28 @@ One name per line                  S (old name) and D (new name) never hold
                                    at the same time.
 Names                              No structure holds the new name before
                                    COMMIT. From RELEASE on, no core structure
-                                   holds the old name and no request under the
-                                   old name is on its way to S.
+                                   holds the old name, S holds nothing of the
+                                   page, and no I/O request is on its way to
+                                   S. Once the retiring entry has ended, no
+                                   request under the old name is on its way
+                                   to S.
+Retiring entry                     An old-name request reaches S only in IDLE
+                                   or while S has a filter entry. A counted
+                                   fence has no request of its core ahead of
+                                   it on REQ to S.
+RELEASE bound                      D never holds or issues more requests
+                                   than its list held when it took RELEASE.
+I/O rename answer                  No I/O request reaches S after the bridge
+                                   has acknowledged the rename.
 Answer phases                      S answers a request for the page only in
                                    IDLE and HOLD, D only in RELEASE and later.
 I/O write order                    Two I/O writes to one line land in the
                                    order the bridge sent them.
 Unexpected messages                Every handler asserts the state it expects
                                    (for example Data with no request, a second
-                                   RenameAck, a snoop under a name the core
-                                   does not hold).
+                                   rename answer or fence, a fence outside
+                                   COMMIT and the retiring entry, a snoop
+                                   under a name the core does not hold).
 Deadlock                           No reachable state without progress.
 Liveness                           From every reachable state, a state is
                                    reachable in which the move has ended and
@@ -140,16 +167,26 @@ them as listed, and the specification must state them.
    reach the core before or after the SnpRename sent by S. SnpRename marks a
    pending TtLookup, and its answer is then taken under the new name.
 9. The I/O bridge neither looks up the TT nor sends a retried request again
-   while the page is marked moving. Its RenameAck follows every request that
-   it sent under the old name.
+   while the page is marked moving. It acknowledges the rename once none of
+   the requests it sent has its response outstanding. An I/O request that
+   meets a filter entry is answered with Retry and never held.
 10. The filter entries in S and D and the TT's moving mark are set in one step
-    at the start of HOLD, and removed in one step once D has issued every held
-    request.
-11. In RELEASE, D holds a new-name request that arrives while the filter is
-    still active, behind the requests forwarded by S and D's own held ones.
-12. A request for the page that reaches S under the old name after RELEASE, or
-    D under the new name before COMMIT, is a protocol error. The model shows
-    that neither occurs.
+    at the start of HOLD. At RELEASE, S's entry becomes a retiring entry and
+    D's a releasing entry in one step.
+11. D's list at RELEASE is the requests it holds then, behind those forwarded
+    by S. A request that reaches a releasing or retiring entry is answered
+    with Retry. The moving mark is cleared when D has issued its list, which
+    may be before or after the retiring entry ends.
+12. A core sends its rename answer on SRSP and its fence on REQ in the same
+    step. A fence is counted only at the head of its REQ channel, which stands
+    for the filter check, and it may be counted before the rename answer of
+    its core, during COMMIT.
+13. A filter clear answers every request left in its list with Retry. Both
+    lists are empty at every clear the model reaches, so that Retry is never
+    taken.
+14. A request for the page that reaches S under the old name after the
+    retiring entry has ended, or D under the new name before COMMIT, is a
+    protocol error. The model shows that neither occurs.
 
 2.4 Left out
 ------------
@@ -171,9 +208,10 @@ the limit.
   partial I/O writes, partition checks, Error responses, ECC and poison.
 * The slice's replay queue. A request for a busy line stays at the head of
   its REQ channel. This allows every order among senders that the set-ordered
-  replay queue allows, and makes a later message of the same sender wait. That
-  difference matters only for RenameAck, and no line of the page is busy in S
-  during COMMIT. Finding F1 (section 4) comes from the replay queue, and the
+  replay queue allows, and makes a later message of the same sender wait.
+  While S has a filter entry, no request of the page waits at a head, so a
+  fence can still be held back behind older requests only by the order of
+  its channel. Finding F1 (section 4) comes from the replay queue, and the
   pipeline model covers it.
 * The pipeline timing of the slices, and the engine's line move, which takes
   one step. Both slices hold the page during MOVE, so nothing can observe the
@@ -202,21 +240,25 @@ Classes             Completion (fills and snoop completions), request
                     (replays ahead of the ingress FIFO) and migration (engine
                     operations and held requests at RELEASE), round robin.
 Resources           2 MSHRs, 2 writeback buffer entries, a replay queue of 2,
-                    a hold buffer of 1, an ingress FIFO of 1.
+                    a hold buffer of 1, an ingress FIFO that takes one request
+                    and the fence behind it.
 Lines               Set 0 holds A0 (dirty) and the page line P under its old
                     name, B0 misses. Set 1 holds A1 (dirty) and B1, and takes
                     P under its new name. The page moves between two colors
                     of this slice, so the slice is both source and
                     destination.
-Mesh                Three requests, each RdShared or RdUnique (whose hit must
-                    snoop the L1s), to P, A0, B0 or B1. A request answered
-                    with Retry is sent again.
+Mesh                Three requests of one core, each RdShared or RdUnique
+                    (whose hit must snoop the L1s), to P, A0 or B0. A request
+                    answered with Retry is sent again, under the new name
+                    once the core has renamed.
 Environment         Memory fills, snoop completions and writeback buffer
                     retirement happen in any cycle after they are due.
 Engine              HOLD in any cycle, MOVE once the page is drained, a
                     move-out of P from set 0 and an install in set 1, COMMIT,
-                    RELEASE in any cycle once no old-name request waits at
-                    ingress, then the held requests issue.
+                    then in one step the core's rename, its fence into the
+                    ingress FIFO and RELEASE. The held requests then issue,
+                    and the old-name entry retires until the fence is
+                    counted.
 ==================  ==========================================================
 
 3.2 Checks
@@ -239,7 +281,12 @@ One copy                            No line twice in a set. P never valid
                                     the engine.
 No copy after the filter            P is allocated under its old name only in
                                     IDLE and HOLD, and under its new name only
-                                    from RELEASE on.
+                                    from RELEASE on. An old-name request
+                                    passes the filter only in IDLE.
+Fence order                         Once the fence is counted, no old-name
+                                    request is at ingress or in the pipeline.
+RELEASE bound                       The held requests never outnumber those
+                                    left of the list taken at RELEASE.
 Busy ways                           Every busy way belongs to an active MSHR.
 Deadlock                            No reachable state without progress.
 No lost request                     From every reachable state, a state is
@@ -269,14 +316,22 @@ The model fixes the following points, which the specification must state.
 5. The filter check at A takes the issue slot and sends a request for the page
    to the hold buffer, or answers it with Retry when the buffer is full,
    without a pipeline pass and regardless of hazards and credits.
-6. In RELEASE the filter takes only requests from ingress. A replay of a
+6. From RELEASE on the filter takes only requests from ingress. A replay of a
    released request passes, because holding it again would undo its release.
+   An ingress request of the page meets the retiring entry (old name) or the
+   releasing entry (new name) and is answered with Retry.
 7. An install whose victim is busy returns to the engine, which issues it
    again.
 8. HOLD ends only when no pipeline operation, MSHR, writeback buffer entry or
    replay-queue entry of the page remains (finding F1).
 9. A snooping hit marks its way busy, and its completion writes the snoop
    data and marks the line dirty.
+10. The fence is counted when it heads the request class, that is at the
+    ingress head with no woken replay ahead. It takes the issue slot and no
+    pipeline pass, regardless of hazards and credits.
+11. The end of the releasing entry answers any request left in the hold
+    buffer with Retry. None is left in any reachable state.
+12. An answered request keeps no kind or line in the model state.
 
 3.4 Left out
 ------------
@@ -288,7 +343,15 @@ The checked configuration leaves out the following.
   misses evict way 0, victim exclusion is never exercised.
 * WriteBack requests (constant ``WRITEBACKS``). With them the model has 4.5
   million states and does not fit the limit with its liveness pass.
-* Requests under the new name during COMMIT, TT lookups, partition checks,
+* Requests to B1 (constant ``B1_REQUESTS``). With them the model has about
+  2.9 million states, and its liveness pass does not finish within the
+  limit on two threads. P under its new name is still requested in set 1.
+* Requests under the new name during COMMIT. The core's rename, its fence
+  and RELEASE are one step, so a new-name request first meets the releasing
+  entry. The message model covers the hold of such requests in D.
+* More than one core. Every request comes from one core, and its fence
+  follows all of them. The message model has two cores with a fence each.
+* TT lookups, partition checks,
   ECC, egress backpressure, and the internals of the snoop engine and the
   writeback buffer, which appear as single events.
 * Queue pressure. With one operation per set in flight and two sets per bank,
@@ -424,7 +487,7 @@ flight had both answered with Retry in HOLD and the second sent again first.
 
 The rows below are deliberate test bugs. Each applies one edit to a copy of a
 model in ``build/model/mutants/`` and shows that the named check can fail.
-``make model-mutants`` runs the twelve rows with a mutant name, and fails if
+``make model-mutants`` runs the twenty rows with a mutant name, and fails if
 any of them survives. The error reported first can change from run to run,
 because the verifier runs several threads. The other rows were run once by
 hand and are kept to record what the models cannot see at their size. The
