@@ -13,28 +13,31 @@ and page filter. Both are checked with rumur.
 1 Running the models
 ====================
 
-``make model`` builds each model into ``build/model/``, runs it, and fails when
-rumur or the C compiler is missing, when a model reports an error or a
+``make model`` builds each model into ``$(BUILD)/model/``, runs it, and fails
+when rumur or the C compiler is missing, when a model reports an error or a
 deadlock, or when a run passes the limit of 300 s. The generated C is compiled
-with ``-O2 -mcx16``, and each verifier runs two threads (``MODEL_THREADS``). Deadlock detection is in stuttering mode, and a finished
-run toggles a flag so that its end state is not taken for a deadlock. The
-liveness property of each model is checked in the same run.
+with ``-O2 -mcx16``, and each verifier runs two threads (``MODEL_THREADS``).
+Deadlock detection is in stuttering mode, and a finished run toggles a flag so
+that its end state is not taken for a deadlock. The liveness property of each
+model is checked in the same run, after the search of the reachable states.
 
-The results below were measured by ``make model`` on an 8-core machine, with
-rumur 2025.02.02, on the revision of the models before the rename answer on
-SRSP, the fence and the retiring entry. The current revision has not yet
-completed a ``make model`` run, so it has no figures and no pass.
+The current revision of the models has not passed ``make model``. The figures
+below come from verifiers generated and compiled with the flags of
+``make model`` and run by hand, with rumur 2025.02.02 on a shared 8-core
+machine, and each run was stopped in its liveness pass.
 
-=====  =========  ===========  ========  ========
-Model  States     Rules fired  Time (s)  Result
-=====  =========  ===========  ========  ========
-msg    6,103,070  25,425,490   167       no error
-pipe   2,202,358  6,125,011    147       no error
-=====  =========  ===========  ========  ========
+=====  =========  ==========  ===========================  =====================
+Model  States     Search (s)  Liveness pass                Result
+=====  =========  ==========  ===========================  =====================
+msg    9,497,818  265         stopped unfinished           no error, no deadlock
+pipe   1,179,872  38          running, see the commit after    no error, no deadlock
+=====  =========  ==========  ===========================  =====================
 
-The times are the verifier's own and include the liveness pass. Compiling the
-two verifiers takes about three more minutes. ``make model-mutants`` runs the
-deliberate model bugs of section 6.
+The search time is the verifier's own. Both models therefore still exceed the
+limit of 300 s with their liveness pass, and must be cut down further. The
+previous revision (6,103,070 and 2,202,358 states) passed in 167 s and 147 s
+on eight threads. ``make model-mutants`` runs the deliberate model bugs of
+section 6.
 
 2 Message model
 ===============
@@ -191,8 +194,9 @@ them as listed, and the specification must state them.
 2.4 Left out
 ------------
 
-The checked configuration leaves out the following, to keep the run within
-the limit.
+The checked configuration leaves out the following. With the fence and the
+retiring entry it no longer fits the limit (section 1), and no further cut
+has been chosen yet.
 
 * I/O reads (constant ``IO_READS``). An earlier revision of the model with
   I/O reads explored 18.25 million states with no error, but its liveness
@@ -482,10 +486,36 @@ only after the first has its final response (an Ack, not a Retry), and the
 line ends with the second write's data. The counterexample with two writes in
 flight had both answered with Retry in HOLD and the second sent again first.
 
+**T13 Fence behind a blocked head.** Stimulus: occupy every MSHR of S, so
+that the head of S's request class cannot issue, and queue behind it an
+old-name WriteBack and RdShared of page P from one core, then that core's
+RenameAck. Expected: the fence is counted only after both requests have met
+the filter and been held or answered with Retry. S never answers either one
+after its retiring entry has ended, and the WriteBack's data reaches D.
+
+**T14 Retiring entry waits for every fence.** Stimulus: delay one core's
+RenameAck on REQ behind its own old-name requests, while its rename answer on
+SRSP arrives at once. Expected: RELEASE proceeds, S answers the old-name
+requests with Retry and changes nothing, and ``MIGRATE`` completes only after
+the fence has been counted.
+
+**T15 Late request at a releasing D entry.** Stimulus: keep cores loading
+page P through RELEASE. Expected: D issues exactly the requests in its list
+when it takes ``MIG_RELEASE``, answers later ones with Retry, and RELEASE
+ends within its bound.
+
+**T16 I/O request in flight at COMMIT.** Stimulus: an I/O write to page P is
+on its way to S when COMMIT starts. Expected: S answers it with Retry, the
+bridge acknowledges the rename only after that response, and the write is
+sent again to D once the page has stopped moving.
+
 6 Deliberate model bugs
 =======================
 
-The rows below are deliberate test bugs. Each applies one edit to a copy of a
+The rows below are deliberate test bugs. The results of the rows marked
+T1 to T12 were measured on the revision before the rename answer on SRSP
+and have not been rerun on the current one. The edit of
+``msg_release_early`` now removes the wait for the rename answers. Each applies one edit to a copy of a
 model in ``build/model/mutants/`` and shows that the named check can fail.
 ``make model-mutants`` runs the twenty rows with a mutant name, and fails if
 any of them survives. The error reported first can change from run to run,
@@ -498,7 +528,12 @@ state is stuck.
 ==============================  ==========================================  ==================================================
 Mutant                          Edit                                        Result
 ==============================  ==========================================  ==================================================
-msg_release_early               RELEASE without every RenameAck             caught: no old name after RELEASE (T2)
+msg_release_early               RELEASE without every rename answer         caught: no old name after RELEASE (T2)
+msg_fence_at_ingress            Fence counted behind older requests         not run yet (T13)
+msg_retiring_ends_early         Retiring entry ends without every fence     not run yet (T14)
+msg_releasing_holds             Releasing D entry holds late requests       not run yet (T15)
+msg_io_held                     I/O request held by the filter              not run yet
+msg_io_ack_early                Bridge acknowledges with a request out      not run yet (T16)
 msg_tt_no_retry                 TT answers TtLookup while moving            caught: TLB and L1 disagree on the name (T3)
 msg_refill_not_renamed          SnpRename leaves a pending TtLookup         caught: TLB and L1 disagree on the name (T4)
 msg_no_drain                    HOLD ends at once                           caught: source line in a transaction during MOVE
@@ -510,9 +545,12 @@ pipe_drain_without_replay       Original HOLD drain rule                    caug
 pipe_fill_behind_replay         Fills wait behind a woken replay            caught: deadlock (T9)
 pipe_no_mshr_credit             No MSHR credit at issue                     caught: no MSHR despite the credit (T10)
 pipe_busy_ignores_pipe          Busy rule ignores operations in flight      caught: one op per set in flight (T11)
+pipe_fence_at_ingress           Fence counted as it enters ingress          not run yet (T13)
+pipe_retiring_ends_early        Retiring entry ends without the fence       not run yet (T14)
+pipe_releasing_holds            Releasing entry holds late requests         not run yet (T15)
 msg, IO_WINDOW 2                Bridge sends a second write to a line       caught by hand: I/O write order (T12)
 msg, D's held never issued      D never issues its own held requests        caught by hand: liveness, not deadlock
-msg, D's held first             D issues its own held requests first        survived (F3)
+msg, D's held first             D issues its own held requests first        survived (F3), not rerun
 pipe, replay skips filter       Replays bypass the filter                   survived (F2)
 pipe, busy ignores tag queue    Busy rule ignores queued tag writes         survived (F4)
 pipe, no tag write credit       No tag write-queue credit                   survived (F4)
