@@ -24,17 +24,19 @@ model is checked in the same run, after the search of the reachable states.
 The current revision of the models has not passed ``make model``. The figures
 below come from verifiers generated and compiled with the flags of
 ``make model`` and run by hand, with rumur 2025.02.02 on a shared 8-core
-machine, and each run was stopped in its liveness pass.
+machine. The pipeline model finished with no error in 203 s, liveness pass
+included. The message model was stopped in its liveness pass.
 
 =====  =========  ==========  ===========================  =====================
 Model  States     Search (s)  Liveness pass                Result
 =====  =========  ==========  ===========================  =====================
 msg    9,497,818  265         stopped unfinished           no error, no deadlock
-pipe   1,179,872  38          running, see the commit after    no error, no deadlock
+pipe   1,180,305  38          finished, 203 s in all       no error found
 =====  =========  ==========  ===========================  =====================
 
-The search time is the verifier's own. Both models therefore still exceed the
-limit of 300 s with their liveness pass, and must be cut down further. The
+The search time is the verifier's own. The message model therefore still
+exceeds the limit of 300 s with its liveness pass, and must be cut down
+further. The
 previous revision (6,103,070 and 2,202,358 states) passed in 167 s and 147 s
 on eight threads. ``make model-mutants`` runs the deliberate model bugs of
 section 6.
@@ -348,8 +350,8 @@ The checked configuration leaves out the following.
 * WriteBack requests (constant ``WRITEBACKS``). With them the model has 4.5
   million states and does not fit the limit with its liveness pass.
 * Requests to B1 (constant ``B1_REQUESTS``). With them the model has about
-  2.9 million states, and its liveness pass does not finish within the
-  limit on two threads. P under its new name is still requested in set 1.
+  2.9 million states, searched in 135 s on two threads, and its liveness pass
+  had not finished when the run was stopped. P under its new name is still requested in set 1.
 * Requests under the new name during COMMIT. The core's rename, its fence
   and RELEASE are one step, so a new-name request first meets the releasing
   entry. The message model covers the hold of such requests in D.
@@ -396,6 +398,12 @@ are never held in S and D at once. When the bridge may send a second write to
 a line before the first has its final response, the order check fails (see
 section 6 and T12), which is why decision 2 is needed. The forwarding order is
 kept for different lines of one page, which these models do not cover.
+
+**F5 The rename answer, fence and retiring entry rules.** With the rules of
+section 2.3 (decisions 9 to 14) and 3.3 (decisions 6, 10 and 11), the
+pipeline model passes in full and the message model's search finds no error
+and no deadlock. Neither model found a case against these rules. The message
+model's liveness pass has not been completed on them.
 
 **F4 The write queues cannot fill in a small model.** See section 3.4. Queue
 overflow and a read of a full queue must be covered at full size by the
