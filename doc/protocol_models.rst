@@ -399,15 +399,15 @@ a line before the first has its final response, the order check fails (see
 section 6 and T12), which is why decision 2 is needed. The forwarding order is
 kept for different lines of one page, which these models do not cover.
 
+**F4 The write queues cannot fill in a small model.** See section 3.4. Queue
+overflow and a read of a full queue must be covered at full size by the
+testbench and by assertions in the arrays.
+
 **F5 The rename answer, fence and retiring entry rules.** With the rules of
 section 2.3 (decisions 9 to 14) and 3.3 (decisions 6, 10 and 11), the
 pipeline model passes in full and the message model's search finds no error
 and no deadlock. Neither model found a case against these rules. The message
 model's liveness pass has not been completed on them.
-
-**F4 The write queues cannot fill in a small model.** See section 3.4. Queue
-overflow and a read of a full queue must be covered at full size by the
-testbench and by assertions in the arrays.
 
 5 Directed tests from counterexamples
 =====================================
