@@ -426,11 +426,11 @@ while the P0 request is in S's replay queue. The request is held, forwarded
 and answered by D. S never allocates P0 under the old name, and a later read
 of P0 by another core returns the last value written.
 
-**T2 RELEASE waits for every RenameAck.** Stimulus: cores hold copies of page
-P. Back-pressure S's DN channel to one core during COMMIT so that its
+**T2 RELEASE waits for every rename answer.** Stimulus: cores hold copies of
+page P. Back-pressure S's DN channel to one core during COMMIT so that its
 SnpRename is late. Expected: D answers no request for P and the move does not
-reach RELEASE until that core's RenameAck has reached S. No request under the
-old name reaches S afterwards.
+reach RELEASE until that core's rename answer has reached S on SRSP. S serves
+no request under the old name afterwards.
 
 **T3 TtLookup while the page moves.** Stimulus: a core at the destination
 slice's position holds a line of P in E under the old name. Back-pressure S's
