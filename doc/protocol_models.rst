@@ -21,17 +21,18 @@ Deadlock detection is in stuttering mode, and a finished run toggles a flag so
 that its end state is not taken for a deadlock. The liveness property of each
 model is checked in the same run, after the search of the reachable states.
 
-The current revision of the models has not passed ``make model``. The figures
-below come from verifiers generated and compiled with the flags of
-``make model`` and run by hand, with rumur 2025.02.02 on a shared 8-core
-machine. The pipeline model finished with no error in 203 s, liveness pass
-included. The message model was stopped in its liveness pass.
+The pipeline model of the current revision passes ``make model MODELS=pipe``
+(1,180,305 states, 3,896,867 rules fired, 176 s, no error found). The message
+model has not passed ``make model``. Its figures below come from a verifier
+generated and compiled with the flags of ``make model`` and run by hand,
+which was stopped in its liveness pass. Both runs used rumur 2025.02.02 on a
+shared 8-core machine.
 
 =====  =========  ==========  ===========================  =====================
 Model  States     Search (s)  Liveness pass                Result
 =====  =========  ==========  ===========================  =====================
 msg    9,497,818  265         stopped unfinished           no error, no deadlock
-pipe   1,180,305  38          finished, 203 s in all       no error found
+pipe   1,180,305  38          finished, 176 s in all       no error found
 =====  =========  ==========  ===========================  =====================
 
 The search time is the verifier's own. The message model therefore still
