@@ -555,7 +555,7 @@ pipe_fill_behind_replay         Fills wait behind a woken replay            caug
 pipe_no_mshr_credit             No MSHR credit at issue                     caught: no MSHR despite the credit (T10)
 pipe_busy_ignores_pipe          Busy rule ignores operations in flight      caught: one op per set in flight (T11)
 pipe_fence_at_ingress           Fence counted as it enters ingress          caught: no old-name request behind a counted fence (T13)
-pipe_retiring_ends_early        Retiring entry ends without the fence       not run yet (T14)
+pipe_retiring_ends_early        Retiring entry ends without the fence       caught: RenameAck outside COMMIT and the retiring entry (T14)
 pipe_releasing_holds            Releasing entry holds late requests         not run yet (T15)
 msg, IO_WINDOW 2                Bridge sends a second write to a line       caught by hand: I/O write order (T12)
 msg, D's held never issued      D never issues its own held requests        caught by hand: liveness, not deadlock
