@@ -30,9 +30,13 @@ COV_RUN_ARGS    := +verilator+coverage+file+$(BUILD)/coverage/runs/@TEST@.@SEED@
 COVERAGE_TARGET := 90
 COVERAGE_KNOWN_ISSUE ?=
 
-.PHONY: all lint elab test coverage mutants clean
+.PHONY: all check lint elab test coverage mutants clean
 
 all: lint elab test
+
+# lint, elab, formal, mutants, test and coverage, the independent steps side by side
+check:
+	BUILD=$(BUILD) dv/run_checks.sh
 
 # ============================================================================
 # Lint

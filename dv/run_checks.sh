@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_checks.sh : lint, elab, formal, mutants, test and coverage side by side
+# ============================================================================
+set -uo pipefail
+cd "$(dirname "$0")/.."
+
+# Every step writes its own log, which is shown whole once the steps are done. The mutant
+# rows run beside the proofs, and are reported after them, because a row proved equivalent
+# counts only once its proofs have passed. Coverage merges the runs of make test, so it
+# comes last.
+build=${BUILD:-build}
+logs=$build/ci
+rm -rf "$logs"
+mkdir -p "$logs"
+
+# The top bench's build and runs are the longest chain, so the proofs and the mutant rows
+# run at a lower priority.
+declare -A pids
+step() {
+  local name=$1 priority=$2
+  shift 2
+  nice -n "$priority" make --no-print-directory BUILD="$build" "$@" > "$logs/$name.log" 2>&1 &
+  pids[$name]=$!
+}
+
+step test 0 test
+step lint 0 -j 2 lint
+step elab 0 elab
+step formal 5 formal
+step mutants-run 5 mutants-run
+
+status=0
+failed=()
+for name in test lint elab formal mutants-run; do
+  wait "${pids[$name]}" || { status=1; failed+=("$name"); }
+done
+make --no-print-directory BUILD="$build" mutants-report > "$logs/mutants.log" 2>&1 \
+  || { status=1; failed+=(mutants); }
+make --no-print-directory BUILD="$build" coverage > "$logs/coverage.log" 2>&1 \
+  || { status=1; failed+=(coverage); }
+
+for name in lint elab formal mutants-run mutants test coverage; do
+  echo "=== $name"
+  cat "$logs/$name.log"
+done
+[ "$status" -eq 0 ] || echo "failed steps: ${failed[*]}"
+exit "$status"

@@ -53,14 +53,14 @@ The target is ASAP7 at 384 MHz on one clock.
 
 ## Building and testing
 
-The test command is:
+The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab formal mutants test coverage
+make check
 ```
 
-CI runs the same steps with `.ci/run`, which starts `make test`, `make lint`, `make elab`, `make formal` and `make mutants-run` side by side, then reports the mutant rows with `make mutants-report` and ends with `make coverage`.
-Each step's log is shown whole at the end, and a step that fails or does not run fails CI.
+It runs `make lint elab formal mutants test coverage` with the independent steps side by side (`dv/run_checks.sh`): `make test`, `make lint`, `make elab`, `make formal` and `make mutants-run` start together, then `make mutants-report` reports the mutant rows and `make coverage` ends the run.
+Each step's log is shown whole at the end, and a step that fails or does not run fails the check.
 `make lint` runs Verilator and slang on the full design and on the layout slice.
 `make elab` checks the elaboration of the whole design in synthesis for latches, loops and undriven or multiply driven nets.
 `make test` runs every bench under the team simulator, and the top bench also under Verilator, with coverage counters, and ends with a line of passed and failed runs.
