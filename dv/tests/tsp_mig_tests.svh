@@ -1868,6 +1868,7 @@
       migrate_push(page, 1 * COLORS_PER_SLICE + 12, tag);
       if (tag < 0) return;
       pushed = pushed_at[tag];
+      wait_until_renamed(page);
       wait_not_moving(page, 20000);
       not_moving = tsp_log::cycle - pushed;
       wait_tag(tag, 20000);
