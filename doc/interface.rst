@@ -108,7 +108,8 @@ Field          Bits      Content
 ``src``        4         sending core
 ``txn_id``     8         the core's transaction ID, returned in the response
 ``part``       4         the core's partition ID
-``line``       50        line name (for ``TtLookup``, the PA line address in the low 42 bits)
+``line``       50        line name (for ``TtLookup``, the PA line address in the low 42 bits; not used for
+                         ``RenameAck``)
 ``snp_tag``    7         for ``RenameAck``, the tag of the ``SnpRename`` it fences
 ``poison``     8         one bit per 64-bit word of ``data``
 ``data``       512       line data for ``WriteBack``
@@ -813,7 +814,7 @@ Signal (engine)         Dir     Type                Description
 
 D names the line from its own filter entry of ``ctx`` in the D role, which stays set until D's ``MIG_RELEASE`` has been answered.
 A forward has no response.
-The engine takes a ``MIG_FORWARD`` response from S whenever its forward buffer (two entries) has room for it, counting the one in its answer register, so forwards cross the engine at one per cycle.
+The engine takes a ``MIG_FORWARD`` response from S whenever its forward buffer (three entries) has room for it beside the one its answer register may hold, so forwards cross the engine at one per cycle while D takes them.
 D takes a forward whenever its forward queue (2 entries) has room, without waiting for answer room or for other operations of the context.
 The queue drains into D's own pipeline, where each forward issues under the new name ahead of D's held requests.
 D takes ``MIG_RELEASE`` in the D role only while its forward queue is empty.
