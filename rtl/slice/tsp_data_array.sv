@@ -40,8 +40,6 @@ module tsp_data_array
   // A bank row holds one line, at {set row, way}.
   localparam int unsigned BANK_DEPTH = ROWS_PER_BANK * NUM_WAYS;
   localparam int unsigned INDEX_W = ROW_W + WAY_W;
-  localparam int unsigned PTR_W = (WQ_DEPTH > 1) ? $clog2(WQ_DEPTH) : 1;
-  localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(WQ_DEPTH - 1);
   localparam logic [WQ_COUNT_W-1:0] FULL_COUNT = WQ_COUNT_W'(WQ_DEPTH);
 
   typedef logic [DATA_ROW_BITS-1:0] ram_word_t;
@@ -89,32 +87,29 @@ module tsp_data_array
     logic                            rd_hit;
     logic                            wr_hit;
     logic                            drain;
+    logic           [WQ_COUNT_W-1:0] push_slot;
     logic           [  WQ_DEPTH-1:0] slot_valid_q;
     bank_index_t    [  WQ_DEPTH-1:0] slot_index_q;
     tsp_line_data_t [  WQ_DEPTH-1:0] slot_data_q;
     tsp_poison_t    [  WQ_DEPTH-1:0] slot_poison_q;
-    logic           [     PTR_W-1:0] head_q;
-    logic           [     PTR_W-1:0] tail_q;
     logic           [WQ_COUNT_W-1:0] count_q;
 
-    assign rd_hit = rd_valid_i && (rd_bank == BANK_W'(b));
-    assign wr_hit = wr_valid_i && (wr_bank == BANK_W'(b));
-    assign drain  = !rd_hit && (count_q != '0);
+    assign rd_hit    = rd_valid_i && (rd_bank == BANK_W'(b));
+    assign wr_hit    = wr_valid_i && (wr_bank == BANK_W'(b));
+    assign drain     = !rd_hit && (count_q != '0);
+    assign push_slot = drain ? count_q - 1'b1 : count_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         slot_valid_q <= '0;
-        head_q       <= '0;
-        tail_q       <= '0;
         count_q      <= '0;
       end else begin
-        if (wr_hit) begin
-          slot_valid_q[tail_q] <= 1'b1;
-          tail_q               <= (tail_q == LAST_SLOT) ? '0 : tail_q + 1'b1;
-        end
-        if (drain) begin
-          slot_valid_q[head_q] <= 1'b0;
-          head_q               <= (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
+        for (int e = 0; e < WQ_DEPTH; e++) begin
+          if (wr_hit && push_slot == WQ_COUNT_W'(e)) begin
+            slot_valid_q[e] <= 1'b1;
+          end else if (drain) begin
+            slot_valid_q[e] <= (e < WQ_DEPTH - 1) ? slot_valid_q[(e+1)%WQ_DEPTH] : 1'b0;
+          end
         end
         if (wr_hit && !drain) begin
           count_q <= count_q + 1'b1;
@@ -124,14 +119,19 @@ module tsp_data_array
       end
     end
 
-    // The slot written does not depend on the read, so a read decides only
-    // the head pointer and the macro inputs.
+    // The queue shifts towards slot 0 on a drain, so the head is always slot
+    // 0 and no pointer mux sits in front of the encoders and the macro pins.
+    // A write lands in the first slot left free after the shift.
     for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_slot
       always_ff @(posedge clk_i) begin
-        if (wr_hit && (tail_q == PTR_W'(e))) begin
+        if (wr_hit && push_slot == WQ_COUNT_W'(e)) begin
           slot_index_q[e]  <= wr_index;
           slot_data_q[e]   <= wr_data_i;
           slot_poison_q[e] <= wr_poison_i;
+        end else if (drain && e < WQ_DEPTH - 1) begin
+          slot_index_q[e]  <= slot_index_q[(e+1)%WQ_DEPTH];
+          slot_data_q[e]   <= slot_data_q[(e+1)%WQ_DEPTH];
+          slot_poison_q[e] <= slot_poison_q[(e+1)%WQ_DEPTH];
         end
       end
 
@@ -146,8 +146,8 @@ module tsp_data_array
     tsp_poison_t    head_poison;
     ram_word_t      head_code;
 
-    assign head_data   = slot_data_q[head_q];
-    assign head_poison = slot_poison_q[head_q];
+    assign head_data   = slot_data_q[0];
+    assign head_poison = slot_poison_q[0];
 
     for (genvar w = 0; w < WORDS_PER_LINE; w++) begin : g_enc
       tsp_secded_enc #(
@@ -167,7 +167,7 @@ module tsp_data_array
 
     assign ram_req   = rd_hit || drain;
     assign ram_we    = drain;
-    assign ram_addr  = rd_hit ? rd_index : slot_index_q[head_q];
+    assign ram_addr  = rd_hit ? rd_index : slot_index_q[0];
     assign ram_wdata = head_code;
 
     tsp_ram_1p #(
@@ -200,6 +200,7 @@ module tsp_data_array
     `TSP_ASSERT(NoWriteWhenQueueFull_A, wr_hit |-> (count_q != FULL_COUNT))
     `TSP_ASSERT(NoReadOfQueuedSet_A, rd_hit |-> !queued_same_set)
     `TSP_ASSERT(CountMatchesSlots_A, 32'(count_q) == $countones(slot_valid_q))
+    `TSP_ASSERT(SlotsFromHead_A, slot_valid_q == WQ_DEPTH'((1 << count_q) - 1))
     if ((1 << WQ_COUNT_W) != WQ_DEPTH + 1) begin : g_count_range
       `TSP_ASSERT(CountInRange_A, count_q <= FULL_COUNT)
     end

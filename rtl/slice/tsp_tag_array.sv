@@ -33,8 +33,6 @@ module tsp_tag_array
     output tsp_set_t     [NUM_BANKS-1:0][  WQ_DEPTH-1:0] wq_set_o
 );
 
-  localparam int unsigned PTR_W = (WQ_DEPTH > 1) ? $clog2(WQ_DEPTH) : 1;
-  localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(WQ_DEPTH - 1);
   localparam logic [WQ_COUNT_W-1:0] FULL_COUNT = WQ_COUNT_W'(WQ_DEPTH);
   localparam tsp_row_t LAST_ROW = ROW_W'(ROWS_PER_BANK - 1);
 
@@ -95,11 +93,10 @@ module tsp_tag_array
     logic                          drain;
     tsp_row_t                      push_row;
     tsp_tag_row_t                  push_entry;
+    logic         [WQ_COUNT_W-1:0] push_slot;
     logic         [  WQ_DEPTH-1:0] slot_valid_q;
     tsp_row_t     [  WQ_DEPTH-1:0] slot_row_q;
     tsp_tag_row_t [  WQ_DEPTH-1:0] slot_entry_q;
-    logic         [     PTR_W-1:0] head_q;
-    logic         [     PTR_W-1:0] tail_q;
     logic         [WQ_COUNT_W-1:0] count_q;
 
     assign rd_hit     = rd_valid_i && (rd_bank == BANK_W'(b));
@@ -108,21 +105,19 @@ module tsp_tag_array
     assign push_row   = init_active_q ? init_row_q : wr_row;
     assign push_entry = init_active_q ? '0 : wr_row_i;
     assign drain      = !rd_hit && (count_q != '0);
+    assign push_slot  = drain ? count_q - 1'b1 : count_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         slot_valid_q <= '0;
-        head_q       <= '0;
-        tail_q       <= '0;
         count_q      <= '0;
       end else begin
-        if (push) begin
-          slot_valid_q[tail_q] <= 1'b1;
-          tail_q               <= (tail_q == LAST_SLOT) ? '0 : tail_q + 1'b1;
-        end
-        if (drain) begin
-          slot_valid_q[head_q] <= 1'b0;
-          head_q               <= (head_q == LAST_SLOT) ? '0 : head_q + 1'b1;
+        for (int e = 0; e < WQ_DEPTH; e++) begin
+          if (push && push_slot == WQ_COUNT_W'(e)) begin
+            slot_valid_q[e] <= 1'b1;
+          end else if (drain) begin
+            slot_valid_q[e] <= (e < WQ_DEPTH - 1) ? slot_valid_q[(e+1)%WQ_DEPTH] : 1'b0;
+          end
         end
         if (push && !drain) begin
           count_q <= count_q + 1'b1;
@@ -132,13 +127,17 @@ module tsp_tag_array
       end
     end
 
-    // The slot written does not depend on the read, so a read decides only
-    // the head pointer and the macro inputs.
+    // The queue shifts towards slot 0 on a drain, so the head is always slot
+    // 0 and no pointer mux sits in front of the encoders and the macro pins.
+    // A push lands in the first slot left free after the shift.
     for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_slot
       always_ff @(posedge clk_i) begin
-        if (push && (tail_q == PTR_W'(e))) begin
+        if (push && push_slot == WQ_COUNT_W'(e)) begin
           slot_row_q[e]   <= push_row;
           slot_entry_q[e] <= push_entry;
+        end else if (drain && e < WQ_DEPTH - 1) begin
+          slot_row_q[e]   <= slot_row_q[(e+1)%WQ_DEPTH];
+          slot_entry_q[e] <= slot_entry_q[(e+1)%WQ_DEPTH];
         end
       end
 
@@ -152,7 +151,7 @@ module tsp_tag_array
     tsp_tag_row_t head_entry;
     ram_word_t    head_code;
 
-    assign head_entry = slot_entry_q[head_q];
+    assign head_entry = slot_entry_q[0];
 
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_enc
       tsp_secded_enc #(
@@ -172,7 +171,7 @@ module tsp_tag_array
 
     assign ram_req   = rd_hit || drain;
     assign ram_we    = drain;
-    assign ram_addr  = rd_hit ? rd_row : slot_row_q[head_q];
+    assign ram_addr  = rd_hit ? rd_row : slot_row_q[0];
     assign ram_wdata = head_code;
 
     tsp_ram_1p #(
@@ -205,6 +204,7 @@ module tsp_tag_array
     `TSP_ASSERT(NoWriteWhenQueueFull_A, wr_hit |-> (count_q != FULL_COUNT))
     `TSP_ASSERT(NoReadOfQueuedSet_A, rd_hit |-> !queued_same_set)
     `TSP_ASSERT(CountMatchesSlots_A, 32'(count_q) == $countones(slot_valid_q))
+    `TSP_ASSERT(SlotsFromHead_A, slot_valid_q == WQ_DEPTH'((1 << count_q) - 1))
     if ((1 << WQ_COUNT_W) != WQ_DEPTH + 1) begin : g_count_range
       `TSP_ASSERT(CountInRange_A, count_q <= FULL_COUNT)
     end
