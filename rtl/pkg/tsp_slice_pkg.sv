@@ -10,10 +10,13 @@ package tsp_slice_pkg;
   // Queue sizes
   // ==========================================================================
 
-  // The arbiter counts the drains of a tag queue ahead of each issue, so four
-  // entries per bank keep uniform read hits near one issue per cycle.
-  localparam int unsigned TAG_WQ_DEPTH = 4;
-  localparam int unsigned DATA_WQ_DEPTH = 2;
+  // A bank's tag queue drains only in cycles without a read of the bank, and
+  // the arbiter counts every op in flight as a writer. Eight entries make a
+  // refused issue rare enough that a read hit behind a full ingress FIFO still
+  // meets its first-data budget at one issue per cycle. The third data entry
+  // keeps streaming misses with dirty victims at one issue per cycle.
+  localparam int unsigned TAG_WQ_DEPTH = 8;
+  localparam int unsigned DATA_WQ_DEPTH = 3;
   localparam int unsigned TAG_WQ_CNT_W = $clog2(TAG_WQ_DEPTH + 1);
   localparam int unsigned DATA_WQ_CNT_W = $clog2(DATA_WQ_DEPTH + 1);
 
