@@ -6,6 +6,7 @@ rtl/slice/tsp_data_array.sv
 rtl/slice/tsp_rrip.sv
 rtl/slice/tsp_slice_ingress.sv
 rtl/slice/tsp_slice_arb.sv
+rtl/slice/tsp_slice_tag_decide.sv
 rtl/slice/tsp_slice_pipe_tag.sv
 rtl/slice/tsp_slice_pipe_data.sv
 rtl/slice/tsp_mshr.sv

@@ -59,6 +59,8 @@ module tsp_slice_arb
   // T1 .. T3 and D1 .. E, with the stages of the macro pins
   localparam int unsigned NUM_STAGES = TAG_RD_LATENCY + DATA_RD_LATENCY + 2;
   localparam int unsigned LAST_TAG_STAGE = TAG_RD_LATENCY;
+  // the row write leaves T3 through a register and reaches its queue in D1
+  localparam int unsigned TAG_WRITE_STAGE = LAST_TAG_STAGE + 1;
   localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
   localparam int unsigned STAGE_CNT_W = $clog2(NUM_STAGES + 1);
   localparam int unsigned CAND_STAGE_DEPTH = 2;
@@ -170,15 +172,20 @@ module tsp_slice_arb
     end
   end
 
-  assign issue_flight.valid = issue_valid_o;
-  assign issue_flight.set = line_set(issue_op_o.line);
-  assign issue_flight.dest = issue_op_o.dest;
-  assign issue_flight.req_class = op_req_class(issue_op_o.kind);
-  assign issue_flight.wbb_class = op_wbb_class(issue_op_o.kind, issue_op_o.mig.op);
-  assign issue_flight.req_new = op_req_class(issue_op_o.kind) && !issue_op_o.replay;
-  assign issue_flight.data_wr = op_data_wr(
-      issue_op_o.kind, issue_op_o.err, issue_op_o.has_data, issue_op_o.req_op, issue_op_o.mig.op
-  );
+  /* verilator lint_off UNUSEDSIGNAL */  // the record takes a few fields of the op
+  function automatic flight_t op_flight(tsp_slice_op_t op);
+    flight_t flight;
+    flight.valid = 1'b1;
+    flight.set = line_set(op.line);
+    flight.dest = op.dest;
+    flight.req_class = op_req_class(op.kind);
+    flight.wbb_class = op_wbb_class(op.kind, op.mig.op);
+    flight.req_new = op_req_class(op.kind) && !op.replay;
+    flight.data_wr = op_data_wr(op.kind, op.err, op.has_data, op.req_op, op.mig.op);
+    return flight;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
 
   // ==========================================================================
   // Reservations held in flight
@@ -213,28 +220,52 @@ module tsp_slice_arb
   assign enter_bank = enter.set[BANK_W-1:0];
   assign all_bank   = leave_all.set[BANK_W-1:0];
 
+  // Leaving ops are taken off first, from flops only. The entering op, which
+  // comes late from the grant, then only selects between a count and the
+  // count plus one.
+  held_t held_left;
+
   always_comb begin
-    held_next = held_q;
+    held_left = held_q;
 
     // every stage
-    held_next.core = held_next.core + EGRESS_CREDIT_W'(enter.valid && enter.dest == DEST_CORE) -
+    held_left.core = held_left.core -
         EGRESS_CREDIT_W'(leave_all.valid && leave_all.dest == DEST_CORE);
-    held_next.io = held_next.io + IO_CNT_W'(enter.valid && enter.dest == DEST_IO) -
-        IO_CNT_W'(leave_all.valid && leave_all.dest == DEST_IO);
-    if (enter.valid && enter.data_wr) begin
-      held_next.data[enter_bank] = held_next.data[enter_bank] + 1'b1;
-    end
+    held_left.io = held_left.io - IO_CNT_W'(leave_all.valid && leave_all.dest == DEST_IO);
     if (leave_all.valid && leave_all.data_wr) begin
-      held_next.data[all_bank] = held_next.data[all_bank] - 1'b1;
+      held_left.data[all_bank] = held_left.data[all_bank] - 1'b1;
     end
 
     // T1 .. T3
-    held_next.req = held_next.req + (MSHR_ID_W + 1)'(enter.valid && enter.req_class) -
+    held_left.req = held_left.req -
         (MSHR_ID_W + 1)'(leave_tag.valid && leave_tag.req_class);
-    held_next.wbb = held_next.wbb + (WBB_ID_W + 1)'(enter.valid && enter.wbb_class) -
-        (WBB_ID_W + 1)'(leave_tag.valid && leave_tag.wbb_class);
-    held_next.fresh = held_next.fresh + (REPLAY_ID_W + 1)'(enter.valid && enter.req_new) -
+    held_left.wbb = held_left.wbb - (WBB_ID_W + 1)'(leave_tag.valid && leave_tag.wbb_class);
+    held_left.fresh = held_left.fresh -
         (REPLAY_ID_W + 1)'(leave_tag.valid && leave_tag.req_new);
+  end
+
+  always_comb begin
+    held_next = held_left;
+    if (enter.valid && enter.dest == DEST_CORE) begin
+      held_next.core = held_left.core + 1'b1;
+    end
+    if (enter.valid && enter.dest == DEST_IO) begin
+      held_next.io = held_left.io + 1'b1;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (enter.valid && enter.data_wr && enter_bank == BANK_W'(b)) begin
+        held_next.data[b] = held_left.data[b] + 1'b1;
+      end
+    end
+    if (enter.valid && enter.req_class) begin
+      held_next.req = held_left.req + 1'b1;
+    end
+    if (enter.valid && enter.wbb_class) begin
+      held_next.wbb = held_left.wbb + 1'b1;
+    end
+    if (enter.valid && enter.req_new) begin
+      held_next.fresh = held_left.fresh + 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,15 +296,15 @@ module tsp_slice_arb
   // Tag write queue room per bank
   // ==========================================================================
 
-  // Every op in T1..T3 may still queue a tag write, and a queue drains in each
-  // cycle without a read of its bank. The check follows the bank's queue from
-  // its count up to the T3 of an op issued now, as if no later op read the
-  // bank, and refuses the op if any read or write on the way meets a full
-  // queue. A later op of the bank can take away a drain counted here, but it
-  // issues only if the same check, made with this op in flight, still finds
-  // room for every write.
+  // Every op in T1..D1 may still queue a tag write, which reaches the queue in
+  // the op's D1, and a queue drains in each cycle without a read of its bank.
+  // The check follows the bank's queue from its count up to the D1 of an op
+  // issued now, as if no later op read the bank, and refuses the op if any
+  // read or write on the way meets a full queue. A later op of the bank can
+  // take away a drain counted here, but it issues only if the same check,
+  // made with this op in flight, still finds room for every write.
   function automatic logic tag_queue_room(logic [TAG_WQ_CNT_W-1:0] count,
-                                          logic [LAST_TAG_STAGE:0] bank_ops);
+                                          logic [TAG_WRITE_STAGE:0] bank_ops);
     int unsigned level;
     logic        room;
     logic        read;
@@ -281,10 +312,10 @@ module tsp_slice_arb
     level = 32'(count);
     room  = 1'b1;
 
-    // ops in flight write in turn, T3 first; T1 reads now, the new op next
-    for (int c = 0; c <= LAST_TAG_STAGE; c++) begin
+    // ops in flight write in turn, D1 first; T1 reads now, the new op next
+    for (int c = 0; c <= TAG_WRITE_STAGE; c++) begin
       read  = (c == 0) ? bank_ops[0] : (c == 1);
-      write = bank_ops[LAST_TAG_STAGE-c];
+      write = bank_ops[TAG_WRITE_STAGE-c];
       if ((read || write) && level >= TAG_WQ_DEPTH) begin
         room = 1'b0;
       end
@@ -303,12 +334,12 @@ module tsp_slice_arb
     return room;
   endfunction
 
-  logic [NUM_BANKS-1:0][LAST_TAG_STAGE:0] tag_bank_ops;
-  logic [NUM_BANKS-1:0]                   tag_room;
+  logic [NUM_BANKS-1:0][TAG_WRITE_STAGE:0] tag_bank_ops;
+  logic [NUM_BANKS-1:0]                    tag_room;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int s = 0; s <= LAST_TAG_STAGE; s++) begin
+      for (int s = 0; s <= TAG_WRITE_STAGE; s++) begin
         tag_bank_ops[b][s] = flight_q[s].valid && flight_q[s].set[BANK_W-1:0] == BANK_W'(b);
       end
       tag_room[b] = tag_queue_room(tag_wq_count_i[b], tag_bank_ops[b]);
@@ -320,9 +351,9 @@ module tsp_slice_arb
   // ==========================================================================
 
   // A set is busy until the writes of its ops have left for the SRAM: while an
-  // op to it is in T1..T3, or in D1..E with a data write to queue, or while a
+  // op to it is in T1..D1, or in DP..E with a data write to queue, or while a
   // write to it is queued. An op that queues no data write frees its set after
-  // T3, as a younger op reads its tag row after the row write and writes no
+  // D1, as a younger op reads its tag row after the row write and writes no
   // data row before the older op's read. The younger op's first DN message
   // leaves at its T3, after the older op's response at E.
   function automatic logic set_busy(tsp_set_t set, flight_t [NUM_STAGES-1:0] flight,
@@ -333,7 +364,7 @@ module tsp_slice_arb
     logic busy;
     busy = 1'b0;
     for (int s = 0; s < NUM_STAGES; s++) begin
-      busy |= flight[s].valid && flight[s].set == set && (s <= LAST_TAG_STAGE || flight[s].data_wr);
+      busy |= flight[s].valid && flight[s].set == set && (s <= TAG_WRITE_STAGE || flight[s].data_wr);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
@@ -426,6 +457,22 @@ module tsp_slice_arb
   assign in_ready_o      = class_grant[CLASS_REQ] && !use_replay;
   assign mig_ready_o     = class_grant[CLASS_MIG];
 
+  // The record of each candidate is built ahead of the grant and picked with
+  // the one-hot grant, so that the grant reaches the counts through an AND-OR.
+  flight_t cmp_flight;
+  flight_t req_flight;
+  flight_t mig_flight;
+
+  assign cmp_flight = op_flight(cmp_op);
+  assign req_flight = op_flight(req_op);
+  assign mig_flight = op_flight(mig_op_i);
+
+  always_comb begin
+    issue_flight = (cmp_flight & {$bits(flight_t){class_grant[CLASS_CMP]}}) |
+        (req_flight & {$bits(flight_t){class_grant[CLASS_REQ] && !hold_hit_i}}) |
+        (mig_flight & {$bits(flight_t){class_grant[CLASS_MIG]}});
+  end
+
   always_comb begin
     case (class_e'(class_idx))
       CLASS_CMP: issue_op_o = cmp_op;
@@ -467,6 +514,8 @@ module tsp_slice_arb
                                                               tag_wq_valid_i, tag_wq_set_i,
                                                               data_wq_valid_i, data_wq_set_i))
   `TSP_ASSERT(OneSetInFlight_A, issue_valid_o |=> flight_q[0].valid)
+  `TSP_ASSERT(IssueRecordOfOp_A, issue_valid_o |-> issue_flight == op_flight(issue_op_o))
+  `TSP_ASSERT(NoRecordWithoutIssue_A, !issue_valid_o |-> issue_flight == '0)
   `TSP_ASSERT(EgressNeverOver_A, core_held <= egress_credit_i)
   `TSP_ASSERT(IoNeverOver_A, io_held <= io_rsp_free_i)
   `TSP_ASSERT(MshrNeverOver_A, req_held <= mshr_free_i)
@@ -487,7 +536,7 @@ module tsp_slice_arb
       logic same_set;
       assign same_set = flight_q[older].valid && flight_q[younger].valid &&
           flight_q[older].set == flight_q[younger].set;
-      if (older <= LAST_TAG_STAGE) begin : g_tag_write
+      if (older <= TAG_WRITE_STAGE) begin : g_tag_write
         `TSP_ASSERT(NoYoungerBeforeTagWrite_A, !same_set)
       end else begin : g_data_write
         `TSP_ASSERT(NoYoungerBeforeDataWrite_A, same_set |-> !flight_q[older].data_wr)
