@@ -78,8 +78,8 @@ A      round-robin arbitration among three classes, page filter, set hazard and 
 T1     tag row request, one of four banks, into the flops at the macro pins
 TP     tag macro read
 T2     bank select and SECDED correction of the 16 ways, MSHR, writeback and replay lookups
-T3     compare, directory decision, SRRIP victim, MSHR, writeback and replay checks, tag write
-D1     data row request, one of four banks, into the flops at the macro pins
+T3     compare, directory decision, SRRIP victim, MSHR, writeback and replay checks, tag row into the write register
+D1     data row request, one of four banks, into the flops at the macro pins, tag row into its bank queue
 DP     data macro read
 D2     row and bank select, data SECDED correction
 E      merge, response to DN or to the I/O bridge, data write of a read-modify-write
@@ -98,10 +98,10 @@ The migration class carries line moves, requests forwarded from S and D's held r
 A class whose head cannot issue yields its turn.
 
 A set is busy from the issue of an operation until that operation's tag write and data write have reached the SRAM.
-An operation that writes no data row therefore frees its set after T3, and one that may write a data row keeps it busy until E.
+An operation that writes no data row therefore frees its set after D1, where its tag row enters the bank queue, and one that may write a data row keeps it busy until E.
 A write that has left its bank queue is in the flops at the macro pins and reaches the SRAM one cycle later, ahead of any read that follows it through the same flops.
 No operation is issued to a busy set, so no operation ever reads a row that an older one will still write, and no bypass is needed.
-An operation issued when an older one of its set is in D1 reaches T3 no earlier than the older one reaches E, so the older response enters egress before any DN message of the younger operation.
+An operation issued when an older one of its set is in DP reaches T3 after the older one has passed E, so the older response enters egress before any DN message of the younger operation.
 This holds while ``TAG_RD_LATENCY + 1`` is at least ``DATA_RD_LATENCY``, which the arbiter asserts for every pair of operations in flight.
 The arbiter also holds credits, so that nothing after stage A ever stalls.
 Its counts of operations in flight are kept in flops and moved by the operation that enters T1 and the one that leaves the counted stages.
@@ -119,15 +119,35 @@ A way entry holds the tag, valid, dirty, busy, the 16-bit sharer vector, owner a
 A data row holds one line as eight 64-bit words, each protected by a (72,64) SECDED code.
 The macros have no write mask, so every write rewrites a whole row.
 
-Writes enter a queue per bank and array, of four entries for tags and two for data.
-A hit that changes nothing in its way writes no tag row.
+Writes enter a queue per bank and array.
+Their depths are set in ``tsp_slice_pkg`` and given below.
+
+=====================  =====  ==============================================================
+Queue                  Depth  Writer
+=====================  =====  ==============================================================
+Tag, per bank          8      the tag write register, in the D1 of the writing operation
+Data, per bank         3      stage E of a fill, writeback, snoop with data, I/O write or install
+=====================  =====  ==============================================================
+
 A queue drains in any cycle in which its bank is not read.
+It shifts towards its first entry on every drain, so the head that drives the encoders and the macro pins is always the same flops, and a write lands in the first free entry after the shift.
+The tag row of T3 is registered once before it enters its queue, so that the directory decision and the page filter's way exclusion end at one register instead of at every queue entry.
+
+A hit writes its tag row only when the row changes.
+A read hit (RdShared, RdUnique, Upgrade or I/O read) leaves the row as it is when its way already holds RRPV 0, a set touched bit and the directory state that the hit would write, and the row had no corrected error.
+For a RdShared that leaves other sharers, that state is the reader's own sharer bit with no owner.
+For a RdUnique or Upgrade, and a RdShared that leaves no other sharer, it is the reader as owner and only sharer.
+An I/O read needs no directory change, and an I/O write needs the dirty bit already set.
+
 The arbiter does not issue an operation that could overflow a queue.
 For data it counts the queued and in-flight writes of the bank, and refuses any operation of a bank whose queue would be full, so that a full queue always drains.
-For tags, every operation in T1 to T3 may still queue a write, but the queue also drains.
-The arbiter follows the bank's tag queue from its count up to the T3 of the new operation, with the reads and writes of the operations in flight and of the new operation, and a drain in each cycle without a read while the queue holds a write.
+For tags, every operation in T1 to D1 may still queue a write, but the queue also drains.
+The arbiter follows the bank's tag queue from its count up to the D1 of the new operation, with the reads and writes of the operations in flight and of the new operation, and a drain in each cycle without a read while the queue holds a write.
 The operation issues only if no read or write on the way meets a full queue.
 A later operation of the bank can take away one of these drains, but it passes the same check with the earlier one in flight.
+The arbiter counts every operation as a tag writer, because it cannot know at issue whether a hit changes its row.
+A bank is read in about one cycle of four under uniform traffic, so eight tag entries make a refused issue rare at one issue per cycle.
+Any refused issue delays every read behind it in the ingress FIFO, and a read accepted behind three others has no spare cycle in its 12-cycle budget.
 Each operation reads at most one tag row and one data row and queues at most one write of each, so a read-modify-write of one line takes a single pass.
 
 At initialization every tag row is written invalid through the write queues, four banks in parallel.
@@ -450,8 +470,8 @@ The hit targets are defined on read hits that need no snoop.
 ====================================  ========================================================================
 Target                                Mechanism
 ====================================  ========================================================================
-0.9 lookups per cycle per slice       one issue per cycle, writes absorbed by bank queues, rare set conflicts
+0.9 lookups per cycle per slice       one issue per cycle, writes absorbed by eight-entry tag queues, rare set conflicts
 First data within 12 cycles           the ten stages above plus one egress cycle
-58 reads in flight per AXI port       four slices of 32 MSHRs, and 32 writeback entries per slice
+58 reads in flight per AXI port       four slices of 32 MSHRs, 32 writeback entries per slice, three-entry data queues
 384 MHz in ASAP7                      macro pins driven from flops, SRAM read, SECDED and compare in separate stages
 ====================================  ========================================================================
