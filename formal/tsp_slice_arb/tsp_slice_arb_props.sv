@@ -93,7 +93,7 @@ module tsp_slice_arb_props
   // Sets in flight, rebuilt from the issue port
   // ==========================================================================
 
-  // An op writes its tag row at T3 and may write a data row at E, unless it
+  // An op queues its tag row in D1 and may write a data row at E, unless it
   // is an I/O read, a core request other than WriteBack, a failed fill or a
   // snoop completion without data.
   function automatic logic may_write_data(tsp_slice_op_t op);
@@ -107,7 +107,7 @@ module tsp_slice_arb_props
     endcase
   endfunction
 
-  localparam int unsigned T3_STAGE = TAG_RD_LATENCY;
+  localparam int unsigned TAG_WRITE_STAGE = TAG_RD_LATENCY + 1;
 
   logic     [NUM_STAGES-1:0] stage_valid_q;
   tsp_set_t [NUM_STAGES-1:0] stage_set_q;
@@ -136,7 +136,7 @@ module tsp_slice_arb_props
     set_queued    = 1'b0;
     for (int s = 0; s < NUM_STAGES; s++) begin
       set_in_flight |= stage_valid_q[s] && stage_set_q[s] == issue_set &&
-          (s <= T3_STAGE || stage_wr_q[s]);
+          (s <= TAG_WRITE_STAGE || stage_wr_q[s]);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
