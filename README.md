@@ -83,12 +83,12 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Read hits per cycle per slice, every slice fed each cycle | at least 0.9 | 1.000 | `make test` (slice bench, `measure`) |
-| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 0.994 | `make test` (top bench, `hit_rate`) |
+| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 0.994, on the revision before the eight-entry tag queues, the three-entry data queues and the tag write register | `make test` (top bench, `hit_rate`) |
 | First data after REQ acceptance, read hit, slice bench | at most 12 cycles | 10 cycles | `make test` (slice bench, `measure`) |
-| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | 11.72 average, 15 most, 174 of 31,909 over 12 | `make test` (top bench, `hit_rate`) |
+| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | 11.72 average, 15 most, 174 of 31,909 over 12, on the revision before the eight-entry tag queues, the three-entry data queues and the tag write register | `make test` (top bench, `hit_rate`) |
 | Snooping read hit, first data, slice bench | reported only | 31 cycles | `make test` (slice bench, `measure`) |
-| Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle | `make test` (top bench, `mem_stream`) |
-| Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 56.5 to 56.9 average over the four ports | `make test` (top bench, `mem_stream`) |
+| Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle, on the revision before the eight-entry tag queues, the three-entry data queues and the tag write register | `make test` (top bench, `mem_stream`) |
+| Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 56.5 to 56.9 average over the four ports, on the revision before the eight-entry tag queues, the three-entry data queues and the tag write register | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves, on the revision before the timing changes of the memory masters, I/O bridge, engine, hold buffer and arbiter | `make mig-2000` (its command, run under Verilator on a build without coverage counters) |
 | Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 531 cycles | `make test` (top bench, `mig_bandwidth`) |
@@ -97,7 +97,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.2% of line points (902 of 947), 96.2% of branch points (1,441 of 1,498), 49 runs | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -259.9 ps after synthesis, 3,246 failing endpoints (+2.5 ps by the synthesis estimate of the layout) | `make synth-slice` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -259.9 ps after synthesis, 3,246 failing endpoints (+2.5 ps by the synthesis estimate of the layout), on the revision before the eight-entry tag queues, the three-entry data queues and the tag write register | `make synth-slice` |
 | Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -352.8 ps after synthesis, 11,045 failing endpoints (-26.1 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
 | Layout of unit `tsp_data_array` (31,977 cells and 48 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 113,613 cells after repair, setup +145.2 ps (WC) and +1,045.2 ps (BC), hold +73.6 ps (WC) and +25.0 ps (BC), die 593.0 um square, 1,006 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_data_array`, then `make pnr PNR_TOP=tsp_data_array` |
 | Layout of unit `tsp_mshr` (18,924 cells and 18 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 57,477 cells after repair, setup +103.7 ps (WC) and +566.7 ps (BC), hold +149.8 ps (WC) and +93.5 ps (BC), die 137.8 um square, 401 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_mshr`, then `make pnr PNR_TOP=tsp_mshr` |
@@ -120,8 +120,8 @@ The Murphi figures are from the models as they were before migration was built; 
 | A request held by a page move and accepted before the `MIGRATE` push is checked only by the rules of lines without exact tracking | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model; a RdUnique must still get Data E and a WriteBack or Evict an Ack. The run that showed the case (mig_random under the team simulator, seed 31 with 400 moves) is longer than the list's runs and is not in it, so no CI run is known to reach it |
 | A page move takes 531 cycles (target 400), `mig_bandwidth` fails, after three attempts at the target | a probe of the engine's phases under the team simulator, in a copy of the tree (not in the repository), gave 263 cycles of COMMIT, of which about 250 were RenameAcks waiting in S's REQ queues behind up to 9 demand requests per core, while S accepted about 0.35 requests per cycle. SnpRename waited 3 cycles for DN and the cores answered in 2 to 7 cycles. A trial in which each core also answers SnpRename on SRSP, so that COMMIT no longer waits on REQ, gave 285 cycles, but the page filter's proofs did not finish on it and it is not in this revision |
 | A move between two colors of one slice takes 675 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
-| Top test `hit_rate` fails: first data under load reaches 15 cycles (target 12), 174 of 31,909 reads over 12, and 16 cycles with 218 of 31,897 over 12 under Verilator | The test offers each slice one read per cycle, which is all that the pipeline can issue, so REQ is never idle and the ingress FIFO stays near full. A read accepted behind three others takes 12 cycles, and each cycle in which the arbiter cannot issue adds one cycle to every read waiting behind it. A trace of seed 1 (team simulator) gave 8 cycles from issue to E and 1 from E to DN for every read, so all extra cycles are spent before issue. Every cycle without an issue waited for room in the tag write queue of the read's bank. These are bank conflicts, where the bank is read so often that its queue cannot drain. No cycle was lost to the other classes, to replays, to set conflicts or to credits. A deeper tag queue would make them rarer, but at this load any such cycle makes reads late |
-| Top test `mem_stream` fails on the dirty-victim stream: 56.5 to 56.9 reads in flight per port (target 58) | a trace of seed 1 under the team simulator rules out the writeback buffer, whose credit never stopped a request. The slice arbiter refuses every op of a bank while its two-entry data write queue would be full, counting the fills and writebacks in flight from issue to E, and the stream's requests met that refusal in 0.33 of slice cycles. Letting only data writers wait gave 59.0 on every port, but it let a read meet a full queue, which the data array forbids so that a full queue always drains, and an assertion failed in mig_random seed 7. A third queue entry per bank also gave 59.0, but `make synth-slice` then missed the clock by 463.0 ps. Neither change is in this revision |
+| Top test `hit_rate` fails: first data under load reaches 15 cycles (target 12), 174 of 31,909 reads over 12, and 16 cycles with 218 of 31,897 over 12 under Verilator | The test offers each slice one read per cycle, which is all that the pipeline can issue, so REQ is never idle and the ingress FIFO stays near full. A read accepted behind three others takes 12 cycles, and each cycle in which the arbiter cannot issue adds one cycle to every read waiting behind it. A trace of seed 1 (team simulator) gave 8 cycles from issue to E and 1 from E to DN for every read, so all extra cycles are spent before issue. Every cycle without an issue waited for room in the tag write queue of the read's bank. These are bank conflicts, where the bank is read so often that its queue cannot drain. No cycle was lost to the other classes, to replays, to set conflicts or to credits. A deeper tag queue would make them rarer, but at this load any such cycle makes reads late. These figures come from the revision before the eight-entry tag queues, the three-entry data queues and the tag write register, and the top test has not yet been run on this revision |
+| Top test `mem_stream` fails on the dirty-victim stream: 56.5 to 56.9 reads in flight per port (target 58) | a trace of seed 1 under the team simulator rules out the writeback buffer, whose credit never stopped a request. The slice arbiter refuses every op of a bank while its two-entry data write queue would be full, counting the fills and writebacks in flight from issue to E, and the stream's requests met that refusal in 0.33 of slice cycles. Letting only data writers wait gave 59.0 on every port, but it let a read meet a full queue, which the data array forbids so that a full queue always drains, and an assertion failed in mig_random seed 7. A third queue entry per bank also gave 59.0, but `make synth-slice` then missed the clock by 463.0 ps. Neither change is in this revision. These figures come from the revision before the eight-entry tag queues, the three-entry data queues and the tag write register, and the top test has not yet been run on this revision |
 | Top test `trk_window` fails: its random phase is undecided | the tracker model counts a request that arrives while an older request of its set is open at any point up to its response, as the slice's rule allows, and keeps every order of these late counts; seeds 1 and 2 under Verilator match every window of the live, replacement and saturation phases, but 600 random reads on six slices allow more than the 2,048 orders the model keeps, so the 12 checks of that phase fail as undecided on each seed |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 352.8 ps and `make synth-slice` by 259.9 ps. The worst paths of the top run from the APB address input into the register file (-352.8 ps, 2,176 endpoints), inside the migration engine (-205.3 ps), inside the I/O bridge (-154.4 ps) and the register file (-142.4 ps), and in every slice inside the page filter (-138.8 ps), from the tag array into the replay queue's order matrix (-129.1 ps), inside the hot tracker from its update page into its access counts (-126.5 ps), and from the TT into the slices' ingress (-90.4 ps). In the layout slice the worst paths run inside the hot tracker (-259.9 ps, 832 endpoints), inside the MSHRs (-187.4 ps), from the ingress request FIFO through the filter check and the arbiter's issue decision into its in-flight counts (-174.5 ps), inside the tag array (-140.8 ps), from the page filter's entry tags through the way exclusion in T3 into the tag write queues (-139.3 ps, 1,014 endpoints) and the writeback buffer (-102.6 ps), and from the tag array into the writeback buffer (-117.2 ps). No failing path starts in the hold buffer or the memory masters. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the hot tracker, which did not change, gave -91.9 ps in the run before the last arbiter change), so a single run ranks the paths only roughly |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
