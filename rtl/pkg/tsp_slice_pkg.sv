@@ -10,10 +10,13 @@ package tsp_slice_pkg;
   // Queue sizes
   // ==========================================================================
 
-  // The arbiter counts the drains of a tag queue ahead of each issue, so four
-  // entries per bank keep uniform read hits near one issue per cycle.
-  localparam int unsigned TAG_WQ_DEPTH = 4;
-  localparam int unsigned DATA_WQ_DEPTH = 2;
+  // A bank's tag queue drains only in cycles without a read of the bank, and
+  // the arbiter counts every op in flight as a writer. Eight entries make a
+  // refused issue rare enough that a read hit behind a full ingress FIFO still
+  // meets its first-data budget at one issue per cycle. The third data entry
+  // keeps streaming misses with dirty victims at one issue per cycle.
+  localparam int unsigned TAG_WQ_DEPTH = 8;
+  localparam int unsigned DATA_WQ_DEPTH = 3;
   localparam int unsigned TAG_WQ_CNT_W = $clog2(TAG_WQ_DEPTH + 1);
   localparam int unsigned DATA_WQ_CNT_W = $clog2(DATA_WQ_DEPTH + 1);
 
@@ -231,6 +234,19 @@ package tsp_slice_pkg;
     logic [MSHR_ID_W-1:0] id;    // MSHR or WBB entry
     logic                 met;   // retired before the op reached the queue
   } tsp_dep_t;
+
+  // ==========================================================================
+  // Directory decision
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    ACT_NONE  = 3'd0,
+    ACT_WAIT  = 3'd1,  // into the replay queue
+    ACT_SNOOP = 3'd2,  // snoop the other copies, then replay
+    ACT_DONE  = 3'd3,  // served in this pass
+    ACT_ALLOC = 3'd4,  // miss that takes a way
+    ACT_ERROR = 3'd5   // Error response, nothing changes
+  } tsp_tag_action_e;
 
   // ==========================================================================
   // Tag stage to data stage
