@@ -35,8 +35,7 @@ The target is ASAP7 at 384 MHz on one clock.
 - An APB4 register file with fault log, interrupts, counters, command and completion queues.
 - Per-color hit, miss, usage and occupancy counters with epoch snapshots.
 - Page migration by a four-context engine through HOLD, MOVE, COMMIT and RELEASE, with line moves paced by a token bucket and SnpRename to every core.
-- Cores answer SnpRename on SRSP, which ends COMMIT, and fence their old-name requests with a RenameAck on REQ. The old slice keeps a retiring filter entry that answers old-name requests with Retry until every fence is counted, and the move completes only then.
-- An in-flight page filter in every slice with a 32-entry hold buffer, Retry when full, and forwarding of held requests from the old slice to the new one at one per cycle. The new slice issues exactly the requests it holds when RELEASE starts and answers later ones with Retry.
+- An in-flight page filter in every slice with a 32-entry hold buffer, Retry when full, and forwarding of held requests from the old slice to the new one.
 - Uncorrectable tag errors keep a way owned by an MSHR reserved until the MSHR retires, and lower the occupancy counters for the line of a lost way.
 - SECDED on every translation-table entry, with TT_CE and TT_UE fault records.
 - A 32-entry hot-page tracker per slice, and a placement advisor that returns the color of least cost within a candidate mask.
@@ -132,6 +131,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 352.8 ps and `make synth-slice` by 259.9 ps. The worst paths of the top run from the APB address input into the register file (-352.8 ps, 2,176 endpoints), inside the migration engine (-205.3 ps), inside the I/O bridge (-154.4 ps) and the placement advisor (-142.4 ps), and in every slice inside the page filter (-138.8 ps), from the tag array into the replay queue's order matrix (-129.1 ps), inside the hot tracker from its update page into its access counts (-126.5 ps), and from the TT into the slices' ingress (-90.4 ps). In the layout slice the worst paths run inside the hot tracker (-259.9 ps, 832 endpoints), inside the MSHRs (-187.4 ps), from the ingress request FIFO through the filter check and the arbiter's issue decision into its in-flight counts (-174.5 ps), inside the tag array (-140.8 ps), from the page filter's entry tags through the way exclusion in T3 into the tag write queues (-139.3 ps, 1,014 endpoints) and the writeback buffer (-102.6 ps), and from the tag array into the writeback buffer (-117.2 ps). No failing path starts in the hold buffer or the memory masters. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the hot tracker, which did not change, gave -91.9 ps in the run before the last arbiter change), so a single run ranks the paths only roughly. These figures are from the revision before the APB input register, the two-cycle tracker update, the added add stage of the advisor and the shared RAM unit, and neither run has been repeated since. `make synth-unit SYNTH_UNIT=tsp_hot_tracker` gives the tracker alone +230.5 ps with its ports at the slice's port delays |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
 | Hold at the units' input ports is met only by long chains of hold buffers | the input ports carry a minimum delay of 50 ps from the ideal clock, while the registers behind them are clocked about 300 ps later through the clock tree, so hold repair pads every path from a port (74,196 timing repair buffers in `tsp_data_array`). The stock flow's own hold repair stops at its cap of 20% more buffers and left hold at BC 13.8 ps short at the fakeram write data pins of `tsp_data_array`, and padding to a 100 ps margin without a later setup repair left setup at WC 39.6 ps short. `syn/hold_repair.tcl` now repairs hold after global routing with a 100 ps margin and a 60% cap, then setup with a 40 ps margin, which meets both corners on both units. The port model has not been changed |
+| A `MIG_FILTER_CLEAR` of a D entry during its release would not stop the held request already taken into the hold buffer's release register | that request would still issue instead of getting Retry; the engine never sends `MIG_FILTER_CLEAR` to a releasing D entry, so the case is not reachable through the ports, and no test or proof covers it |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
 | The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
 | The cover points have not been counted in a Verilator run of the top bench | no Verilator build of the top bench with `dv/tb/tsp_tb_cover.sv` has finished on this revision, so `make coverage` has not checked a point. The checker passes Verilator's lint of the top bench and ran in one team simulator run of `smoke` (seed 1, 635 checks passed, 0 failed), which counts no coverage. It is not known which points the tests named in `doc/test_plan.rst` reach |
@@ -140,8 +140,5 @@ The Murphi figures are from the models as they were before migration was built; 
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
 | Mutant M73 of the hot tracker, a reset value of 1 for its registered snapshot, survives `hot_tracker:random` and is neither tested nor proved | by reasoning it is equivalent: in the first cycle after reset every entry is free with all counts 0 and no update or free is registered, so a halving leaves every entry as the cycle without it would. No proof has been run, so the row counts as a survivor |
-| The fence rule of the page filter is proved only to depth 15 | the task `fence_bmc` of `make formal` checks that a counted RenameAck has no older request of its core behind it, but unbounded proofs of it (k-induction and PDR, on the full and on a reduced unit) had not ended after about 30 minutes, and depth 20 after 9 |
-| `TOKEN_RATE` and `TOKEN_DEPTH` keep their earlier reset values (0x33 and 16) | they were not chosen from a measurement of use case 4 under the new rename protocol, so the reset settings are not shown to meet both of its figures |
-| The testbench's model takes a move as open until software reads its completion, while the design frees the context when the completion is handed to the completion queue | a `MIGRATE` of the same page pushed between the two is accepted and moved by the design where the model expects `BUSY_PAGE`. No test pushes in that window |
 | The array unit bench builds the tag and data arrays with two-entry write queues only | the eight-entry tag and three-entry data write queues of the product are exercised by the slice and top-level benches only |
 | The replay queue's proof leaves its payload out | the payload is in a register-file RAM that the prover does not read; the simulation run of the same properties checks it |
