@@ -353,10 +353,55 @@ failed FenceHasEntry at step 5.
 Left out: the unit's other assertions, an unbounded proof of the fence rule, and the retiring and releasing
 rules, which the unit's own assertions check in simulation.
 
+Hot tracker mutant M73
+----------------------
+
+The task ``m73_equal`` reads the hot tracker beside a copy with mutant M73 of ``dv/mutants/mutants.tsv``
+applied, written under the build folder by ``formal/mutant_copy.sh`` (a deliberate test bug, never in the
+product).
+M73 resets the registered snapshot to 1 instead of 0.
+Both copies share every input, and no input is restricted.
+Every flop of the tracker is reset, so no start state is assumed beyond the reset in the first cycle.
+The two registered snapshots differ only while reset is asserted and in the first cycle after it, when every
+entry is free and no update or free is registered, so the halving of that cycle leaves every entry at zero in
+both copies.
+The helper ``HelpFreeAfterReset`` states this for the induction, because at depth 2 without it the induction
+failed ``SameState`` from a start state with a stale snapshot and valid entries.
+The proof reads the unit with ``SYNTHESIS`` defined, which leaves out its own assertions, because several of
+them are rules on its inputs.
+This wrapper has no random testbench, because a simulation of the miter would repeat the mutant run, which
+already runs ``hot_tracker:random`` on the M73 copy against the reference model, and the simulation runs of
+``make formal`` do not build the mutant copies.
+The properties are listed below.
+
+==================  =================================================================================
+Property            Meaning
+==================  =================================================================================
+HelpFreeAfterReset  in reset and in the first cycle after it, the product holds no valid entry, no count
+                    and no registered update or free
+SamePorts           every output of the product and of the M73 copy is equal in every cycle
+SameState           every flop of the two copies except the registered snapshot is equal in every cycle
+SameSnapshot        the registered snapshots are equal from the second cycle after reset
+==================  =================================================================================
+
+The task is given below.
+
+==============  ===============================  ========================================  ========
+Task            Size                             Mode and depth                            Time
+==============  ===============================  ========================================  ========
+m73_equal       full package sizes, 32 entries   prove, k-induction, depth 2                 600 s
+==============  ===============================  ========================================  ========
+
+The time was measured by running only this task through the ``formal-proofs`` target of ``formal/formal.mk``,
+one job, beside other jobs on a shared machine under heavy load, so it is a wall-clock time (the solver used
+about 560 s of processor time, nearly all of it in the last induction step).
+Left out: the unit's own assertions, which run in the tracker's bench.
+
 Not proved
 ==========
 
 The MSHRs, the pipeline stages, the arrays, the translation table, the memory master and the migration
 protocol have no property proofs here.
 Progress of the replay queue and of the writeback buffer is not proved, and no proof covers a unit at its
-full size except the slice arbiter's set rule and the page filter's RenameAck proofs.
+full size except the slice arbiter's set rule, the page filter's RenameAck proofs and the M73 miter of the hot
+tracker.

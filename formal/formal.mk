@@ -47,11 +47,16 @@ $(FORMAL_DIR)/pkg/tsp_slice_pkg.sv: rtl/pkg/tsp_slice_pkg.sv
 
 # A proof of a mutant's equivalence reads the product beside a copy with the
 # row of dv/mutants/mutants.tsv applied and the module renamed.
-FORMAL_MUTANTS := $(FORMAL_DIR)/mutants/tsp_page_filter_m38.sv
+FORMAL_MUTANTS := $(FORMAL_DIR)/mutants/tsp_page_filter_m38.sv \
+                  $(FORMAL_DIR)/mutants/tsp_hot_tracker_m73.sv
 
 $(FORMAL_DIR)/mutants/tsp_page_filter_m38.sv: rtl/slice/tsp_page_filter.sv dv/mutants/mutants.tsv \
     formal/mutant_copy.sh dv/mutants/apply.py
 	formal/mutant_copy.sh M38 $@
+
+$(FORMAL_DIR)/mutants/tsp_hot_tracker_m73.sv: rtl/slice/tsp_hot_tracker.sv dv/mutants/mutants.tsv \
+    formal/mutant_copy.sh dv/mutants/apply.py
+	formal/mutant_copy.sh M73 $@
 
 # ============================================================================
 # Proofs and simulation runs
