@@ -146,7 +146,7 @@ mig-2000: $(BUILD)/vl/top/Vtb_top
 # units whose own tests pass and whose rows are all caught or proved equivalent; a proved row
 # counts only after make formal has passed its proofs in the same build
 MUTANT_UNITS ?= common secded arrays wbb_snoop color_mon egress fault_merge mem_master tt io_bridge \
-                ctrl slice advisor mig_engine page_filter
+                ctrl slice advisor mig_engine page_filter tracker
 
 MUTANT_JOBS ?= 4
 

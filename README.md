@@ -138,5 +138,4 @@ The Murphi figures are from the models as they were before migration was built; 
 | The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
-| Mutant M73 of the hot tracker, a reset value of 1 for its registered snapshot, survives `hot_tracker:random` and is neither tested nor proved | by reasoning it is equivalent: in the first cycle after reset every entry is free with all counts 0 and no update or free is registered, so a halving leaves every entry as the cycle without it would. No proof has been run, so the row counts as a survivor |
 | The replay queue's proof leaves its payload out | the payload is in a register-file RAM that the prover does not read; the simulation run of the same properties checks it |
