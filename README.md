@@ -137,6 +137,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | The cover points have not been counted in a Verilator run of the top bench | no Verilator build of the top bench with `dv/tb/tsp_tb_cover.sv` has finished on this revision, so `make coverage` has not checked a point. The checker passes Verilator's lint of the top bench and ran in one team simulator run of `smoke` (seed 1, 635 checks passed, 0 failed), which counts no coverage. It is not known which points the tests named in `doc/test_plan.rst` reach |
 | The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
+| The reference model can miss a translation-table victim move in `mig_random` | the model decides at the `MIGRATE` push whether the page needs a victim, counting the set's entries as of the last completed move, while the design creates a page's entry when the engine starts its move and frees a victim's entry before the victim move completes. A `MIGRATE` pushed while another move into the same full set is open can therefore take a victim that the model does not expect. The model then expects `OK` for a later move of that victim page, which completes with `BUSY_PAGE`, and reports the victim's Retries, SnpRename and RenameAcks as belonging to no move. Seed 7 met this case before the migration-class offer was held while stalled, and no longer reaches it |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
 | Mutant M73 of the hot tracker, a reset value of 1 for its registered snapshot, survives `hot_tracker:random` and is neither tested nor proved | by reasoning it is equivalent: in the first cycle after reset every entry is free with all counts 0 and no update or free is registered, so a halving leaves every entry as the cycle without it would. No proof has been run, so the row counts as a survivor |
