@@ -88,17 +88,17 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Read hits per cycle per slice, every slice fed each cycle | at least 0.9 | 1.000 | `make test` (slice bench, `measure`) |
-| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 | `make test` (top bench, `hit_rate`) |
+| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 (0.998 under Verilator) | `make test` (top bench, `hit_rate`) |
 | First data after REQ acceptance, read hit, slice bench | at most 12 cycles | 10 cycles | `make test` (slice bench, `measure`) |
-| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | 10 cycles in 15 slices, 11.92 average and 13 most in slice 8 | `make test` (top bench, `hit_rate`) |
+| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | 10 cycles in 15 slices, 11.92 average and 13 most in slice 8; under Verilator 16 most in slice 0, and slices 0, 2 and 3 over 12 | `make test` (top bench, `hit_rate`) |
 | Snooping read hit, first data, slice bench | reported only | 31 cycles | `make test` (slice bench, `measure`) |
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle on every port | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves, on the revision before the timing changes of the memory masters, I/O bridge, engine, hold buffer and arbiter | `make mig-2000` (its command, run under Verilator on a build without coverage counters) |
-| Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 509 cycles | `make test` (top bench, `mig_bandwidth`) |
-| Demand to S and D during that move, share of unloaded | at least 80% | 100% | `make test` (top bench, `mig_bandwidth`) |
-| Page move between two colors of one slice | 400 cycles, a known limit | 712 cycles | `make test` (top bench, `mig_one_slice`) |
+| Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 509 cycles (649 under Verilator) | `make test` (top bench, `mig_bandwidth`) |
+| Demand to S and D during that move, share of unloaded | at least 80% | 100% (113% under Verilator) | `make test` (top bench, `mig_bandwidth`) |
+| Page move between two colors of one slice | 400 cycles, a known limit | 712 cycles (754 under Verilator) | `make test` (top bench, `mig_one_slice`) |
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.2% of line points (902 of 947), 96.2% of branch points (1,441 of 1,498), 49 runs | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
@@ -123,11 +123,9 @@ The Murphi figures are from the models as they were before migration was built; 
 | --- | --- |
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. It has not yet run under either simulator |
-| A page move takes 509 cycles (target 400), `mig_bandwidth` fails | COMMIT waits for RenameAcks that queue on REQ at the old slice behind demand. A change that answers SnpRename on SRSP, counts RenameAck as a fence at the filter check and keeps a retiring filter entry was built, but `mig_random` seed 7 failed on it, so it is not in this revision. A later look found that the page filter changed its migration-class offer while the arbiter held it off, and that the testbench model took a Retry from a full hold buffer during a translation-table victim move for a Retry outside any move. A further model fault remains there (the model decides at the `MIGRATE` push whether a victim move is needed, from completed moves only) |
-| A move between two colors of one slice takes 712 cycles, `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
-| Top test `hit_rate` fails: first data of one read in slice 8 takes 13 cycles (target 12) | with one read hit per slice per cycle from 16 cores, 15 slices give every read first data in 10 cycles, but slice 8 averages 11.92 cycles with 13 at most. The cause in slice 8 has not been traced |
-| Top test `mem_stream` fails on the dirty-victim stream: 56.5 to 56.9 reads in flight per port (target 58) | a trace of seed 1 under the team simulator rules out the writeback buffer, whose credit never stopped a request. The slice arbiter refuses every op of a bank while its two-entry data write queue would be full, counting the fills and writebacks in flight from issue to E, and the stream's requests met that refusal in 0.33 of slice cycles. Letting only data writers wait gave 59.0 on every port, but it let a read meet a full queue, which the data array forbids so that a full queue always drains, and an assertion failed in mig_random seed 7. A third queue entry per bank also gave 59.0, but `make synth-slice` then missed the clock by 463.0 ps. Neither change is in this revision. These figures come from the revision before the eight-entry tag queues, the three-entry data queues and the tag write register, and the top test has not yet been run on this revision |
-| Top test `trk_window` is listed as a known issue | its random phase sent 600 reads on six slices at once, which allowed more than the 2,048 orders of late counts that the tracker model keeps, so its 12 checks failed as undecided on seeds 1 and 2 under Verilator. The phase now sends at most one read per set at a time, so every count has one order, while reads that overlap in a set are still checked by the live phase on slice 7. This change has not yet run under either simulator |
+| A page move takes 509 cycles (649 under Verilator, target 400), `mig_bandwidth` fails | COMMIT waits for RenameAcks that queue on REQ at the old slice behind demand. A change that answers SnpRename on SRSP, counts RenameAck as a fence at the filter check and keeps a retiring filter entry was built, but `mig_random` seed 7 failed on it, so it is not in this revision. A later look found that the page filter changed its migration-class offer while the arbiter held it off, and that the testbench model took a Retry from a full hold buffer during a translation-table victim move for a Retry outside any move. A further model fault remains there (the model decides at the `MIGRATE` push whether a victim move is needed, from completed moves only) |
+| A move between two colors of one slice takes 712 cycles (754 under Verilator), `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
+| Top test `hit_rate` fails: first data of a few reads takes 13 cycles in slice 8 under the team simulator and up to 16 cycles in slices 0, 2 and 3 under Verilator (target 12) | with one read hit per slice per cycle from 16 cores, most slices give every read first data in 10 cycles and keep at least 0.998 lookups per cycle. The few late reads have not been traced |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 352.8 ps and `make synth-slice` by 259.9 ps. The worst paths of the top run from the APB address input into the register file (-352.8 ps, 2,176 endpoints), inside the migration engine (-205.3 ps), inside the I/O bridge (-154.4 ps) and the placement advisor (-142.4 ps), and in every slice inside the page filter (-138.8 ps), from the tag array into the replay queue's order matrix (-129.1 ps), inside the hot tracker from its update page into its access counts (-126.5 ps), and from the TT into the slices' ingress (-90.4 ps). In the layout slice the worst paths run inside the hot tracker (-259.9 ps, 832 endpoints), inside the MSHRs (-187.4 ps), from the ingress request FIFO through the filter check and the arbiter's issue decision into its in-flight counts (-174.5 ps), inside the tag array (-140.8 ps), from the page filter's entry tags through the way exclusion in T3 into the tag write queues (-139.3 ps, 1,014 endpoints) and the writeback buffer (-102.6 ps), and from the tag array into the writeback buffer (-117.2 ps). No failing path starts in the hold buffer or the memory masters. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the hot tracker, which did not change, gave -91.9 ps in the run before the last arbiter change), so a single run ranks the paths only roughly. These figures are from the revision before the APB input register, the two-cycle tracker update, the added add stage of the advisor and the shared RAM unit, and neither run has been repeated since. `make synth-unit SYNTH_UNIT=tsp_hot_tracker` gives the tracker alone +230.5 ps with its ports at the slice's port delays |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
 | Hold at the units' input ports is met only by long chains of hold buffers | the input ports carry a minimum delay of 50 ps from the ideal clock, while the registers behind them are clocked about 300 ps later through the clock tree, so hold repair pads every path from a port (74,196 timing repair buffers in `tsp_data_array`). The stock flow's own hold repair stops at its cap of 20% more buffers and left hold at BC 13.8 ps short at the fakeram write data pins of `tsp_data_array`, and padding to a 100 ps margin without a later setup repair left setup at WC 39.6 ps short. `syn/hold_repair.tcl` now repairs hold after global routing with a 100 ps margin and a 60% cap, then setup with a 40 ps margin, which meets both corners on both units. The port model has not been changed |
