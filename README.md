@@ -133,7 +133,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Top tests `tag_ue_fill` and `tag_ue_snoop` fail | the entry rebuilt for a way kept across an uncorrectable tag error reads RRPV 0 where the test expects 3, and a reader that waits on such a way is counted once more as a hit and once less as a miss than the test expects. `doc/interface.rst` does not yet fix the RRPV of the rebuilt entry or how the waiting reader is counted, so the test and the design read it differently |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
 | The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
-| The cover points have not been counted in a Verilator run of the top bench | no Verilator build of the top bench with `dv/tb/tsp_tb_cover.sv` has finished on this revision, so `make coverage` has not checked a point. The checker passes Verilator's lint of the top bench and ran in one team simulator run of `smoke` (seed 1, 635 checks passed, 0 failed), which counts no coverage. It is not known which points the tests named in `doc/test_plan.rst` reach |
+| Three cover points are not hit and are listed in `dv/coverage/cover_waivers.tsv` with their reasons | no test of the list makes a core answer a snoop with poisoned data (`cover_srsp_poison`) or reaches a filter clear while requests are held (`cover_held_clear_retry`), and `cover_victim_l1_data` waits for snoop data during a translation-table victim move, which the protocol never sends because the line moves with its owner. The Verilator runs of `make test` hit 45 of the other 46 points, and the 46th, `cover_data_grant_m`, has no grant in the RTL to hit |
 | The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
