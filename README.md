@@ -99,7 +99,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Page move of 64 resident lines, 16 dirty, slice to slice | at most 400 cycles | 509 cycles (649 under Verilator) | `make test` (top bench, `mig_bandwidth`) |
 | Demand to S and D during that move, share of unloaded | at least 80% | 100% (113% under Verilator) | `make test` (top bench, `mig_bandwidth`) |
 | Page move between two colors of one slice | 400 cycles, a known limit | 712 cycles (754 under Verilator) | `make test` (top bench, `mig_one_slice`) |
-| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.2% of line points (902 of 947), 96.2% of branch points (1,441 of 1,498), 49 runs | `make coverage` |
+| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.4% of line points (933 of 978), 96.5% of branch points (1,461 of 1,514), 54 runs | `make coverage` |
+| Cover points of the test plan, the same runs | every point hit, or listed with its reason | 45 of 49 hit, the other 4 listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -259.9 ps after synthesis, 3,246 failing endpoints (+2.5 ps by the synthesis estimate of the layout), on the revision before the timing changes of the APB port, tracker, advisor and RAM wrappers, the eight-entry tag queues, the three-entry data queues and the tag write register | `make synth-slice` |
@@ -110,6 +111,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Gate-level test, netlist of synthesis of the layout slice, four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,715 checks passed and 0 failed, no cycle with an unknown control output (seed 1) | `make synth-slice`, then `make gl-slice` |
 | Page filter mutants killed or proved equivalent | every row | 3 killed, M38 proved equivalent | `make formal`, then `make mutants` (`page_filter` share) |
+| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 41 rows: 38 killed, M38 proved, M12 and M13 waived; the tracker rows, run on their own afterwards, M71 and M72 killed and M73 proved | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 6,103,070 in 167 s | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,202,358 in 147 s | `make model` |
 
@@ -126,7 +128,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | A page move takes 509 cycles (649 under Verilator, target 400), `mig_bandwidth` fails | COMMIT waits for RenameAcks that queue on REQ at the old slice behind demand. A change that answers SnpRename on SRSP, counts RenameAck as a fence at the filter check and keeps a retiring filter entry was built, but `mig_random` seed 7 failed on it, so it is not in this revision. A later look found that the page filter changed its migration-class offer while the arbiter held it off, and that the testbench model took a Retry from a full hold buffer during a translation-table victim move for a Retry outside any move. A further model fault remains there (the model decides at the `MIGRATE` push whether a victim move is needed, from completed moves only) |
 | A move between two colors of one slice takes 712 cycles (754 under Verilator), `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
 | Top test `hit_rate` fails: first data of a few reads takes 13 cycles in slice 8 under the team simulator and up to 16 cycles in slices 0, 2 and 3 under Verilator (target 12) | with one read hit per slice per cycle from 16 cores, most slices give every read first data in 10 cycles and keep at least 0.998 lookups per cycle. The few late reads have not been traced |
-| Full-size timing is not closed | `make synth` missed 2.60 ns by 352.8 ps and `make synth-slice` by 259.9 ps. The worst paths of the top run from the APB address input into the register file (-352.8 ps, 2,176 endpoints), inside the migration engine (-205.3 ps), inside the I/O bridge (-154.4 ps) and the placement advisor (-142.4 ps), and in every slice inside the page filter (-138.8 ps), from the tag array into the replay queue's order matrix (-129.1 ps), inside the hot tracker from its update page into its access counts (-126.5 ps), and from the TT into the slices' ingress (-90.4 ps). In the layout slice the worst paths run inside the hot tracker (-259.9 ps, 832 endpoints), inside the MSHRs (-187.4 ps), from the ingress request FIFO through the filter check and the arbiter's issue decision into its in-flight counts (-174.5 ps), inside the tag array (-140.8 ps), from the page filter's entry tags through the way exclusion in T3 into the tag write queues (-139.3 ps, 1,014 endpoints) and the writeback buffer (-102.6 ps), and from the tag array into the writeback buffer (-117.2 ps). No failing path starts in the hold buffer or the memory masters. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the hot tracker, which did not change, gave -91.9 ps in the run before the last arbiter change), so a single run ranks the paths only roughly. These figures are from the revision before the APB input register, the two-cycle tracker update, the added add stage of the advisor and the shared RAM unit, and neither run has been repeated since. `make synth-unit SYNTH_UNIT=tsp_hot_tracker` gives the tracker alone +230.5 ps with its ports at the slice's port delays |
+| Full-size timing is not closed | `make synth` missed 2.60 ns by 352.8 ps and `make synth-slice` by 259.9 ps. The worst paths of the top run from the APB address input into the register file (-352.8 ps, 2,176 endpoints), inside the migration engine (-205.3 ps), inside the I/O bridge (-154.4 ps) and the placement advisor (-142.4 ps), and in every slice inside the page filter (-138.8 ps), from the tag array into the replay queue's order matrix (-129.1 ps), inside the hot tracker from its update page into its access counts (-126.5 ps), and from the TT into the slices' ingress (-90.4 ps). In the layout slice the worst paths run inside the hot tracker (-259.9 ps, 832 endpoints), inside the MSHRs (-187.4 ps), from the ingress request FIFO through the filter check and the arbiter's issue decision into its in-flight counts (-174.5 ps), inside the tag array (-140.8 ps), from the page filter's entry tags through the way exclusion in T3 into the tag write queues (-139.3 ps, 1,014 endpoints) and the writeback buffer (-102.6 ps), and from the tag array into the writeback buffer (-117.2 ps). No failing path starts in the hold buffer or the memory masters. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the hot tracker, which did not change, gave -91.9 ps in the run before the last arbiter change), so a single run ranks the paths only roughly. These figures are from the revision before the APB input register, the two-cycle tracker update, the added add stage of the advisor, the shared RAM unit, the deeper write queues and the tag write register, and neither run has been repeated on this revision. On a tree with the deeper queues and the tag write register but without the other changes, `make synth-slice` gave -258.3 ps with 1,781 failing endpoints, the worst path now from the ingress into the page filter, and a new path from the ingress into the tag pipe's T1 register at -136.9 ps. `make synth-unit SYNTH_UNIT=tsp_hot_tracker` gives the tracker alone +230.5 ps with its ports at the slice's port delays |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
 | Hold at the units' input ports is met only by long chains of hold buffers | the input ports carry a minimum delay of 50 ps from the ideal clock, while the registers behind them are clocked about 300 ps later through the clock tree, so hold repair pads every path from a port (74,196 timing repair buffers in `tsp_data_array`). The stock flow's own hold repair stops at its cap of 20% more buffers and left hold at BC 13.8 ps short at the fakeram write data pins of `tsp_data_array`, and padding to a 100 ps margin without a later setup repair left setup at WC 39.6 ps short. `syn/hold_repair.tcl` now repairs hold after global routing with a 100 ps margin and a 60% cap, then setup with a 40 ps margin, which meets both corners on both units. The port model has not been changed |
 | A `MIG_FILTER_CLEAR` of a D entry during its release would not stop the held request already taken into the hold buffer's release register | that request would still issue instead of getting Retry; the engine never sends `MIG_FILTER_CLEAR` to a releasing D entry, so the case is not reachable through the ports, and no test or proof covers it |
