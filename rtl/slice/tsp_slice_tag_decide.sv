@@ -75,66 +75,32 @@ module tsp_slice_tag_decide
 );
 
   // ==========================================================================
-  // Inputs
+  // Lookup terms
   // ==========================================================================
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the row update takes the op's payload
-  tsp_slice_op_t                 op;
-  /* verilator lint_on UNUSEDSIGNAL */
-  tsp_core_vec_t                 src_bit;
-  tsp_tag_row_t                  clean_row;
-  logic           [NUM_WAYS-1:0] match;
-  logic                          hit;
-  tsp_way_t                      hit_way;
-  /* verilator lint_off UNUSEDSIGNAL */  // the tag of a hit way is not needed
-  tsp_tag_entry_t                hit_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                          ue_any;
-  logic                          ce_any;
-  tsp_core_vec_t                 others;
-  logic                          owner_other;
-  logic                          is_sharer;
-  logic                          t3_valid_q;
-  logic                          set_wait_q;
-  logic                          wbb_hit_q;
-  tsp_wbb_id_t                   wbb_id_q;
-  logic                          wbb_met_q;
-  logic                          epoch_valid_q;
-  logic                          victim_valid;
-  tsp_way_t                      victim;
-  /* verilator lint_off UNUSEDSIGNAL */  // RRPV and touched of the victim are not needed
-  tsp_tag_entry_t                victim_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  tsp_mshr_id_t                  hit_owner_id;
-  tsp_mshr_id_t                  victim_owner_id;
+  tsp_core_vec_t src_bit;
+  logic          hit;
+  logic          ue_any;
+  logic          ce_any;
+  tsp_core_vec_t others;
+  logic          owner_other;
+  logic          is_sharer;
+  tsp_mshr_id_t  hit_owner_id;
+  tsp_mshr_id_t  victim_owner_id;
 
-  assign t3_valid_q    = t3_valid_i;
-  assign op            = op_i;
-  assign src_bit       = tsp_core_vec_t'(1) << op.src;
-  assign clean_row     = clean_row_i;
-  assign match         = match_i;
-  assign hit           = |match_i;
-  assign hit_way       = hit_way_i;
-  assign hit_entry     = hit_entry_i;
-  assign ue_any        = |tag_ue_i;
-  assign ce_any        = |tag_ce_i;
-  assign others        = hit_entry.sharers & ~src_bit;
-  assign owner_other   = hit_entry.owner_valid && hit_entry.owner != op.src;
-  assign is_sharer     = hit_entry.sharers[op.src];
-  assign set_wait_q    = set_wait_i;
-  assign wbb_hit_q     = wbb_hit_i;
-  assign wbb_id_q      = wbb_id_i;
-  assign wbb_met_q     = wbb_met_i;
-  assign epoch_valid_q = epoch_valid_i;
-  assign victim_valid  = victim_valid_i;
-  assign victim        = victim_i;
-  assign victim_entry  = victim_entry_i;
+  assign src_bit     = tsp_core_vec_t'(1) << op_i.src;
+  assign hit         = |match_i;
+  assign ue_any      = |tag_ue_i;
+  assign ce_any      = |tag_ce_i;
+  assign others      = hit_entry_i.sharers & ~src_bit;
+  assign owner_other = hit_entry_i.owner_valid && hit_entry_i.owner != op_i.src;
+  assign is_sharer   = hit_entry_i.sharers[op_i.src];
 
   always_comb begin
     hit_owner_id    = '0;
     victim_owner_id = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      hit_owner_id |= match[w] ? owner_id_i[w] : '0;
+      hit_owner_id |= match_i[w] ? owner_id_i[w] : '0;
       victim_owner_id |= victim_onehot_i[w] ? owner_id_i[w] : '0;
     end
   end
@@ -155,11 +121,11 @@ module tsp_slice_tag_decide
   logic            is_req;
   logic            is_full_write;
 
-  assign is_req = op.kind inside {OPK_CORE, OPK_IO_RD, OPK_IO_WR};
-  assign lookup_kind   = (op.kind inside {OPK_IO_RD, OPK_IO_WR}) ||
-                         (op.kind == OPK_CORE &&
-                          op.req_op inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE});
-  assign is_full_write = (op.kind == OPK_IO_WR) && (&op.strb);
+  assign is_req = op_i.kind inside {OPK_CORE, OPK_IO_RD, OPK_IO_WR};
+  assign lookup_kind   = (op_i.kind inside {OPK_IO_RD, OPK_IO_WR}) ||
+                         (op_i.kind == OPK_CORE &&
+                          op_i.req_op inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE});
+  assign is_full_write = (op_i.kind == OPK_IO_WR) && (&op_i.strb);
 
   // What a request does when it is not made to wait
   always_comb begin
@@ -172,16 +138,16 @@ module tsp_slice_tag_decide
     dep          = '0;
     count_now    = 1'b0;
 
-    if (t3_valid_q && is_req) begin
-      if (op.err) begin
+    if (t3_valid_i && is_req) begin
+      if (op_i.err) begin
         action = ACT_ERROR;
-      end else if (set_wait_q) begin
+      end else if (set_wait_i) begin
         action   = ACT_WAIT;
         dep.kind = DEP_NONE;
         dep.met  = 1'b1;
       end else begin
-        count_now = lookup_kind && !op.counted;
-        if (hit && hit_entry.busy) begin
+        count_now = lookup_kind && !op_i.counted;
+        if (hit && hit_entry_i.busy) begin
           action   = ACT_WAIT;
           dep.kind = DEP_MSHR;
           dep.id   = hit_owner_id;
@@ -194,16 +160,16 @@ module tsp_slice_tag_decide
           dep.kind     = DEP_MSHR;
           dep.id       = reserved_owner_id_i;
         end else begin
-          unique case (op.kind)
+          unique case (op_i.kind)
             OPK_CORE: begin
-              unique case (op.req_op)
+              unique case (op_i.req_op)
                 REQ_RD_SHARED: begin
                   if (!hit) begin
                     needs_alloc = 1'b1;
                     fetch       = 1'b1;
                   end else if (owner_other) begin
                     action      = ACT_SNOOP;
-                    snp_targets = tsp_core_vec_t'(1) << hit_entry.owner;
+                    snp_targets = tsp_core_vec_t'(1) << hit_entry_i.owner;
                   end else begin
                     action = ACT_DONE;
                   end
@@ -230,9 +196,9 @@ module tsp_slice_tag_decide
               if (!hit) begin
                 needs_alloc = 1'b1;
                 fetch       = 1'b1;
-              end else if (hit_entry.owner_valid) begin
+              end else if (hit_entry_i.owner_valid) begin
                 action      = ACT_SNOOP;
-                snp_targets = tsp_core_vec_t'(1) << hit_entry.owner;
+                snp_targets = tsp_core_vec_t'(1) << hit_entry_i.owner;
               end else begin
                 action = ACT_DONE;
               end
@@ -242,10 +208,10 @@ module tsp_slice_tag_decide
               if (!hit) begin
                 needs_alloc = 1'b1;
                 fetch       = !is_full_write;
-              end else if (hit_entry.sharers != '0) begin
+              end else if (hit_entry_i.sharers != '0) begin
                 action      = ACT_SNOOP;
                 snp_inv     = 1'b1;
-                snp_targets = hit_entry.sharers;
+                snp_targets = hit_entry_i.sharers;
               end else begin
                 action = ACT_DONE;
               end
@@ -253,12 +219,12 @@ module tsp_slice_tag_decide
           endcase
 
           if (needs_alloc) begin
-            if (wbb_hit_q) begin
+            if (wbb_hit_i) begin
               action   = ACT_WAIT;
               dep.kind = DEP_WBB;
-              dep.id   = MSHR_ID_W'(wbb_id_q);
-              dep.met  = wbb_met_q || (wbb_retire_valid_i && wbb_retire_id_i == wbb_id_q);
-            end else if (victim_entry.valid && victim_entry.busy) begin
+              dep.id   = MSHR_ID_W'(wbb_id_i);
+              dep.met  = wbb_met_i || (wbb_retire_valid_i && wbb_retire_id_i == wbb_id_i);
+            end else if (victim_entry_i.valid && victim_entry_i.busy) begin
               action   = ACT_WAIT;
               dep.kind = DEP_MSHR;
               dep.id   = victim_owner_id;
@@ -340,23 +306,23 @@ module tsp_slice_tag_decide
   logic dir_same;
 
   always_comb begin
-    unique case (op.kind)
+    unique case (op_i.kind)
       OPK_IO_RD: dir_same = 1'b1;
-      OPK_IO_WR: dir_same = hit_entry.dirty;
+      OPK_IO_WR: dir_same = hit_entry_i.dirty;
       default: begin
-        if (op.req_op == REQ_RD_SHARED && others != '0) begin
-          dir_same = !hit_entry.owner_valid && is_sharer;
+        if (op_i.req_op == REQ_RD_SHARED && others != '0) begin
+          dir_same = !hit_entry_i.owner_valid && is_sharer;
         end else begin
-          dir_same = hit_entry.owner_valid && hit_entry.owner == op.src &&
-              hit_entry.sharers == src_bit;
+          dir_same = hit_entry_i.owner_valid && hit_entry_i.owner == op_i.src &&
+              hit_entry_i.sharers == src_bit;
         end
       end
     endcase
   end
 
   always_comb begin
-    hit_same = epoch_valid_q && !ce_any && !ue_any && lookup_kind && action == ACT_DONE;
-    hit_same &= hit_entry.rrpv == RRPV_HIT && hit_entry.touched && dir_same;
+    hit_same = epoch_valid_i && !ce_any && !ue_any && lookup_kind && action == ACT_DONE;
+    hit_same &= hit_entry_i.rrpv == RRPV_HIT && hit_entry_i.touched && dir_same;
   end
 
   // ==========================================================================
@@ -373,28 +339,28 @@ module tsp_slice_tag_decide
   // ==========================================================================
 
   // a busy way is never replaced; SRRIP's choice ignoring busy is the only way allocated
-  `TSP_ASSERT(AllocNeverBusy_A, t3_valid_q && action == ACT_ALLOC |-> !victim_entry.busy)
+  `TSP_ASSERT(AllocNeverBusy_A, t3_valid_i && action == ACT_ALLOC |-> !victim_entry_i.busy)
   `TSP_ASSERT(AllocIsSrripChoice_A,
-              t3_valid_q && action == ACT_ALLOC |-> victim_valid && !exclude_i[victim])
+              t3_valid_i && action == ACT_ALLOC |-> victim_valid_i && !exclude_i[victim_i])
   `TSP_ASSERT(
       BusyVictimWaits_A,
-      t3_valid_q && is_req && needs_alloc && !wbb_hit_q && victim_entry.valid && victim_entry.busy |-> action == ACT_WAIT && dep.kind == DEP_MSHR)
+      t3_valid_i && is_req && needs_alloc && !wbb_hit_i && victim_entry_i.valid && victim_entry_i.busy |-> action == ACT_WAIT && dep.kind == DEP_MSHR)
   `TSP_ASSERT(
       BusyWayHasOwner_A,
-      t3_valid_q && action == ACT_WAIT && dep.kind == DEP_MSHR && !reserve_wait |-> owner_valid_i[hit&&hit_entry.busy?hit_way : victim])
+      t3_valid_i && action == ACT_WAIT && dep.kind == DEP_MSHR && !reserve_wait |-> owner_valid_i[hit&&hit_entry_i.busy?hit_way_i : victim_i])
   `TSP_ASSERT(
       CompletionWayBusy_A,
-      t3_valid_q && op.kind inside {OPK_FILL, OPK_SNOOP} && !reserved_i[op.way] |-> clean_row[op.way].valid && clean_row[op.way].busy)
-  `TSP_ASSERT(HitNotInWbb_A, t3_valid_q && is_req && hit |-> !wbb_hit_q)
-  `TSP_ASSERT(AllocRowClean_A, t3_valid_q && action == ACT_ALLOC |-> !ue_any)
-  `TSP_ASSERT(NoAllocBesideReserved_A, t3_valid_q && action == ACT_ALLOC |-> !reserved_any_i)
+      t3_valid_i && op_i.kind inside {OPK_FILL, OPK_SNOOP} && !reserved_i[op_i.way] |-> clean_row_i[op_i.way].valid && clean_row_i[op_i.way].busy)
+  `TSP_ASSERT(HitNotInWbb_A, t3_valid_i && is_req && hit |-> !wbb_hit_i)
+  `TSP_ASSERT(AllocRowClean_A, t3_valid_i && action == ACT_ALLOC |-> !ue_any)
+  `TSP_ASSERT(NoAllocBesideReserved_A, t3_valid_i && action == ACT_ALLOC |-> !reserved_any_i)
   `TSP_ASSERT(SkippedWriteSameRow_A, row_wr && hit_same |-> row_d == tag_row_i)
 
   // owner-valid means the owner's sharer bit is set and it is the only sharer
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dir_check
     `TSP_ASSERT(OwnerIsSoleSharerRead_A,
-                t3_valid_q && clean_row[w].valid && clean_row[w].owner_valid |->
-                clean_row[w].sharers == (tsp_core_vec_t'(1) << clean_row[w].owner))
+                t3_valid_i && clean_row_i[w].valid && clean_row_i[w].owner_valid |->
+                clean_row_i[w].sharers == (tsp_core_vec_t'(1) << clean_row_i[w].owner))
   end
 
 endmodule
