@@ -151,6 +151,8 @@ module tsp_slice_tag_row
   tsp_tag_entry_t fill_entry;
   tsp_tag_entry_t snoop_entry;
   logic           snoop_rebuild;
+  logic           replace;
+  tsp_tag_entry_t replace_entry;
 
   always_comb begin
     new_entry       = '0;
@@ -191,6 +193,10 @@ module tsp_slice_tag_row
     snoop_entry.rrpv    = RRPV_EVICT;
     snoop_entry.part    = op_i.part;
   end
+
+  // A miss that allocates and a line install replace the victim alike.
+  assign replace       = action_i == ACT_ALLOC || install_ok;
+  assign replace_entry = install_ok ? moved_entry : new_entry;
 
   always_comb begin
     row_d                 = clean_row_i;
@@ -340,20 +346,6 @@ module tsp_slice_tag_row
       end
 
       ACT_ALLOC: begin
-        row_wr    = 1'b1;
-        evt_alloc = 1'b1;
-        evt_evict = victim_entry_i.valid;
-        for (int w = 0; w < NUM_WAYS; w++) begin
-          row_d[w].rrpv = rrpv_aged_i[w];
-        end
-        row_d[victim_i] = new_entry;
-        ds.way = victim_i;
-        wbb_take = victim_entry_i.valid && (victim_entry_i.dirty || victim_entry_i.sharers != '0);
-        if (victim_entry_i.valid && victim_entry_i.dirty) begin
-          ds.data_rd   = 1'b1;
-          ds.victim_wb = 1'b1;
-          ds.wbb_id    = wbb_free_id_i;
-        end
         if (fetch_i) begin
           mshr_alloc_valid_o = 1'b1;
           mshr_alloc_o.snoop = 1'b0;
@@ -382,6 +374,24 @@ module tsp_slice_tag_row
       default: begin
       end
     endcase
+
+    // victim replacement
+    if (replace) begin
+      row_wr    = 1'b1;
+      evt_alloc = 1'b1;
+      evt_evict = victim_entry_i.valid;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        row_d[w].rrpv = rrpv_aged_i[w];
+      end
+      row_d[victim_i] = replace_entry;
+      ds.way = victim_i;
+      wbb_take = victim_entry_i.valid && (victim_entry_i.dirty || victim_entry_i.sharers != '0);
+      if (victim_entry_i.valid && victim_entry_i.dirty) begin
+        ds.data_rd   = 1'b1;
+        ds.victim_wb = 1'b1;
+        ds.wbb_id    = wbb_free_id_i;
+      end
+    end
 
     // completions
     if (t3_valid_i && op_i.kind == OPK_FILL) begin
@@ -450,20 +460,6 @@ module tsp_slice_tag_row
       ds.mig.rsp_valid = 1'b1;
       ds.mig.done      = install_ok;
       if (install_ok) begin
-        row_wr    = 1'b1;
-        evt_alloc = 1'b1;
-        evt_evict = victim_entry_i.valid;
-        for (int w = 0; w < NUM_WAYS; w++) begin
-          row_d[w].rrpv = rrpv_aged_i[w];
-        end
-        row_d[victim_i] = moved_entry;
-        ds.way = victim_i;
-        wbb_take = victim_entry_i.valid && (victim_entry_i.dirty || victim_entry_i.sharers != '0);
-        if (victim_entry_i.valid && victim_entry_i.dirty) begin
-          ds.data_rd   = 1'b1;
-          ds.victim_wb = 1'b1;
-          ds.wbb_id    = wbb_free_id_i;
-        end
         ds.data_wr = 1'b1;
         ds.wr_src  = DSRC_OP;
       end
