@@ -57,11 +57,21 @@ module tsp_secded_dec #(
     end
   end
 
-  assign check_bit_error = $onehot(syndrome);
-  assign odd_syndrome    = ^syndrome;
-  assign data_o          = data ^ flip;
-  assign ce_o            = odd_syndrome && (check_bit_error || (|flip));
-  assign ue_o            = (syndrome != '0) && !ce_o;
+  // A syndrome of weight one names a check bit. It is compared with each
+  // weight-one value instead of taken from $onehot, whose two-state result
+  // reads an unknown word (a RAM output in a cycle without a read) as 0 in
+  // simulation, where the netlist may give either value.
+  always_comb begin
+    check_bit_error = 1'b0;
+    for (int unsigned j = 0; j < CHECK_W; j++) begin
+      check_bit_error |= (syndrome == CHECK_W'(1) << j);
+    end
+  end
+
+  assign odd_syndrome = ^syndrome;
+  assign data_o       = data ^ flip;
+  assign ce_o         = odd_syndrome && (check_bit_error || (|flip));
+  assign ue_o         = (syndrome != '0) && !ce_o;
 
   // ==========================================================================
   // Assertions
