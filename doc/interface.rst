@@ -229,10 +229,11 @@ A filled line is inserted at 2, a hit promotes to 0, and the victim is the lowes
 The choice ignores whether a way is busy, and it treats an invalid way like a valid one, with the RRPV that the way holds.
 Initialization leaves every way invalid at RRPV 0.
 A way that is invalidated, by a fill that ends in a memory error or by an uncorrectable tag error, is set to RRPV 3 in the same pass, so it is the next victim of its set unless a lower-numbered way also holds 3.
-A way reserved for its MSHR after an uncorrectable tag error (section `Uncorrectable tag errors`_) is also set to RRPV 3, and its line keeps RRPV 3 when the MSHR's completion writes it again.
+A way reserved for its MSHR after an uncorrectable tag error is also set to RRPV 3, until the MSHR's completion writes it again with the value given in section `Uncorrectable tag errors`_.
 If the chosen way is busy, or the requested line still has a writeback entry, the request waits, and every later request to the same set waits behind it.
 A request is classified as a hit when its tag matches a valid way (busy or not) at its first lookup, otherwise as a miss.
 Replacement state and the hit and miss counters are updated at the first lookup only.
+A pass that waits for a way reserved after an uncorrectable tag error is not a lookup in this sense (section `Uncorrectable tag errors`_).
 The sequence of hits and misses of a set therefore depends only on the order of the requests to that set.
 
 Partition check
@@ -648,7 +649,7 @@ Hot-page tracker
 
 Each slice tracks 32 pages by name (name bits [55:12]), each with 16 access counts, one per core, that saturate at 255.
 A core's ``RdShared``, ``RdUnique`` or ``Upgrade`` is counted at its first lookup in the slice, the one that counts it as a hit or a miss.
-Requests refused by the partition check, held requests until they issue, replays and I/O requests are not counted.
+Requests refused by the partition check, held requests until they issue, replays of a request already counted and I/O requests are not counted.
 A counted request updates the tracker as follows.
 
 #. If the page has an entry, the count of the requesting core is incremented.
@@ -751,6 +752,10 @@ matches no way, only reserved ways in error           waits for the owning MSHR 
                                                       replayed
 ====================================================  ===========================================================
 
+A request that waits for a reserved way is not classified at that pass, so it changes neither the hit and miss counters nor the hot-page tracker, and it ages or promotes no way.
+It is classified at its first lookup after the MSHR has retired, as a hit when the rebuilt way holds its line and as a miss otherwise.
+This is because the tag of a reserved way is unknown until its MSHR writes it again, and only the later lookup can tell a request that would have merged with the MSHR, which counts as a hit, from one that would have missed.
+
 The completion of an MSHR whose way is reserved, or whose own pass finds its way in error, writes the way again from what the MSHR holds, as given below.
 A fill's request is answered as it would be without the error.
 
@@ -758,13 +763,16 @@ A fill's request is answered as it would be without the error.
 Completion          Line state afterwards
 ==================  ===================================================================================
 fill                as after any fill: valid, clean, the MSHR's line and partition, owner and sole
-                    sharer the requesting core (no sharer for an I/O request), RRPV 3
+                    sharer the requesting core (no sharer for an I/O request), RRPV 2
 fill with a memory  as after any failed fill: invalidated at RRPV 3, ``Error`` (SLVERR for I/O) to the
 read error          requester, ``MEM_RD_ERR`` record
 snoop               valid, dirty, the MSHR's line, the partition the line had when the MSHR was
-                    allocated, no owner, RRPV 3; the sharers are the snoop's targets for ``SnpShr``
+                    allocated, no owner, RRPV 0; the sharers are the snoop's targets for ``SnpShr``
                     and none for ``SnpInv``
 ==================  ===================================================================================
+
+The RRPV is the value that the pass allocating the MSHR gave the way, 2 for the inserted line of a miss and 0 for the hit that started a snoop.
+This places the line in the replacement order as if the error had not occurred, and only the aging since that pass is lost with the entry.
 
 The dirty bit of a snooped line is lost with its entry, so the line is kept dirty to avoid losing its data, and its next eviction writes memory even if the data is clean.
 The request that waited for the snoop is then replayed and served by the service rules from that state.

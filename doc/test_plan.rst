@@ -62,9 +62,12 @@ busy_victim        1            A miss chooses a way whose line is being snooped
 reset_mid          1, 2         Reset under traffic, and an access from the first cycle after reset
 reset_cmd          1            Reset with commands queued, just after a SNAPSHOT, and an APB access in the
                                 first cycle after reset
-tag_ue_fill        1, 2         An uncorrectable tag error on a way with a fill in flight, and on a way no MSHR
-                                owns beside a hit, with the occupancy counters checked after each error
-tag_ue_snoop       1, 2         An uncorrectable tag error on a way with a SnpShr or SnpInv in flight, with the
+tag_ue_fill        1, 2         An uncorrectable tag error on a way with a fill in flight, with and without a
+                                second reader waiting for the kept way, and on a way no MSHR owns beside a hit,
+                                with the rebuilt entry, the hit, miss and occupancy counters checked after each
+                                error
+tag_ue_snoop       1, 2         An uncorrectable tag error on a way with a SnpShr or SnpInv in flight, and with a
+                                third reader waiting for the kept way, with the rebuilt entry, the hit, miss and
                                 occupancy counters checked after each error
 =================  ===========  ==================================================================================
 

@@ -1013,10 +1013,9 @@
     way = tag_find_way(a);
     check(way >= 0, "filling line not found in its tag row");
     model_leave_set(set_a);
-    if (way >= 0) begin
-      flip_tag_field(a, way);
-      model_set[way].rrpv = 3;
-    end
+    // the way is at RRPV 3 while reserved, and its fill writes the line again
+    // at 2, where the model put it
+    if (way >= 0) flip_tag_field(a, way);
     mem_lat_min = 50;
     mem_lat_max = 66;
     id_b = send_req(1, REQ_RD_SHARED, b);

@@ -258,15 +258,6 @@
       env.model.add_fault(FAULT_TAG_UE, slice, core, part, env.model.name_of(pa), 1'b1);
     endfunction
 
-    // a first lookup that found only a reserved way is a miss and changes no RRPV
-    function void first_lookup_missed(tsp_pa_line_t pa);
-      tsp_ref_way way;
-      way = model_way(pa);
-      env.model.hits[slice][local_color]--;
-      env.model.misses[slice][local_color]++;
-      if (way != null) way.rrpv = RRPV_EVICT;
-    endfunction
-
     // the way's entry in the array against the model
     task check_entry(tsp_pa_line_t pa, int way, string what);
       tsp_tag_entry_t e;
@@ -327,22 +318,22 @@
       end
 
       // The fill's own completion finds its way in error: Data E as without
-      // the error, and the line written again at RRPV 3.
+      // the error, and the line written again at its insertion RRPV, which
+      // the model gave it at the miss.
       line = line_of(30, 3);
       env.mem.rd_hold[pa_key(line)] = 1'b1;
       env.core_op(2, CORE_LOAD, line);
       wait_accepted(2, line, txn);
       env.wait_cycles(60);
       inject(line, "fill completion", way);
-      m = model_way(line);
-      if (m != null) m.rrpv = RRPV_EVICT;
       expect_record(2, env.cores[2].part, line);
       env.mem.rd_hold.delete();
       check_error("fill completion");
       check_entry(line, way, "fill completion");
 
       // A second core's read meets the reserved way, waits for the fill and
-      // then hits it, so the line never gets a second way.
+      // then hits it, so the line never gets a second way. It is classified
+      // after the fill, as a hit, which is the model's outcome at acceptance.
       line = line_of(31, 4);
       env.mem.rd_hold[pa_key(line)] = 1'b1;
       env.core_op(3, CORE_LOAD, line);
@@ -351,7 +342,6 @@
       inject(line, "second reader", way);
       env.core_op(4, CORE_LOAD, line);
       wait_accepted(4, line, txn);
-      first_lookup_missed(line);
       expect_record(4, env.cores[4].part, line);
       env.wait_cycles(200);
       tsp_log::check(open_txn(3, line) >= 0 && open_txn(4, line) >= 0,
@@ -430,10 +420,7 @@
       wait_snoop("SnpShr");
       inject(line, "SnpShr", way);
       m = model_way(line);
-      if (m != null) begin
-        m.rrpv = RRPV_EVICT;
-        m.dirty = 1'b1;
-      end
+      if (m != null) m.dirty = 1'b1;
       expect_record(3, m == null ? 0 : m.part, line);
       env.mesh.srsp_hold[slice][2] = 1'b0;
       check_error("SnpShr");
@@ -454,10 +441,7 @@
       inject(line, "SnpInv", way);
       if (txn >= 0) env.sb.exp[4][txn].kind = EXP_DATA_E;
       m = model_way(line);
-      if (m != null) begin
-        m.rrpv = RRPV_EVICT;
-        m.dirty = 1'b1;
-      end
+      if (m != null) m.dirty = 1'b1;
       expect_record(4, m == null ? 0 : m.part, line);
       env.mesh.srsp_hold[slice][5] = 1'b0;
       check_error("SnpInv");
@@ -465,7 +449,8 @@
       tsp_log::check(env.sb.upgrade_as_unique == as_unique_before + 1, "SnpInv: the Upgrade was not answered with Data E");
 
       // A third core's read meets the reserved way while the SnpShr is open,
-      // waits for the completion and then hits the line.
+      // waits for the completion and then hits the line, counted as a hit as
+      // in the model.
       line = line_of(42, 9);
       env.core_op(2, CORE_LOAD, line);
       env.wait_quiet();
@@ -477,7 +462,6 @@
       if (m != null) m.dirty = 1'b1;
       env.core_op(6, CORE_LOAD, line);
       wait_accepted(6, line, txn);
-      first_lookup_missed(line);
       expect_record(6, env.cores[6].part, line);
       env.wait_cycles(200);
       tsp_log::check(open_txn(3, line) >= 0 && open_txn(6, line) >= 0,

@@ -154,9 +154,11 @@ module tsp_slice_tag_decide
         end else if (!hit && lost_any_i) begin
           action = ACT_ERROR;
         end else if (!hit && reserved_any_i) begin
-          // the reserved way may hold this line, so nothing allocates
+          // The reserved way may hold this line, so nothing allocates. The
+          // request is counted at its replay, when the way's tag is known.
           action       = ACT_WAIT;
           reserve_wait = 1'b1;
+          count_now    = 1'b0;
           dep.kind     = DEP_MSHR;
           dep.id       = reserved_owner_id_i;
         end else begin

@@ -150,7 +150,7 @@ module tsp_slice_tag_row
   tsp_tag_entry_t new_entry;
   tsp_tag_entry_t fill_entry;
   tsp_tag_entry_t snoop_entry;
-  logic           snoop_rebuild;
+  logic           rebuild;
   logic           replace;
   tsp_tag_entry_t replace_entry;
 
@@ -164,14 +164,18 @@ module tsp_slice_tag_row
     new_entry.part  = op_i.part;
   end
 
+  // A completion on a way that reads invalid or uncorrectable writes the
+  // entry again from its MSHR.
+  assign rebuild = tag_ue_i[op_i.way] || !tag_row_i[op_i.way].valid;
+
   // A fill writes the whole entry from its MSHR, so a reserved way gets its
-  // line back. RRPV and touched stay as read.
+  // line back at the insertion RRPV. Otherwise RRPV and touched stay as read.
   always_comb begin
     fill_entry         = '0;
     fill_entry.valid   = 1'b1;
     fill_entry.tag     = tag;
     fill_entry.part    = op_i.part;
-    fill_entry.rrpv    = clean_row_i[op_i.way].rrpv;
+    fill_entry.rrpv    = rebuild ? RRPV_INSERT : clean_row_i[op_i.way].rrpv;
     fill_entry.touched = clean_row_i[op_i.way].touched;
     if (op_i.dest == DEST_CORE) begin
       fill_entry.owner_valid = 1'b1;
@@ -181,16 +185,14 @@ module tsp_slice_tag_row
   end
 
   // A snooped line whose entry was lost is kept dirty, because its dirty bit
-  // went with the entry.
-  assign snoop_rebuild = tag_ue_i[op_i.way] || !tag_row_i[op_i.way].valid;
-
+  // went with the entry, and at the RRPV of the hit that started the snoop.
   always_comb begin
     snoop_entry         = '0;
     snoop_entry.valid   = 1'b1;
     snoop_entry.dirty   = 1'b1;
     snoop_entry.tag     = tag;
     snoop_entry.sharers = op_i.snp_inv ? '0 : op_i.snp_targets;
-    snoop_entry.rrpv    = RRPV_EVICT;
+    snoop_entry.rrpv    = RRPV_HIT;
     snoop_entry.part    = op_i.part;
   end
 
@@ -422,7 +424,7 @@ module tsp_slice_tag_row
       mshr_retire_valid_o  = 1'b1;
       ds.way               = op_i.way;
       row_d[op_i.way].busy = 1'b0;
-      if (snoop_rebuild) begin
+      if (rebuild) begin
         row_d[op_i.way] = snoop_entry;
       end else if (op_i.snp_inv) begin
         row_d[op_i.way].sharers = clean_row_i[op_i.way].sharers & ~op_i.snp_targets;
