@@ -263,7 +263,6 @@ module tsp_hot_tracker
   // Read window
   // ==========================================================================
 
-  localparam int unsigned COUNT_WORD0 = 2;
   localparam int unsigned CORES_PER_WORD = APB_DATA_W / TRK_COUNT_W;
 
   logic [APB_DATA_W-1:0] rd_word;
@@ -272,15 +271,15 @@ module tsp_hot_tracker
   always_comb begin
     rd_word = '0;
     unique case (rd_addr_i.word)
-      3'd0: rd_word = page_q[rd_addr_i.entry][APB_DATA_W-1:0];
+      3'd0:    rd_word = page_q[rd_addr_i.entry][APB_DATA_W-1:0];
       3'd1: begin
         rd_word[APB_DATA_W-1] = valid_q[rd_addr_i.entry];
         rd_word[PAGE_NAME_W-APB_DATA_W-1:0] = page_q[rd_addr_i.entry][PAGE_NAME_W-1:APB_DATA_W];
       end
-      3'd2, 3'd3, 3'd4, 3'd5: begin
-        rd_word = counts_q[rd_addr_i.entry][(int'(rd_addr_i.word)-COUNT_WORD0)*CORES_PER_WORD+:
-                                            CORES_PER_WORD];
-      end
+      3'd2:    rd_word = counts_q[rd_addr_i.entry][0*CORES_PER_WORD+:CORES_PER_WORD];
+      3'd3:    rd_word = counts_q[rd_addr_i.entry][1*CORES_PER_WORD+:CORES_PER_WORD];
+      3'd4:    rd_word = counts_q[rd_addr_i.entry][2*CORES_PER_WORD+:CORES_PER_WORD];
+      3'd5:    rd_word = counts_q[rd_addr_i.entry][3*CORES_PER_WORD+:CORES_PER_WORD];
       default: rd_word = '0;
     endcase
   end
