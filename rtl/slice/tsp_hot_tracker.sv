@@ -88,7 +88,6 @@ module tsp_hot_tracker
   entry_vec_t                        hit_vec;
   entry_vec_t                        free_vec;
   entry_vec_t                        victim;
-  entry_vec_t                        target;
   entry_vec_t                        replace_vec;
   logic                              hit;
   logic                              free_new;
@@ -128,7 +127,6 @@ module tsp_hot_tracker
   assign hit_vec  = valid_q & upd_match_q;
   assign free_vec = valid_q & free_match_q;
   assign hit      = |hit_vec;
-  assign target   = upd_valid_q ? (hit ? hit_vec : victim) : '0;
   assign free_new = free_valid_q && upd_valid_q && !hit && free_same_q;
 
   // The totals are compared pairwise in parallel so that the victim is ready
@@ -146,8 +144,23 @@ module tsp_hot_tracker
     end
   end
 
+  // A replaced entry starts at a count of one for the requesting core, or
+  // empty when it is freed or halved in the same cycle.
+  tsp_trk_counts_t counts_fill;
+  logic            fill;
+
+  always_comb begin
+    counts_fill             = '0;
+    counts_fill[upd_core_q] = tsp_trk_count_t'(1);
+  end
+
+  assign fill = !snapshot_q && !(free_valid_q && free_new);
+
+  // The victim arrives late, so every entry computes its next state without a
+  // replacement first and the replacement is chosen by the last multiplexer.
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_entry
     tsp_trk_count_t              core_count;
+    logic                        hit_here;
     logic                        bump;
     logic                        replace;
     logic                        freed;
@@ -156,19 +169,22 @@ module tsp_hot_tracker
     logic            [ODD_W-1:0] odd_count;
     tsp_trk_total_t              total_half;
     logic                        keep_half;
+    logic                        valid_keep;
+    tsp_trk_counts_t             counts_keep;
+    tsp_trk_total_t              total_keep;
 
     assign core_count = counts_q[i][upd_core_q];
-    assign replace = target[i] && !hit;
+    assign hit_here = upd_valid_q && hit_vec[i];
+    assign replace = upd_valid_q && !hit && victim[i];
     assign replace_vec[i] = replace;
-    assign bump = target[i] && (replace || (core_count != COUNT_MAX));
-    assign freed = free_valid_q && (replace ? free_new : free_vec[i]);
+    assign bump = hit_here && (core_count != COUNT_MAX);
+    assign freed = free_valid_q && free_vec[i];
 
     // counts after this cycle's increment
     always_comb begin
-      counts_inc = replace ? '0 : counts_q[i];
-      if (target[i]) begin
-        counts_inc[upd_core_q] = replace ? tsp_trk_count_t'(1) :
-            ((core_count != COUNT_MAX) ? core_count + 1'b1 : core_count);
+      counts_inc = counts_q[i];
+      if (bump) begin
+        counts_inc[upd_core_q] = core_count + 1'b1;
       end
     end
 
@@ -182,11 +198,26 @@ module tsp_hot_tracker
       end
     end
 
-    assign total_half = replace ? '0 :
-        tsp_trk_total_t'((total_q[i] - TRK_TOTAL_W'(odd_count)) >> 1) +
-        tsp_trk_total_t'(bump && core_count[0]);
-    assign keep_half = replace ? 1'b0 :
-        ((total_q[i] != TRK_TOTAL_W'(odd_count)) || (bump && core_count[0]));
+    assign total_half = tsp_trk_total_t'((total_q[i] - TRK_TOTAL_W'(odd_count)) >> 1) +
+                        tsp_trk_total_t'(bump && core_count[0]);
+    assign keep_half = (total_q[i] != TRK_TOTAL_W'(odd_count)) || (bump && core_count[0]);
+
+    // next state without a replacement
+    always_comb begin
+      if (freed) begin
+        valid_keep  = 1'b0;
+        counts_keep = '0;
+        total_keep  = '0;
+      end else if (snapshot_q) begin
+        valid_keep  = valid_q[i] && keep_half;
+        counts_keep = counts_half;
+        total_keep  = total_half;
+      end else begin
+        valid_keep  = valid_q[i];
+        counts_keep = counts_inc;
+        total_keep  = total_q[i] + TRK_TOTAL_W'(bump);
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -194,23 +225,15 @@ module tsp_hot_tracker
         page_q[i]   <= '0;
         counts_q[i] <= '0;
         total_q[i]  <= '0;
+      end else if (replace) begin
+        valid_q[i]  <= fill;
+        page_q[i]   <= upd_page_q;
+        counts_q[i] <= fill ? counts_fill : '0;
+        total_q[i]  <= fill ? tsp_trk_total_t'(1) : '0;
       end else begin
-        if (replace) begin
-          page_q[i] <= upd_page_q;
-        end
-        if (freed) begin
-          valid_q[i]  <= 1'b0;
-          counts_q[i] <= '0;
-          total_q[i]  <= '0;
-        end else if (snapshot_q) begin
-          valid_q[i]  <= (valid_q[i] || replace) && keep_half;
-          counts_q[i] <= counts_half;
-          total_q[i]  <= total_half;
-        end else begin
-          valid_q[i]  <= valid_q[i] || replace;
-          counts_q[i] <= counts_inc;
-          total_q[i]  <= replace ? tsp_trk_total_t'(1) : total_q[i] + TRK_TOTAL_W'(bump);
-        end
+        valid_q[i]  <= valid_keep;
+        counts_q[i] <= counts_keep;
+        total_q[i]  <= total_keep;
       end
     end
   end
