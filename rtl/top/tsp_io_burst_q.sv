@@ -40,6 +40,10 @@ module tsp_io_burst_q
     output tsp_color_t    split_color_o,
     input  logic          split_pop_i,
 
+    // entry behind the split head
+    output tsp_pa_page_t     next_page_o,
+    output tsp_io_line_idx_t next_first_o,
+
     // response head
     output logic          resp_valid_o,
     output tsp_io_burst_t resp_burst_o,
@@ -108,6 +112,8 @@ module tsp_io_burst_q
   assign split_valid_o     = unsplit && (lookup_q[split_idx] == LOOKUP_READY);
   assign split_burst_o     = burst_q[split_idx];
   assign split_color_o     = color_q[split_idx];
+  assign next_page_o       = burst_q[split_idx+1'b1].page;
+  assign next_first_o      = burst_q[split_idx+1'b1].first;
 
   assign resp_valid_o      = occupied && (lookup_q[resp_idx] == LOOKUP_READY);
   assign resp_burst_o      = burst_q[resp_idx];

@@ -145,6 +145,8 @@ module tsp_io_rd_path
   /* verilator lint_on UNUSEDSIGNAL */
   logic          resp_split_done;
   logic          resp_pop;
+  tsp_pa_page_t     next_page;
+  tsp_io_line_idx_t next_first;
 
   tsp_io_burst_q u_bursts (
       .clk_i            (clk_i),
@@ -167,6 +169,8 @@ module tsp_io_rd_path
       .split_burst_o    (head),
       .split_color_o    (head_color),
       .split_pop_i      (split_pop),
+      .next_page_o      (next_page),
+      .next_first_o     (next_first),
       .resp_valid_o     (resp_valid),
       .resp_burst_o     (resp),
       .resp_split_done_o(resp_split_done),
@@ -203,14 +207,14 @@ module tsp_io_rd_path
   // ==========================================================================
 
   logic         [AXI_LEN_W-1:0] beat_q;
-  tsp_pa_line_t                 cand_pa;
+  logic         [AXI_LEN_W-1:0] beat_d;
+  tsp_pa_line_t                 cand_pa_q;
   logic                         cand_last;
   logic                         cand_valid;
 
-  assign cand_pa    = beat_pa(head.page, head.first, beat_q[LINE_IN_PAGE_W-1:0]);
   assign cand_last  = (beat_q == head.len);
   assign cand_valid = head_valid && !head.bad;
-  assign cand_pa_o  = cand_pa;
+  assign cand_pa_o  = cand_pa_q;
 
   // ==========================================================================
   // Retry lookups and resend choice
@@ -269,11 +273,21 @@ module tsp_io_rd_path
   assign load_new    = out_free && !resend_any && cand_valid && slot_free && !line_busy_i;
   assign split_pop   = (head_valid && head.bad) || (load_new && cand_last);
 
+  // The candidate line is formed a cycle ahead, for the head and beat that
+  // follow this cycle's step, so that the same-line check starts at a register.
+  always_comb begin
+    beat_d = beat_q;
+    if (load_new) begin
+      beat_d = cand_last ? '0 : beat_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_slot_q  <= '0;
       beat_q      <= '0;
+      cand_pa_q   <= '0;
     end else begin
       if (load_resend) begin
         out_valid_q <= 1'b1;
@@ -284,9 +298,9 @@ module tsp_io_rd_path
       end else if (out_fire_i) begin
         out_valid_q <= 1'b0;
       end
-      if (load_new) begin
-        beat_q <= cand_last ? '0 : beat_q + 1'b1;
-      end
+      beat_q    <= beat_d;
+      cand_pa_q <= split_pop ? beat_pa(next_page, next_first, beat_d[LINE_IN_PAGE_W-1:0]) :
+                               beat_pa(head.page, head.first, beat_d[LINE_IN_PAGE_W-1:0]);
     end
   end
 
@@ -380,7 +394,7 @@ module tsp_io_rd_path
       name_q[slot_answer_slot_i] <= pa_to_line(answer_pa, answer_color_i);
     end
     if (load_new) begin
-      name_q[alloc_slot] <= pa_to_line(cand_pa, head_color);
+      name_q[alloc_slot] <= pa_to_line(cand_pa_q, head_color);
       part_q[alloc_slot] <= head.part;
     end
     if (rsp_valid_i && !rsp_retry_i) begin
@@ -399,6 +413,9 @@ module tsp_io_rd_path
       ({s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i, s_axi_aruser_i}
           )))
   `TSP_ASSERT(FaultTakeHeld_A, fault_take_i |-> fault_valid_o)
+  `TSP_ASSERT(CandMatchesHead_A,
+              (head_valid && !head.bad) |->
+              (cand_pa_q == beat_pa(head.page, head.first, beat_q[LINE_IN_PAGE_W-1:0])))
 
   `TSP_ASSERT_HANDSHAKE(OutHandshake_A, out_valid_o, out_fire_i, {
                         out_slot_o, out_name_o, out_part_o})

@@ -150,6 +150,8 @@ module tsp_io_wr_path
   /* verilator lint_on UNUSEDSIGNAL */
   logic          resp_split_done;
   logic          resp_pop;
+  tsp_pa_page_t     next_page;
+  tsp_io_line_idx_t next_first;
 
   tsp_io_burst_q u_bursts (
       .clk_i            (clk_i),
@@ -172,6 +174,8 @@ module tsp_io_wr_path
       .split_burst_o    (head),
       .split_color_o    (head_color),
       .split_pop_i      (split_pop),
+      .next_page_o      (next_page),
+      .next_first_o     (next_first),
       .resp_valid_o     (resp_valid),
       .resp_burst_o     (resp),
       .resp_split_done_o(resp_split_done),
@@ -205,12 +209,12 @@ module tsp_io_wr_path
   // ==========================================================================
 
   logic         [AXI_LEN_W-1:0] beat_q;
-  tsp_pa_line_t                 cand_pa;
+  logic         [AXI_LEN_W-1:0] beat_d;
+  tsp_pa_line_t                 cand_pa_q;
   logic                         cand_last;
 
-  assign cand_pa   = beat_pa(head.page, head.first, beat_q[LINE_IN_PAGE_W-1:0]);
   assign cand_last = (beat_q == head.len);
-  assign cand_pa_o = cand_pa;
+  assign cand_pa_o = cand_pa_q;
 
   // ==========================================================================
   // Retry lookups and resend choice
@@ -276,11 +280,21 @@ module tsp_io_wr_path
   assign split_pop = w_fire && cand_last;
   assign load_new_o = load_new;
 
+  // The candidate line is formed a cycle ahead, for the head and beat that
+  // follow this cycle's step, so that the same-line check starts at a register.
+  always_comb begin
+    beat_d = beat_q;
+    if (w_fire) begin
+      beat_d = cand_last ? '0 : beat_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_slot_q  <= '0;
       beat_q      <= '0;
+      cand_pa_q   <= '0;
     end else begin
       if (load_resend) begin
         out_valid_q <= 1'b1;
@@ -291,9 +305,9 @@ module tsp_io_wr_path
       end else if (out_fire_i) begin
         out_valid_q <= 1'b0;
       end
-      if (w_fire) begin
-        beat_q <= cand_last ? '0 : beat_q + 1'b1;
-      end
+      beat_q    <= beat_d;
+      cand_pa_q <= split_pop ? beat_pa(next_page, next_first, beat_d[LINE_IN_PAGE_W-1:0]) :
+                               beat_pa(head.page, head.first, beat_d[LINE_IN_PAGE_W-1:0]);
     end
   end
 
@@ -436,7 +450,7 @@ module tsp_io_wr_path
       name_q[slot_answer_slot_i] <= pa_to_line(answer_pa, answer_color_i);
     end
     if (load_new) begin
-      name_q[alloc_slot] <= pa_to_line(cand_pa, head_color);
+      name_q[alloc_slot] <= pa_to_line(cand_pa_q, head_color);
       part_q[alloc_slot] <= head.part;
       strb_q[alloc_slot] <= s_axi_wstrb_i;
     end
@@ -452,6 +466,9 @@ module tsp_io_wr_path
       ({s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i, s_axi_awuser_i}
           )))
   `TSP_ASSERT(FaultTakeHeld_A, fault_take_i |-> fault_valid_o)
+  `TSP_ASSERT(CandMatchesHead_A,
+              (head_valid && !head.bad) |->
+              (cand_pa_q == beat_pa(head.page, head.first, beat_q[LINE_IN_PAGE_W-1:0])))
 
   `TSP_ASSUME(WHandshake_M, (s_axi_wvalid_i && !s_axi_wready_o) |=> (s_axi_wvalid_i && $stable
                             ({s_axi_wdata_i, s_axi_wstrb_i, s_axi_wlast_i})))
