@@ -52,6 +52,20 @@ module tsp_advisor
   localparam int unsigned HALF_W = 8;
   localparam int unsigned HALF_PROD_W = ADV_WEIGHT_W + HALF_W;
   localparam int unsigned SETUP_STEPS = 3;
+  localparam int unsigned COST_LOW_W = ADV_COST_W / 2;
+  localparam int unsigned COST_HIGH_W = ADV_COST_W - COST_LOW_W;
+
+  // Both halves of a cost add at once, the upper one for either carry, so
+  // that no carry ripples through all of its bits.
+  function automatic tsp_adv_cost_t cost_add(tsp_adv_cost_t a, tsp_adv_cost_t b);
+    logic [   COST_LOW_W:0] low;
+    logic [COST_HIGH_W-1:0] high_carry0;
+    logic [COST_HIGH_W-1:0] high_carry1;
+    low         = {1'b0, a[COST_LOW_W-1:0]} + {1'b0, b[COST_LOW_W-1:0]};
+    high_carry0 = a[ADV_COST_W-1:COST_LOW_W] + b[ADV_COST_W-1:COST_LOW_W];
+    high_carry1 = a[ADV_COST_W-1:COST_LOW_W] + b[ADV_COST_W-1:COST_LOW_W] + 1'b1;
+    return {low[COST_LOW_W] ? high_carry1 : high_carry0, low[COST_LOW_W-1:0]};
+  endfunction
 
   typedef logic [LINE_SUM_W-1:0] line_sum_t;
   typedef logic [AXIS_DIST_W-1:0] axis_dist_t;
@@ -348,7 +362,7 @@ module tsp_advisor
       sum_slice_q <= part_slice_q;
       sum_mask_q  <= part_mask_q;
       for (int unsigned i = 0; i < COLORS_PER_SLICE; i++) begin
-        cost_q[i] <= part_a_q + part_b_q[i];
+        cost_q[i] <= cost_add(part_a_q, part_b_q[i]);
       end
 
       // least of the slice
