@@ -57,6 +57,8 @@ module tsp_tt
   // a record for each op in flight and the one issuing, and one waiting for the log
   localparam int unsigned FAULT_DEPTH = 5;
   localparam int unsigned FAULT_CNT_W = $clog2(FAULT_DEPTH + 1);
+  localparam int unsigned NUM_STAGES  = 3;
+  localparam int unsigned STAGE_W     = $clog2(NUM_STAGES + 1);
   localparam int unsigned NUM_HAZARDS = 2;
 
   // ==========================================================================
@@ -107,9 +109,18 @@ module tsp_tt
   logic                          fault_room;
 
   // Every op in flight may still log a record, so an op issues only while
-  // the record FIFO has room for all of them.
-  assign fault_room = (32'(fault_count) + 32'(r_valid_q) + 32'(d_valid_q) + 32'(c_valid_q)) <
-      FAULT_DEPTH;
+  // the record FIFO has room for all of them. The room for each number of ops
+  // in flight is taken from the count alone, so the valid bits of the stages
+  // only select it.
+  logic [NUM_STAGES:0] room_for;
+  logic [ STAGE_W-1:0] in_flight;
+
+  for (genvar k = 0; k <= NUM_STAGES; k++) begin : g_room
+    assign room_for[k] = (32'(fault_count) + k) < FAULT_DEPTH;
+  end
+
+  assign in_flight  = STAGE_W'(r_valid_q) + STAGE_W'(d_valid_q) + STAGE_W'(c_valid_q);
+  assign fault_room = room_for[in_flight];
 
   // A writer in C owns the port in the next cycle, so nothing is issued to
   // read then. Writers in R and D have not written yet, so their sets are
