@@ -104,7 +104,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -180.5 ps after synthesis, 315 failing endpoints (+11.6 ps by the synthesis estimate of the layout) | `make synth-slice` |
-| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -242.8 ps after synthesis, 2,774 failing endpoints (-28.4 ps by the layout estimate, which leaves out paths between modules), on the revision before the changes to the I/O candidate line, the translation table's record room and the advisor's cost add | `make synth` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -277.6 ps after synthesis, 18,050 failing endpoints (-27.7 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
 | Layout of unit `tsp_data_array` (31,977 cells and 48 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 113,613 cells after repair, setup +145.2 ps (WC) and +1,045.2 ps (BC), hold +73.6 ps (WC) and +25.0 ps (BC), die 593.0 um square, 1,006 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_data_array`, then `make pnr PNR_TOP=tsp_data_array` |
 | Layout of unit `tsp_mshr` (18,924 cells and 18 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 57,477 cells after repair, setup +103.7 ps (WC) and +566.7 ps (BC), hold +149.8 ps (WC) and +93.5 ps (BC), die 137.8 um square, 401 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_mshr`, then `make pnr PNR_TOP=tsp_mshr` |
 | Routed netlists of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 33 s and 46 s | `make equiv EQUIV_TOP=<unit>` |
@@ -128,7 +128,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | A page move takes 509 cycles (649 under Verilator, target 400), `mig_bandwidth` fails | COMMIT waits for RenameAcks that queue on REQ at the old slice behind demand. A change that answers SnpRename on SRSP, counts RenameAck as a fence at the filter check and keeps a retiring filter entry was built, but `mig_random` seed 7 failed on it, so it is not in this revision. A later look found that the page filter changed its migration-class offer while the arbiter held it off, and that the testbench model took a Retry from a full hold buffer during a translation-table victim move for a Retry outside any move. A further model fault remains there (the model decides at the `MIGRATE` push whether a victim move is needed, from completed moves only) |
 | A move between two colors of one slice takes 712 cycles (754 under Verilator), `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
 | Top test `hit_rate` fails: first data of a few reads takes 13 cycles in slice 8 under the team simulator and up to 16 cycles in slices 0, 2 and 3 under Verilator (target 12) | with one read hit per slice per cycle from 16 cores, most slices give every read first data in 10 cycles and keep at least 0.998 lookups per cycle. The few late reads have not been traced |
-| Full-size timing is not closed | `make synth-slice` misses 2.60 ns by 180.5 ps with 315 failing endpoints. Its worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (-180.5 ps, 180 endpoints, 35 cells deep) and down FIFO (-151.5 ps, 129 endpoints), and from the tag array's uncorrectable-error flags through the tag pipe into the writeback buffer's snoop wait flags (-69.3 ps, 6 endpoints). The last complete `make synth`, on the revision before the changes to the I/O candidate line, the translation table's record room and the advisor's cost add, missed by 242.8 ps with 2,774 failing endpoints. Its worst paths ran inside the migration engine into its token bucket (-242.8 ps, 14 endpoints, 31 cells deep), inside the I/O read path from the burst table's split pointer into the slot names (-205.3 ps, 88 endpoints, 31 cells deep), from the translation table's compare stage into the migration engine and the slices' ingress (-117.3 ps, 113 endpoints), inside the advisor's cost add (-93.7 ps, 26 endpoints), inside each slice's MSHRs (-62.3 ps), from the tag array's write queue counts through the slice arbiter into the page filter's hold buffer (-51.6 ps, 153 endpoints in each slice) and inside the slice arbiter (-41.6 ps). The I/O, translation table and advisor paths were shortened after that run. A later `make synth` with those changes was stopped by the out-of-memory killer after it had written its 50 worst paths, which start at -277.6 ps and all run from a slice arbiter's in-flight counts into its page filter's hold buffer, so its failing endpoint count and the slack of the changed paths are not known. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the worst path into the page filter's hold buffer, whose logic did not change, gave -154.4 ps in one run of `make synth-slice` and -180.5 ps in the next), so a single run ranks the paths only roughly |
+| Full-size timing is not closed | `make synth` misses 2.60 ns by 277.6 ps with 18,050 failing endpoints and `make synth-slice` by 180.5 ps with 315. The worst paths of the top run, in every slice, from the slice arbiter's in-flight counts into the page filter's hold buffer (-277.6 ps, 287 endpoints in each slice, 40 cells deep), from the tag array's uncorrectable-error flags through the tag pipe into the replay queue's order matrix (-251.4 ps, 579 endpoints in each slice) and from the page filter's entry tags into the writeback buffer's snoop FIFO (-57.4 ps, 252 endpoints in each slice), and from the translation table's compare stage into the migration engine's contexts, its own credits and the slices' ingress (-176.8 ps, 79 endpoints). Smaller misses are inside the advisor's product stage (-105.5 ps, 29 endpoints), inside each slice's MSHRs (-50.2 ps) and inside the slice arbiter (-16.5 ps). In the layout slice the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (-180.5 ps, 180 endpoints, 35 cells deep) and down FIFO (-151.5 ps, 129 endpoints), and from the tag array's uncorrectable-error flags through the tag pipe into the writeback buffer's snoop wait flags (-69.3 ps, 6 endpoints). The run of `make synth` on the revision before the changes to the hot tracker's update, the I/O candidate line, the translation table's record room and the advisor's cost add missed by 242.8 ps with 2,774 failing endpoints, and the paths inside the I/O read path (-205.3 ps) and the advisor's cost add (-93.7 ps) that it reported no longer fail. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the worst path into the page filter's hold buffer, whose logic did not change, gave -154.4 ps in one run of `make synth-slice` and -180.5 ps in the next), so a single run ranks the paths only roughly |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
 | Hold at the units' input ports is met only by long chains of hold buffers | the input ports carry a minimum delay of 50 ps from the ideal clock, while the registers behind them are clocked about 300 ps later through the clock tree, so hold repair pads every path from a port (74,196 timing repair buffers in `tsp_data_array`). The stock flow's own hold repair stops at its cap of 20% more buffers and left hold at BC 13.8 ps short at the fakeram write data pins of `tsp_data_array`, and padding to a 100 ps margin without a later setup repair left setup at WC 39.6 ps short. `syn/hold_repair.tcl` now repairs hold after global routing with a 100 ps margin and a 60% cap, then setup with a 40 ps margin, which meets both corners on both units. The port model has not been changed |
 | A `MIG_FILTER_CLEAR` of a D entry during its release would not stop the held request already taken into the hold buffer's release register | that request would still issue instead of getting Retry; the engine never sends `MIG_FILTER_CLEAR` to a releasing D entry, so the case is not reachable through the ports, and no test or proof covers it |
