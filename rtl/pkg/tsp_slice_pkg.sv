@@ -11,11 +11,13 @@ package tsp_slice_pkg;
   // ==========================================================================
 
   // A bank's tag queue drains only in cycles without a read of the bank, and
-  // the arbiter counts every op in flight as a writer. Eight entries make a
-  // refused issue rare enough that a read hit behind a full ingress FIFO still
-  // meets its first-data budget at one issue per cycle. The third data entry
-  // keeps streaming misses with dirty victims at one issue per cycle.
-  localparam int unsigned TAG_WQ_DEPTH = 8;
+  // the arbiter counts every op in flight as a writer. Under uniform hits at
+  // one issue per cycle a short run of ops mostly to one bank (15 of 19) still
+  // fills eight entries, and each refused issue then stays in the ingress FIFO
+  // as a cycle of delay for every later read. Twelve entries absorb such runs.
+  // The third data entry keeps streaming misses with dirty victims at one
+  // issue per cycle.
+  localparam int unsigned TAG_WQ_DEPTH = 12;
   localparam int unsigned DATA_WQ_DEPTH = 3;
   localparam int unsigned TAG_WQ_CNT_W = $clog2(TAG_WQ_DEPTH + 1);
   localparam int unsigned DATA_WQ_CNT_W = $clog2(DATA_WQ_DEPTH + 1);
