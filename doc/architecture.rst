@@ -125,7 +125,7 @@ Their depths are set in ``tsp_slice_pkg`` and given below.
 =====================  =====  ==============================================================
 Queue                  Depth  Writer
 =====================  =====  ==============================================================
-Tag, per bank          8      the tag write register, in the D1 of the writing operation
+Tag, per bank          12     the tag write register, in the D1 of the writing operation
 Data, per bank         3      stage E of a fill, writeback, snoop with data, I/O write or install
 =====================  =====  ==============================================================
 
@@ -146,7 +146,9 @@ The arbiter follows the bank's tag queue from its count up to the D1 of the new 
 The operation issues only if no read or write on the way meets a full queue.
 A later operation of the bank can take away one of these drains, but it passes the same check with the earlier one in flight.
 The arbiter counts every operation as a tag writer, because it cannot know at issue whether a hit changes its row.
-A bank is read in about one cycle of four under uniform traffic, so eight tag entries make a refused issue rare at one issue per cycle.
+A bank is read in about one cycle of four under uniform traffic, but short runs of operations mostly to one bank still occur, such as 15 of 19 issues in one bank.
+Each operation of such a run takes two cycles of its bank, one read and one write, so such a run can fill eight tag entries and refuse issues at one issue per cycle.
+Twelve entries absorb these runs.
 Any refused issue delays every read behind it in the ingress FIFO, and a read accepted behind three others has no spare cycle in its 12-cycle budget.
 Each operation reads at most one tag row and one data row and queues at most one write of each, so a read-modify-write of one line takes a single pass.
 
@@ -475,7 +477,7 @@ The hit targets are defined on read hits that need no snoop.
 ====================================  ========================================================================
 Target                                Mechanism
 ====================================  ========================================================================
-0.9 lookups per cycle per slice       one issue per cycle, writes absorbed by eight-entry tag queues, rare set conflicts
+0.9 lookups per cycle per slice       one issue per cycle, writes absorbed by twelve-entry tag queues, rare set conflicts
 First data within 12 cycles           the ten stages above plus one egress cycle
 58 reads in flight per AXI port       four slices of 32 MSHRs, 32 writeback entries per slice, three-entry data queues
 384 MHz in ASAP7                      macro pins driven from flops, SRAM read, SECDED and compare in separate stages
