@@ -88,9 +88,9 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Read hits per cycle per slice, every slice fed each cycle | at least 0.9 | 1.000 | `make test` (slice bench, `measure`) |
-| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 on seeds 1 and 2, not measured under Verilator on this revision | `make test` (top bench, `hit_rate`) |
+| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 on seeds 1 and 2 (0.998 and 1.000 under Verilator) | `make test` (top bench, `hit_rate`) |
 | First data after REQ acceptance, read hit, slice bench | at most 12 cycles | 10 cycles | `make test` (slice bench, `measure`) |
-| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | seed 1: 10.00 average and 10 most in every slice; seed 2: 10 in 15 slices, 13 most in slice 3 (4 of 31,997 reads over 12); not measured under Verilator on this revision | `make test` (top bench, `hit_rate`) |
+| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | seed 1: 10.00 average and 10 most in every slice; seed 2: 10 in 15 slices, 13 most in slice 3 (4 of 31,997 reads over 12); under Verilator, built without coverage counters, seed 1 gives 16 most in slice 0, with slices 0, 2 and 3 over 12 (12 of 31,983 reads), and seed 2 gives 12 most | `make test` (top bench, `hit_rate`) |
 | Snooping read hit, first data, slice bench | reported only | 31 cycles | `make test` (slice bench, `measure`) |
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle on every port | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
@@ -128,7 +128,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | A page move takes 509 cycles (649 under Verilator, target 400), `mig_bandwidth` fails | COMMIT waits for RenameAcks that queue on REQ at the old slice behind demand. A change that answers SnpRename on SRSP, counts RenameAck as a fence at the filter check and keeps a retiring filter entry was built, but `mig_random` seed 7 failed on it, so it is not in this revision. A later look found that the page filter changed its migration-class offer while the arbiter held it off, and that the testbench model took a Retry from a full hold buffer during a translation-table victim move for a Retry outside any move. A further model fault remains there (the model decides at the `MIGRATE` push whether a victim move is needed, from completed moves only) |
 | A move between two colors of one slice takes 712 cycles (754 under Verilator), `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
 | Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 3 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle |
-| The Verilator run of `hit_rate` has not been completed on this revision | its build ran out of the machine's memory. Before the twelve-entry tag queues it gave up to 16 cycles in slices 0, 2 and 3, and those reads were not traced |
+| Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked |
 | Full-size timing is not closed | `make synth` missed 2.60 ns by 352.8 ps and `make synth-slice` by 259.9 ps. The worst paths of the top run from the APB address input into the register file (-352.8 ps, 2,176 endpoints), inside the migration engine (-205.3 ps), inside the I/O bridge (-154.4 ps) and the placement advisor (-142.4 ps), and in every slice inside the page filter (-138.8 ps), from the tag array into the replay queue's order matrix (-129.1 ps), inside the hot tracker from its update page into its access counts (-126.5 ps), and from the TT into the slices' ingress (-90.4 ps). In the layout slice the worst paths run inside the hot tracker (-259.9 ps, 832 endpoints), inside the MSHRs (-187.4 ps), from the ingress request FIFO through the filter check and the arbiter's issue decision into its in-flight counts (-174.5 ps), inside the tag array (-140.8 ps), from the page filter's entry tags through the way exclusion in T3 into the tag write queues (-139.3 ps, 1,014 endpoints) and the writeback buffer (-102.6 ps), and from the tag array into the writeback buffer (-117.2 ps). No failing path starts in the hold buffer or the memory masters. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the hot tracker, which did not change, gave -91.9 ps in the run before the last arbiter change), so a single run ranks the paths only roughly. These figures are from the revision before the APB input register, the two-cycle tracker update, the added add stage of the advisor, the shared RAM unit, the deeper write queues and the tag write register, and neither run has been repeated on this revision. On a tree with the deeper queues and the tag write register but without the other changes, `make synth-slice` gave -258.3 ps with 1,781 failing endpoints, the worst path now from the ingress into the page filter, and a new path from the ingress into the tag pipe's T1 register at -136.9 ps. `make synth-unit SYNTH_UNIT=tsp_hot_tracker` gives the tracker alone +230.5 ps with its ports at the slice's port delays |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
 | Hold at the units' input ports is met only by long chains of hold buffers | the input ports carry a minimum delay of 50 ps from the ideal clock, while the registers behind them are clocked about 300 ps later through the clock tree, so hold repair pads every path from a port (74,196 timing repair buffers in `tsp_data_array`). The stock flow's own hold repair stops at its cap of 20% more buffers and left hold at BC 13.8 ps short at the fakeram write data pins of `tsp_data_array`, and padding to a 100 ps margin without a later setup repair left setup at WC 39.6 ps short. `syn/hold_repair.tcl` now repairs hold after global routing with a 100 ps margin and a 60% cap, then setup with a 40 ps margin, which meets both corners on both units. The port model has not been changed |
