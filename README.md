@@ -88,9 +88,9 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Read hits per cycle per slice, every slice fed each cycle | at least 0.9 | 1.000 | `make test` (slice bench, `measure`) |
-| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 (0.998 under Verilator) | `make test` (top bench, `hit_rate`) |
+| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 on seeds 1 and 2 (0.998 and 1.000 under Verilator) | `make test` (top bench, `hit_rate`) |
 | First data after REQ acceptance, read hit, slice bench | at most 12 cycles | 10 cycles | `make test` (slice bench, `measure`) |
-| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | 10 cycles in 15 slices, 11.92 average and 13 most in slice 8; under Verilator 16 most in slice 0, and slices 0, 2 and 3 over 12 | `make test` (top bench, `hit_rate`) |
+| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | seed 1: 10.00 average and 10 most in every slice; seed 2: 10 in 15 slices, 13 most in slice 3 (4 of 31,997 reads over 12); under Verilator, built without coverage counters, seed 1 gives 16 most in slice 0, with slices 0, 2 and 3 over 12 (12 of 31,983 reads), and seed 2 gives 12 most | `make test` (top bench, `hit_rate`) |
 | Snooping read hit, first data, slice bench | reported only | 31 cycles | `make test` (slice bench, `measure`) |
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle on every port | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
@@ -127,7 +127,8 @@ The Murphi figures are from the models as they were before migration was built; 
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. It has not yet run under either simulator |
 | A page move takes 509 cycles (649 under Verilator, target 400), `mig_bandwidth` fails | COMMIT waits for RenameAcks that queue on REQ at the old slice behind demand. A change that answers SnpRename on SRSP, counts RenameAck as a fence at the filter check and keeps a retiring filter entry was built, but `mig_random` seed 7 failed on it, so it is not in this revision. A later look found that the page filter changed its migration-class offer while the arbiter held it off, and that the testbench model took a Retry from a full hold buffer during a translation-table victim move for a Retry outside any move. A further model fault remains there (the model decides at the `MIGRATE` push whether a victim move is needed, from completed moves only) |
 | A move between two colors of one slice takes 712 cycles (754 under Verilator), `mig_one_slice` fails | each line costs two passes of one pipeline (design review row 14), and COMMIT waits as in the slice-to-slice move |
-| Top test `hit_rate` fails: first data of a few reads takes 13 cycles in slice 8 under the team simulator and up to 16 cycles in slices 0, 2 and 3 under Verilator (target 12) | with one read hit per slice per cycle from 16 cores, most slices give every read first data in 10 cycles and keep at least 0.998 lookups per cycle. The few late reads have not been traced |
+| Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 3 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle |
+| Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked |
 | Full-size timing is not closed | `make synth` misses 2.60 ns by 277.6 ps with 18,050 failing endpoints and `make synth-slice` by 180.5 ps with 315. The worst paths of the top run, in every slice, from the slice arbiter's in-flight counts into the page filter's hold buffer (-277.6 ps, 287 endpoints in each slice, 40 cells deep), from the tag array's uncorrectable-error flags through the tag pipe into the replay queue's order matrix (-251.4 ps, 579 endpoints in each slice) and from the page filter's entry tags into the writeback buffer's snoop FIFO (-57.4 ps, 252 endpoints in each slice), and from the translation table's compare stage into the migration engine's contexts, its own credits and arbiter, the I/O bridge's lookup order and the slices' ingress (-176.8 ps, 85 endpoints). Smaller misses are inside the advisor's product stage (-105.5 ps, 29 endpoints), inside each slice's MSHRs (-50.2 ps) and inside the slice arbiter (-16.5 ps). In the layout slice the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (-180.5 ps, 180 endpoints, 35 cells deep) and down FIFO (-151.5 ps, 129 endpoints), and from the tag array's uncorrectable-error flags through the tag pipe into the writeback buffer's snoop wait flags (-69.3 ps, 6 endpoints). The run of `make synth` on the revision before the changes to the hot tracker's update, the I/O candidate line, the translation table's record room and the advisor's cost add missed by 242.8 ps with 2,774 failing endpoints, and the paths inside the I/O read path (-205.3 ps) and the advisor's cost add (-93.7 ps) that it reported no longer fail. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the worst path into the page filter's hold buffer, whose logic did not change, gave -154.4 ps in one run of `make synth-slice` and -180.5 ps in the next), so a single run ranks the paths only roughly |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
 | Hold at the units' input ports is met only by long chains of hold buffers | the input ports carry a minimum delay of 50 ps from the ideal clock, while the registers behind them are clocked about 300 ps later through the clock tree, so hold repair pads every path from a port (74,196 timing repair buffers in `tsp_data_array`). The stock flow's own hold repair stops at its cap of 20% more buffers and left hold at BC 13.8 ps short at the fakeram write data pins of `tsp_data_array`, and padding to a 100 ps margin without a later setup repair left setup at WC 39.6 ps short. `syn/hold_repair.tcl` now repairs hold after global routing with a 100 ps margin and a 60% cap, then setup with a 40 ps margin, which meets both corners on both units. The port model has not been changed |
@@ -141,5 +142,5 @@ The Murphi figures are from the models as they were before migration was built; 
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | An I/O read burst that turns bad at a fresh lookup after some of its lines were sent is not unwound | a rename notice can send the split head back to lookup in the middle of its burst, and an answer with an uncorrectable set then marks the whole burst bad. The read path pops it without clearing its beat count, so the next burst would start at a later line, and the R channel answers it with SLVERR without retiring the slots of the lines already sent, so later bursts would read those slots. This was found by reading `rtl/top/tsp_io_rd_path.sv` and `rtl/top/tsp_io_burst_q.sv`, and no test reaches it |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
-| The array unit bench builds the tag and data arrays with two-entry write queues only | the eight-entry tag and three-entry data write queues of the product are exercised by the slice and top-level benches only |
+| The array unit bench builds the tag and data arrays with two-entry write queues only | the twelve-entry tag and three-entry data write queues of the product are exercised by the slice and top-level benches only |
 | The replay queue's proof leaves its payload out | the payload is in a register-file RAM that the prover does not read; the simulation run of the same properties checks it |
