@@ -20,7 +20,13 @@ declare -A pids
 step() {
   local name=$1 priority=$2
   shift 2
-  nice -n "$priority" make --no-print-directory BUILD="$build" "$@" > "$logs/$name.log" 2>&1 &
+  (
+    start=$SECONDS
+    nice -n "$priority" make --no-print-directory BUILD="$build" "$@" > "$logs/$name.log" 2>&1
+    status=$?
+    echo "$name: $((SECONDS - start)) s" > "$logs/$name.time"
+    exit $status
+  ) &
   pids[$name]=$!
 }
 
@@ -35,14 +41,19 @@ failed=()
 for name in test lint elab formal mutants-run; do
   wait "${pids[$name]}" || { status=1; failed+=("$name"); }
 done
+start=$SECONDS
 make --no-print-directory BUILD="$build" mutants-report > "$logs/mutants.log" 2>&1 \
   || { status=1; failed+=(mutants); }
 make --no-print-directory BUILD="$build" coverage > "$logs/coverage.log" 2>&1 \
   || { status=1; failed+=(coverage); }
+echo "mutants-report and coverage: $((SECONDS - start)) s" > "$logs/last.time"
 
 for name in lint elab formal mutants-run mutants test coverage; do
   echo "=== $name"
   cat "$logs/$name.log"
 done
+echo "=== wall time of each step"
+cat "$logs"/*.time
+echo "total: $SECONDS s"
 [ "$status" -eq 0 ] || echo "failed steps: ${failed[*]}"
 exit "$status"
