@@ -80,7 +80,7 @@ mig_random               7      Random moves under traffic from every core and D
 mig_bandwidth            1      Time of a move of 64 resident lines, 16 dirty, slice to slice, and demand during it
 mig_one_slice            1      Time of a move between two colors of one slice
 mig_dma                  1, 2   I/O reads and writes in every phase of a move
-mig_late_old_name        1      An old-name request that reaches S after COMMIT began
+mig_late_old_name        1      An old-name request that reaches S after COMMIT began gets Retry
 mig_tt_full_victim       1      A full TT set gives up a permitted page that is dirty in an L1, and NO_VICTIM,
                                 BUSY_PAGE and BAD_ARG on the way
 mig_swap                 1, 2   Two pages that swap colors in two moves at once
@@ -99,6 +99,12 @@ mig_stale_evict          1      A stale Evict retried across the move
 mig_mask_commit          1      A partition mask cleared during COMMIT stops neither a RenameAck nor a WriteBack
 mig_hold_answer          1      Requests that reach S in MOVE stay unanswered until D issues them in RELEASE
 mig_held_early           1, 2   Requests of each kind held across the MIGRATE push, each grant checked exactly
+mig_fence_order          1      All MSHRs of S busy, an old-name WriteBack and RdShared queued behind the blocked
+                                head when the last RenameAck arrives
+mig_release_load         1      16 cores loading the page at full rate through RELEASE, move within its bound
+mig_release_hold_full    1      A move with a full hold buffer, RELEASE time reported and bounded
+mig_mask_after_cpl       1      The old color cleared from the mask at the completion while an old-name request
+                                is still queued to S, and BUSY_PAGE while the old slice's entry retires
 =======================  =====  ====================================================================================
 
 Cover Points

@@ -35,7 +35,8 @@ The target is ASAP7 at 384 MHz on one clock.
 - An APB4 register file with fault log, interrupts, counters, command and completion queues.
 - Per-color hit, miss, usage and occupancy counters with epoch snapshots.
 - Page migration by a four-context engine through HOLD, MOVE, COMMIT and RELEASE, with line moves paced by a token bucket and SnpRename to every core.
-- An in-flight page filter in every slice with a 32-entry hold buffer, Retry when full, and forwarding of held requests from the old slice to the new one.
+- Cores answer SnpRename on SRSP, which ends COMMIT, and fence their old-name requests with a RenameAck on REQ. The old slice keeps a retiring filter entry that answers old-name requests with Retry until every fence is counted, and the move completes only then.
+- An in-flight page filter in every slice with a 32-entry hold buffer, Retry when full, and forwarding of held requests from the old slice to the new one at one per cycle. The new slice issues exactly the requests it holds when RELEASE starts and answers later ones with Retry.
 - Uncorrectable tag errors keep a way owned by an MSHR reserved until the MSHR retires, and lower the occupancy counters for the line of a lost way.
 - SECDED on every translation-table entry, with TT_CE and TT_UE fault records.
 - A 32-entry hot-page tracker per slice, and a placement advisor that returns the color of least cost within a candidate mask.
@@ -140,5 +141,8 @@ The Murphi figures are from the models as they were before migration was built; 
 | The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
+| The fence rule of the page filter is proved only to depth 15 | the task `fence_bmc` of `make formal` checks that a counted RenameAck has no older request of its core behind it, but unbounded proofs of it (k-induction and PDR, on the full and on a reduced unit) had not ended after about 30 minutes, and depth 20 after 9 |
+| `TOKEN_RATE` and `TOKEN_DEPTH` keep their earlier reset values (0x33 and 16) | they were not chosen from a measurement of use case 4 under the new rename protocol, so the reset settings are not shown to meet both of its figures |
+| The testbench's model takes a move as open until software reads its completion, while the design frees the context when the completion is handed to the completion queue | a `MIGRATE` of the same page pushed between the two is accepted and moved by the design where the model expects `BUSY_PAGE`. No test pushes in that window |
 | The array unit bench builds the tag and data arrays with two-entry write queues only | the eight-entry tag and three-entry data write queues of the product are exercised by the slice and top-level benches only |
 | The replay queue's proof leaves its payload out | the payload is in a register-file RAM that the prover does not read; the simulation run of the same properties checks it |
