@@ -13,32 +13,49 @@ and page filter. Both are checked with rumur.
 1 Running the models
 ====================
 
-``make model`` builds each model into ``build/model/``, runs it, and fails when
-rumur or the C compiler is missing, when a model reports an error or a
+``make model`` builds each model into ``$(BUILD)/model/``, runs it, and fails
+when rumur or the C compiler is missing, when a model reports an error or a
 deadlock, or when a run passes the limit of 300 s. The generated C is compiled
-with ``-O2 -mcx16``. Deadlock detection is in stuttering mode, and a finished
-run toggles a flag so that its end state is not taken for a deadlock. The
-liveness property of each model is checked in the same run.
+with ``-O2 -mcx16``, and each verifier runs two threads (``MODEL_THREADS``).
+Deadlock detection is in stuttering mode, and a finished run toggles a flag so
+that its end state is not taken for a deadlock. The liveness property of each
+model is checked in the same run, after the search of the reachable states.
 
-The results below were measured by ``make model`` on an 8-core machine, with
-rumur 2025.02.02.
+The pipeline model of the current revision passes ``make model MODELS=pipe``
+(1,180,305 states, 3,896,867 rules fired, 176 s, no error found). The message
+model has not passed ``make model``. Its figures below come from a verifier
+generated and compiled with the flags of ``make model`` and run by hand,
+which was stopped in its liveness pass. Both runs used rumur 2025.02.02 on a
+shared 8-core machine.
 
-=====  =========  ===========  ========  ========
-Model  States     Rules fired  Time (s)  Result
-=====  =========  ===========  ========  ========
-msg    6,103,070  25,425,490   167       no error
-pipe   2,202,358  6,125,011    147       no error
-=====  =========  ===========  ========  ========
+=====  =========  ==========  ===========================  =====================
+Model  States     Search (s)  Liveness pass                Result
+=====  =========  ==========  ===========================  =====================
+msg    9,497,818  265         stopped unfinished           no error, no deadlock
+pipe   1,180,305  38          finished, 176 s in all       no error found
+=====  =========  ==========  ===========================  =====================
 
-The times are the verifier's own and include the liveness pass. Compiling the
-two verifiers takes about three more minutes. ``make model-mutants`` runs the
-deliberate model bugs of section 6.
+The search time is the verifier's own. The message model therefore still
+exceeds the limit of 300 s with its liveness pass, and must be cut down
+further. The
+previous revision (6,103,070 and 2,202,358 states) passed in 167 s and 147 s
+on eight threads. ``make model-mutants`` runs the deliberate model bugs of
+section 6.
 
 2 Message model
 ===============
 
 2.1 Contents
 ------------
+
+The model follows the rename of section 8.3 of the architecture. A core
+answers ``SnpRename`` with a rename answer on SRSP once it has renamed, and
+sends ``RenameAck`` on REQ to S behind its earlier requests as a fence. COMMIT
+ends when S has every rename answer and the I/O bridge has acknowledged the
+rename. At RELEASE, S's filter entry becomes a retiring entry, which answers
+old-name requests with Retry until every fence has been counted, and D's
+entry issues the requests in its list at that moment and answers later ones
+with Retry.
 
 The model holds the agents and structures listed below.
 
@@ -52,19 +69,23 @@ Cores             Core 0 at the mesh position of slice S, core 1 at that of D.
                   state.
 I/O bridge        Full-line writes, one in flight per line. A write is formed
                   from the TT in the step that sends it, and carries a
-                  sequence bit.
+                  sequence bit. The rename notice is acknowledged to the
+                  engine, with no fence.
 Slices S and D    Per line a directory entry (valid, dirty, data, sharer
                   vector, owner), one MSHR that collects snoop responses and
                   one writeback buffer entry for a capacity eviction with
-                  back-invalidation. A page filter, a hold buffer of one
-                  request and the set of RenameAcks received.
+                  back-invalidation. A filter entry that holds, retires (S)
+                  or releases (D), a hold buffer of one request, and the
+                  rename answers and fences received, counted apart.
 Channels          One in-order FIFO per sender, receiver and channel (REQ,
                   SRSP, DN), four messages deep. Responses and snoops of one
                   slice share its DN channel to each agent.
 Memory and TT     One value per line. The TT holds the page's current name and
                   its moving mark.
 Engine            One move of the page from S to D through HOLD, MOVE, COMMIT
-                  and RELEASE, which may start in any state.
+                  and RELEASE, which may start in any state. The moving mark
+                  is cleared when D has issued its list, and the move
+                  completes when the retiring entry has ended as well.
 ================  ============================================================
 
 Data is kept as an age per copy, 0 for the last value stored and 1 for any
@@ -93,16 +114,28 @@ One name per line                  S (old name) and D (new name) never hold
                                    at the same time.
 Names                              No structure holds the new name before
                                    COMMIT. From RELEASE on, no core structure
-                                   holds the old name and no request under the
-                                   old name is on its way to S.
+                                   holds the old name, S holds nothing of the
+                                   page, and no I/O request is on its way to
+                                   S. Once the retiring entry has ended, no
+                                   request under the old name is on its way
+                                   to S.
+Retiring entry                     An old-name request reaches S only in IDLE
+                                   or while S has a filter entry. A counted
+                                   fence has no request of its core ahead of
+                                   it on REQ to S.
+RELEASE bound                      D never holds or issues more requests
+                                   than its list held when it took RELEASE.
+I/O rename answer                  No I/O request reaches S after the bridge
+                                   has acknowledged the rename.
 Answer phases                      S answers a request for the page only in
                                    IDLE and HOLD, D only in RELEASE and later.
 I/O write order                    Two I/O writes to one line land in the
                                    order the bridge sent them.
 Unexpected messages                Every handler asserts the state it expects
                                    (for example Data with no request, a second
-                                   RenameAck, a snoop under a name the core
-                                   does not hold).
+                                   rename answer or fence, a fence outside
+                                   COMMIT and the retiring entry, a snoop
+                                   under a name the core does not hold).
 Deadlock                           No reachable state without progress.
 Liveness                           From every reachable state, a state is
                                    reachable in which the move has ended and
@@ -140,22 +173,33 @@ them as listed, and the specification must state them.
    reach the core before or after the SnpRename sent by S. SnpRename marks a
    pending TtLookup, and its answer is then taken under the new name.
 9. The I/O bridge neither looks up the TT nor sends a retried request again
-   while the page is marked moving. Its RenameAck follows every request that
-   it sent under the old name.
+   while the page is marked moving. It acknowledges the rename once none of
+   the requests it sent has its response outstanding. An I/O request that
+   meets a filter entry is answered with Retry and never held.
 10. The filter entries in S and D and the TT's moving mark are set in one step
-    at the start of HOLD, and removed in one step once D has issued every held
-    request.
-11. In RELEASE, D holds a new-name request that arrives while the filter is
-    still active, behind the requests forwarded by S and D's own held ones.
-12. A request for the page that reaches S under the old name after RELEASE, or
-    D under the new name before COMMIT, is a protocol error. The model shows
-    that neither occurs.
+    at the start of HOLD. At RELEASE, S's entry becomes a retiring entry and
+    D's a releasing entry in one step.
+11. D's list at RELEASE is the requests it holds then, behind those forwarded
+    by S. A request that reaches a releasing or retiring entry is answered
+    with Retry. The moving mark is cleared when D has issued its list, which
+    may be before or after the retiring entry ends.
+12. A core sends its rename answer on SRSP and its fence on REQ in the same
+    step. A fence is counted only at the head of its REQ channel, which stands
+    for the filter check, and it may be counted before the rename answer of
+    its core, during COMMIT.
+13. A filter clear answers every request left in its list with Retry. Both
+    lists are empty at every clear the model reaches, so that Retry is never
+    taken.
+14. A request for the page that reaches S under the old name after the
+    retiring entry has ended, or D under the new name before COMMIT, is a
+    protocol error. The model shows that neither occurs.
 
 2.4 Left out
 ------------
 
-The checked configuration leaves out the following, to keep the run within
-the limit.
+The checked configuration leaves out the following. With the fence and the
+retiring entry it no longer fits the limit (section 1), and no further cut
+has been chosen yet.
 
 * I/O reads (constant ``IO_READS``). An earlier revision of the model with
   I/O reads explored 18.25 million states with no error, but its liveness
@@ -171,9 +215,10 @@ the limit.
   partial I/O writes, partition checks, Error responses, ECC and poison.
 * The slice's replay queue. A request for a busy line stays at the head of
   its REQ channel. This allows every order among senders that the set-ordered
-  replay queue allows, and makes a later message of the same sender wait. That
-  difference matters only for RenameAck, and no line of the page is busy in S
-  during COMMIT. Finding F1 (section 4) comes from the replay queue, and the
+  replay queue allows, and makes a later message of the same sender wait.
+  While S has a filter entry, no request of the page waits at a head, so a
+  fence can still be held back behind older requests only by the order of
+  its channel. Finding F1 (section 4) comes from the replay queue, and the
   pipeline model covers it.
 * The pipeline timing of the slices, and the engine's line move, which takes
   one step. Both slices hold the page during MOVE, so nothing can observe the
@@ -202,21 +247,25 @@ Classes             Completion (fills and snoop completions), request
                     (replays ahead of the ingress FIFO) and migration (engine
                     operations and held requests at RELEASE), round robin.
 Resources           2 MSHRs, 2 writeback buffer entries, a replay queue of 2,
-                    a hold buffer of 1, an ingress FIFO of 1.
+                    a hold buffer of 1, an ingress FIFO that takes one request
+                    and the fence behind it.
 Lines               Set 0 holds A0 (dirty) and the page line P under its old
                     name, B0 misses. Set 1 holds A1 (dirty) and B1, and takes
                     P under its new name. The page moves between two colors
                     of this slice, so the slice is both source and
                     destination.
-Mesh                Three requests, each RdShared or RdUnique (whose hit must
-                    snoop the L1s), to P, A0, B0 or B1. A request answered
-                    with Retry is sent again.
+Mesh                Three requests of one core, each RdShared or RdUnique
+                    (whose hit must snoop the L1s), to P, A0 or B0. A request
+                    answered with Retry is sent again, under the new name
+                    once the core has renamed.
 Environment         Memory fills, snoop completions and writeback buffer
                     retirement happen in any cycle after they are due.
 Engine              HOLD in any cycle, MOVE once the page is drained, a
                     move-out of P from set 0 and an install in set 1, COMMIT,
-                    RELEASE in any cycle once no old-name request waits at
-                    ingress, then the held requests issue.
+                    then in one step the core's rename, its fence into the
+                    ingress FIFO and RELEASE. The held requests then issue,
+                    and the old-name entry retires until the fence is
+                    counted.
 ==================  ==========================================================
 
 3.2 Checks
@@ -239,7 +288,12 @@ One copy                            No line twice in a set. P never valid
                                     the engine.
 No copy after the filter            P is allocated under its old name only in
                                     IDLE and HOLD, and under its new name only
-                                    from RELEASE on.
+                                    from RELEASE on. An old-name request
+                                    passes the filter only in IDLE.
+Fence order                         Once the fence is counted, no old-name
+                                    request is at ingress or in the pipeline.
+RELEASE bound                       The held requests never outnumber those
+                                    left of the list taken at RELEASE.
 Busy ways                           Every busy way belongs to an active MSHR.
 Deadlock                            No reachable state without progress.
 No lost request                     From every reachable state, a state is
@@ -269,14 +323,22 @@ The model fixes the following points, which the specification must state.
 5. The filter check at A takes the issue slot and sends a request for the page
    to the hold buffer, or answers it with Retry when the buffer is full,
    without a pipeline pass and regardless of hazards and credits.
-6. In RELEASE the filter takes only requests from ingress. A replay of a
+6. From RELEASE on the filter takes only requests from ingress. A replay of a
    released request passes, because holding it again would undo its release.
+   An ingress request of the page meets the retiring entry (old name) or the
+   releasing entry (new name) and is answered with Retry.
 7. An install whose victim is busy returns to the engine, which issues it
    again.
 8. HOLD ends only when no pipeline operation, MSHR, writeback buffer entry or
    replay-queue entry of the page remains (finding F1).
 9. A snooping hit marks its way busy, and its completion writes the snoop
    data and marks the line dirty.
+10. The fence is counted when it heads the request class, that is at the
+    ingress head with no woken replay ahead. It takes the issue slot and no
+    pipeline pass, regardless of hazards and credits.
+11. The end of the releasing entry answers any request left in the hold
+    buffer with Retry. None is left in any reachable state.
+12. An answered request keeps no kind or line in the model state.
 
 3.4 Left out
 ------------
@@ -288,7 +350,15 @@ The checked configuration leaves out the following.
   misses evict way 0, victim exclusion is never exercised.
 * WriteBack requests (constant ``WRITEBACKS``). With them the model has 4.5
   million states and does not fit the limit with its liveness pass.
-* Requests under the new name during COMMIT, TT lookups, partition checks,
+* Requests to B1 (constant ``B1_REQUESTS``). With them the model has about
+  2.9 million states, searched in 135 s on two threads, and its liveness pass
+  had not finished when the run was stopped. P under its new name is still requested in set 1.
+* Requests under the new name during COMMIT. The core's rename, its fence
+  and RELEASE are one step, so a new-name request first meets the releasing
+  entry. The message model covers the hold of such requests in D.
+* More than one core. Every request comes from one core, and its fence
+  follows all of them. The message model has two cores with a fence each.
+* TT lookups, partition checks,
   ECC, egress backpressure, and the internals of the snoop engine and the
   writeback buffer, which appear as single events.
 * Queue pressure. With one operation per set in flight and two sets per bank,
@@ -334,6 +404,12 @@ kept for different lines of one page, which these models do not cover.
 overflow and a read of a full queue must be covered at full size by the
 testbench and by assertions in the arrays.
 
+**F5 The rename answer, fence and retiring entry rules.** With the rules of
+section 2.3 (decisions 9 to 14) and 3.3 (decisions 6, 10 and 11), the
+pipeline model passes in full and the message model's search finds no error
+and no deadlock. Neither model found a case against these rules. The message
+model's liveness pass has not been completed on them.
+
 5 Directed tests from counterexamples
 =====================================
 
@@ -351,11 +427,11 @@ while the P0 request is in S's replay queue. The request is held, forwarded
 and answered by D. S never allocates P0 under the old name, and a later read
 of P0 by another core returns the last value written.
 
-**T2 RELEASE waits for every RenameAck.** Stimulus: cores hold copies of page
-P. Back-pressure S's DN channel to one core during COMMIT so that its
+**T2 RELEASE waits for every rename answer.** Stimulus: cores hold copies of
+page P. Back-pressure S's DN channel to one core during COMMIT so that its
 SnpRename is late. Expected: D answers no request for P and the move does not
-reach RELEASE until that core's RenameAck has reached S. No request under the
-old name reaches S afterwards.
+reach RELEASE until that core's rename answer has reached S on SRSP. S serves
+no request under the old name afterwards.
 
 **T3 TtLookup while the page moves.** Stimulus: a core at the destination
 slice's position holds a line of P in E under the old name. Back-pressure S's
@@ -419,12 +495,38 @@ only after the first has its final response (an Ack, not a Retry), and the
 line ends with the second write's data. The counterexample with two writes in
 flight had both answered with Retry in HOLD and the second sent again first.
 
+**T13 Fence behind a blocked head.** Stimulus: occupy every MSHR of S, so
+that the head of S's request class cannot issue, and queue behind it an
+old-name WriteBack and RdShared of page P from one core, then that core's
+RenameAck. Expected: the fence is counted only after both requests have met
+the filter and been held or answered with Retry. S never answers either one
+after its retiring entry has ended, and the WriteBack's data reaches D.
+
+**T14 Retiring entry waits for every fence.** Stimulus: delay one core's
+RenameAck on REQ behind its own old-name requests, while its rename answer on
+SRSP arrives at once. Expected: RELEASE proceeds, S answers the old-name
+requests with Retry and changes nothing, and ``MIGRATE`` completes only after
+the fence has been counted.
+
+**T15 Late request at a releasing D entry.** Stimulus: keep cores loading
+page P through RELEASE. Expected: D issues exactly the requests in its list
+when it takes ``MIG_RELEASE``, answers later ones with Retry, and RELEASE
+ends within its bound.
+
+**T16 I/O request in flight at COMMIT.** Stimulus: an I/O write to page P is
+on its way to S when COMMIT starts. Expected: S answers it with Retry, the
+bridge acknowledges the rename only after that response, and the write is
+sent again to D once the page has stopped moving.
+
 6 Deliberate model bugs
 =======================
 
-The rows below are deliberate test bugs. Each applies one edit to a copy of a
+The rows below are deliberate test bugs. The results of the rows marked
+T1 to T12 were measured on the revision before the rename answer on SRSP
+and have not been rerun on the current one. The edit of
+``msg_release_early`` now removes the wait for the rename answers. Each applies one edit to a copy of a
 model in ``build/model/mutants/`` and shows that the named check can fail.
-``make model-mutants`` runs the twelve rows with a mutant name, and fails if
+``make model-mutants`` runs the twenty rows with a mutant name, and fails if
 any of them survives. The error reported first can change from run to run,
 because the verifier runs several threads. The other rows were run once by
 hand and are kept to record what the models cannot see at their size. The
@@ -435,7 +537,12 @@ state is stuck.
 ==============================  ==========================================  ==================================================
 Mutant                          Edit                                        Result
 ==============================  ==========================================  ==================================================
-msg_release_early               RELEASE without every RenameAck             caught: no old name after RELEASE (T2)
+msg_release_early               RELEASE without every rename answer         caught: no old name after RELEASE (T2)
+msg_fence_at_ingress            Fence counted behind older requests         not run yet (T13)
+msg_retiring_ends_early         Retiring entry ends without every fence     not run yet (T14)
+msg_releasing_holds             Releasing D entry holds late requests       not run yet (T15)
+msg_io_held                     I/O request held by the filter              not run yet
+msg_io_ack_early                Bridge acknowledges with a request out      not run yet (T16)
 msg_tt_no_retry                 TT answers TtLookup while moving            caught: TLB and L1 disagree on the name (T3)
 msg_refill_not_renamed          SnpRename leaves a pending TtLookup         caught: TLB and L1 disagree on the name (T4)
 msg_no_drain                    HOLD ends at once                           caught: source line in a transaction during MOVE
@@ -447,9 +554,12 @@ pipe_drain_without_replay       Original HOLD drain rule                    caug
 pipe_fill_behind_replay         Fills wait behind a woken replay            caught: deadlock (T9)
 pipe_no_mshr_credit             No MSHR credit at issue                     caught: no MSHR despite the credit (T10)
 pipe_busy_ignores_pipe          Busy rule ignores operations in flight      caught: one op per set in flight (T11)
+pipe_fence_at_ingress           Fence counted as it enters ingress          caught: no old-name request behind a counted fence (T13)
+pipe_retiring_ends_early        Retiring entry ends without the fence       caught: RenameAck outside COMMIT and the retiring entry (T14)
+pipe_releasing_holds            Releasing entry holds late requests         not run yet (T15)
 msg, IO_WINDOW 2                Bridge sends a second write to a line       caught by hand: I/O write order (T12)
 msg, D's held never issued      D never issues its own held requests        caught by hand: liveness, not deadlock
-msg, D's held first             D issues its own held requests first        survived (F3)
+msg, D's held first             D issues its own held requests first        survived (F3), not rerun
 pipe, replay skips filter       Replays bypass the filter                   survived (F2)
 pipe, busy ignores tag queue    Busy rule ignores queued tag writes         survived (F4)
 pipe, no tag write credit       No tag write-queue credit                   survived (F4)

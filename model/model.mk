@@ -6,15 +6,16 @@
 MODEL_SAVED_GOAL := $(.DEFAULT_GOAL)
 
 MODEL_SRC_DIR   := model
-MODEL_BUILD_DIR := build/model
+MODEL_BUILD_DIR := $(BUILD)/model
 MODELS          := msg pipe
 
 RUMUR           ?= rumur
 MODEL_CC        ?= cc
 MODEL_CFLAGS    := -O2 -mcx16
 MODEL_TIMEOUT   := 300
+MODEL_THREADS   ?= 2
 
-MODEL_RUMUR_FLAGS := --deadlock-detection stuttering --pack-state off --colour off
+MODEL_RUMUR_FLAGS := --deadlock-detection stuttering --pack-state off --colour off --threads $(MODEL_THREADS)
 
 MODEL_BINS := $(addprefix $(MODEL_BUILD_DIR)/,$(MODELS))
 
@@ -69,7 +70,12 @@ model: model-tools $(MODEL_BINS)
 # Each mutant is one sed edit applied to a copy of a model in the build
 # folder. Every one must be caught, by an error trace or a deadlock.
 
-MODEL_EDIT_msg_release_early         := s/& forall a: agent_t do slice\[SRC\]\.rename_ack\[a\] end/\& true/
+MODEL_EDIT_msg_release_early         := s/& forall c: core_t do slice\[SRC\]\.rename_rsp\[c\] end/\& true/
+MODEL_EDIT_msg_fence_at_ingress      := s/  return i = 0;/  return true;/
+MODEL_EDIT_msg_retiring_ends_early   := s/  & forall c: core_t do slice\[SRC\]\.fence\[c\] end/  \& true/
+MODEL_EDIT_msg_releasing_holds       := s/  if slice\[s\]\.filter & src != IO/  if (slice[s].filter | slice[s].releasing) \& src != IO/
+MODEL_EDIT_msg_io_held               := s/  if slice\[s\]\.filter & src != IO/  if slice[s].filter/
+MODEL_EDIT_msg_io_ack_early          := s/  & forall l: line_t do forall t: slot_t do !(io\.req\[l\]\[t\]\.active & io\.req\[l\]\[t\]\.sent) end end/  \& true/
 MODEL_EDIT_msg_tt_no_retry           := s/      if tt_moving then/      if false then/
 MODEL_EDIT_msg_refill_not_renamed    := s/k\.lookup := LOOKUP_RENAMED;/k.lookup := LOOKUP_SENT;/
 MODEL_EDIT_msg_no_drain              := s/  & forall l: line_t do !line_busy(SRC, l) end/  \& true/
@@ -81,6 +87,9 @@ MODEL_EDIT_pipe_drain_without_replay := s/  & !exists i: 0\.\.REPLAY_DEPTH-1 do 
 MODEL_EDIT_pipe_fill_behind_replay   := s/    return !set_busy(set_of(mshr\[completion\.entry\[0\]\]\.line))/    return oldest_ready_replay() = REPLAY_DEPTH \& !set_busy(set_of(mshr[completion.entry[0]].line))/
 MODEL_EDIT_pipe_no_mshr_credit       := s/  return free_mshrs() >= undecided + 1/  return true/
 MODEL_EDIT_pipe_busy_ignores_pipe    := s/  return (exists st: T1\.\.D2 do pipe\[st\]\.valid & pipe\[st\]\.set = s end)/  return false/
+MODEL_EDIT_pipe_fence_at_ingress     := s/  push_fence();/  fence_counted := true;/
+MODEL_EDIT_pipe_retiring_ends_early  := s/^  retiring & fence_counted$$/  retiring/
+MODEL_EDIT_pipe_releasing_holds      := s/  return holding() & hold\.count < HOLD_DEPTH;/  return (holding() | releasing) \& hold.count < HOLD_DEPTH;/
 
 MODEL_MUTANTS    := $(patsubst MODEL_EDIT_%,%,$(filter MODEL_EDIT_%,$(.VARIABLES)))
 MODEL_MUTANT_DIR := $(MODEL_BUILD_DIR)/mutants

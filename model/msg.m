@@ -50,7 +50,7 @@ type
     -- DN snoops
     SNP_INV, SNP_SHR, SNP_RENAME,
     -- SRSP
-    SNP_RESP
+    SNP_RESP, RENAME_RSP
   };
 
   -- fields that an op does not use stay undefined
@@ -148,9 +148,12 @@ type
     dir        : array [line_t] of dir_t;
     mshr       : array [line_t] of mshr_t;
     wbb        : array [line_t] of wbb_t;
-    filter     : boolean;
+    filter     : boolean;    -- entry holds requests of the page
+    retiring   : boolean;    -- S entry after RELEASE, answers Retry
+    releasing  : boolean;    -- D entry issuing its list, answers Retry
     hold       : hold_queue_t;
-    rename_ack : array [agent_t] of boolean;
+    rename_rsp : array [core_t] of boolean;   -- SRSP answers, end of COMMIT
+    fence      : array [core_t] of boolean;   -- RenameAcks, end of retiring
   end;
 
 -- ============================================================================
@@ -166,6 +169,8 @@ var
   io         : io_state_t;
   slice      : array [slice_t] of slice_state_t;
   forward    : hold_queue_t;   -- held requests on their way from S to D
+  release_left : 0..2*HOLD_DEPTH;   -- requests in D's list when it took RELEASE
+  io_renamed : boolean;         -- I/O bridge acknowledged the rename
 
   phase      : phase_t;
   move_line  : 0..NUM_LINES;
@@ -208,6 +213,18 @@ begin
   q.count := q.count + 1;
 end;
 
+procedure remove(var q: queue_t; at: 0..QUEUE_DEPTH-1);
+var i: 0..QUEUE_DEPTH;
+begin
+  i := at + 1;
+  while i < q.count do
+    q.entry[i - 1] := q.entry[i];
+    i := i + 1;
+  end;
+  undefine q.entry[q.count - 1];
+  q.count := q.count - 1;
+end;
+
 procedure pop(var q: queue_t);
 var i: 0..QUEUE_DEPTH;
 begin
@@ -244,6 +261,12 @@ function is_line_request(op: op_t): boolean;
 begin
   return op = RD_SHARED | op = RD_UNIQUE | op = UPGRADE | op = WRITE_BACK
        | op = EVICT | op = IO_READ | op = IO_WRITE;
+end;
+
+-- a filter entry of the page in any state
+function has_entry(s: slice_t): boolean;
+begin
+  return slice[s].filter | slice[s].retiring | slice[s].releasing;
 end;
 
 function line_busy(s: slice_t; l: line_t): boolean;
@@ -641,14 +664,30 @@ begin
   end;
 end;
 
--- a request for the page met an active filter entry
-procedure hold_or_retry(s: slice_t; src: agent_t; m: msg_t);
+-- A request for the page met a filter entry. I/O requests are never held,
+-- and an entry that is retiring or releasing holds nothing new.
+procedure filter_request(s: slice_t; src: agent_t; m: msg_t);
 begin
-  if slice[s].hold.count < HOLD_DEPTH then
+  if slice[s].filter & src != IO & slice[s].hold.count < HOLD_DEPTH then
     hold_push(slice[s].hold, src, m);
   else
     send_retry(s, src, m);
   end;
+end;
+
+-- a filter clear answers every request still in its list with Retry
+procedure clear_filter(s: slice_t);
+begin
+  for i: 0..HOLD_DEPTH-1 do
+    if i < slice[s].hold.count then
+      send_retry(s, slice[s].hold.entry[i].src, slice[s].hold.entry[i].msg);
+    end;
+  end;
+  undefine slice[s].hold;
+  slice[s].hold.count := 0;
+  slice[s].filter := false;
+  slice[s].retiring := false;
+  slice[s].releasing := false;
 end;
 
 -- ============================================================================
@@ -725,13 +764,18 @@ begin
       slice[s].wbb[l].active := false;
     end;
     slice[s].filter := false;
+    slice[s].retiring := false;
+    slice[s].releasing := false;
     slice[s].hold.count := 0;
-    for a: agent_t do
-      slice[s].rename_ack[a] := false;
+    for c: core_t do
+      slice[s].rename_rsp[c] := false;
+      slice[s].fence[c] := false;
     end;
   end;
   undefine forward;
   forward.count := 0;
+  release_left := 0;
+  io_renamed := false;
 
   phase := PH_IDLE;
   undefine move_line;
@@ -900,8 +944,12 @@ ruleset c: core_t; s: slice_t do
       core[c].lookup := LOOKUP_IDLE;
 
     elsif m.op = SNP_RENAME then
+      -- rename answer on SRSP, then the fence on REQ behind earlier requests
       assert s = SRC & phase = PH_COMMIT "SnpRename outside COMMIT";
       rename_core(c);
+      undefine rsp;
+      rsp.op := RENAME_RSP;
+      push(srsp_ch[c][SRC], rsp);
       undefine rsp;
       rsp.op := RENAME_ACK;
       push(req_ch[c][SRC], rsp);
@@ -1045,15 +1093,14 @@ ruleset l: line_t; t: slot_t do
 
 end;
 
-rule "I/O bridge sends RenameAck"
+-- the rename notice is answered once no request sent to S lacks its response
+rule "I/O bridge acknowledges the rename"
   io.rename_due
+  & forall l: line_t do forall t: slot_t do !(io.req[l][t].active & io.req[l][t].sent) end end
 ==>
-var m: msg_t;
 begin
   io.rename_due := false;
-  undefine m;
-  m.op := RENAME_ACK;
-  push(req_ch[IO][SRC], m);
+  io_renamed := true;
 end;
 
 -- responses are matched by kind, and by sequence bit for writes
@@ -1099,12 +1146,37 @@ end;
 -- Slice rules
 -- ============================================================================
 
+-- The channel head stands for the request-class filter check, which sees REQ
+-- messages in arrival order.
+function at_filter_check(i: 0..QUEUE_DEPTH-1): boolean;
+begin
+  return i = 0;
+end;
+
+-- a fence takes no pipeline pass and is counted apart from the rename answer
+ruleset c: core_t; i: 0..QUEUE_DEPTH-1 do
+
+  rule "S counts a fence"
+    i < req_ch[c][SRC].count & req_ch[c][SRC].entry[i].op = RENAME_ACK
+    & at_filter_check(i)
+  ==>
+  begin
+    remove(req_ch[c][SRC], i);
+    assert phase = PH_COMMIT | (phase = PH_RELEASE & slice[SRC].retiring)
+           "RenameAck outside COMMIT and the retiring entry";
+    assert !slice[SRC].fence[c] "second RenameAck";
+    slice[SRC].fence[c] := true;
+  end;
+
+end;
+
 ruleset a: agent_t; s: slice_t do
 
   rule "slice takes REQ"
     req_ch[a][s].count > 0
+    & req_ch[a][s].entry[0].op != RENAME_ACK
     & (!is_line_request(req_ch[a][s].entry[0].op)
-       | slice[s].filter
+       | has_entry(s)
        | !line_busy(s, req_ch[a][s].entry[0].line))
   ==>
   var m: msg_t;
@@ -1114,11 +1186,6 @@ ruleset a: agent_t; s: slice_t do
     pop(req_ch[a][s]);
 
     switch m.op
-
-    case RENAME_ACK:
-      assert s = SRC & phase = PH_COMMIT "RenameAck outside COMMIT";
-      assert !slice[s].rename_ack[a] "second RenameAck";
-      slice[s].rename_ack[a] := true;
 
     case TT_LOOKUP:
       assert a != IO & position(a) = s "TtLookup at a far slice";
@@ -1136,13 +1203,14 @@ ruleset a: agent_t; s: slice_t do
       assert is_line_request(m.op) "unexpected REQ op";
       assert home(m.name) = s "request reached the slice of the other name";
       if m.name = OLD_NAME then
-        assert phase != PH_RELEASE & phase != PH_DONE "old name used after release";
+        assert phase = PH_IDLE | has_entry(SRC) "old name after the retiring entry ended";
+        assert a != IO | !io_renamed "I/O request to S after its rename answer";
       else
         assert phase = PH_COMMIT | phase = PH_RELEASE | phase = PH_DONE
                "new name used before commit";
       end;
-      if slice[s].filter then
-        hold_or_retry(s, a, m);
+      if has_entry(s) then
+        filter_request(s, a, m);
       else
         serve(s, a, m);
       end;
@@ -1161,6 +1229,14 @@ ruleset c: core_t; s: slice_t do
   begin
     m := srsp_ch[c][s].entry[0];
     pop(srsp_ch[c][s]);
+
+    if m.op = RENAME_RSP then
+      assert s = SRC & phase = PH_COMMIT "rename answer outside COMMIT";
+      assert !slice[s].rename_rsp[c] "second rename answer";
+      slice[s].rename_rsp[c] := true;
+      return;
+    end;
+
     l := m.line;
     assert m.name = slice_name(s) "snoop response under the other name";
 
@@ -1200,7 +1276,7 @@ ruleset s: slice_t; l: line_t do
 
   rule "slice evicts a line"
     LLC_EVICTION & s = SRC
-    & slice[s].dir[l].valid & !line_busy(s, l) & !slice[s].filter
+    & slice[s].dir[l].valid & !line_busy(s, l) & !has_entry(s)
   ==>
   var any: boolean;
   begin
@@ -1283,13 +1359,13 @@ end;
 
 rule "engine: RELEASE"
   phase = PH_COMMIT
-  & forall a: agent_t do slice[SRC].rename_ack[a] end
+  & forall c: core_t do slice[SRC].rename_rsp[c] end
+  & io_renamed
 ==>
 begin
   phase := PH_RELEASE;
-  for a: agent_t do
-    slice[SRC].rename_ack[a] := false;
-  end;
+
+  -- S forwards its list and its entry retires
   forward := slice[SRC].hold;
   for i: 0..HOLD_DEPTH-1 do
     if i < forward.count then
@@ -1298,15 +1374,26 @@ begin
   end;
   undefine slice[SRC].hold;
   slice[SRC].hold.count := 0;
+  slice[SRC].filter := false;
+  slice[SRC].retiring := true;
+  for c: core_t do
+    slice[SRC].rename_rsp[c] := false;
+  end;
+
+  -- D issues exactly the requests in its list now, S's first
+  slice[DST].filter := false;
+  slice[DST].releasing := true;
+  release_left := forward.count + slice[DST].hold.count;
 end;
 
--- S's forwarded requests issue in D ahead of D's own held requests
 rule "D issues a forwarded request"
   phase = PH_RELEASE & forward.count > 0
   & !line_busy(DST, forward.entry[0].msg.line)
 ==>
 var h: held_t;
 begin
+  assert release_left > 0 "D issues more than its list at RELEASE";
+  release_left := release_left - 1;
   h := forward.entry[0];
   hold_pop(forward);
   serve(DST, h.src, h.msg);
@@ -1318,19 +1405,38 @@ rule "D issues its own held request"
 ==>
 var h: held_t;
 begin
+  assert release_left > 0 "D issues more than its list at RELEASE";
+  release_left := release_left - 1;
   h := slice[DST].hold.entry[0];
   hold_pop(slice[DST].hold);
   serve(DST, h.src, h.msg);
 end;
 
-rule "engine: release ends"
-  phase = PH_RELEASE & forward.count = 0 & slice[DST].hold.count = 0
+-- the page is no longer moving once D has issued its list
+rule "engine: release ends in D"
+  phase = PH_RELEASE & slice[DST].releasing & forward.count = 0 & release_left = 0
 ==>
 begin
-  phase := PH_DONE;
-  slice[SRC].filter := false;
-  slice[DST].filter := false;
+  clear_filter(DST);
   tt_moving := false;
+  if !slice[SRC].retiring then
+    phase := PH_DONE;
+  end;
+end;
+
+-- the move completes only when the retiring entry ends
+rule "engine: retiring entry ends"
+  phase = PH_RELEASE & slice[SRC].retiring
+  & forall c: core_t do slice[SRC].fence[c] end
+==>
+begin
+  clear_filter(SRC);
+  for c: core_t do
+    slice[SRC].fence[c] := false;
+  end;
+  if !slice[DST].releasing then
+    phase := PH_DONE;
+  end;
 end;
 
 -- ============================================================================
@@ -1382,6 +1488,8 @@ invariant "no new name before COMMIT"
          end
      end;
 
+-- Old-name requests of the cores may still be on REQ to S while its entry
+-- retires, and none after that.
 invariant "no old name after RELEASE"
   (phase = PH_RELEASE | phase = PH_DONE)
   -> (forall c: core_t do
@@ -1391,15 +1499,34 @@ invariant "no old name after RELEASE"
             & (core[c].req[l].active -> core[c].req[l].name = NEW_NAME)
           end
       end)
-     & (forall a: agent_t do
-          forall i: 0..QUEUE_DEPTH-1 do
-            i < req_ch[a][SRC].count -> req_ch[a][SRC].entry[i].op = TT_LOOKUP
-          end
+     & (forall i: 0..QUEUE_DEPTH-1 do
+          i < req_ch[IO][SRC].count -> !is_line_request(req_ch[IO][SRC].entry[i].op)
         end)
+     & (!slice[SRC].retiring
+        -> forall a: agent_t do
+             forall i: 0..QUEUE_DEPTH-1 do
+               i < req_ch[a][SRC].count -> req_ch[a][SRC].entry[i].op = TT_LOOKUP
+             end
+           end)
      & (forall c: core_t do srsp_ch[c][SRC].count = 0 end)
+     & slice[SRC].hold.count = 0
      & (forall l: line_t do
           !slice[SRC].dir[l].valid & !line_busy(SRC, l)
         end);
+
+-- the fences of a core are never counted before its old-name requests
+invariant "no old-name request behind a counted fence"
+  forall c: core_t do
+    slice[SRC].fence[c]
+    -> forall i: 0..QUEUE_DEPTH-1 do
+         i < req_ch[c][SRC].count
+         -> (req_ch[c][SRC].entry[i].op = TT_LOOKUP | req_ch[c][SRC].entry[i].op = RENAME_ACK)
+       end
+  end;
+
+-- D takes no request into its list after RELEASE
+invariant "D's list is bounded at RELEASE"
+  slice[DST].releasing -> forward.count + slice[DST].hold.count <= release_left;
 
 -- ============================================================================
 -- End of run

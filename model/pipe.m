@@ -15,9 +15,11 @@ const
   REPLAY_DEPTH  : 2;
   WQ_DEPTH      : 2;      -- tag and data write queue entries per bank
   HOLD_DEPTH    : 1;
-  INGRESS_DEPTH : 1;
+  INGRESS_DEPTH : 2;      -- a request and the fence behind it
+  REQUEST_ROOM  : 1;      -- a request enters only while fewer are queued
   NUM_REQS      : 3;      -- requests the mesh sends in one run
   WRITEBACKS    : false;  -- the mesh also sends WriteBack
+  B1_REQUESTS   : false;  -- the mesh also requests B1 in the install set
 
   -- stages after issue (issue itself is stage A)
   T1            : 0;
@@ -111,6 +113,12 @@ type
     captured : boolean;     -- victim data read
   end;
 
+  -- a fence is a RenameAck, which names no request
+  ingress_entry_t : record
+    fence  : boolean;
+    req    : req_id_t;
+  end;
+
   write_queue_t : record
     count : 0..WQ_DEPTH;
     set   : array [0..WQ_DEPTH-1] of set_t;
@@ -127,7 +135,7 @@ var
   data_queue : array [bank_t] of write_queue_t;
 
   request    : array [req_id_t] of request_t;
-  ingress    : record count: 0..INGRESS_DEPTH; entry: array [0..INGRESS_DEPTH-1] of req_id_t; end;
+  ingress    : record count: 0..INGRESS_DEPTH; entry: array [0..INGRESS_DEPTH-1] of ingress_entry_t; end;
   replay     : array [0..REPLAY_DEPTH-1] of replay_t;   -- oldest first
   hold       : record count: 0..HOLD_DEPTH; entry: array [0..HOLD_DEPTH-1] of req_id_t; end;
 
@@ -140,6 +148,11 @@ var
   engine_op  : kind_t;      -- MOVE_OUT or INSTALL waiting to issue, else undefined
   carried    : boolean;     -- engine holds the moved line
   carried_dirty : boolean;
+  renamed    : boolean;     -- the core renamed and answered on SRSP
+  fence_counted : boolean;
+  retiring   : boolean;     -- old-name entry after RELEASE
+  releasing  : boolean;     -- new-name entry issuing its list
+  release_left : 0..HOLD_DEPTH;
   finished   : boolean;
 
 -- ============================================================================
@@ -161,9 +174,15 @@ begin
   return l = P_OLD | l = P_NEW;
 end;
 
+-- both entries hold requests of the page
+function holding(): boolean;
+begin
+  return phase = PH_HOLD | phase = PH_MOVE | phase = PH_INSTALL | phase = PH_COMMIT;
+end;
+
 function filter_active(): boolean;
 begin
-  return phase != PH_IDLE & phase != PH_DONE;
+  return holding() | retiring | releasing;
 end;
 
 function is_request_op(k: kind_t): boolean;
@@ -268,6 +287,13 @@ begin
   end;
   undefine q.set[q.count - 1];
   q.count := q.count - 1;
+end;
+
+-- an answered request keeps no kind or line, so that its history is not state
+procedure finish(r: req_id_t);
+begin
+  undefine request[r];
+  request[r].state := R_DONE;
 end;
 
 procedure clear_op(var o: op_t);
@@ -683,7 +709,13 @@ begin
   if i < REPLAY_DEPTH then
     return replay[i].req;
   end;
-  return ingress.entry[0];
+  return ingress.entry[0].req;
+end;
+
+-- a fence at the head of the request class
+function fence_head(): boolean;
+begin
+  return oldest_ready_replay() = REPLAY_DEPTH & ingress.count > 0 & ingress.entry[0].fence;
 end;
 
 function request_pending(): boolean;
@@ -705,12 +737,29 @@ begin
   return o;
 end;
 
--- The filter takes page requests at issue. In RELEASE it takes only new
--- requests, because a replay of a released request must not be held again.
+-- The filter takes page requests at issue. From RELEASE on it takes only new
+-- requests, because a replay of a released request must not be held again,
+-- and answers them with Retry while the entry of their name is retiring or
+-- releasing.
 function diverted(r: req_id_t; from_replay: boolean): boolean;
 begin
-  return filter_active() & is_page(request[r].line)
-         & !(phase = PH_RELEASE & from_replay);
+  if !is_page(request[r].line) then
+    return false;
+  elsif holding() then
+    return true;
+  elsif from_replay then
+    return false;
+  elsif request[r].line = P_OLD then
+    return retiring;
+  else
+    return releasing;
+  end;
+end;
+
+-- a diverted request is held only while the entries hold
+function hold_open(r: req_id_t): boolean;
+begin
+  return holding() & hold.count < HOLD_DEPTH;
 end;
 
 -- can the head of class c issue this cycle (the filter diverts page requests)
@@ -723,6 +772,7 @@ begin
            & write_credit(set_of(mshr[completion.entry[0]].line), true);
   elsif c = REQUEST then
     if !request_pending() then return false; end;
+    if fence_head() then return true; end;
     r := request_head();
     if diverted(r, oldest_ready_replay() < REPLAY_DEPTH) then
       return true;
@@ -737,7 +787,7 @@ begin
       else
         return !set_busy(1) & write_credit(1, true) & install_credit();
       end;
-    elsif phase = PH_RELEASE & hold.count > 0 then
+    elsif releasing & hold.count > 0 then
       r := hold.entry[0];
       return !set_busy(set_of(request[r].line))
              & write_credit(set_of(request[r].line), request[r].kind = WB)
@@ -745,6 +795,21 @@ begin
     end;
     return false;
   end;
+end;
+
+procedure push_ingress(r: req_id_t);
+begin
+  request[r].state := R_INGRESS;
+  ingress.entry[ingress.count].fence := false;
+  ingress.entry[ingress.count].req := r;
+  ingress.count := ingress.count + 1;
+end;
+
+procedure push_fence();
+begin
+  ingress.entry[ingress.count].fence := true;
+  undefine ingress.entry[ingress.count].req;
+  ingress.count := ingress.count + 1;
 end;
 
 procedure take_ingress();
@@ -802,6 +867,13 @@ begin
     o.data_write := true;
     o.respond := true;
 
+  elsif c = REQUEST & fence_head() then
+    -- the fence is counted at the filter check and takes no pipeline pass
+    take_ingress();
+    assert holding() | retiring "RenameAck outside COMMIT and the retiring entry";
+    assert !fence_counted "second RenameAck";
+    fence_counted := true;
+
   elsif c = REQUEST then
     from_replay := oldest_ready_replay() < REPLAY_DEPTH;
     r := request_head();
@@ -810,9 +882,9 @@ begin
       request[r].state := R_ACTIVE;
     end;
     if diverted(r, from_replay) then
-      -- page filter: hold, or Retry when the hold buffer is full
+      -- page filter: hold, or Retry
       replay_remove(r);
-      if hold.count < HOLD_DEPTH then
+      if hold_open(r) then
         hold.entry[hold.count] := r;
         hold.count := hold.count + 1;
         request[r].state := R_HELD;
@@ -820,6 +892,7 @@ begin
         request[r].state := R_RETRY;
       end;
     else
+      assert request[r].line != P_OLD | phase = PH_IDLE "old-name request passed the filter";
       if from_replay then
         replay[replay_slot(r)].issued := true;
       end;
@@ -836,6 +909,8 @@ begin
       o.respond := false;
       undefine engine_op;
     else
+      assert release_left > 0 "D issues more than its list at RELEASE";
+      release_left := release_left - 1;
       r := hold.entry[0];
       take_hold();
       request[r].state := R_ACTIVE;
@@ -902,6 +977,11 @@ begin
   undefine engine_op;
   undefine carried;
   undefine carried_dirty;
+  renamed := false;
+  fence_counted := false;
+  retiring := false;
+  releasing := false;
+  release_left := 0;
   finished := false;
 end;
 
@@ -960,13 +1040,13 @@ begin
         queue_push(data_queue[bank_of(x.set)], x.set);
       end;
       if x.kind = FILL | x.kind = SNOOP_DONE then
-        request[mshr[x.mshr].req].state := R_DONE;
+        finish(mshr[x.mshr].req);
         undefine mshr[x.mshr];
         mshr[x.mshr].active := false;
         wake_mshr(x.mshr);
       elsif is_request_op(x.kind) then
         if x.respond then
-          request[x.req].state := R_DONE;
+          finish(x.req);
         end;
       elsif x.kind = MOVE_OUT then
         carried := x.done;
@@ -1031,14 +1111,15 @@ end;
 ruleset r: req_id_t; t: target_t; k: kind_t do
 
   rule "mesh sends a request"
-    request[r].state = R_UNSENT & ingress.count < INGRESS_DEPTH
+    request[r].state = R_UNSENT & ingress.count < REQUEST_ROOM
     & (k = RD | k = RU | (WRITEBACKS & k = WB))
+    & (t != TO_B1 | B1_REQUESTS)
   ==>
   begin
     request[r].kind := k;
     switch t
     case TO_PAGE:
-      if phase = PH_RELEASE | phase = PH_DONE then
+      if renamed then
         request[r].line := P_NEW;
       else
         request[r].line := P_OLD;
@@ -1047,9 +1128,7 @@ ruleset r: req_id_t; t: target_t; k: kind_t do
     case TO_B0: request[r].line := B0;
     case TO_B1: request[r].line := B1;
     end;
-    request[r].state := R_INGRESS;
-    ingress.entry[ingress.count] := r;
-    ingress.count := ingress.count + 1;
+    push_ingress(r);
   end;
 
 end;
@@ -1057,18 +1136,17 @@ end;
 ruleset r: req_id_t do
 
   rule "mesh sends a retried request again"
-    request[r].state = R_RETRY & ingress.count < INGRESS_DEPTH
+    request[r].state = R_RETRY & ingress.count < REQUEST_ROOM
   ==>
   begin
-    if request[r].line = P_OLD & (phase = PH_RELEASE | phase = PH_DONE) then
+    if request[r].line = P_OLD & renamed then
       request[r].line := P_NEW;
     end;
-    request[r].state := R_INGRESS;
-    ingress.entry[ingress.count] := r;
-    ingress.count := ingress.count + 1;
+    push_ingress(r);
   end;
 
 end;
+
 
 ruleset m: mshr_id_t do
 
@@ -1129,26 +1207,59 @@ begin
   engine_op := MOVE_OUT;
 end;
 
--- every agent has sent RenameAck, so no old-name request is left at ingress
-rule "engine: RELEASE"
-  phase = PH_COMMIT
-  & !exists i: 0..INGRESS_DEPTH-1 do i < ingress.count & request[ingress.entry[i]].line = P_OLD end
+-- The core renames its requests, answers on SRSP and sends its fence behind
+-- every earlier request, and RELEASE follows in the same step. S's list is
+-- forwarded under the new name, and D takes the list as it is now.
+rule "engine: rename and RELEASE"
+  phase = PH_COMMIT & ingress.count < INGRESS_DEPTH
 ==>
 begin
-  phase := PH_RELEASE;
-  undefine carried;
+  renamed := true;
   for r: req_id_t do
-    if (request[r].state = R_HELD | request[r].state = R_RETRY) & request[r].line = P_OLD then
+    if request[r].state = R_RETRY & request[r].line = P_OLD then
       request[r].line := P_NEW;
     end;
   end;
+  push_fence();
+
+  phase := PH_RELEASE;
+  undefine carried;
+  for r: req_id_t do
+    if request[r].state = R_HELD & request[r].line = P_OLD then
+      request[r].line := P_NEW;
+    end;
+  end;
+  retiring := true;
+  releasing := true;
+  release_left := hold.count;
 end;
 
+-- the clear answers any request left in the list with Retry
 rule "engine: release ends"
-  phase = PH_RELEASE & hold.count = 0
+  releasing & release_left = 0
 ==>
 begin
-  phase := PH_DONE;
+  for i: 0..HOLD_DEPTH-1 do
+    if i < hold.count then
+      request[hold.entry[i]].state := R_RETRY;
+    end;
+  end;
+  undefine hold;
+  hold.count := 0;
+  releasing := false;
+  if !retiring then
+    phase := PH_DONE;
+  end;
+end;
+
+rule "engine: retiring entry ends"
+  retiring & fence_counted
+==>
+begin
+  retiring := false;
+  if !releasing then
+    phase := PH_DONE;
+  end;
 end;
 
 -- ============================================================================
@@ -1171,6 +1282,16 @@ invariant "one name per line"
   !((exists w: way_t do tags[0][w].valid & tags[0][w].line = P_OLD end)
     & ((exists w: way_t do tags[1][w].valid & tags[1][w].line = P_NEW end)
        | (!isundefined(carried) & carried)));
+
+invariant "no old-name request behind a counted fence"
+  fence_counted
+  -> forall r: req_id_t do
+       (request[r].state = R_INGRESS | request[r].state = R_ACTIVE)
+       -> request[r].line != P_OLD
+     end;
+
+invariant "D's list is bounded at RELEASE"
+  releasing -> hold.count <= release_left;
 
 invariant "busy ways belong to active MSHRs"
   forall s: set_t do
