@@ -301,10 +301,12 @@ HOLD       filters installed in S and D, TT entry marked moving,                
                                                                                 page remains in S
 MOVE       64 line moves, one operation in S and one in D each, paced by a      every line is installed in D or was absent
            token bucket
-COMMIT     TT updated, S sends SnpRename to all cores on its DN channel, the    S has RenameAck from all 16 cores and the
-           I/O bridge is told                                                   I/O bridge
-RELEASE    S forwards its held requests to D under the new name, then D issues  D has issued every held request
-           its own held requests; filters removed, moving mark cleared
+COMMIT     TT updated, S sends SnpRename to all cores on its DN channel, the    S has the rename answer on SRSP from all 16
+           I/O bridge is told                                                   cores, and the I/O bridge has answered
+RELEASE    S forwards its held requests to D under the new name, then D issues  D has issued every request of its list
+           the requests of its list; D's filter removed, moving mark cleared
+RETIRE     S's filter entry retires and answers old-name requests with Retry    S has counted the RenameAck fence of all
+                                                                                16 cores; ``MIGRATE`` completes
 =========  ===================================================================  =============================================
 
 HOLD waits for the page's replay-queue entries too.
@@ -312,7 +314,20 @@ A request for the page that waits behind another line's MSHR or writeback entry,
 The pipeline model found this case (Protocol Models, finding F1).
 
 A core's TtLookup of a moving page is answered with Retry.
-No core can therefore learn the new name before S holds every RenameAck, which is the point after which D may snoop and serve the page.
+No core can therefore learn the new name before S holds every rename answer, which is the point after which D may snoop and serve the page.
+
+A core answers SnpRename twice.
+The rename answer on SRSP is never queued behind demand, and ends COMMIT.
+The RenameAck that follows on REQ is a fence behind every old-name request the core sent to S.
+RenameAcks on REQ waited behind demand at S's acceptance rate, about 250 cycles under use case 4, which is why COMMIT no longer waits for them.
+S counts a fence at the filter check in stage A, in order behind every earlier REQ message, and never at ingress, because an older old-name WriteBack or RdShared can still wait in the ingress FIFO behind a blocked head.
+Counted there, a fence could free S's entry ahead of that WriteBack, which would then miss in S and be dropped while D lists the core as owner.
+After S's part of RELEASE, S's entry retires until all 16 fences are in.
+A retiring entry holds nothing, never keeps a way from victim choice, and answers every old-name request with Retry, which the core sends again to D under the new name.
+The context stays busy until the entry has gone and only then completes the ``MIGRATE``, so no old-name request is left anywhere when software sees the completion.
+
+D issues exactly the requests of its list in the cycle it takes ``MIG_RELEASE``, S's forwarded requests first, and answers any later request that meets its entry with Retry.
+Without that bound, cores that keep loading the page would keep D's list from emptying and RELEASE from ending.
 A request that finds the hold buffer full gets Retry, which changes nothing.
 A core or the I/O bridge never sends a second request for a line before the first has a final response, so a retried request cannot take effect after a newer one.
 
@@ -334,7 +349,9 @@ MOVE       ``MIG_LINE_TAKE`` of lines 0 to 63 in S, paced by the token bucket; `
 COMMIT     ``TT_UPD_COMMIT`` with the new color, ``MIG_RENAME`` to S and the rename notice, issued together, and the wait
            for all three answers
 RELEASE    ``MIG_RELEASE`` to S, each ``MIG_FORWARD`` response passed to D on the forward channel, ``MIG_RELEASE`` to D
-           once D has taken the last forward, ``TT_UPD_CLEAR_MOVING``, and the completion
+           once D has taken the last forward, and ``TT_UPD_CLEAR_MOVING``
+RETIRE     ``MIG_DRAIN_POLL`` to S, repeated 8 cycles after each answer with ``done`` = 0 until the retiring entry has
+           gone, then the completion
 =========  ==========================================================================================================
 
 The TT answers ``TT_UPD_SET_MOVING`` with ``ok`` = 0, ``busy`` = 0 and ``err`` = 0 when the page needs a new entry in a full set.
@@ -345,7 +362,8 @@ The completions that end a ``MIGRATE`` early are given below.
 ==================================================  ==============  ============================================
 Condition                                           Status          Context action before the completion
 ==================================================  ==============  ============================================
-page held by another busy context                   ``BUSY_PAGE``   none
+page held by another busy context, also while       ``BUSY_PAGE``   none
+its S entry retires
 ``TT_UPD_SET_MOVING`` answers ``busy``              ``BUSY_PAGE``   none
 current color equals the destination                ``BAD_ARG``     ``TT_UPD_CLEAR_MOVING`` of the new mark
 ``TT_UPD_PICK_VICTIM`` finds no victim              ``NO_VICTIM``   none
@@ -364,11 +382,14 @@ One operation leaves the engine per cycle, from a register that drives all 16 po
 The register is loaded with an install chosen round-robin among the waiting buffer entries, or else with an operation or take of a context, chosen round-robin among the contexts.
 Installs go before takes because they free buffer entries.
 A slice that holds its ready low keeps the register, and delays the operations of other slices meanwhile.
-Forwarded requests leave through a second register with its own valid and ready per slice, the forward channel, which is loaded from the one-entry forward buffer whenever it is free.
+Forwarded requests leave through a second register with its own valid and ready per slice, the forward channel, which is loaded from the three-entry forward buffer whenever it is free.
 A forward therefore never waits for the operation register.
 This breaks a loop that a shared register would close: an operation waiting for answer room in slice X, X's answer FIFO headed by a forward, and the forward buffer waiting for the register.
 Responses are taken round-robin from the 16 slices, one per cycle, into an answer register, and are acted on from that register in the next cycle.
-A forward is taken only while the forward buffer is empty and the answer register holds no forward, and every other response is always taken, so D's answers never wait behind a forward.
+A forward is taken while the forward buffer has room for it beside a forward the answer register may hold, and every other response is always taken, so D's answers never wait behind a forward.
+With three entries the buffer takes one forward per cycle while D takes them, where a buffer that had to be empty took one per three cycles.
+A count of forwards per context, from the answer register to D's handshake, holds back ``MIG_RELEASE`` to D.
+The rename notice and the completion leave through one arbitrated output register module (``tsp_mig_out_reg``) with different payloads.
 TT updates are chosen round-robin among the contexts, with at most one in flight per context, and a FIFO of context numbers routes the in-order answers.
 
 Token bucket
@@ -385,23 +406,49 @@ An install sent again after ``done`` = 0 uses none.
 A line move uses one issue slot in S for the take and one in D for the install.
 At this rate demand requests to other pages keep at least 80% of the issue slots of S and of D, even when they alone could fill every slot.
 A move between two colors of one slice uses two slots per line move there and leaves demand 60% of that slice, and software lowers ``TOKEN_RATE`` during such moves where that matters.
-With the bucket full at its reset depth of 16, the remaining 48 of 64 resident lines take 241 cycles at this rate, which leaves about 160 cycles of the 400-cycle budget for the other phases.
+Move budget
+-----------
+
+The 400-cycle move of use case 4 runs from ``MIGRATE`` accepted to the end of RELEASE in D, with demand to other pages of S and D running.
+Its four terms are given below, for a page with 64 resident lines.
+
+=========  =================================================================================  =================
+Term       Cost                                                                               At reset settings
+=========  =================================================================================  =================
+HOLD       ``TT_UPD_SET_MOVING``, ``MIG_FILTER_SET`` to S and D, one drain poll, and 8 to 16  about 30 cycles
+           cycles more for each poll refused because S still holds the page
+MOVE       (64 - ``TOKEN_DEPTH``) x 256 / ``TOKEN_RATE`` cycles once the full bucket is       241 cycles
+           spent, each line one slot in S (take) and one in D (install)
+COMMIT     ``TT_UPD_COMMIT``, one DN trip for SnpRename and one SRSP trip back for the        about 20 cycles
+           rename answers, beside the I/O bridge's answer
+RELEASE    one cycle per forwarded request through the engine, and one migration-class        a few cycles per
+           turn in D per forwarded or held request, up to three cycles each when demand       held request
+           fills the other classes
+=========  =================================================================================  =================
+
+The fences do not count against the budget.
+They queue behind demand on REQ to S, which took about 250 cycles under use case 4 when COMMIT waited for them, and the completion follows them.
+A move also uses 64 issue slots in each of S and D, and demand keeps 80% of its unloaded rate only if those slots are spread over about 320 cycles or more at a saturating load.
+The reset rate and depth must keep the move between those two bounds, which the top-level test ``mig_bandwidth`` measures.
 
 The budget test of ``make test-mig_engine-vl`` moves a page with 64 resident lines, 16 of them dirty, at the reset rate and depth.
 Its slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, and the bridge model answers the notice within 10 cycles.
-It measures 388 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, and migration operations in 17.5% of the cycles of S and 17.0% of D.
+It measures 382 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, and migration operations in 17.8% of the cycles of S and 17.3% of D.
 These figures come from the testbench's slice models, not from the slices, and depend on their answer latencies.
 
 Page filter
 -----------
 
 The page filter (``tsp_page_filter``) holds eight entries, one per context and role, indexed by {context, role}.
-An entry holds the page name as the slice knows it, the new color for the rename, and its release and clear flags.
-Each context also has a RenameAck vector and a drained flag.
+An entry holds the page name as the slice knows it, the new color for the rename, and its release, retire and clear flags.
+Each context also has a vector of rename answers, a separate vector of fences, a drained flag and a released flag.
+The filter is split into the entry logic (``tsp_page_filter``), the drain and retire poll (``tsp_filter_drain``), the answer FIFO with its reservations (``tsp_filter_answers``), the migration-class candidate (``tsp_filter_issue``) and the Retry and SnpRename queue (``tsp_filter_dn``).
 
 The filter is checked at stage A on the request-class candidate, whether it is a new request from ingress or a replay.
 A RdShared, RdUnique, Upgrade, WriteBack or Evict for a page with an entry takes the issue slot without a pipeline pass, whatever the set hazards and credits.
-It enters the hold buffer, or is answered with Retry when the buffer has no free entry, or no free line buffer for a WriteBack.
+It enters the hold buffer, or is answered with Retry when the buffer has no free entry, or no free line buffer for a WriteBack, or the entry is a retiring S entry or a releasing D entry.
+A RenameAck takes the slot in the same way and sets its core's bit in the fence vector of the context named by its tag.
+The rename answers come from SRSP through one register and set the answer vector.
 A replay taken this way leaves the replay queue.
 An I/O request for such a page is answered with the I/O status Retry.
 Requests issued by a release (forwarded from S, or held in D) carry a released mark, which they keep through their replays, and pass the filter.
@@ -428,16 +475,17 @@ Operation             Slice behaviour
 ``MIG_FILTER_SET``    sets the entry and answers ``done`` = 1 in the next cycle
 ``MIG_DRAIN_POLL``    compares the S page, in one cycle, with the ops in T1 to E, the MSHRs, the writeback
                       entries, the replay queue and the queued tag and data writes, and answers two cycles
-                      later
+                      later; after S's release it answers ``done`` = 1 once the retiring entry has gone
 ``MIG_LINE_TAKE``     one migration-class pass, with the set and credit rules of any op: T3 reads the
                       way's state and writes the way invalid at RRPV 3, E answers with the corrected data
 ``MIG_LINE_INSTALL``  one pass that takes a writeback credit at A: T3 chooses the victim as a miss does,
                       moves a dirty or shared victim to the writeback buffer and writes the moved state,
                       E writes the data and poison
-``MIG_RENAME``        puts one SnpRename into egress and counts the RenameAcks taken from the REQ FIFO head
-``MIG_RELEASE`` (S)   streams the held requests of the entry as ``MIG_FORWARD`` answers, then clears it
+``MIG_RENAME``        puts one SnpRename into egress and answers when all 16 rename answers are in
+``MIG_RELEASE`` (S)   streams the held requests of the entry as ``MIG_FORWARD`` answers, then lets the entry
+                      retire, or clears it if all 16 fences are already in
 forward channel (D)   queues the request under D's page name for the migration class
-``MIG_RELEASE`` (D)   issues the held requests of the entry through the migration class, then clears it
+``MIG_RELEASE`` (D)   issues the requests of the entry's list through the migration class, then clears it
 ``MIG_FILTER_CLEAR``  clears the entry and answers each held request with Retry
 ====================  ======================================================================================
 
@@ -452,7 +500,8 @@ The interface leaves the following rules to the slice.
    Forwards arrive on their own channel and are taken whenever the forward queue has room, because S and D can be one slice and S's ``MIG_RELEASE`` can wait for the engine to take its forwards.
 #. Every operation that answers holds a place in the answer FIFO (6 entries) from acceptance, so a line move always finds room at E.
 #. ``MIG_RELEASE`` to D is taken only when no forwarded request waits in the slice, so forwarded requests issue before D's own.
-#. Requests that reach a releasing entry join its list and leave with it, so new requests stay behind the held ones.
+#. Requests that reach a releasing S entry join its list and leave with it, so new requests stay behind the held ones.
+   Requests that reach a releasing D entry, or a retiring S entry, get Retry, so D's list only shrinks.
 #. ``MIG_FILTER_SET`` for an entry waits until a clear has answered every request of its list.
 #. A queued write names only its set, so the drain counts a queued write to any set of the page's color.
 #. A snoop belongs to an MSHR or a writeback entry that stays until the snoop completes, so the drain covers snoops through those entries.
@@ -461,6 +510,7 @@ The interface leaves the following rules to the slice.
 Victim exclusion uses two steps.
 At issue, the entries whose page has lines in the op's set are marked, by comparing the page's color bits with the set's.
 In T3, the tag of every valid way is compared with the tag of each marked entry, and matching ways are excluded from SRRIP.
+A retiring entry is never marked.
 The filter check at A compares the candidate's page with the eight entries from flops, beside the set-busy check.
 Neither path has been through synthesis yet.
 

@@ -16,7 +16,7 @@ Row    Failing case                                                 Severity  Fi
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
 1      A Data(M) from S is still crossing the mesh at COMMIT; D     high      SnpRename leaves S on its own DN channel behind every        top ``mig_rename_order``
        snoops the core under the new name, gets no data and serves            earlier response, and D opens only at RELEASE, after S
-       stale data                                                             holds every RenameAck
+       stale data                                                             holds every rename answer
 2      A replay waiting for page P issues after HOLD has drained    high      The page filter is checked when a request or replay          top ``mig_replay_filter``, slice ``mig_replay_drain``
        and installs a second copy under the old name                          issues, not only at ingress
 3      A hit that needs a snoop leaves its way unmarked, a miss     high      A way owned by an active MSHR carries a busy bit; requests   slice ``busy_victim``, top ``busy_victim``
@@ -55,4 +55,31 @@ Row    Failing case                                                 Severity  Fi
        retried Evict clears the owner of a live copy                          before the first has a final response
 20     A poisoned word passes through an L1 and returns with        medium    Eight poison bits travel with line data on REQ, SRSP and     top ``ecc``, slice ``poison``
        fresh check bits                                                       DN, and the L1 keeps them
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+
+Second round
+============
+
+The page move was reviewed again after COMMIT was changed to end on rename answers sent on SRSP, with RenameAck kept on REQ as a fence and S's filter entry kept as a retiring entry until every fence is in.
+The rows below continue the numbering of the first round, and each one is covered as listed.
+
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+Row    Failing case                                                 Severity  Fix                                                          Test or run
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+21     A RenameAck counted at ingress ends S's retiring entry       high      S counts a RenameAck at the request-class filter check, in   top ``mig_fence_order`` (every MSHR of S busy, old-name WriteBack and RdShared queued
+       while an older old-name WriteBack of the same core still               order behind every REQ message it received before, and       behind the blocked head with every RenameAck)
+       waits behind a blocked head. The WriteBack then misses in S            never at ingress
+       and is dropped while D records the core as owner, and an
+       old-name RdShared in the same place installs a second copy
+22     Requests that reach a releasing D entry join its list, so a  medium    D issues exactly the requests in its list when it takes      top ``mig_release_load`` (16 cores on the page at the full rate, completion within
+       page in constant use keeps RELEASE open, and TtLookup and              MIG_RELEASE, and a later request gets Retry                  1,000 cycles of the push)
+       I/O bursts to the page wait for as long as the traffic
+       lasts
+23     The move budget had no RELEASE term, and the engine took     medium    Forwards cross the engine at one per cycle, RELEASE is a     top ``mig_bandwidth`` (reset token settings, move to the end of RELEASE in D) and
+       about one forward per three cycles, so 32 held requests                term of the budget, and the reset token settings meet both   ``mig_release_hold_full`` (32 held requests, RELEASE within 160 cycles of the last
+       alone added about 96 cycles                                            use-case-4 figures                                           rename answer)
+24     MIGRATE completed at the end of RELEASE while old-name       low       MIGRATE completes only when S's retiring entry has ended,    top ``mig_mask_after_cpl`` (mask cleared at the completion, an old-name store queued
+       requests could still be on REQ to S, so software that then             and the context stays busy until then                        to S until then, BUSY_PAGE while the page retires)
+       removed the old color from the partition's mask made a
+       legal old-name store fail with Error and a fault record
 =====  ===========================================================  ========  ===========================================================  ======================================================================================

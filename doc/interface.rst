@@ -108,8 +108,9 @@ Field          Bits      Content
 ``src``        4         sending core
 ``txn_id``     8         the core's transaction ID, returned in the response
 ``part``       4         the core's partition ID
-``line``       50        line name (for ``TtLookup``, the PA line address in the low 42 bits)
-``snp_tag``    7         for ``RenameAck``, the tag of the ``SnpRename`` being acknowledged
+``line``       50        line name (for ``TtLookup``, the PA line address in the low 42 bits; not used for
+                         ``RenameAck``)
+``snp_tag``    7         for ``RenameAck``, the tag of the ``SnpRename`` it fences
 ``poison``     8         one bit per 64-bit word of ``data``
 ``data``       512       line data for ``WriteBack``
 =============  ========  ========================================================================
@@ -124,7 +125,7 @@ Operation           Meaning
 ``Upgrade``         store to a line held in S
 ``WriteBack``       eviction of an M line, with data and poison
 ``Evict``           eviction of an E line, no data
-``RenameAck``       the core has renamed every structure that held the page named by a ``SnpRename``
+``RenameAck``       fence after a ``SnpRename``: the core sends no more requests for the old name
 ``TtLookup``        the current color of a page, sent to the slice at the core's own mesh position
 ==================  ===========================================================================================
 
@@ -134,13 +135,15 @@ The directory's sharer vector is therefore a superset of the L1 copies, while th
 SRSP messages
 -------------
 
+A core sends exactly one SRSP message to the snooping slice for every snoop it receives, echoing ``snp_tag``.
+``SnpInv`` and ``SnpShr`` are answered with kind ``SNOOP``, and ``SnpRename`` with kind ``RENAME`` (a rename answer).
+A rename answer has ``has_data``, ``poison`` and ``data`` at 0.
 The fields of ``tsp_srsp_msg_t`` are listed below.
-A core sends exactly one SRSP message to the snooping slice for every ``SnpInv`` or ``SnpShr`` it receives, echoing ``snp_tag``.
-A ``SnpRename`` is answered by ``RenameAck`` on REQ instead, with no SRSP message.
 
 =============  ========  ===================================================================
 Field          Bits      Content
 =============  ========  ===================================================================
+``kind``       1         ``tsp_srsp_kind_e``: ``SNOOP`` (0) or ``RENAME`` (1)
 ``src``        4         responding core
 ``snp_tag``    7         the snoop's tag
 ``has_data``   1         the core held the line dirty (M, or in its writeback buffer)
@@ -241,7 +244,7 @@ Partition check
 Every request carries a 4-bit partition ID.
 For ``RdShared``, ``RdUnique``, ``Upgrade`` and every I/O request, the slice looks up bit c of ``PART_MASK[p]``, where p is the partition and c the name's current color.
 A request whose bit is clear gets an ``Error`` response (an I/O request gets SLVERR), a fault record of kind ``PART_VIOL`` is logged, and no lookup or allocation takes place.
-``WriteBack``, ``Evict``, ``RenameAck`` and ``TtLookup`` are never checked, so a mask change cannot lose dirty data.
+``WriteBack``, ``Evict``, ``RenameAck`` and ``TtLookup`` are never checked, so a mask change cannot lose dirty data or stop a move.
 
 Core agent obligations
 ======================
@@ -261,7 +264,9 @@ The block's correctness depends on them.
 #. A core forms a name only from a TLB entry filled by ``TtLookup`` or renamed by ``SnpRename``.
    An unmoved page's ``TtResp`` gives its original color.
 #. On ``SnpRename``, the core renames every structure that holds a name of the page: L1 lines, miss entries, writeback buffer, store buffer, TLB and a pending TLB refill.
-   It then sends ``RenameAck`` on REQ to the snooping slice, behind every earlier request it sent there.
+   It then sends a rename answer on SRSP to the snooping slice, and after that a ``RenameAck`` on REQ to the same slice, behind every request it sent there earlier.
+   The rename answer never waits for the ``RenameAck`` or for any REQ message.
+   From the rename answer on, the core sends no request under the old name, and a retried old-name request is sent again under the new name.
 #. Poison bits received with data are kept with the line and returned with it in ``WriteBack`` and SRSP data.
    A store that overwrites a whole 64-bit word clears that word's bit.
 
@@ -373,7 +378,7 @@ It has 8,192 entries in 1,024 sets of 8 ways; the set is PA page bits [9:0] (PA[
 Only pages whose current color differs from their original color have entries.
 A lookup of a page without an entry answers with the original color.
 An entry is marked moving while its page is in a migration, from HOLD until RELEASE ends.
-A core's ``TtLookup`` of a moving page is answered with ``Retry``, and the I/O port waits and looks up again, so no agent obtains a new name before the old slice has every ``RenameAck``.
+A core's ``TtLookup`` of a moving page is answered with ``Retry``, and the I/O port waits and looks up again, so no agent obtains a new name before the old slice has every rename answer.
 Each entry carries a return-permitted bit, set by software with the ``TT_PERMIT`` command.
 When a new entry finds its set full, the victim is chosen only among valid entries that are not moving and are return-permitted, and is first moved back to its original color.
 If no entry qualifies, the ``MIGRATE`` command that needed the entry completes with status ``NO_VICTIM``.
@@ -534,7 +539,9 @@ Status  Name                Meaning
 0       ``OK``              done
 1       ``NO_ENTRY``        ``TT_PERMIT`` of a page without an entry, or ``ADVISE``
                             of a page that the tracker does not hold
-2       ``BUSY_PAGE``       ``MIGRATE`` of a page that is already moving
+2       ``BUSY_PAGE``       ``MIGRATE`` of a page that is already moving, or whose
+                            previous move has not completed (its old slice's entry
+                            still retires)
 3       ``BAD_CMD``         unknown opcode
 4       ``NO_VICTIM``       the translation table set is full and no entry may return
 5       ``UNSUPPORTED``     reserved
@@ -549,7 +556,7 @@ Status  Name                Meaning
 For ``VICTIM_MOVED``, ``CPL1`` holds bits [31:0] of the victim's page number, ``CPL2`` [3:0] its bits [35:32] and ``CPL2`` [15:8] the color it left.
 For every other completion ``CPL2`` reads 0.
 
-``MIGRATE`` commands are handed to the migration engine in order, and each completes when its move has ended, so completions of two moves can appear in either order.
+``MIGRATE`` commands are handed to the migration engine in order, and each completes when its move has ended (after RETIRE, section `Phases`_), so completions of two moves can appear in either order.
 A ``MIGRATE`` waits at the head of the command queue while all four migration contexts are busy.
 Every other command completes in command order.
 A victim move completes with ``VICTIM_MOVED`` before the ``MIGRATE`` that needed it.
@@ -588,15 +595,22 @@ HOLD       the translation-table entry is created or marked moving, filter  S ho
            entries are set in S (old name) and D (new name), requests for   writeback entry, snoop or replay-queue entry of the
            the page are held                                                page
 MOVE       one line move per resident line, paced by the token bucket       every line is installed in D or was absent from S
-COMMIT     the entry takes the new color, S sends ``SnpRename`` to all      S has ``RenameAck`` from all 16 cores and the I/O
+COMMIT     the entry takes the new color, S sends ``SnpRename`` to all      S has the rename answer from all 16 cores and the I/O
            cores, the I/O bridge is told                                    port has no request for S in flight
-RELEASE    S forwards its held requests to D under the new name, then D     D has issued every held request; the moving mark is
-           issues its own held requests                                     cleared, and the entry freed if the page is back at
-                                                                            its original color
+RELEASE    S forwards its held requests to D under the new name, then D     D has issued every request in its list; the moving
+           issues the requests in its list                                  mark is cleared, and the entry freed if the page is
+                                                                            back at its original color
+RETIRE     S's entry for the old name retires: it holds nothing and         S has counted the ``RenameAck`` of all 16 cores
+           answers every old-name request with ``Retry``
 =========  ===============================================================  ====================================================
 
-``MIGRATE`` completes with ``OK`` when RELEASE has ended.
-It completes at once with ``BUSY_PAGE`` when the page is already moving, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
+The move time is counted from the cycle the engine accepts ``MIGRATE`` to the end of RELEASE in D.
+``MIGRATE`` completes with ``OK`` when RETIRE has ended, so no request under the old name remains anywhere when software sees the completion.
+Software may then remove the old color from a partition mask, or give it to another partition, without an old-name request failing the partition check.
+When every ``RenameAck`` is counted before S's part of RELEASE ends, S's entry is removed at that point and RETIRE takes no time.
+The engine sees the end of RETIRE at its next poll of S, which follows the previous one by 8 to 16 cycles.
+The context stays busy until the completion has been handed over.
+It completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
 When a set is full and a victim qualifies, the victim page is first moved back to its original color in the same context, which frees its entry, and that move completes with ``VICTIM_MOVED``.
 The engine does not check partition masks.
 Software must only move a page to a color that every partition using it may access.
@@ -608,21 +622,45 @@ The bucket is full after reset.
 Requests during a move
 ----------------------
 
-A filter entry holds every ``RdShared``, ``RdUnique``, ``Upgrade``, ``WriteBack`` and ``Evict`` for the page under its name in that slice, from HOLD until the slice's part of RELEASE.
+Every request for the page is checked against the slice's filter entries at the filter check, where the request class (new requests and replays) is chosen for issue, in the order the slice received the requests.
+A filter entry holds every ``RdShared``, ``RdUnique``, ``Upgrade``, ``WriteBack`` and ``Evict`` that meets it there, as follows.
+
+=====================================  ==========================================================================
+Entry                                  Outcome of a request for its page at the filter check
+=====================================  ==========================================================================
+S, from HOLD until S's RELEASE ends    held, later forwarded to D
+D, from HOLD until D takes             held, later issued in D
+``MIG_RELEASE``
+D, releasing                           ``Retry``, nothing held or changed
+S, retiring                            ``Retry``, nothing held or changed
+=====================================  ==========================================================================
+
 Each slice has a hold buffer of 32 requests, 8 of which may carry ``WriteBack`` data.
 A request that finds the hold buffer full is answered with ``Retry`` and changes nothing.
 A held request is answered once RELEASE issues it, by D and under the new name, with the ``txn_id`` it was sent with.
 Held requests of one core keep their order.
-S's held requests issue in D before D's own held requests, and those before any new-name request that reaches D after them.
+D issues exactly the requests in its list in the cycle it takes ``MIG_RELEASE``, S's forwarded requests first, and then its own held requests.
+A request that reaches D's entry later is answered with ``Retry``, so traffic to the page cannot keep RELEASE open.
 A request for the page answered before HOLD ended keeps its answer.
-An I/O request for a page with an active filter entry is retried by the I/O port after the page's translation-table entry stops moving, so I/O bursts to a moving page are delayed and never refused.
+An I/O request for a page with a filter entry, retiring or not, is retried by the I/O port after the page's translation-table entry stops moving, so I/O bursts to a moving page are delayed and never refused.
 ``RenameAck`` and ``TtLookup`` are never held.
 
 ``SnpRename`` is a snoop on S's DN channel with all 16 target bits set.
-It carries a line of the old name in ``line`` and the new color in ``color``, and ``snp_tag`` holds owner ``RENAME`` with the context number.
-Each core answers with one ``RenameAck`` on REQ to S, carrying that ``snp_tag``, after renaming as section `Core agent obligations`_ requires.
+It carries a line of the old name in ``line`` and the new color in ``color``, and ``snp_tag`` holds owner ``RENAME`` with the context number in its low two bits of ``entry``.
+Each core answers it twice, as section `Core agent obligations`_ requires: one rename answer on SRSP to S, and then one ``RenameAck`` on REQ to S, both carrying that ``snp_tag``.
+S counts the rename answers for the end of COMMIT, and the I/O port's answer to the engine's notice completes COMMIT (the I/O port sends no ``RenameAck``).
+A ``RenameAck`` is a fence for its core's old-name requests.
+S counts it at the filter check, behind every REQ message that S received before it, and never when it enters S.
+It takes no pipeline pass and gets no response.
+Rename answers and fences are counted apart, so a fence counted before the same core's rename answer is kept.
 A ``SnpRename`` waiting to be sent goes ahead of every ``Retry`` of S, so requests retried at the full rate of all 16 cores cannot delay COMMIT without bound.
 Until RELEASE ends, a core's ``TtLookup`` of the page is answered with ``Retry``.
+
+After S's part of RELEASE, S's entry retires until the ``RenameAck`` of all 16 cores is counted, and is then removed.
+A retiring entry holds nothing and never keeps a line from being chosen as a victim.
+An old-name request, new or replayed, that meets it at the filter check is answered with ``Retry`` and changes nothing, and the core sends it again under the new name to D.
+Old-name requests cannot be waiting in S's replay queue at that point, because HOLD drained them.
+Each context therefore has at most one S entry and one D entry, and eight filter entries per slice suffice.
 
 A line of a page that has a filter entry in a slice is never chosen as a victim there, so no slice snoops a line of a moving page.
 A line move that finds its line absent from S does nothing in D.
@@ -633,8 +671,18 @@ The ordering rules of a move are given below.
 ==============================================================  ============================================================
 Case                                                            Outcome
 ==============================================================  ============================================================
-Old-name request that reaches S after COMMIT began              held in S, forwarded and answered by D
+Old-name request that reaches S's filter check after COMMIT     held in S, forwarded and answered by D
+began and before S's RELEASE ended
+Old-name request that reaches S's filter check while S's entry  ``Retry``, sent again under the new name to D
+retires
+Old-name request and the same core's ``RenameAck``              the request meets S's filter check first, so it is held
+                                                                (forwarded to D) or retried, and never served in S
+Core's ``RenameAck`` counted before its rename answer           both are counted, COMMIT waits for the rename answer
+Request that reaches D's filter check after D took              ``Retry``, sent again to D
+``MIG_RELEASE`` and before D's entry is removed
+New-name request that reaches D after D's entry is removed      served normally, after every request of D's list
 Request answered with ``Retry`` during a move                   sent again under the name the core then holds
+``MIGRATE`` for a page whose previous move has not completed    completes at once with ``BUSY_PAGE``
 Two I/O writes with one AXI ID to one line across a move        take effect in issue order
 Two moves that swap two pages' colors at once                   independent, each page keeps exactly one copy of each line
 Snapshot, fault or command during a move                        served normally
@@ -799,19 +847,25 @@ Operation             Role    Action in the slice                               
 ``MIG_FILTER_SET``    S, D    set the filter entry of ``ctx`` for ``page`` and keep     ``done`` = 1 once set
                               ``new_color`` for the rename; S frees the page's tracker
                               entry
-``MIG_DRAIN_POLL``    S       none                                                      ``done`` = 1 when the HOLD drain condition holds
+``MIG_DRAIN_POLL``    S       none                                                      before S's ``MIG_RELEASE``: ``done`` = 1 when the
+                                                                                        HOLD drain condition holds; after it: ``done`` = 1
+                                                                                        when S's retiring entry has been removed
 ``MIG_LINE_TAKE``     S       one pipeline pass: read line ``line_index`` of ``page``,  ``state`` (``valid`` = 0 when absent), ``data``,
                               correct it, invalidate the way                            ``poison``
 ``MIG_LINE_INSTALL``  D       one pipeline pass: choose a victim as for a miss, evict   ``done`` = 1 when installed, 0 when the chosen
                               it, write the line with ``state``, ``data``, ``poison``   victim was busy and nothing changed
-``MIG_RENAME``        S       send ``SnpRename`` with ``new_color``, count RenameAcks   ``done`` = 1 when all 16 cores have answered
+``MIG_RENAME``        S       send ``SnpRename`` with ``new_color``, count rename       ``done`` = 1 when all 16 cores have sent their
+                              answers and ``RenameAck`` fences apart                    rename answer
 ``MIG_RELEASE``       S       forward every held request of ``ctx`` as a response       ``done`` = 1 after the last forward; the filter
-                              ``MIG_FORWARD`` carrying ``line_index``, ``req``,         entry is cleared
-                              ``state.part``, ``data`` and ``poison``
-``MIG_RELEASE``       D       issue D's held requests of ``ctx`` in order, then clear   ``done`` = 1 when every held request has issued
-                              the filter entry
+                              ``MIG_FORWARD`` carrying ``line_index``, ``req``,         entry retires, and is removed once all 16
+                              ``state.part``, ``data`` and ``poison``                   fences are counted
+``MIG_RELEASE``       D       issue the requests in D's list of ``ctx`` in order, then  ``done`` = 1 when every request of the list has
+                              clear the filter entry; later requests get ``Retry``      issued
 ``MIG_FILTER_CLEAR``  S, D    clear the filter entry of ``ctx`` without forwarding      none
 ====================  ======  ========================================================  ==============================================
+
+The engine never sends ``MIG_FILTER_CLEAR`` to a D entry that is releasing, and both the engine and the slice assert this.
+After S's ``MIG_RELEASE`` has been answered and D's has been answered, the engine clears the moving mark and then polls S with ``MIG_DRAIN_POLL`` until the retiring entry has been removed, with the same spacing as the drain polls.
 
 A slice never refuses an operation for lack of room after it has taken it, and keeps every response until the engine takes it.
 The engine acts on a response one cycle after it takes it.
@@ -837,6 +891,7 @@ Signal (engine)         Dir     Type                Description
 
 D names the line from its own filter entry of ``ctx`` in the D role, which stays set until D's ``MIG_RELEASE`` has been answered.
 A forward has no response.
+The engine takes a ``MIG_FORWARD`` response from S whenever its forward buffer (three entries) has room for it beside the one its answer register may hold, so forwards cross the engine at one per cycle while D takes them.
 D takes a forward whenever its forward queue (2 entries) has room, without waiting for answer room or for other operations of the context.
 The queue drains into D's own pipeline, where each forward issues under the new name ahead of D's held requests.
 D takes ``MIG_RELEASE`` in the D role only while its forward queue is empty.
@@ -852,8 +907,8 @@ The operation register, the forward path and each slice's response queue wait on
 Wait                                                      Rule that ends it
 ========================================================  ===================================================================
 an operation waits for answer room in its slice           the engine takes every response other than ``MIG_FORWARD`` without
-                                                          condition, and takes ``MIG_FORWARD`` whenever its forward buffer is
-                                                          empty and its answer register holds no forward
+                                                          condition, and takes ``MIG_FORWARD`` whenever its forward buffer has
+                                                          room beside the forward its answer register may hold
 the forward buffer waits for the forward register         the register is loaded whenever it is empty or its forward is
                                                           taken, and never waits for the operation register
 the forward register waits for room in D's forward queue  the queue drains into D's pipeline and never waits for the engine

@@ -17,6 +17,10 @@ rtl/slice/tsp_snoop_eng.sv
 rtl/slice/tsp_slice_egress.sv
 rtl/slice/tsp_hot_tracker.sv
 rtl/slice/tsp_hold_buf.sv
+rtl/slice/tsp_filter_answers.sv
+rtl/slice/tsp_filter_drain.sv
+rtl/slice/tsp_filter_issue.sv
+rtl/slice/tsp_filter_dn.sv
 rtl/slice/tsp_page_filter.sv
 rtl/slice/tsp_color_mon.sv
 rtl/slice/tsp_fault_merge.sv

@@ -41,6 +41,15 @@ typedef struct {
   longint       cycle;
 } tsp_core_error_t;
 
+// a SnpRename whose rename answer or fence has not left yet
+typedef struct {
+  int unsigned  slice;
+  tsp_snp_tag_t snp_tag;
+  tsp_line_t    line;
+  longint       at;
+  bit           answered;
+} tsp_rename_due_t;
+
 class tsp_l1_agent;
   int unsigned      id;
   tsp_data_checker  chk;
@@ -54,7 +63,9 @@ class tsp_l1_agent;
   bit           drop_after_load;
   int unsigned  evict_permille;
   int unsigned  retry_delay     = 8;
-  int unsigned  rename_ack_delay;
+  int unsigned  rename_delay;
+  // a held rename answer keeps COMMIT open, a held RenameAck keeps S's entry retiring
+  bit           hold_rename_answer;
   bit           hold_rename_ack;
   // random traffic
   bit           random_on;
@@ -77,8 +88,7 @@ class tsp_l1_agent;
   int unsigned     next_txn;
   tsp_miss         retry_q[$];
   longint          retry_at[$];
-  tsp_req_item_t   ack_q[$];
-  longint          ack_at[$];
+  tsp_rename_due_t rename_q[$];
 
   // to the mesh
   tsp_req_item_t   req_out[$];
@@ -94,6 +104,7 @@ class tsp_l1_agent;
   longint unsigned retries;
   longint unsigned snoops;
   longint unsigned renames;
+  longint unsigned fences;
   tsp_core_error_t errors[$];
 
   function new(int unsigned id, tsp_data_checker chk);
@@ -114,14 +125,13 @@ class tsp_l1_agent;
     wbuf.delete();
     retry_q.delete();
     retry_at.delete();
-    ack_q.delete();
-    ack_at.delete();
+    rename_q.delete();
     req_out.delete();
     srsp_out.delete();
   endfunction
 
   function bit idle();
-    return ops.size() == 0 && miss.num() == 0 && retry_q.size() == 0 && req_out.size() == 0 && ack_q.size() == 0;
+    return ops.size() == 0 && miss.num() == 0 && retry_q.size() == 0 && req_out.size() == 0 && rename_q.size() == 0;
   endfunction
 
   function int unsigned outstanding();
@@ -299,11 +309,7 @@ class tsp_l1_agent;
   // One cycle
   // --------------------------------------------------------------------------
   function void tick();
-    while (ack_q.size() > 0 && !hold_rename_ack && ack_at[0] <= tsp_log::cycle) begin
-      req_out.push_back(ack_q.pop_front());
-      void'(ack_at.pop_front());
-      requests++;
-    end
+    send_renames();
 
     // retried requests go out again under the name now held
     while (retry_q.size() > 0 && retry_at[0] <= tsp_log::cycle) begin
@@ -450,25 +456,17 @@ class tsp_l1_agent;
     pa = line_to_pa(msg.line);
     k = pa_key(pa);
 
-    // RenameAck queues behind every request already sent to the slice
     if (msg.op == DN_SNP_RENAME) begin
-      tsp_req_item_t ack;
+      tsp_rename_due_t due;
       rename(msg.line, msg.color);
       renames++;
-      ack.slice = slice;
-      ack.msg = '0;
-      ack.msg.op = REQ_RENAME_ACK;
-      ack.msg.src = tsp_core_id_t'(id);
-      ack.msg.txn_id = '0;
-      ack.msg.line = msg.line;
-      ack.msg.snp_tag = msg.snp_tag;
-      if (rename_ack_delay == 0 && !hold_rename_ack && ack_q.size() == 0) begin
-        req_out.push_back(ack);
-        requests++;
-      end else begin
-        ack_q.push_back(ack);
-        ack_at.push_back(tsp_log::cycle + rename_ack_delay);
-      end
+      due.slice = slice;
+      due.snp_tag = msg.snp_tag;
+      due.line = msg.line;
+      due.at = tsp_log::cycle + rename_delay;
+      due.answered = 1'b0;
+      rename_q.push_back(due);
+      send_renames();
       return;
     end
 
@@ -494,6 +492,38 @@ class tsp_l1_agent;
     srsp_out.push_back(r);
   endfunction
 
+  // Rename answers leave on SRSP in snoop order and never wait for REQ. Each
+  // RenameAck follows its answer on REQ, behind every request already sent to
+  // the slice, and marks the end of the old name's requests there.
+  local function void send_renames();
+    foreach (rename_q[i]) begin
+      tsp_srsp_item_t r;
+      if (rename_q[i].answered) continue;
+      if (hold_rename_answer || rename_q[i].at > tsp_log::cycle) break;
+      r.slice = rename_q[i].slice;
+      r.msg = '0;
+      r.msg.kind = SRSP_RENAME;
+      r.msg.src = tsp_core_id_t'(id);
+      r.msg.snp_tag = rename_q[i].snp_tag;
+      srsp_out.push_back(r);
+      rename_q[i].answered = 1'b1;
+    end
+    while (rename_q.size() > 0 && rename_q[0].answered && !hold_rename_ack) begin
+      tsp_req_item_t fence;
+      fence.slice = rename_q[0].slice;
+      fence.msg = '0;
+      fence.msg.op = REQ_RENAME_ACK;
+      fence.msg.src = tsp_core_id_t'(id);
+      fence.msg.txn_id = '0;
+      fence.msg.line = rename_q[0].line;
+      fence.msg.snp_tag = rename_q[0].snp_tag;
+      req_out.push_back(fence);
+      requests++;
+      fences++;
+      void'(rename_q.pop_front());
+    end
+  endfunction
+
   // Every structure holding a name of the page takes the new color.
   local function void rename(tsp_line_t old_line, tsp_color_t color);
     tsp_page_t page;
@@ -509,8 +539,9 @@ class tsp_l1_agent;
         retry_q[i].msg.line = pa_to_line(retry_q[i].pa, color);
         retry_q[i].slice = line_slice(retry_q[i].msg.line);
       end
-    // Requests already sent are held and answered by the new home. Operations
-    // not yet issued (ops) carry a PA and take their name from the TLB at issue.
+    // Requests already sent are answered by the new home, or retried by the old
+    // one and then sent again under the new name. Operations not yet issued
+    // (ops) carry a PA and take their name from the TLB at issue.
     foreach (miss[t])
       if (miss[t].op != REQ_TT_LOOKUP && line_page(miss[t].msg.line) == page) begin
         miss[t].msg.line = pa_to_line(miss[t].pa, color);

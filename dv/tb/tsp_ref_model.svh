@@ -80,13 +80,21 @@ class tsp_ref_move;
   tsp_ref_move   owner_move;
   longint        pushed;
   longint        renamed = -1;
-  longint        acked = -1;
+  // COMMIT may end once S holds every rename answer (SRSP), and the move may
+  // complete once S has every RenameAck (REQ)
+  longint        answered = -1;
+  longint        fenced = -1;
   longint        done = -1;
+  // end of RELEASE seen from outside: the last TtLookup Retry and the first
+  // TtResp of the new color, for lookups sent after the SnpRename
+  longint        release_after = -1;
+  longint        release_by = -1;
   // from this cycle S holds every request of the page: a Retry from S, or a
   // line of the page seen in D, shows that HOLD has set the filter
   longint        held_from = -1;
   int            rename_tag = -1;
-  tsp_core_vec_t acks = '0;
+  tsp_core_vec_t answers = '0;
+  tsp_core_vec_t fences = '0;
   int unsigned   retries;
   int unsigned   forwarded;
   bit            swap;
@@ -420,18 +428,43 @@ class tsp_ref_model;
     return null;
   endfunction
 
-  // RenameAck accepted at slice s; returns an empty string if expected
-  function string rename_ack(int unsigned s, tsp_req_msg_t req, longint cycle);
+  // the open rename of slice s with tag snp_tag that core src has not yet
+  // answered (fence clear: on SRSP, fence set: on REQ)
+  local function tsp_ref_move rename_owed(int unsigned s, tsp_snp_tag_t snp_tag, int unsigned src, bit fence);
     foreach (moves[i]) begin
       tsp_ref_move m;
       m = moves[i];
-      if (m.renamed < 0 || m.acked >= 0 || m.rename_tag != int'(req.snp_tag) || m.src_slice() != s) continue;
-      if (m.acks[req.src]) return $sformatf("second RenameAck from core %0d for the %s", req.src, m.describe());
-      m.acks[req.src] = 1'b1;
-      if (m.acks == '1) m.acked = cycle;
-      return "";
+      if (m.renamed < 0 || m.rename_tag != int'(snp_tag) || m.src_slice() != s) continue;
+      if (fence ? m.fences[src] : m.answers[src]) continue;
+      return m;
     end
-    return $sformatf("RenameAck from core %0d tag %h at slice %0d with no SnpRename open", req.src, req.snp_tag, s);
+    return null;
+  endfunction
+
+  // rename answer accepted on SRSP at slice s; returns an empty string if expected
+  function string rename_answer(int unsigned s, tsp_srsp_msg_t msg, longint cycle);
+    tsp_ref_move m;
+    m = rename_owed(s, msg.snp_tag, msg.src, 1'b0);
+    if (m == null)
+      return $sformatf("rename answer from core %0d tag %h at slice %0d with no SnpRename owed", msg.src, msg.snp_tag, s);
+    if (msg.has_data || msg.poison != '0 || msg.data != '0)
+      return $sformatf("rename answer from core %0d for the %s carries data", msg.src, m.describe());
+    m.answers[msg.src] = 1'b1;
+    if (m.answers == '1) m.answered = cycle;
+    return "";
+  endfunction
+
+  // RenameAck (fence) accepted on REQ at slice s; returns an empty string if expected
+  function string rename_ack(int unsigned s, tsp_req_msg_t req, longint cycle);
+    tsp_ref_move m;
+    m = rename_owed(s, req.snp_tag, req.src, 1'b1);
+    if (m == null)
+      return $sformatf("RenameAck from core %0d tag %h at slice %0d with no SnpRename owed", req.src, req.snp_tag, s);
+    if (line_page(req.line) != line_page(pa_to_line(page_line(m.page, 0), m.from)))
+      return $sformatf("RenameAck from core %0d names line %h, not the old name of the %s", req.src, req.line, m.describe());
+    m.fences[req.src] = 1'b1;
+    if (m.fences == '1) m.fenced = cycle;
+    return "";
   endfunction
 
   // A completion read by software. Returns an empty string if it was expected.
@@ -452,7 +485,8 @@ class tsp_ref_model;
         if (m.candidates.size() > 1) resolve_victim(m, vpage);
         if (result2[15:8] != m.from)
           return $sformatf("victim page %h left color %h, model %h", vpage, result2[15:8], m.from);
-        if (m.renamed < 0 || m.acked < 0) return $sformatf("victim move of page %h completed without its rename", vpage);
+        if (m.renamed < 0 || m.answered < 0 || m.fenced < 0)
+          return $sformatf("victim move of page %h completed without its rename answers and RenameAcks", vpage);
         m.done = cycle;
         drop_page_snoops(vpage);
         tt_color.delete(vpage);
@@ -461,7 +495,10 @@ class tsp_ref_model;
       end
       if (status != CPL_OK) return $sformatf("%s completed %s, expected OK", m.describe(), status.name());
       if (result[7:0] != m.from) return $sformatf("%s: result %h, expected the color it left", m.describe(), result);
-      if (m.renamed < 0 || m.acked < 0) return $sformatf("%s completed without SnpRename and every RenameAck", m.describe());
+      if (m.renamed < 0 || m.answered < 0)
+        return $sformatf("%s completed without SnpRename and every rename answer", m.describe());
+      if (m.fenced < 0)
+        return $sformatf("%s completed before S had the RenameAck of cores %h", m.describe(), ~m.fences);
       m.done = cycle;
       drop_page_snoops(m.page);
       if (m.to == tsp_color_t'(m.page)) begin

@@ -52,8 +52,11 @@ class tsp_scoreboard;
 
   // page moves
   longint unsigned renames;
+  longint unsigned rename_answers;
   longint unsigned rename_acks;
   longint unsigned move_retries;
+  longint unsigned retire_retries;
+  longint unsigned release_retries;
   longint unsigned holds_seen;
   longint unsigned tt_retries;
   longint unsigned forwarded;
@@ -92,7 +95,7 @@ class tsp_scoreboard;
     x_all     : cross cp_data, cp_victim;
   endgroup
 
-  // phase: 0 from the push to COMMIT, 1 COMMIT, 2 after the last RenameAck;
+  // phase: 0 from the push to COMMIT, 1 COMMIT, 2 after the last rename answer;
   // outcome: 0 answered by S, 1 answered by D, 2 Retry, 3 TtResp
   covergroup cg_mig_req with function sample(int phase, int op, int outcome);
     cp_phase   : coverpoint phase { bins hold_move = {0}; bins commit = {1}; bins released = {2}; }
@@ -126,7 +129,7 @@ class tsp_scoreboard;
   // --------------------------------------------------------------------------
   function int move_phase(tsp_ref_move m, longint cycle);
     if (m.renamed < 0 || cycle < m.renamed) return 0;
-    if (m.acked < 0 || cycle < m.acked) return 1;
+    if (m.answered < 0 || cycle < m.answered) return 1;
     return 2;
   endfunction
 
@@ -141,11 +144,38 @@ class tsp_scoreboard;
   endfunction
 
   function void move_done(tsp_ref_move m);
+    check_retired(m);
     moves_done++;
     if (m.swap) swap_moves++;
     if (m.victim) victim_moves++;
     if (m.src_slice() == m.dst_slice()) one_slice_moves++;
     cg_mig_move.sample(m.victim, m.swap, m.src_slice() == m.dst_slice(), m.retries != 0, m.forwarded != 0);
+  endfunction
+
+  // At the completion no request under the old name may remain anywhere: none
+  // waits in a core or on the mesh to S. (A Retry that S has decided but not
+  // yet sent is allowed, because its request already met the retiring entry.)
+  local function void check_retired(tsp_ref_move m);
+    tsp_page_t old_page;
+    int unsigned s;
+    int unsigned found;
+    if (m.from == m.to) return;
+    old_page = line_page(pa_to_line(model.page_line(m.page, 0), m.from));
+    s = m.src_slice();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (mesh != null)
+        foreach (mesh.req_q[s][c][i])
+          if (!(mesh.req_q[s][c][i].msg.op inside {REQ_TT_LOOKUP, REQ_RENAME_ACK}) &&
+              line_page(mesh.req_q[s][c][i].msg.line) == old_page)
+            found++;
+      if (cores[c] != null)
+        foreach (cores[c].req_out[i])
+          if (!(cores[c].req_out[i].msg.op inside {REQ_TT_LOOKUP, REQ_RENAME_ACK}) &&
+              line_page(cores[c].req_out[i].msg.line) == old_page)
+            found++;
+    end
+    tsp_log::check(found == 0, $sformatf("%0d requests under the old name still on their way to S at the completion of the %s",
+                                         found, m.describe()));
   endfunction
 
   // A core forms a name only from TtResp or SnpRename, so a request names the
@@ -232,11 +262,11 @@ class tsp_scoreboard;
                                msg.snp_tag, m.describe()));
       return;
     end
-    // no slice snoops a line of the page from COMMIT until S holds every RenameAck
+    // no slice snoops a line of the page from COMMIT until S holds every rename answer
     begin
       tsp_ref_move m;
       m = model.move_for(line_to_pa(msg.line), tsp_log::cycle, tsp_log::cycle);
-      if (m != null && m.renamed >= 0 && m.acked < 0 && !(m.victim && m.candidates.size() > 1))
+      if (m != null && m.renamed >= 0 && m.answered < 0 && !(m.victim && m.candidates.size() > 1))
         tsp_log::fail($sformatf("slice %0d: %s line %h during COMMIT of the %s", s, msg.op.name(), msg.line, m.describe()));
     end
     if (!model.match_snoop(s, msg, victim, why, alloc_id, found))
@@ -447,11 +477,18 @@ class tsp_scoreboard;
     if (e.slice != s && msg.op inside {DN_RETRY, DN_TT_RESP}) tsp_log::fail({what, ": answered by another slice"});
 
     if (msg.op == DN_RETRY) begin
-      if (e.op == REQ_TT_LOOKUP) tt_retries++;
-      else begin
+      if (e.op == REQ_TT_LOOKUP) begin
+        tt_retries++;
+        if (m.renamed >= 0 && e.accept_cycle > m.renamed && tsp_log::cycle > m.release_after)
+          m.release_after = tsp_log::cycle;
+      end else begin
         move_retries++;
         m.retries++;
         if (s == m.src_slice() && m.renamed < 0) hold_seen(m, tsp_log::cycle);
+        if (m.answered >= 0 && tsp_log::cycle > m.answered) begin
+          if (s == m.src_slice()) retire_retries++;
+          else release_retries++;
+        end
       end
       cg_mig_req.sample(phase, int'(e.op), 2);
       phase_outcomes[phase][2]++;
@@ -462,17 +499,20 @@ class tsp_scoreboard;
     if (e.op == REQ_TT_LOOKUP) begin
       cg_mig_req.sample(phase, int'(e.op), 3);
       phase_outcomes[phase][3]++;
-      if (msg.op == DN_TT_RESP && m.to != m.from && msg.color == m.to && m.acked < 0)
-        tsp_log::fail({what, ": the new color was given before S held every RenameAck"});
+      if (msg.op == DN_TT_RESP && m.to != m.from && msg.color == m.to && m.answered < 0)
+        tsp_log::fail({what, ": the new color was given before S held every rename answer"});
+      if (msg.op == DN_TT_RESP && m.to != m.from && msg.color == m.to && m.renamed >= 0 &&
+          e.accept_cycle > m.renamed && (m.release_by < 0 || tsp_log::cycle < m.release_by))
+        m.release_by = tsp_log::cycle;
       if (msg.op == DN_TT_RESP && msg.color == m.from && m.renamed >= 0 && e.accept_cycle > m.renamed)
         tsp_log::fail({what, ": the old color was given for a lookup sent after COMMIT began"});
       return 1'b1;
     end
 
-    // S answers only before its SnpRename, D only after the last RenameAck
-    if (m.renamed >= 0 && tsp_log::cycle >= m.renamed && m.acked < 0)
-      tsp_log::fail({what, ": answered between SnpRename and the last RenameAck"});
-    else if (m.acked >= 0 && tsp_log::cycle > m.acked) begin
+    // S answers only before its SnpRename, D only after the last rename answer
+    if (m.renamed >= 0 && tsp_log::cycle >= m.renamed && m.answered < 0)
+      tsp_log::fail({what, ": answered between SnpRename and the last rename answer"});
+    else if (m.answered >= 0 && tsp_log::cycle > m.answered) begin
       if (s != m.dst_slice()) tsp_log::fail({what, ": answered after COMMIT by a slice other than D"});
       else begin
         tsp_log::passed++;
@@ -480,7 +520,7 @@ class tsp_scoreboard;
           forwarded++;
           m.forwarded++;
         end
-        if (e.accept_cycle < m.acked) held_answers++;
+        if (e.accept_cycle < m.answered) held_answers++;
       end
     end else if (m.renamed < 0 || tsp_log::cycle < m.renamed) begin
       if (s != m.src_slice() || (e.slice != s && !model.carried_to(pa_page(e.pa), e.accept_cycle, m, e.slice, s)))
@@ -490,8 +530,8 @@ class tsp_scoreboard;
                                 m.held_from));
       else tsp_log::passed++;
     end
-    cg_mig_req.sample(phase, int'(e.op), s == m.dst_slice() && m.acked >= 0 ? 1 : 0);
-    phase_outcomes[phase][s == m.dst_slice() && m.acked >= 0 ? 1 : 0]++;
+    cg_mig_req.sample(phase, int'(e.op), s == m.dst_slice() && m.answered >= 0 ? 1 : 0);
+    phase_outcomes[phase][s == m.dst_slice() && m.answered >= 0 ? 1 : 0]++;
     return 1'b1;
   endfunction
 
@@ -501,6 +541,16 @@ class tsp_scoreboard;
   function void srsp_accepted(int unsigned s, tsp_srsp_msg_t msg);
     int tag;
     tag = int'(msg.snp_tag);
+    if (msg.kind == SRSP_RENAME) begin
+      string why;
+      why = model.rename_answer(s, msg, tsp_log::cycle);
+      if (why != "") tsp_log::fail($sformatf("slice %0d: %s", s, why));
+      else begin
+        rename_answers++;
+        tsp_log::passed++;
+      end
+      return;
+    end
     if (!open_snoops[s].exists(tag) || !open_snoops[s][tag].open[msg.src]) begin
       tsp_log::fail($sformatf("slice %0d: snoop response from core %0d for tag %h that it does not owe", s, msg.src, tag));
       return;

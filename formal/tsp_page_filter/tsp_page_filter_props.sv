@@ -1,5 +1,5 @@
 // ============================================================================
-// tsp_page_filter_props.sv : RenameAck rule and mutant M38 miter
+// tsp_page_filter_props.sv : rename answer and fence rules, M38 miter
 // ============================================================================
 
 module tsp_page_filter_props
@@ -142,11 +142,11 @@ module tsp_page_filter_props
 `ifndef M38_EQUAL
 
   // ==========================================================================
-  // RenameAck rule at the ports
+  // Rename answer rule at the ports
   // ==========================================================================
 
   // A SnpRename is open from the cycle after it leaves on DN until each of
-  // the 16 cores has answered it once with its own tag. Acknowledgements are
+  // the 16 cores has answered it once on SRSP with its own tag. Answers are
   // tracked by the context bits of the tag, as the unit numbers them.
   localparam int unsigned TAG_W = $bits(tsp_snp_tag_t);
 
@@ -195,8 +195,71 @@ module tsp_page_filter_props
   // a context has one SnpRename open at a time, so the model above is exact
   RenameNotOpen: assert property (@(posedge clk_i) !rst_ni || !rename_out || !open_q[rename_ctx]);
 
-  // the rule still lets a RenameAck reach an open rename
+`ifndef FENCE_RULE
+  // the rule still lets an answer reach an open rename
   RenameAckTaken: cover property (@(posedge clk_i) rst_ni && ack_valid_i && open_q[ack_ctx]);
+`else
+
+  // ==========================================================================
+  // Fence rule at the ports
+  // ==========================================================================
+
+  // After a context's SnpRename has left on DN, each core sends one RenameAck
+  // fence for it, which reaches the filter check as a request-class
+  // candidate. The engine keeps the context, and so the S entry, until the
+  // retire poll says done, so it neither sets, clears nor renames the S entry
+  // of a context while its fences are out. Candidates are taken only when the
+  // filter hits and agrees, as the slice arbiter does.
+  logic          [NUM_MIG_CTX-1:0] fencing_q;
+  tsp_core_vec_t [NUM_MIG_CTX-1:0] fenced_q;
+  logic                            cand_fence;
+  logic          [  MIG_CTX_W-1:0] fence_ctx;
+
+  assign cand_fence = cand_valid_i && cand_op_i.kind == OPK_CORE &&
+      cand_op_i.req_op == REQ_RENAME_ACK;
+  assign fence_ctx = cand_op_i.mig.ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fencing_q <= '0;
+      fenced_q  <= '0;
+    end else begin
+      if (cand_fence && cand_take_i) begin
+        fenced_q[fence_ctx][cand_op_i.src] <= 1'b1;
+        if (&(fenced_q[fence_ctx] | core_onehot(cand_op_i.src))) begin
+          fencing_q[fence_ctx] <= 1'b0;
+        end
+      end
+      if (rename_out) begin
+        fencing_q[rename_ctx] <= 1'b1;
+        fenced_q[rename_ctx]  <= '0;
+      end
+    end
+  end
+
+  AsmTakeWhenAgreed:
+  assume property (@(posedge clk_i) !rst_ni || !cand_take_i || (cand_valid_i && gold.cand_hit &&
+                                                                 gold.cand_ok));
+  AsmFenceAfterRename:
+  assume property (@(posedge clk_i) !rst_ni || !cand_fence ||
+                   (fencing_q[fence_ctx] && !fenced_q[fence_ctx][cand_op_i.src]));
+  AsmEntryKept:
+  assume property (@(posedge clk_i) !rst_ni || !mig_valid_i || mig_i.role_dest ||
+                   !(mig_i.op inside {MIG_FILTER_SET, MIG_FILTER_CLEAR, MIG_RENAME}) ||
+                   !(fencing_q[mig_i.ctx] || u_gold.renaming_q[mig_i.ctx]));
+  // the unit's RenameHasEntry_A rule on the engine
+  AsmRenameHasEntry:
+  assume property (@(posedge clk_i) !rst_ni || !mig_valid_i || mig_i.op != MIG_RENAME ||
+                   (u_gold.ent_valid_q[{mig_i.ctx, 1'b0}] && !u_gold.released_q[mig_i.ctx]));
+
+  // every fence finds its context's S entry, so no retiring entry ends early
+  FenceHasEntry:
+  assert property (@(posedge clk_i) !rst_ni || !u_gold.take_fence ||
+                   (u_gold.ent_valid_q[{fence_ctx, 1'b0}] && u_gold.rename_sent_q[fence_ctx]));
+  FenceOnce:
+  assert property (@(posedge clk_i) !rst_ni || !u_gold.take_fence ||
+                   !u_gold.fence_q[fence_ctx][cand_op_i.src]);
+`endif
 
 `else
 
@@ -212,20 +275,26 @@ module tsp_page_filter_props
   // every flop of both copies, product first
   `define TSP_PAGE_FILTER_STATE(u) { \
       u.ent_valid_q, u.ent_page_q, u.ent_tag_q, u.ent_color_q, u.ent_release_q, u.ent_clear_q, \
-      u.ack_q, u.renaming_q, u.rename_sent_q, u.drained_q, u.ctx_busy_q, u.ctx_moves_q, \
-      u.io_slot_q, u.io_tag_q, u.moves_issued_q, u.resv_count, \
-      u.poll1_q, u.poll2_q, u.poll_ctx_q, u.poll_page_q, u.poll_found_q, u.poll_exact_q, \
-      u.stage_page_q, u.stage_valid_q, u.near_t1_q, u.near_t2_q, u.near_t3_q, \
+      u.ent_retire_q, u.ack_q, u.fence_q, u.released_q, \
+      u.renaming_q, u.rename_sent_q, u.drained_q, u.ctx_busy_q, u.ctx_moves_q, \
+      u.io_slot_q, u.io_tag_q, u.moves_issued_q, u.u_answers.resv_count, \
+      u.u_drain.poll1_q, u.u_drain.poll2_q, u.u_drain.poll_ctx_q, u.u_drain.poll_page_q, \
+      u.u_drain.poll_found_q, u.u_drain.poll_exact_q, u.u_drain.poll_retire_q, \
+      u.u_drain.stage_page_q, u.u_drain.stage_valid_q, u.near_t1_q, u.near_t2_q, u.near_t3_q, \
       u.pend_q, u.pend_op_q, u.pend_done_q, \
       u.u_hold_buf.valid_q, u.u_hold_buf.entry_q, u.u_hold_buf.next_q, u.u_hold_buf.head_q, \
       u.u_hold_buf.tail_q, u.u_hold_buf.size_q, u.u_hold_buf.buf_valid_q, \
       u.u_hold_buf.buf_data_q, u.u_hold_buf.buf_poison_q, u.u_hold_buf.count_q, \
       u.u_hold_buf.rel_valid_q, u.u_hold_buf.rel_id_q, u.u_hold_buf.rel_list_q, u.u_hold_buf.rel_q, \
-      u.u_move_fifo.entry_q, u.u_move_fifo.wr_ptr_q, u.u_move_fifo.rd_ptr_q, u.u_move_fifo.count_q, \
-      u.u_fwd_fifo.entry_q, u.u_fwd_fifo.wr_ptr_q, u.u_fwd_fifo.rd_ptr_q, u.u_fwd_fifo.count_q, \
-      u.u_dn_fifo.entry_q, u.u_dn_fifo.wr_ptr_q, u.u_dn_fifo.rd_ptr_q, u.u_dn_fifo.count_q, \
-      u.u_rsp_fifo.entry_q, u.u_rsp_fifo.wr_ptr_q, u.u_rsp_fifo.rd_ptr_q, u.u_rsp_fifo.count_q, \
-      u.u_src_arb.mask_q}
+      u.u_issue.u_move_fifo.entry_q, u.u_issue.u_move_fifo.wr_ptr_q, \
+      u.u_issue.u_move_fifo.rd_ptr_q, u.u_issue.u_move_fifo.count_q, \
+      u.u_issue.u_fwd_fifo.entry_q, u.u_issue.u_fwd_fifo.wr_ptr_q, \
+      u.u_issue.u_fwd_fifo.rd_ptr_q, u.u_issue.u_fwd_fifo.count_q, \
+      u.u_dn.u_dn_fifo.entry_q, u.u_dn.u_dn_fifo.wr_ptr_q, u.u_dn.u_dn_fifo.rd_ptr_q, \
+      u.u_dn.u_dn_fifo.count_q, \
+      u.u_answers.u_rsp_fifo.entry_q, u.u_answers.u_rsp_fifo.wr_ptr_q, \
+      u.u_answers.u_rsp_fifo.rd_ptr_q, u.u_answers.u_rsp_fifo.count_q, \
+      u.u_issue.u_src_arb.mask_q}
 
   logic same_state;
 

@@ -17,6 +17,9 @@ package tsp_mig_pkg;
   localparam int unsigned LINE_CNT_W = LINE_IN_PAGE_W + 1;
   localparam int unsigned DRAIN_GAP = 8;
   localparam int unsigned DRAIN_GAP_W = $clog2(DRAIN_GAP + 1);
+  // Three entries beside the answer register keep one forward per cycle.
+  localparam int unsigned FWD_BUF_DEPTH = 3;
+  localparam int unsigned FWD_CNT_W = $clog2(FWD_BUF_DEPTH + 3);
 
   typedef logic [MIG_CTX_W-1:0] tsp_mig_ctx_t;
   typedef logic [LINE_CNT_W-1:0] tsp_line_cnt_t;
@@ -52,15 +55,19 @@ package tsp_mig_pkg;
     MC_RELEASE_D_WAIT = 5'd19,
     MC_CLEAR          = 5'd20,
     MC_CLEAR_WAIT     = 5'd21,
-    MC_UNDO           = 5'd22,
-    MC_UNDO_WAIT      = 5'd23,
-    MC_CPL            = 5'd24
+    MC_RETIRE         = 5'd22,
+    MC_RETIRE_WAIT    = 5'd23,
+    MC_RETIRE_GAP     = 5'd24,
+    MC_UNDO           = 5'd25,
+    MC_UNDO_WAIT      = 5'd26,
+    MC_CPL            = 5'd27
   } tsp_mig_phase_e;
 
-  // forward steps, the drain poll loop, a retried mark after a victim check,
-  // the mark after a victim move, and the return to idle
+  // forward steps, the drain and retire poll loops, a retried mark after a
+  // victim check, the mark after a victim move, and the return to idle
   function automatic logic mig_phase_step_ok(tsp_mig_phase_e from, tsp_mig_phase_e to);
     return (to > from) || ((from == MC_DRAIN_GAP) && (to == MC_DRAIN)) ||
+        ((from == MC_RETIRE_GAP) && (to == MC_RETIRE)) ||
         ((to == MC_SET) && (from inside {MC_PICK_WAIT, MC_CPL})) ||
         ((from == MC_CPL) && (to == MC_IDLE));
   endfunction
@@ -77,6 +84,12 @@ package tsp_mig_pkg;
     tsp_page_t     page;
     tsp_color_t    new_color;
   } tsp_mig_ctl_t;
+
+  // rename notice to the I/O port
+  typedef struct packed {
+    tsp_slice_id_t slice;
+    tsp_mig_ctx_t  ctx;
+  } tsp_mig_notice_t;
 
   typedef enum logic [1:0] {
     LB_FREE       = 2'd0,

@@ -217,7 +217,14 @@ package tsp_pkg;
   // Mesh SRSP channel (core to slice)
   // ==========================================================================
 
+  // A rename answer carries no data and has has_data low.
+  typedef enum logic {
+    SRSP_SNOOP  = 1'b0,
+    SRSP_RENAME = 1'b1
+  } tsp_srsp_kind_e;
+
   typedef struct packed {
+    tsp_srsp_kind_e kind;
     tsp_core_id_t   src;
     tsp_snp_tag_t   snp_tag;
     logic           has_data;

@@ -57,7 +57,7 @@ module tsp_page_filter
     input  tsp_set_t      [ NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_set_i,
     input  logic          [ NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_valid_i,
     input  tsp_set_t      [ NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_set_i,
-    // RenameAck from REQ
+    // rename answers from SRSP
     input  logic                                              ack_valid_i,
     input  tsp_core_id_t                                      ack_src_i,
     input  tsp_snp_tag_t                                      ack_tag_i,
@@ -85,7 +85,6 @@ module tsp_page_filter
   localparam int unsigned DN_DEPTH = 2;
   localparam int unsigned FWD_DEPTH = 2;
   localparam int unsigned MOVE_DEPTH = 4;
-  localparam int unsigned NUM_STAGES = 6;  // T1 T2 T3 D1 D2 E
   localparam int unsigned ROLE_S = 0;
   localparam int unsigned ROLE_D = 1;
 
@@ -117,7 +116,10 @@ module tsp_page_filter
   tsp_color_t     [ NUM_FILTER-1:0] ent_color_q;
   logic           [ NUM_FILTER-1:0] ent_release_q;
   logic           [ NUM_FILTER-1:0] ent_clear_q;
+  logic           [ NUM_FILTER-1:0] ent_retire_q;
   tsp_core_vec_t  [NUM_MIG_CTX-1:0] ack_q;
+  tsp_core_vec_t  [NUM_MIG_CTX-1:0] fence_q;
+  logic           [NUM_MIG_CTX-1:0] released_q;
   logic           [NUM_MIG_CTX-1:0] renaming_q;
   logic           [NUM_MIG_CTX-1:0] rename_sent_q;
   logic           [NUM_MIG_CTX-1:0] drained_q;
@@ -133,6 +135,9 @@ module tsp_page_filter
   logic                             cand_core;
   logic                             cand_io;
   logic                             cand_wb;
+  logic                             cand_fence;
+  logic                             cand_closed;
+  logic           [ NUM_FILTER-1:0] ent_closed;
   logic                             hold_entry_free;
   logic                             hold_buf_free;
   logic                             hold_room;
@@ -142,6 +147,8 @@ module tsp_page_filter
   tsp_io_tag_t                      io_tag_q;
   logic                             take_hold;
   logic                             take_retry;
+  logic                             take_fence;
+  logic           [  MIG_CTX_W-1:0] fence_ctx;
 
   always_comb begin
     cand_list = '0;
@@ -157,14 +164,32 @@ module tsp_page_filter
       cand_op_i.req_op inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITEBACK, REQ_EVICT};
   assign cand_io = cand_op_i.kind inside {OPK_IO_RD, OPK_IO_WR};
   assign cand_wb = cand_op_i.req_op == REQ_WRITEBACK;
-  assign cand_hit_o = cand_valid_i && (cand_core || cand_io) && !cand_op_i.mig.released && |cand_match;
-  assign hold_room = hold_entry_free && (!cand_wb || hold_buf_free);
+  assign cand_fence = cand_op_i.kind == OPK_CORE && cand_op_i.req_op == REQ_RENAME_ACK;
+
+  // retiring S entries and releasing D entries take nothing more
+  for (genvar e = 0; e < NUM_FILTER; e++) begin : g_closed
+    if (e % 2 == ROLE_S) begin : g_source
+      assign ent_closed[e] = ent_retire_q[e];
+    end else begin : g_dest
+      assign ent_closed[e] = ent_release_q[e];
+    end
+  end
+
+  assign cand_closed = |(cand_match & ent_closed);
+  assign cand_hit_o = cand_valid_i &&
+      (((cand_core || cand_io) && !cand_op_i.mig.released && |cand_match) || cand_fence);
+  assign hold_room = hold_entry_free && (!cand_wb || hold_buf_free) && !cand_closed;
   // A pending SnpRename takes the DN queue ahead of Retry, because requests
   // retried every cycle would otherwise keep it out and COMMIT would never end.
-  assign cand_ok_o = cand_io ? !io_slot_q : (hold_room || (dn_room && !snp_want));
+  assign cand_ok_o = cand_fence || (cand_io ? !io_slot_q : (hold_room || (dn_room && !snp_want)));
 
   assign take_hold = cand_take_i && cand_core && hold_room;
   assign take_retry = cand_take_i && cand_core && !hold_room;
+
+  // A fence is counted here, behind every earlier request of the slice, and
+  // takes no pipeline pass.
+  assign take_fence = cand_take_i && cand_fence;
+  assign fence_ctx = cand_op_i.mig.ctx;
 
   // I/O requests are answered with Retry; the bridge looks the page up again
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,18 +290,11 @@ module tsp_page_filter
   logic                           ctx_idle;
   logic                           accept_ok;
   logic                           move_room;
-  logic                           move_valid;
-  tsp_slice_op_t                  move_head;
   logic                           move_pop;
   logic           [RSP_CNT_W-1:0] moves_issued_q;
-  logic                           fwd_room;
   logic                           fwd_valid;
-  tsp_slice_op_t                  fwd_op;
-  logic                           fwd_pop;
   logic                           poll_busy;
   logic                           rsp_room;
-  logic           [RSP_CNT_W-1:0] rsp_count;
-  logic           [RSP_CNT_W-1:0] resv_count;
 
   assign mig_id = filter_id(mig_i.ctx, mig_i.role_dest);
   assign is_move = mig_i.op inside {MIG_LINE_TAKE, MIG_LINE_INSTALL};
@@ -322,27 +340,7 @@ module tsp_page_filter
     move_op.data      = mig_i.data;
   end
 
-  // accepted line moves, oldest first
-  tsp_fifo #(
-      .T    (tsp_slice_op_t),
-      .DEPTH(MOVE_DEPTH)
-  ) u_move_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (mig_take && is_move),
-      .in_ready_o (move_room),
-      .in_data_i  (move_op),
-      .out_valid_o(move_valid),
-      .out_ready_i(move_pop),
-      .out_data_o (move_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // A forward is taken on its own port with no answer and no wait for its
-  // context, because S and D can be one slice and S's RELEASE waits for D to
-  // drain.
+  // a forward from S, named by D's entry
   tsp_slice_op_t forward_op;
 
   always_comb begin
@@ -360,24 +358,6 @@ module tsp_page_filter
     forward_op.data         = fwd_i.data;
   end
 
-  tsp_fifo #(
-      .T    (tsp_slice_op_t),
-      .DEPTH(FWD_DEPTH)
-  ) u_fwd_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (fwd_valid_i),
-      .in_ready_o (fwd_room),
-      .in_data_i  (forward_op),
-      .out_valid_o(fwd_valid),
-      .out_ready_i(fwd_pop),
-      .out_data_o (fwd_op),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign fwd_ready_o = fwd_room;
 
   // ==========================================================================
   // Hold buffer pops: S forwards, D issues, cleared entries retry
@@ -433,53 +413,40 @@ module tsp_page_filter
   // Migration-class candidate
   // ==========================================================================
 
-  logic [2:0] src_valid;
-  logic [2:0] src_grant;
-  logic [1:0] src_idx;
-  logic       op_take;
-
-  assign src_valid = {held_valid, fwd_valid, move_valid};
-
-  tsp_rr_arb #(
-      .N(3)
-  ) u_src_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (src_valid),
-      .accept_i   (op_take),
-      .grant_o    (src_grant),
-      .grant_idx_o(src_idx)
+  tsp_filter_issue #(
+      .MOVE_DEPTH(MOVE_DEPTH),
+      .FWD_DEPTH (FWD_DEPTH)
+  ) u_issue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .move_valid_i(mig_take && is_move),
+      .move_room_o (move_room),
+      .move_i      (move_op),
+      .move_pop_o  (move_pop),
+      .fwd_valid_i (fwd_valid_i),
+      .fwd_ready_o (fwd_ready_o),
+      .fwd_i       (forward_op),
+      .fwd_queued_o(fwd_valid),
+      .held_valid_i(held_valid),
+      .held_i      (held_op),
+      .held_pop_o  (held_pop),
+      .op_valid_o  (op_valid_o),
+      .op_ready_i  (op_ready_i),
+      .op_o        (op_o)
   );
-
-  assign op_valid_o = |src_valid;
-  assign op_take    = op_valid_o && op_ready_i;
-
-  always_comb begin
-    unique case (src_idx)
-      2'd1:    op_o = fwd_op;
-      2'd2:    op_o = held_op;
-      default: op_o = move_head;
-    endcase
-  end
-
-  assign move_pop = op_take && src_grant[0];
-  assign fwd_pop  = op_take && src_grant[1];
-  assign held_pop = op_take && src_grant[2];
 
   // ==========================================================================
   // Answers
   // ==========================================================================
 
-  // Answers are pushed one per cycle. A line move answers at E and always
-  // finds room, because every accepted operation that answers holds a slot.
   logic         [NUM_MIG_CTX-1:0] pend_q;
   tsp_mig_op_e  [NUM_MIG_CTX-1:0] pend_op_q;
   logic         [NUM_MIG_CTX-1:0] pend_done_q;
   logic         [NUM_MIG_CTX-1:0] pend_set;
   logic         [  MIG_CTX_W-1:0] pend_ctx;
   logic                           pend_push;
-  logic                           rsp_push;
-  tsp_mig_rsp_t                   rsp_in;
+  tsp_mig_rsp_t                   pend_rsp;
+  tsp_mig_rsp_t                   fwd_rsp;
   logic                           answers;
 
   always_comb begin
@@ -491,50 +458,44 @@ module tsp_page_filter
     end
   end
 
-  assign pend_push = !pipe_rsp_valid_i && |pend_q;
-  // A forward leaves one slot free, because an operation accepted in the same
-  // cycle reserves a slot against the same count.
-  assign fwd_rsp_push = pop_any && !pop_is_d && !pop_is_clear && head_valid &&
-      !pipe_rsp_valid_i && !(|pend_q) &&
-      ({1'b0, rsp_count} + {1'b0, resv_count}) < (RSP_CNT_W + 1)'(RSP_DEPTH - 1);
-  assign rsp_push = pipe_rsp_valid_i || pend_push || fwd_rsp_push;
-
   always_comb begin
-    rsp_in = '0;
-    if (pipe_rsp_valid_i) begin
-      rsp_in = pipe_rsp_i;
-    end else if (pend_push) begin
-      rsp_in.op   = pend_op_q[pend_ctx];
-      rsp_in.ctx  = pend_ctx;
-      rsp_in.done = pend_done_q[pend_ctx];
-    end else begin
-      rsp_in.op         = MIG_FORWARD;
-      rsp_in.ctx        = pop_list[FILTER_ID_W-1:1];
-      rsp_in.line_index = head.line_index;
-      rsp_in.req.req_op = head.req_op;
-      rsp_in.req.src    = head.src;
-      rsp_in.req.txn_id = head.txn_id;
-      rsp_in.state.part = head.part;
-      rsp_in.poison     = head_poison;
-      rsp_in.data       = head_data;
-    end
+    pend_rsp      = '0;
+    pend_rsp.op   = pend_op_q[pend_ctx];
+    pend_rsp.ctx  = pend_ctx;
+    pend_rsp.done = pend_done_q[pend_ctx];
   end
 
-  tsp_fifo #(
-      .T    (tsp_mig_rsp_t),
+  always_comb begin
+    fwd_rsp            = '0;
+    fwd_rsp.op         = MIG_FORWARD;
+    fwd_rsp.ctx        = pop_list[FILTER_ID_W-1:1];
+    fwd_rsp.line_index = head.line_index;
+    fwd_rsp.req.req_op = head.req_op;
+    fwd_rsp.req.src    = head.src;
+    fwd_rsp.req.txn_id = head.txn_id;
+    fwd_rsp.state.part = head.part;
+    fwd_rsp.poison     = head_poison;
+    fwd_rsp.data       = head_data;
+  end
+
+  tsp_filter_answers #(
       .DEPTH(RSP_DEPTH)
-  ) u_rsp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rsp_push),
-      /* verilator lint_off PINCONNECTEMPTY */  // reservations keep a slot for every answer
-      .in_ready_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data_i  (rsp_in),
-      .out_valid_o(mig_rsp_valid_o),
-      .out_ready_i(mig_rsp_ready_i),
-      .out_data_o (mig_rsp_o),
-      .count_o    (rsp_count)
+  ) u_answers (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .reserve_i   (mig_take && answers),
+      .room_o      (rsp_room),
+      .pipe_valid_i(pipe_rsp_valid_i),
+      .pipe_i      (pipe_rsp_i),
+      .pend_valid_i(|pend_q),
+      .pend_i      (pend_rsp),
+      .pend_push_o (pend_push),
+      .fwd_valid_i (pop_any && !pop_is_d && !pop_is_clear && head_valid),
+      .fwd_i       (fwd_rsp),
+      .fwd_push_o  (fwd_rsp_push),
+      .rsp_valid_o (mig_rsp_valid_o),
+      .rsp_ready_i (mig_rsp_ready_i),
+      .rsp_o       (mig_rsp_o)
   );
 
   assign answers = mig_i.op != MIG_FILTER_CLEAR;
@@ -554,100 +515,42 @@ module tsp_page_filter
     end
   end
 
-  // a slot is held from acceptance until the answer is pushed
-  logic resv_up;
-  logic resv_down;
-
-  assign resv_up   = mig_take && answers;
-  assign resv_down = pipe_rsp_valid_i || pend_push;
-  assign rsp_room  = ({1'b0, rsp_count} + {1'b0, resv_count}) < (RSP_CNT_W + 1)'(RSP_DEPTH);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resv_count <= '0;
-    end else begin
-      resv_count <= resv_count + RSP_CNT_W'(resv_up) - RSP_CNT_W'(resv_down);
-    end
-  end
-
   // ==========================================================================
   // Drain poll
   // ==========================================================================
 
-  // The poll compares one page, the polled context's, against every source
-  // in one cycle, and answers two cycles later.
-  logic                       poll1_q;
-  logic                       poll2_q;
-  logic      [ MIG_CTX_W-1:0] poll_ctx_q;
-  tsp_page_t                  poll_page_q;
-  logic                       poll_found_q;
-  logic                       poll_exact_q;
-  logic                       poll_exact;
-  logic                       poll_queue;
-  tsp_page_t [NUM_STAGES-1:0] stage_page_q;
-  logic      [NUM_STAGES-1:0] stage_valid_q;
+  logic                 poll2_q;
+  logic [MIG_CTX_W-1:0] poll_ctx_q;
+  logic                 poll_found_q;
+  logic                 poll_exact_q;
+  logic                 poll_retire_q;
 
-  assign poll_busy = poll1_q || poll2_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
-    end else begin
-      stage_valid_q <= {stage_valid_q[NUM_STAGES-2:0], issue_valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    stage_page_q <= {stage_page_q[NUM_STAGES-2:0], line_page(issue_op_i.line)};
-  end
-
-  always_comb begin
-    poll_exact = 1'b0;
-    poll_queue = 1'b0;
-    for (int s = 0; s < NUM_STAGES; s++) begin
-      poll_exact |= stage_valid_q[s] && stage_page_q[s] == poll_page_q;
-    end
-    for (int i = 0; i < NUM_MSHR; i++) begin
-      poll_exact |= mshr_valid_i[i] && line_page(mshr_line_i[i]) == poll_page_q;
-    end
-    for (int i = 0; i < NUM_WBB; i++) begin
-      poll_exact |= wbb_busy_i[i] && line_page(wbb_line_i[i]) == poll_page_q;
-    end
-    for (int i = 0; i < NUM_REPLAY; i++) begin
-      poll_exact |= replay_valid_i[i] && line_page(replay_line_i[i]) == poll_page_q;
-    end
-    // queued writes name only their set, so every set of the page's color counts
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        poll_queue |= tag_wq_valid_i[b][e] &&
-            set_color(tag_wq_set_i[b][e]) == page_set_color(poll_page_q);
-      end
-      for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
-        poll_queue |= data_wq_valid_i[b][e] &&
-            set_color(data_wq_set_i[b][e]) == page_set_color(poll_page_q);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      poll1_q      <= 1'b0;
-      poll2_q      <= 1'b0;
-      poll_ctx_q   <= '0;
-      poll_page_q  <= '0;
-      poll_found_q <= 1'b0;
-      poll_exact_q <= 1'b0;
-    end else begin
-      poll1_q <= mig_take && mig_i.op == MIG_DRAIN_POLL;
-      poll2_q <= poll1_q;
-      if (mig_take && mig_i.op == MIG_DRAIN_POLL) begin
-        poll_ctx_q  <= mig_i.ctx;
-        poll_page_q <= ent_page_q[filter_id(mig_i.ctx, 1'b0)];
-      end
-      poll_found_q <= poll_exact || poll_queue;
-      poll_exact_q <= poll_exact;
-    end
-  end
+  tsp_filter_drain u_drain (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .issue_valid_i  (issue_valid_i),
+      .issue_op_i     (issue_op_i),
+      .poll_i         (mig_take && mig_i.op == MIG_DRAIN_POLL),
+      .poll_ctx_i     (mig_i.ctx),
+      .poll_page_i    (ent_page_q[filter_id(mig_i.ctx, 1'b0)]),
+      .poll_retire_i  (released_q[mig_i.ctx]),
+      .mshr_valid_i   (mshr_valid_i),
+      .mshr_line_i    (mshr_line_i),
+      .wbb_busy_i     (wbb_busy_i),
+      .wbb_line_i     (wbb_line_i),
+      .replay_valid_i (replay_valid_i),
+      .replay_line_i  (replay_line_i),
+      .tag_wq_valid_i (tag_wq_valid_i),
+      .tag_wq_set_i   (tag_wq_set_i),
+      .data_wq_valid_i(data_wq_valid_i),
+      .data_wq_set_i  (data_wq_set_i),
+      .busy_o         (poll_busy),
+      .done_valid_o   (poll2_q),
+      .done_ctx_o     (poll_ctx_q),
+      .done_retire_o  (poll_retire_q),
+      .found_o        (poll_found_q),
+      .exact_o        (poll_exact_q)
+  );
 
   // ==========================================================================
   // Victim exclusion
@@ -666,7 +569,7 @@ module tsp_page_filter
       near_t3_q <= '0;
     end else begin
       for (int e = 0; e < NUM_FILTER; e++) begin
-        near_t1_q[e] <= ent_valid_q[e] &&
+        near_t1_q[e] <= ent_valid_q[e] && !ent_retire_q[e] &&
             page_set_color(ent_page_q[e]) == set_color(line_set(issue_op_i.line));
       end
       near_t2_q <= near_t1_q & ent_valid_q;
@@ -678,7 +581,8 @@ module tsp_page_filter
     for (int w = 0; w < NUM_WAYS; w++) begin
       exclude_o[w] = 1'b0;
       for (int e = 0; e < NUM_FILTER; e++) begin
-        exclude_o[w] |= near_t3_q[e] && t3_row_i[w].valid && t3_row_i[w].tag == ent_tag_q[e];
+        exclude_o[w] |= near_t3_q[e] && !ent_retire_q[e] && t3_row_i[w].valid &&
+            t3_row_i[w].tag == ent_tag_q[e];
       end
     end
   end
@@ -689,8 +593,6 @@ module tsp_page_filter
 
   logic        [MIG_CTX_W-1:0] snp_ctx;
   logic                        snp_push;
-  logic                        dn_push;
-  tsp_dn_msg_t                 dn_in;
   logic                        dn_fifo_room;
 
   always_comb begin
@@ -708,45 +610,28 @@ module tsp_page_filter
   assign snp_push = snp_want && dn_fifo_room;
   assign retry_push = pop_any && pop_is_clear && head_valid && !take_retry && !snp_want &&
       dn_fifo_room;
-  assign dn_push = take_retry || snp_push || retry_push;
 
-  always_comb begin
-    dn_in = '0;
-    if (take_retry) begin
-      dn_in.op     = DN_RETRY;
-      dn_in.target = core_onehot(cand_op_i.src);
-      dn_in.txn_id = cand_op_i.txn_id;
-      dn_in.line   = cand_op_i.line;
-    end else if (snp_push) begin
-      dn_in.op            = DN_SNP_RENAME;
-      dn_in.target        = '1;
-      dn_in.snp_tag.owner = SNP_OWNER_RENAME;
-      dn_in.snp_tag.entry = MSHR_ID_W'(snp_ctx);
-      dn_in.line          = page_line(ent_page_q[filter_id(snp_ctx, 1'b0)], '0);
-      dn_in.color         = ent_color_q[filter_id(snp_ctx, 1'b0)];
-    end else begin
-      dn_in.op     = DN_RETRY;
-      dn_in.target = core_onehot(head.src);
-      dn_in.txn_id = head.txn_id;
-      dn_in.line   = page_line(ent_page_q[pop_list], head.line_index);
-    end
-  end
-
-  tsp_fifo #(
-      .T    (tsp_dn_msg_t),
+  tsp_filter_dn #(
       .DEPTH(DN_DEPTH)
-  ) u_dn_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (dn_push),
-      .in_ready_o (dn_fifo_room),
-      .in_data_i  (dn_in),
-      .out_valid_o(dn_valid_o),
-      .out_ready_i(dn_ready_i),
-      .out_data_o (dn_o),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  ) u_dn (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .room_o        (dn_fifo_room),
+      .check_retry_i (take_retry),
+      .check_src_i   (cand_op_i.src),
+      .check_txn_id_i(cand_op_i.txn_id),
+      .check_line_i  (cand_op_i.line),
+      .rename_i      (snp_push),
+      .rename_ctx_i  (snp_ctx),
+      .rename_line_i (page_line(ent_page_q[filter_id(snp_ctx, 1'b0)], '0)),
+      .rename_color_i(ent_color_q[filter_id(snp_ctx, 1'b0)]),
+      .held_retry_i  (retry_push),
+      .held_src_i    (head.src),
+      .held_txn_id_i (head.txn_id),
+      .held_line_i   (page_line(ent_page_q[pop_list], head.line_index)),
+      .dn_valid_o    (dn_valid_o),
+      .dn_ready_i    (dn_ready_i),
+      .dn_o          (dn_o)
   );
 
   assign pop = fwd_rsp_push || retry_push;
@@ -758,6 +643,11 @@ module tsp_page_filter
   logic                  ack_ctx_ok;
   logic [ MIG_CTX_W-1:0] ack_ctx;
   logic [NUM_FILTER-1:0] release_end;
+  logic [NUM_MIG_CTX-1:0] fences_in;
+
+  for (genvar c = 0; c < NUM_MIG_CTX; c++) begin : g_fences
+    assign fences_in[c] = &fence_q[c];
+  end
 
   assign ack_ctx = ack_tag_i.entry[MIG_CTX_W-1:0];
   assign ack_ctx_ok = ack_tag_i.owner == SNP_OWNER_RENAME && renaming_q[ack_ctx] &&
@@ -797,7 +687,10 @@ module tsp_page_filter
       ent_color_q   <= '0;
       ent_release_q <= '0;
       ent_clear_q   <= '0;
+      ent_retire_q  <= '0;
       ack_q         <= '0;
+      fence_q       <= '0;
+      released_q    <= '0;
       renaming_q    <= '0;
       rename_sent_q <= '0;
       drained_q     <= '0;
@@ -813,9 +706,21 @@ module tsp_page_filter
         if (ent_clear_q[e] && !list_busy[e]) begin
           ent_clear_q[e] <= 1'b0;
         end
+        // S's entry retires until every fence is in
         if (release_end[e]) begin
-          ent_valid_q[e]   <= 1'b0;
           ent_release_q[e] <= 1'b0;
+          if (e % 2 == ROLE_S && !fences_in[e/2]) begin
+            ent_retire_q[e] <= 1'b1;
+          end else begin
+            ent_valid_q[e] <= 1'b0;
+          end
+          if (e % 2 == ROLE_S) begin
+            released_q[e/2] <= 1'b1;
+          end
+        end
+        if (ent_retire_q[e] && fences_in[e/2]) begin
+          ent_valid_q[e]  <= 1'b0;
+          ent_retire_q[e] <= 1'b0;
         end
       end
 
@@ -839,10 +744,14 @@ module tsp_page_filter
         end
       end
       if (poll2_q) begin
-        pend_op_q[poll_ctx_q]   <= MIG_DRAIN_POLL;
-        pend_done_q[poll_ctx_q] <= !poll_found_q;
-        if (!poll_found_q) begin
-          drained_q[poll_ctx_q] <= 1'b1;
+        pend_op_q[poll_ctx_q] <= MIG_DRAIN_POLL;
+        if (poll_retire_q) begin
+          pend_done_q[poll_ctx_q] <= !ent_valid_q[filter_id(poll_ctx_q, 1'b0)];
+        end else begin
+          pend_done_q[poll_ctx_q] <= !poll_found_q;
+          if (!poll_found_q) begin
+            drained_q[poll_ctx_q] <= 1'b1;
+          end
         end
       end
 
@@ -852,6 +761,9 @@ module tsp_page_filter
       end
       if (ack_valid_i && ack_ctx_ok) begin
         ack_q[ack_ctx][ack_src_i] <= 1'b1;
+      end
+      if (take_fence) begin
+        fence_q[fence_ctx][cand_op_i.src] <= 1'b1;
       end
 
       if (mig_take) begin
@@ -867,16 +779,20 @@ module tsp_page_filter
             ent_release_q[mig_id]  <= 1'b0;
             pend_op_q[mig_i.ctx]   <= MIG_FILTER_SET;
             pend_done_q[mig_i.ctx] <= 1'b1;
+            ent_retire_q[mig_id]   <= 1'b0;
             if (!mig_i.role_dest) begin
               drained_q[mig_i.ctx]     <= 1'b0;
               renaming_q[mig_i.ctx]    <= 1'b0;
               rename_sent_q[mig_i.ctx] <= 1'b0;
               ack_q[mig_i.ctx]         <= '0;
+              fence_q[mig_i.ctx]       <= '0;
+              released_q[mig_i.ctx]    <= 1'b0;
             end
           end
           MIG_FILTER_CLEAR: begin
             ent_valid_q[mig_id]   <= 1'b0;
             ent_release_q[mig_id] <= 1'b0;
+            ent_retire_q[mig_id]  <= 1'b0;
             ent_clear_q[mig_id]   <= list_busy[mig_id];
             if (!mig_i.role_dest) begin
               drained_q[mig_i.ctx]  <= 1'b0;
@@ -887,6 +803,7 @@ module tsp_page_filter
             renaming_q[mig_i.ctx]    <= 1'b1;
             rename_sent_q[mig_i.ctx] <= 1'b0;
             ack_q[mig_i.ctx]         <= '0;
+            fence_q[mig_i.ctx]       <= '0;
           end
           MIG_RELEASE: begin
             ent_release_q[mig_id] <= 1'b1;
@@ -906,13 +823,7 @@ module tsp_page_filter
   // ==========================================================================
 
   `TSP_ASSERT_HANDSHAKE(MigOp_A, mig_valid_i, mig_ready_o, mig_i)
-  `TSP_ASSERT_HANDSHAKE(MigRsp_A, mig_rsp_valid_o, mig_rsp_ready_i, mig_rsp_o)
-  `TSP_ASSERT_HANDSHAKE(MigFwd_A, fwd_valid_i, fwd_ready_o, fwd_i)
-  `TSP_ASSERT_HANDSHAKE(Dn_A, dn_valid_o, dn_ready_i, dn_o)
   `TSP_ASSERT_HANDSHAKE(IoRsp_A, io_rsp_valid_o, io_rsp_ready_i, io_rsp_o)
-  `TSP_ASSERT(RspNeverOver_A, rsp_push |-> rsp_count < RSP_CNT_W'(RSP_DEPTH))
-  `TSP_ASSERT(ReserveCovers_A, resv_count <= RSP_CNT_W'(RSP_DEPTH))
-  `TSP_ASSERT(SlotsCover_A, 32'(rsp_count) + 32'(resv_count) <= RSP_DEPTH)
   `TSP_ASSERT(TakeOnlyHit_A, cand_take_i |-> cand_hit_o && cand_ok_o)
   `TSP_ASSERT(RenameBeforeRetry_A, take_retry |-> !snp_want)
   `TSP_ASSERT(MoveAnswerIssued_A, pipe_rsp_valid_i |-> moves_issued_q != '0)
@@ -925,15 +836,34 @@ module tsp_page_filter
   `TSP_ASSERT(ForwardHasDest_A, fwd_valid_i |-> ent_valid_q[filter_id(fwd_i.ctx, 1'b1)])
   `TSP_ASSERT(NoForwardOp_A, mig_valid_i |-> mig_i.op != MIG_FORWARD)
   `TSP_ASSERT(PollHasEntry_A, mig_take && mig_i.op == MIG_DRAIN_POLL |-> ent_valid_q[filter_id(
-                              mig_i.ctx, 1'b0)])
+                              mig_i.ctx, 1'b0)] || released_q[mig_i.ctx])
   `TSP_ASSERT(RenameHasEntry_A, mig_take && mig_i.op == MIG_RENAME |-> ent_valid_q[filter_id(
                                 mig_i.ctx, 1'b0)])
-  `TSP_ASSERT(ReleaseHasEntry_A, mig_take && mig_i.op == MIG_RELEASE |-> ent_valid_q[mig_id])
+  `TSP_ASSERT(ReleaseHasEntry_A, mig_take && mig_i.op == MIG_RELEASE |-> ent_valid_q[mig_id] &&
+                                 !ent_retire_q[mig_id] && !ent_release_q[mig_id])
+
+  // fences, retiring entries and the closed release list
+  `TSP_ASSERT(FenceExpected_A, take_fence |-> rename_sent_q[fence_ctx] &&
+                               ent_valid_q[filter_id(fence_ctx, 1'b0)])
+  `TSP_ASSERT(FenceOnce_A, take_fence |-> !fence_q[fence_ctx][cand_op_i.src])
+  `TSP_ASSERT(FenceNeverHeld_A, take_fence |-> !take_hold && !take_retry)
+  `TSP_ASSERT(NoHoldWhenClosed_A, take_hold |-> !cand_closed)
+  `TSP_ASSERT(NoFilterClearInRelease_A,
+              mig_take && mig_i.op == MIG_FILTER_CLEAR && mig_i.role_dest |-> !ent_release_q[mig_id])
 
   // A drained page stays drained. Queued writes of other pages in its sets may come and go.
   `TSP_ASSERT(DrainedStays_A, poll2_q && drained_q[poll_ctx_q] |-> !poll_exact_q)
 
   for (genvar e = 0; e < NUM_FILTER; e++) begin : g_entry_check
+    `TSP_ASSERT(ClosedHoldsNothingNew_A, ent_closed[e] |-> !(take_hold && cand_list == tsp_filter_id_t'(e)))
+    if (e % 2 == ROLE_S) begin : g_retire
+      `TSP_ASSERT(RetireIsValid_A, ent_retire_q[e] |-> ent_valid_q[e] && !ent_release_q[e] &&
+                                   !list_busy[e] && released_q[e/2])
+      `TSP_ASSERT(RetireWaitsFences_A, ent_retire_q[e] && !fences_in[e/2] && !(mig_take &&
+                                       mig_id == tsp_filter_id_t'(e)) |=> ent_retire_q[e])
+    end else begin : g_no_retire
+      `TSP_ASSERT(DestNeverRetires_A, !ent_retire_q[e])
+    end
     for (genvar f = e + 1; f < NUM_FILTER; f++) begin : g_pair
       `TSP_ASSERT(PageUnique_A, ent_valid_q[e] && ent_valid_q[f] |-> ent_page_q[e] != ent_page_q[f])
     end

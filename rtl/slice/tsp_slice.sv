@@ -183,9 +183,6 @@ module tsp_slice
   tsp_io_rsp_t                         ing_io_rsp;
   logic           [NUM_FAULT_SRCS-1:0] fault_src_valid;
   tsp_fault_t     [NUM_FAULT_SRCS-1:0] fault_src;
-  logic                                ack_valid;
-  tsp_core_id_t                        ack_src;
-  tsp_snp_tag_t                        ack_tag;
 
   tsp_slice_ingress u_ingress (
       .clk_i            (clk_i),
@@ -205,9 +202,6 @@ module tsp_slice
       .tt_lookup_valid_o(tt_lookup_valid_o),
       .tt_lookup_ready_i(tt_lookup_ready_i),
       .tt_lookup_o      (tt_lookup_o),
-      .ack_valid_o      (ack_valid),
-      .ack_src_o        (ack_src),
-      .ack_tag_o        (ack_tag),
       .rsp_valid_o      (ing_rsp_valid),
       .rsp_ready_i      (ing_rsp_ready),
       .rsp_o            (ing_rsp),
@@ -641,6 +635,26 @@ module tsp_slice
   // ==========================================================================
   // Page filter
   // ==========================================================================
+
+  // rename answers from SRSP, registered on their way to the filter
+  logic         ack_valid;
+  tsp_core_id_t ack_src;
+  tsp_snp_tag_t ack_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid <= 1'b0;
+    end else begin
+      ack_valid <= srsp_valid_i && srsp_ready_o && srsp_i.kind == SRSP_RENAME;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (srsp_valid_i && srsp_ready_o) begin
+      ack_src <= srsp_i.src;
+      ack_tag <= srsp_i.snp_tag;
+    end
+  end
 
   logic          filt_dn_valid;
   logic          filt_dn_ready;

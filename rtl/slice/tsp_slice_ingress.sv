@@ -31,10 +31,6 @@ module tsp_slice_ingress
     output logic                                           tt_lookup_valid_o,
     input  logic                                           tt_lookup_ready_i,
     output tsp_tt_lookup_t                                 tt_lookup_o,
-    // RenameAck, taken in REQ order
-    output logic                                           ack_valid_o,
-    output tsp_core_id_t                                   ack_src_o,
-    output tsp_snp_tag_t                                   ack_tag_o,
     // Error responses to egress
     output logic                                           rsp_valid_o,
     input  logic                                           rsp_ready_i,
@@ -146,17 +142,15 @@ module tsp_slice_ingress
   // ==========================================================================
 
   logic req_is_tt;
-  logic req_is_rename_ack;
   logic req_denied;
   logic req_to_pipe;
   logic io_denied;
   logic io_to_pipe;
 
   assign req_is_tt = req_head_valid && !req_head.denied && req_head.msg.op == REQ_TT_LOOKUP;
-  assign req_is_rename_ack = req_head_valid && !req_head.denied &&
-                             req_head.msg.op == REQ_RENAME_ACK;
   assign req_denied = req_head_valid && req_head.denied;
-  assign req_to_pipe = req_head_valid && !req_head.denied && !req_is_tt && !req_is_rename_ack;
+  // A RenameAck goes on to the filter check, where it is counted as a fence.
+  assign req_to_pipe = req_head_valid && !req_head.denied && !req_is_tt;
   assign io_denied = io_head_valid && io_head.denied;
   assign io_to_pipe = io_head_valid && !io_head.denied;
 
@@ -165,10 +159,6 @@ module tsp_slice_ingress
   assign tt_lookup_o.page = req_head.msg.line[LINE_IN_PAGE_W+:PA_PAGE_W];
   assign tt_lookup_o.core = req_head.msg.src;
   assign tt_lookup_o.txn_id = req_head.msg.txn_id;
-
-  assign ack_valid_o = req_is_rename_ack;
-  assign ack_src_o = req_head.msg.src;
-  assign ack_tag_o = req_head.msg.snp_tag;
 
   assign rsp_valid_o = req_denied;
   assign rsp_o.op = DN_ERROR;
@@ -241,6 +231,9 @@ module tsp_slice_ingress
       op_o.txn_id = req_head.msg.txn_id;
       op_o.part   = req_head.msg.part;
       op_o.line   = req_head.msg.line;
+      if (req_head.msg.op == REQ_RENAME_ACK) begin
+        op_o.mig.ctx = req_head.msg.snp_tag.entry[MIG_CTX_W-1:0];
+      end
       op_o.strb   = '1;
       op_o.poison = req_head.msg.poison;
       op_o.data   = req_head.msg.data;
@@ -253,7 +246,6 @@ module tsp_slice_ingress
 
   assign req_pop = (req_to_pipe && !pick_io && op_ready_i) ||
                    (req_is_tt && tt_lookup_ready_i) ||
-                   req_is_rename_ack ||
                    (req_denied && rsp_ready_i);
   assign io_pop = (io_to_pipe && pick_io && op_ready_i) || (io_denied && io_rsp_ready_i);
 
@@ -289,6 +281,8 @@ module tsp_slice_ingress
   `TSP_ASSERT(DeniedNeverToPipe_A, op_valid_o |-> !(pick_io ? io_head.denied : req_head.denied))
   `TSP_ASSERT(UncheckedNeverDenied_A, req_valid_i && req_ready_o && !req_is_checked(req_i.op
                                       ) |-> !req_in.denied)
+  `TSP_ASSERT(FenceNamesRename_A, req_head_valid && req_head.msg.op == REQ_RENAME_ACK |->
+                                  req_head.msg.snp_tag.owner == SNP_OWNER_RENAME)
   `TSP_ASSERT_KNOWN(OpValidKnown_A, op_valid_o)
 
 endmodule

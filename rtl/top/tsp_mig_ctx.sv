@@ -233,7 +233,7 @@ module tsp_mig_ctx
       MC_CLEAR_WAIT: begin
         if (tt_rsp_valid_i) begin
           set_cpl = 1'b1;
-          phase_d = MC_CPL;
+          phase_d = MC_RETIRE;
           if (victim_q) begin
             cpl_d = mig_cpl(
               cmd_q.tag,
@@ -250,6 +250,15 @@ module tsp_mig_ctx
           end
         end
       end
+
+      // S's retiring entry, polled until every fence is in
+      MC_RETIRE: if (ctl_grant_i) phase_d = MC_RETIRE_WAIT;
+      MC_RETIRE_WAIT: begin
+        if (ctl_rsp_valid_i) begin
+          phase_d = ctl_rsp_done_i ? MC_CPL : MC_RETIRE_GAP;
+        end
+      end
+      MC_RETIRE_GAP: if (gap_q == '0) phase_d = MC_RETIRE;
 
       // a page already at the destination loses the mark it just got
       MC_UNDO: if (tt_grant_i) phase_d = MC_UNDO_WAIT;
@@ -340,7 +349,7 @@ module tsp_mig_ctx
         end
       end
 
-      if (phase_q == MC_DRAIN_WAIT) begin
+      if (phase_q inside {MC_DRAIN_WAIT, MC_RETIRE_WAIT}) begin
         gap_q <= DRAIN_GAP_W'(DRAIN_GAP);
       end else if (gap_q != '0) begin
         gap_q <= gap_q - 1'b1;
@@ -402,6 +411,7 @@ module tsp_mig_ctx
         ctl_o.page      = dst_page_o;
       end
       MC_DRAIN:     ctl_o.op = MIG_DRAIN_POLL;
+      MC_RETIRE:    ctl_o.op = MIG_DRAIN_POLL;
       MC_RENAME:    ctl_o.op = MIG_RENAME;
       MC_RELEASE_S: ctl_o.op = MIG_RELEASE;
       MC_RELEASE_D: begin
@@ -415,7 +425,7 @@ module tsp_mig_ctx
   end
 
   assign ctl_want_o = (phase_q inside {MC_FILTER_S, MC_FILTER_D, MC_DRAIN, MC_RENAME,
-                                       MC_RELEASE_S}) ||
+                                       MC_RELEASE_S, MC_RETIRE}) ||
                       ((phase_q == MC_RELEASE_D) && !fwd_busy_i);
 
   assign take_want_o = (phase_q == MC_MOVE) && (next_take_q != ALL_LINES);
@@ -441,7 +451,8 @@ module tsp_mig_ctx
   assign tt_expected = (phase_q inside {MC_SET_WAIT, MC_PICK_WAIT, MC_CLEAR_WAIT, MC_UNDO_WAIT}) ||
       (commit_answer && !commit_done_q);
   assign ctl_expected = phase_q inside {MC_FILTER_D, MC_FILTER_WAIT, MC_DRAIN_WAIT, MC_NOTICE,
-                                        MC_RENAME_WAIT, MC_RELEASE_S_WAIT, MC_RELEASE_D_WAIT};
+                                        MC_RENAME_WAIT, MC_RELEASE_S_WAIT, MC_RELEASE_D_WAIT,
+                                        MC_RETIRE_WAIT};
 
   `TSP_ASSERT(TtAnswerExpected_A, tt_rsp_valid_i |-> tt_expected)
   `TSP_ASSERT(CtlAnswerExpected_A, ctl_rsp_valid_i |-> ctl_expected)
@@ -451,7 +462,9 @@ module tsp_mig_ctx
               (ctl_grant_i && ctl_o.op == MIG_RENAME) |-> lines_done_q == ALL_LINES)
   `TSP_ASSERT(ReleaseDAfterS_A, (ctl_grant_i && phase_q == MC_RELEASE_D) |-> !fwd_busy_i)
   `TSP_ASSERT(MarkedWhileMoving_A,
-              (phase_q inside {[MC_FILTER_S : MC_CLEAR_WAIT]}) |-> move_valid_q)
+              (phase_q inside {[MC_FILTER_S : MC_RETIRE_GAP]}) |-> move_valid_q)
+  `TSP_ASSERT(RetireAfterRelease_A, (phase_q == MC_RETIRE) |-> (ctl_o.op == MIG_DRAIN_POLL) &&
+                                    !ctl_o.role_dest)
   `TSP_ASSERT_KNOWN(PhaseKnown_A, phase_q)
 
 endmodule

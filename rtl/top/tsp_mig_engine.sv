@@ -304,33 +304,64 @@ module tsp_mig_engine
   // only for room in D's forward queue and never for the operation stage. A
   // shared register would let an op to a slice with a full answer queue hold
   // up the forward that frees that queue.
-  logic          fwd_valid_q;
-  tsp_mig_fwd_t  fwd_q;
-  logic          fwd_load;
-  logic          fwd_fire;
-  logic          fwd_out_valid_q;
-  tsp_mig_fwd_t  fwd_out_q;
-  tsp_slice_id_t fwd_out_slice_q;
-  logic          fwd_out_free;
+  logic                                fwd_load;
+  logic                                fwd_buf_valid;
+  tsp_mig_fwd_t                        fwd_buf;
+  logic         [$clog2(FWD_BUF_DEPTH+1)-1:0] fwd_buf_count;
+  tsp_mig_fwd_t                        fwd_in;
+  logic                                fwd_fire;
+  logic                                fwd_out_valid_q;
+  tsp_mig_fwd_t                        fwd_out_q;
+  tsp_slice_id_t                       fwd_out_slice_q;
+  logic                                fwd_out_free;
+  logic                                fwd_sent;
 
   assign fwd_out_free = !fwd_out_valid_q || mig_fwd_ready_i[fwd_out_slice_q];
-  assign fwd_fire     = fwd_out_free && fwd_valid_q;
+  assign fwd_fire     = fwd_out_free && fwd_buf_valid;
+  assign fwd_sent     = fwd_out_valid_q && mig_fwd_ready_i[fwd_out_slice_q];
+
+  always_comb begin
+    fwd_in            = '0;
+    fwd_in.ctx        = rsp_ctx;
+    fwd_in.line_index = rsp.line_index;
+    fwd_in.req        = rsp.req;
+    fwd_in.part       = rsp.state.part;
+    fwd_in.poison     = rsp.poison;
+    fwd_in.data       = rsp.data;
+  end
+
+  tsp_fifo #(
+      .T    (tsp_mig_fwd_t),
+      .DEPTH(FWD_BUF_DEPTH)
+  ) u_fwd_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (fwd_load),
+      /* verilator lint_off PINCONNECTEMPTY */  // the take rule keeps room for every forward
+      .in_ready_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_data_i  (fwd_in),
+      .out_valid_o(fwd_buf_valid),
+      .out_ready_i(fwd_fire),
+      .out_data_o (fwd_buf),
+      .count_o    (fwd_buf_count)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fwd_out_valid_q <= 1'b0;
       fwd_out_slice_q <= '0;
     end else if (fwd_out_free) begin
-      fwd_out_valid_q <= fwd_valid_q;
-      if (fwd_valid_q) begin
-        fwd_out_slice_q <= dst_slice[fwd_q.ctx];
+      fwd_out_valid_q <= fwd_buf_valid;
+      if (fwd_buf_valid) begin
+        fwd_out_slice_q <= dst_slice[fwd_buf.ctx];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fwd_fire) begin
-      fwd_out_q <= fwd_q;
+      fwd_out_q <= fwd_buf;
     end
   end
 
@@ -340,11 +371,26 @@ module tsp_mig_engine
 
   assign mig_fwd_o = fwd_out_q;
 
-  // D's RELEASE waits while a forward of its context is still in the engine
+  // D's RELEASE waits while a forward of its context is still in the engine,
+  // from the answer register to the handshake with D.
+  logic [NUM_MIG_CTX-1:0][FWD_CNT_W-1:0] fwd_count_q;
+
   for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_fwd_busy
-    assign fwd_busy[k] = (fwd_load && (rsp_ctx == tsp_mig_ctx_t'(k))) ||
-        (fwd_valid_q && (fwd_q.ctx == tsp_mig_ctx_t'(k))) ||
-        (fwd_out_valid_q && (fwd_out_q.ctx == tsp_mig_ctx_t'(k)));
+    logic up;
+    logic down;
+
+    assign up   = fwd_load && (rsp_ctx == tsp_mig_ctx_t'(k));
+    assign down = fwd_sent && (fwd_out_q.ctx == tsp_mig_ctx_t'(k));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fwd_count_q[k] <= '0;
+      end else begin
+        fwd_count_q[k] <= fwd_count_q[k] + FWD_CNT_W'(up) - FWD_CNT_W'(down);
+      end
+    end
+
+    assign fwd_busy[k] = up || (fwd_count_q[k] != '0);
   end
 
   // ==========================================================================
@@ -453,9 +499,10 @@ module tsp_mig_engine
   // Slice responses
   // ==========================================================================
 
-  // A forward is taken only while the forward buffer is empty and the answer
-  // register holds no forward. Every other response is always taken, so a
-  // waiting forward never blocks D's answers.
+  // A forward is taken while the forward buffer has room for it beside the
+  // forward the answer register may hold, so forwards cross at one per cycle.
+  // Every other response is always taken, so a waiting forward never blocks
+  // D's answers.
   logic [NUM_SLICES-1:0] rsp_req;
   logic [NUM_SLICES-1:0] rsp_grant;
   logic [   SLICE_W-1:0] rsp_grant_idx;
@@ -464,7 +511,7 @@ module tsp_mig_engine
   logic                  rsp_valid_q;
   tsp_mig_rsp_t          rsp_q;
 
-  assign fwd_full = fwd_valid_q || fwd_load;
+  assign fwd_full = (32'(fwd_buf_count) + 32'(fwd_load)) >= FWD_BUF_DEPTH;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rsp_req
     assign rsp_req[s] = mig_rsp_valid_i[s] && !((mig_rsp_i[s].op == MIG_FORWARD) && fwd_full);
@@ -512,27 +559,6 @@ module tsp_mig_engine
     assign line_done[k] = rsp_take && (rsp_ctx == tsp_mig_ctx_t'(k)) &&
         (((rsp.op == MIG_LINE_TAKE) && !rsp.state.valid) ||
          ((rsp.op == MIG_LINE_INSTALL) && rsp.done));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_valid_q <= 1'b0;
-    end else if (fwd_load) begin
-      fwd_valid_q <= 1'b1;
-    end else if (fwd_fire) begin
-      fwd_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fwd_load) begin
-      fwd_q.ctx        <= rsp_ctx;
-      fwd_q.line_index <= rsp.line_index;
-      fwd_q.req        <= rsp.req;
-      fwd_q.part       <= rsp.state.part;
-      fwd_q.poison     <= rsp.poison;
-      fwd_q.data       <= rsp.data;
-    end
   end
 
   // ==========================================================================
@@ -647,92 +673,47 @@ module tsp_mig_engine
   end
 
   // ==========================================================================
-  // Rename notice
+  // Rename notice and completions
   // ==========================================================================
 
-  logic                            notice_valid_q;
-  tsp_slice_id_t                   notice_slice_q;
-  tsp_mig_ctx_t                    notice_ctx_q;
-  logic                            notice_free;
-  logic                            notice_load;
-  logic          [NUM_MIG_CTX-1:0] notice_arb_grant;
-  logic          [  MIG_CTX_W-1:0] notice_grant_idx;
+  tsp_mig_notice_t [NUM_MIG_CTX-1:0] notice_req;
+  tsp_mig_notice_t                   notice;
 
-  assign notice_free  = !notice_valid_q || rename_ready_i;
-  assign notice_load  = notice_free && (|notice_want);
-  assign notice_grant = notice_load ? notice_arb_grant : '0;
+  for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_notice
+    assign notice_req[k].slice = src_slice[k];
+    assign notice_req[k].ctx   = tsp_mig_ctx_t'(k);
+  end
 
-  tsp_rr_arb #(
+  tsp_mig_out_reg #(
+      .T(tsp_mig_notice_t),
       .N(NUM_MIG_CTX)
-  ) u_notice_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (notice_want),
-      .accept_i   (notice_load),
-      .grant_o    (notice_arb_grant),
-      .grant_idx_o(notice_grant_idx)
+  ) u_notice_reg (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .want_i (notice_want),
+      .data_i (notice_req),
+      .grant_o(notice_grant),
+      .valid_o(rename_valid_o),
+      .ready_i(rename_ready_i),
+      .data_o (notice)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      notice_valid_q <= 1'b0;
-      notice_slice_q <= '0;
-      notice_ctx_q   <= '0;
-    end else if (notice_free) begin
-      notice_valid_q <= notice_load;
-      if (notice_load) begin
-        notice_slice_q <= src_slice[notice_grant_idx];
-        notice_ctx_q   <= notice_grant_idx;
-      end
-    end
-  end
+  assign rename_slice_o = notice.slice;
+  assign rename_ctx_o   = notice.ctx;
 
-  assign rename_valid_o = notice_valid_q;
-  assign rename_slice_o = notice_slice_q;
-  assign rename_ctx_o   = notice_ctx_q;
-
-  // ==========================================================================
-  // Completions
-  // ==========================================================================
-
-  logic                       cpl_valid_q;
-  tsp_cpl_t                   cpl_q;
-  logic                       cpl_free;
-  logic                       cpl_load;
-  logic     [NUM_MIG_CTX-1:0] cpl_arb_grant;
-  logic     [  MIG_CTX_W-1:0] cpl_grant_idx;
-
-  assign cpl_free  = !cpl_valid_q || cpl_ready_i;
-  assign cpl_load  = cpl_free && (|cpl_want);
-  assign cpl_grant = cpl_load ? cpl_arb_grant : '0;
-
-  tsp_rr_arb #(
+  tsp_mig_out_reg #(
+      .T(tsp_cpl_t),
       .N(NUM_MIG_CTX)
-  ) u_cpl_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (cpl_want),
-      .accept_i   (cpl_load),
-      .grant_o    (cpl_arb_grant),
-      .grant_idx_o(cpl_grant_idx)
+  ) u_cpl_reg (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .want_i (cpl_want),
+      .data_i (cpl_req),
+      .grant_o(cpl_grant),
+      .valid_o(cpl_valid_o),
+      .ready_i(cpl_ready_i),
+      .data_o (cpl_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_valid_q <= 1'b0;
-    end else if (cpl_free) begin
-      cpl_valid_q <= cpl_load;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cpl_load) begin
-      cpl_q <= cpl_req[cpl_grant_idx];
-    end
-  end
-
-  assign cpl_valid_o = cpl_valid_q;
-  assign cpl_o       = cpl_q;
 
   // ==========================================================================
   // Assertions
@@ -766,7 +747,7 @@ module tsp_mig_engine
   `TSP_ASSERT(StartAccepted_A, (|ctx_start) |-> (cmd_valid_i && cmd_ready_o))
   `TSP_ASSERT(OneOpSource_A, $onehot0({install_fire, ctx_fire}))
   `TSP_ASSERT(NoForwardOp_A, op_valid_q |-> (op_q.op != MIG_FORWARD))
-  `TSP_ASSERT(ForwardBufferFree_A, fwd_load |-> !fwd_valid_q)
+  `TSP_ASSERT(ForwardBufferRoom_A, fwd_load |-> 32'(fwd_buf_count) < FWD_BUF_DEPTH)
   `TSP_ASSERT(TakeHasEntry_A, take_fire |-> (lb_free_any && token))
   `TSP_ASSERT(InstallDataRead_A, install_fire |-> (lb_read_q && lb_wait[lb_install_idx]))
   `TSP_ASSERT(LineRspMatches_A, (rsp_take && rsp_is_line) |-> $onehot(lb_rsp_hit))
@@ -774,10 +755,16 @@ module tsp_mig_engine
   `TSP_ASSERT(TtAnswerExpected_A, tt_upd_rsp_valid_i |-> tt_order_valid)
   `TSP_ASSERT(TtOneEach_A, 32'(tt_order_count) + 32'(tt_valid_q) <= NUM_MIG_CTX)
   `TSP_ASSERT(FwdForMoving_A,
-              fwd_valid_q |-> (phase[fwd_q.ctx] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
+              fwd_buf_valid |-> (phase[fwd_buf.ctx] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
   `TSP_ASSERT(FwdOutForMoving_A,
               fwd_out_valid_q |-> (phase[fwd_out_q.ctx] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
   `TSP_ASSERT(OpKnown_A, op_valid_q |-> !$isunknown({op_q.op, op_q.ctx, op_q.page}))
+  // a D entry is never cleared while its release runs
+  `TSP_ASSERT(NoClearInRelease_A, (op_valid_q && (op_q.op == MIG_FILTER_CLEAR) && op_q.role_dest)
+                                  |-> (phase[op_q.ctx] != MC_RELEASE_D_WAIT))
+  for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_fwd_assert
+    `TSP_ASSERT(FwdCountBounded_A, 32'(fwd_count_q[k]) <= FWD_BUF_DEPTH + 2)
+  end
   `TSP_ASSERT_KNOWN(ValidKnown_A, {mig_valid_o, mig_fwd_valid_o, mig_rsp_ready_o, tt_upd_valid_o,
                                    cpl_valid_o, rename_valid_o, cmd_ready_o})
 

@@ -10,5 +10,6 @@ rtl/common/tsp_ram_2p.sv
 rtl/common/tsp_rr_arb.sv
 rtl/top/tsp_token_bucket.sv
 rtl/top/tsp_mig_ctx.sv
+rtl/top/tsp_mig_out_reg.sv
 rtl/top/tsp_mig_engine.sv
 dv/unit/mig_engine/tb_mig_engine.sv

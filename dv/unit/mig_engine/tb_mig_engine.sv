@@ -130,6 +130,7 @@ module tb_mig_engine;
   int unsigned tt_ready_pct = 80;
   int unsigned cpl_ready_pct = 80;
   int unsigned ack_max_lat = 20;
+  int unsigned max_retire_polls = 2;
 
   // ==========================================================================
   // Moves seen by the models
@@ -156,6 +157,8 @@ module tb_mig_engine;
     bit           renamed;
     bit           released_s;
     bit           released_d;
+    bit           cleared;
+    int           retire_polls;
     tsp_mig_req_t fwd_req[$];
     int           fwd_seen;
     longint unsigned start;
@@ -268,6 +271,7 @@ module tb_mig_engine;
     m.victim = victim;
     m.ctx = -1;
     m.start = cycle;
+    m.retire_polls = $urandom_range(0, max_retire_polls);
     moves[page] = m;
   endfunction
 
@@ -330,7 +334,7 @@ module tb_mig_engine;
       default: begin
         if (moves.exists(u.page)) begin
           check(moves[u.page].released_d, $sformatf("CLEAR_MOVING of page %h before D's release", u.page));
-          finish_move(u.page);
+          moves[u.page].cleared = 1;
         end
         if (w >= 0 && tt[set][w].moving) begin
           tt[set][w].moving = 0;
@@ -402,8 +406,22 @@ module tb_mig_engine;
     tsp_mig_rsp_t    rsp;
   } sl_pend_t;
 
-  sl_pend_t sl_q[NUM_SLICES][4][$];
-  int       polls[logic [35:0]];
+  sl_pend_t    sl_q[NUM_SLICES][4][$];
+  int          polls[logic [35:0]];
+  logic [35:0] retired_pages[$];
+  int          force_forwards[logic [35:0]];
+
+  // A move ends in the model when its retiring entry has gone, which the
+  // retire poll's done answer reports.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      while (retired_pages.size() != 0) begin
+        logic [35:0] page;
+        page = retired_pages.pop_front();
+        if (moves.exists(page)) finish_move(page);
+      end
+    end
+  end
 
   function automatic bit find_move(tsp_mig_op_t o, int s, output logic [35:0] page);
     if (o.op == MIG_FILTER_SET) begin
@@ -451,12 +469,24 @@ module tb_mig_engine;
         else begin
           moves[page].filter_s = 1;
           moves[page].fwd_req.delete();
-          for (int n = $urandom_range(0, max_forwards); n > 0; n--) begin
+          for (int n = force_forwards.exists(page) ? force_forwards[page] :
+                       $urandom_range(0, max_forwards); n > 0; n--) begin
             moves[page].fwd_req.push_back(tsp_mig_req_t'($urandom));
           end
         end
       end
-      MIG_DRAIN_POLL: begin
+      // after RELEASE the poll asks for the end of S's retiring entry, which
+      // the model ends after a random number of refused polls
+      MIG_DRAIN_POLL: if (moves[page].released_s) begin
+        check(!o.role_dest && moves[page].released_d && moves[page].cleared,
+              $sformatf("retire poll of page %h before D's release and the table's clear", page));
+        p.rsp.done = (moves[page].retire_polls == 0);
+        if (moves[page].retire_polls == 0) begin
+          retired_pages.push_back(page);
+        end else begin
+          moves[page].retire_polls--;
+        end
+      end else begin
         check(!o.role_dest && moves[page].filter_s && moves[page].filter_d,
               "DRAIN_POLL before both filters are set");
         if (!polls.exists(page)) polls[page] = $urandom_range(0, max_polls);
@@ -625,6 +655,7 @@ module tb_mig_engine;
   // ==========================================================================
 
   tsp_cpl_t        cpls[$];
+  logic [35:0]     tag_page[logic [7:0]];
   longint unsigned cpl_cycle[$];
   longint unsigned accept_cycle[logic [7:0]];
 
@@ -632,6 +663,11 @@ module tb_mig_engine;
     if (rst_n && cpl_valid && cpl_ready) begin
       cpls.push_back(cpl);
       cpl_cycle.push_back(cycle);
+      if (cpl.status == CPL_OK && tag_page.exists(cpl.tag)) begin
+        check(!moves.exists(tag_page[cpl.tag]),
+              $sformatf("tag %h completes while S's entry of page %h still retires", cpl.tag,
+                        tag_page[cpl.tag]));
+      end
     end
     if (rst_n && cmd_valid && cmd_ready) begin
       accept_cycle[cmd.tag] = cycle;
@@ -661,6 +697,7 @@ module tb_mig_engine;
     tsp_mig_cmd_t c;
     int           target;
     dest_of[page] = color;
+    tag_page[tag] = page;
     c.tag   = tag;
     c.page  = page;
     c.color = color;
@@ -951,6 +988,7 @@ module tb_mig_engine;
   endtask
 
   `include "tb_mig_engine_drain.svh"
+  `include "tb_mig_engine_retire.svh"
 
   // ==========================================================================
   // Main
@@ -980,6 +1018,8 @@ module tb_mig_engine;
       "budget":     test_budget();
       "reset_mid":  test_reset_mid();
       "drain_gap":  test_drain_gap();
+      "busy_retire": test_busy_retire();
+      "fwd_rate":   test_fwd_rate();
       default:      check(0, {"unknown test ", test});
     endcase
 

@@ -50,6 +50,7 @@
   task automatic test_drain_gap();
     int refused;
     refused      = 0;
+    max_retire_polls = 0;
     op_ready_pct = 100;
     for (int k = 0; k < 6; k++) begin
       logic [35:0] page;

@@ -147,6 +147,10 @@ module tb_page_filter;
   int           model_bufs;
   tsp_page_t    model_page[NUM_FILTER];
   bit           model_valid[NUM_FILTER];
+  // a retiring S entry or a releasing D entry: every request gets Retry
+  bit           model_closed[NUM_FILTER];
+  tsp_core_vec_t model_fences[NUM_MIG_CTX];
+  int           late_fences[NUM_MIG_CTX][$];
   held_t        retry_expect[$];
   held_t        op_expect[$];
   int           retries_seen;
@@ -336,8 +340,10 @@ module tb_page_filter;
     send_op(m);
     wait_rsp(ctx, MIG_FILTER_SET, r);
     check(r.done, "FILTER_SET done");
-    model_valid[{ctx[MIG_CTX_W-1:0], dest}] = 1'b1;
-    model_page[{ctx[MIG_CTX_W-1:0], dest}]  = page;
+    model_valid[{ctx[MIG_CTX_W-1:0], dest}]  = 1'b1;
+    model_closed[{ctx[MIG_CTX_W-1:0], dest}] = 1'b0;
+    model_page[{ctx[MIG_CTX_W-1:0], dest}]   = page;
+    if (!dest) model_fences[ctx] = '0;
   endtask
 
   tsp_txn_id_t next_txn;
@@ -345,7 +351,7 @@ module tb_page_filter;
   // Present one request at A. The model decides hold or Retry, and the
   // filter's answer must agree. A request that misses every entry is not taken.
   task automatic present(tsp_req_op_e req_op, tsp_page_t page, int index, bit released = 1'b0,
-                         bit io = 1'b0);
+                         bit io = 1'b0, bit replay = 1'b0);
     held_t h;
     int    list;
     h.req_op = req_op;
@@ -365,6 +371,7 @@ module tb_page_filter;
     cand_op.io_tag        = tsp_io_tag_t'(h.txn_id);
     cand_op.line          = {page, h.index};
     cand_op.mig.released  = released;
+    cand_op.replay        = replay;
     cand_op.data          = h.data;
     #1;
     list = model_match(page);
@@ -376,7 +383,9 @@ module tb_page_filter;
         #1;
       end
       cand_take = 1'b1;
-      if (!io) begin
+      if (!io && model_closed[list]) begin
+        retry_expect.push_back(h);
+      end else if (!io) begin
         if (model_count < NUM_HOLD && (req_op != REQ_WRITEBACK || model_bufs < NUM_HOLD_BUF)) begin
           model_list[list].push_back(h);
           model_count++;
@@ -388,6 +397,25 @@ module tb_page_filter;
       @(negedge clk);
       cand_take = 1'b0;
     end
+    cand_valid = 1'b0;
+  endtask
+
+  // A RenameAck at A: always a hit and always taken, with no answer
+  task automatic send_fence(int ctx, int core);
+    @(negedge clk);
+    cand_valid     = 1'b1;
+    cand_op        = '0;
+    cand_op.kind   = OPK_CORE;
+    cand_op.req_op = REQ_RENAME_ACK;
+    cand_op.src    = tsp_core_id_t'(core);
+    cand_op.txn_id = next_txn++;
+    cand_op.mig.ctx = MIG_CTX_W'(ctx);
+    #1;
+    check(cand_hit && cand_ok, "RenameAck is not taken at once at the filter check");
+    cand_take = 1'b1;
+    model_fences[ctx][core] = 1'b1;
+    @(negedge clk);
+    cand_take  = 1'b0;
     cand_valid = 1'b0;
   endtask
 
@@ -425,13 +453,35 @@ module tb_page_filter;
     end
     check(r.done, "RELEASE in S done");
     check(model_list[list].size() == 0, "every held request forwarded");
-    model_valid[list] = 1'b0;
+    // the entry retires until every fence is in
+    if (&model_fences[ctx]) model_valid[list] = 1'b0;
+    else model_closed[list] = 1'b1;
+  endtask
+
+  // the rest of the fences, with a retire poll after each group
+  task automatic retire(int ctx);
+    bit done;
+    poll(ctx, done);
+    check(done == (&model_fences[ctx]), $sformatf("retire poll done %0b with fences %h", done,
+                                                   model_fences[ctx]));
+    while (late_fences[ctx].size() != 0) begin
+      send_fence(ctx, late_fences[ctx].pop_front());
+      if ($urandom_range(3) == 0 || late_fences[ctx].size() == 0) begin
+        repeat (2) @(posedge clk);
+        poll(ctx, done);
+        check(done == (&model_fences[ctx]), $sformatf("retire poll done %0b with fences %h",
+                                                       done, model_fences[ctx]));
+      end
+    end
+    model_valid[2 * ctx]  = 1'b0;
+    model_closed[2 * ctx] = 1'b0;
   endtask
 
   // forwards to D, then RELEASE in D: forwards issue snp_mark D's own held requests
-  task automatic release_d(int ctx, held_t fwd[$]);
+  task automatic release_d(int ctx, held_t fwd[$], bit probe = 1'b0);
     tsp_mig_rsp_t r;
     int           list = 2 * ctx + 1;
+    int           keep_op_ready = pct_op_ready;
     foreach (fwd[i]) begin
       tsp_mig_fwd_t f = '0;
       f.ctx        = MIG_CTX_W'(ctx);
@@ -444,35 +494,60 @@ module tb_page_filter;
       op_expect.push_back(fwd[i]);
       send_fwd(f);
     end
+    // A probe stops the issue, so that requests meet the releasing entry. An
+    // empty list ends the release at once, so there is nothing to probe.
+    if (model_list[list].size() == 0) probe = 1'b0;
+    if (probe) begin
+      for (int n = 0; n < 2000 && op_expect.size() != 0; n++) @(posedge clk);
+      pct_op_ready = 0;
+      repeat (2) @(posedge clk);
+    end
     foreach (model_list[list][i]) op_expect.push_back(model_list[list][i]);
     send_op(make_op(MIG_RELEASE, ctx, 1'b1, model_page[list]));
+    model_closed[list] = 1'b1;
+    if (probe) begin
+      for (int i = 0; i < 3; i++) present(REQ_RD_SHARED, model_page[list], 20 + i);
+      present(REQ_WRITEBACK, model_page[list], 30);
+      pct_op_ready = keep_op_ready;
+    end
     wait_rsp(ctx, MIG_RELEASE, r);
     check(r.done, "RELEASE in D done");
     model_count -= model_list[list].size();
     foreach (model_list[list][i]) if (model_list[list][i].req_op == REQ_WRITEBACK) model_bufs--;
     model_list[list].delete();
-    model_valid[list] = 1'b0;
+    model_valid[list]  = 1'b0;
+    model_closed[list] = 1'b0;
     for (int n = 0; n < 2000 && op_expect.size() != 0; n++) @(posedge clk);
     check(op_expect.size() == 0, $sformatf("%0d held requests never issued", op_expect.size()));
   endtask
 
   // RENAME: done only when every core has answered
-  task automatic rename(int ctx);
+  // Each core's fence comes before its answer, after it, or after RELEASE in S.
+  task automatic rename(int ctx, int pct_late = 30);
     tsp_mig_rsp_t r;
     int           snp_mark = snp_seen.size();
+    int           when[NUM_CORES];
     send_op(make_op(MIG_RENAME, ctx, 1'b0, model_page[2 * ctx]));
     while (snp_seen.size() == snp_mark) @(posedge clk);
     check(snp_seen[snp_mark].snp_tag.owner == SNP_OWNER_RENAME &&
           snp_seen[snp_mark].snp_tag.entry == MSHR_ID_W'(ctx), "SnpRename tag");
     check(line_page(snp_seen[snp_mark].line) == model_page[2 * ctx], "SnpRename names the old page");
     check(snp_seen[snp_mark].color == 8'h5a, "SnpRename carries the new color");
+    late_fences[ctx].delete();
+    foreach (when[c]) begin
+      when[c] = ($urandom_range(99) < pct_late) ? 2 : $urandom_range(1);
+      if (when[c] == 2) late_fences[ctx].push_back(c);
+    end
+    late_fences[ctx].shuffle();
     for (int c = 0; c < NUM_CORES; c++) begin
+      if (when[c] == 0) send_fence(ctx, c);
       @(negedge clk);
       ack_valid = 1'b1;
       ack_src   = tsp_core_id_t'(c);
       ack_tag   = '{SNP_OWNER_RENAME, MSHR_ID_W'(ctx)};
       @(negedge clk);
       ack_valid = 1'b0;
+      if (when[c] == 1) send_fence(ctx, c);
       repeat ($urandom_range(3)) @(negedge clk);
       check(c == NUM_CORES - 1 || !(rsp_q.size() != 0 && rsp_q[$].op == MIG_RENAME),
             $sformatf("RENAME answered after %0d acks", c + 1));
@@ -572,9 +647,15 @@ module tb_page_filter;
 
     rename(ctx);
     release_s(ctx, fwd);
+    // old-name requests meet the retiring entry, new and replayed
+    if (model_closed[2 * ctx]) begin
+      present(REQ_RD_SHARED, s_page, 9);
+      present(REQ_WRITEBACK, s_page, 10, 1'b0, 1'b0, 1'b1);
+    end
     // in RELEASE of D a released request passes the filter
     present(REQ_RD_SHARED, d_page, 5, 1'b1);
-    release_d(ctx, fwd);
+    release_d(ctx, fwd, $urandom_range(1));
+    retire(ctx);
     for (int n = 0; n < 200 && retry_expect.size() != 0; n++) @(posedge clk);
     check(retry_expect.size() == 0, $sformatf("%0d Retry answers missing", retry_expect.size()));
     check(model_count == 0, "hold buffer empty after the move");
@@ -694,6 +775,7 @@ module tb_page_filter;
     model_count   = 0;
     model_bufs    = 0;
     foreach (model_valid[e]) model_valid[e] = 1'b0;
+    foreach (model_closed[e]) model_closed[e] = 1'b0;
     mig_valid     = 1'b0;
     mig           = '0;
     fwd_valid     = 1'b0;

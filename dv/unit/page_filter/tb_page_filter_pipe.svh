@@ -178,6 +178,65 @@
   endtask
 
   // ==========================================================================
+  // Retiring entry
+  // ==========================================================================
+
+  // Most fences come after RELEASE in S, so the S entry retires. It keeps no
+  // way from victim choice, and retries new and replayed requests. D's
+  // releasing entry retries what reaches it. The entry goes with the last
+  // fence, and the old name then passes the filter.
+  task automatic test_retire();
+    tsp_page_t s_page = random_page();
+    tsp_page_t d_page = random_page();
+    held_t     fwd[$];
+    int        ctx    = $urandom_range(NUM_MIG_CTX - 1);
+    bit        done;
+
+    clear_sources();
+    filter_set(ctx, 1'b0, s_page);
+    filter_set(ctx, 1'b1, d_page);
+    poll(ctx, done);
+    check(done, "drain with no source");
+    for (int i = 0; i < 6; i++) present(REQ_RD_SHARED, s_page, i);
+    for (int i = 0; i < 3; i++) present(REQ_RD_UNIQUE, d_page, i);
+    rename(ctx, 80);
+    release_s(ctx, fwd);
+    if (!model_closed[2 * ctx]) begin
+      // every fence came early, so send one core's fence late instead
+      $display("  all fences early, no retiring entry this round");
+    end else begin
+      logic [NUM_WAYS-1:0] none;
+      tsp_line_t           line;
+      none = '0;
+      line = {s_page, 6'd3};
+      @(negedge clk);
+      drive_issue(1'b1, line);
+      @(negedge clk);
+      drive_issue(1'b0, line);
+      @(negedge clk);
+      @(negedge clk);
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        t3_row[w]       = '0;
+        t3_row[w].valid = 1'b1;
+        t3_row[w].tag   = line_tag({s_page, 6'd0});
+      end
+      #1;
+      check(exclude == none, $sformatf("retiring entry excludes ways %h", exclude));
+      end_issue();
+      t3_row = '0;
+      present(REQ_RD_SHARED, s_page, 11);
+      present(REQ_UPGRADE, s_page, 12, 1'b0, 1'b0, 1'b1);
+      present(REQ_EVICT, s_page, 13, 1'b0, 1'b0, 1'b1);
+    end
+    release_d(ctx, fwd, 1'b1);
+    retire(ctx);
+    present(REQ_RD_SHARED, s_page, 14);
+    for (int n = 0; n < 200 && retry_expect.size() != 0; n++) @(posedge clk);
+    check(retry_expect.size() == 0, $sformatf("%0d Retry answers missing", retry_expect.size()));
+    check(model_count == 0, "hold buffer empty after the move");
+  endtask
+
+  // ==========================================================================
   // Named tests
   // ==========================================================================
 
@@ -190,6 +249,9 @@
       "drain_pipe": begin
         test_drain_pipe();
         test_drain_pipe();
+      end
+      "retire": begin
+        for (int k = 0; k < 4; k++) test_retire();
       end
       default: check(1'b0, {"unknown test ", name});
     endcase
