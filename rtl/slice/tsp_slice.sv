@@ -607,6 +607,11 @@ module tsp_slice
       .line_o            (wbb_line)
   );
 
+  // rename answers share SRSP but belong to the page filter
+  logic snoop_rsp_valid;
+
+  assign snoop_rsp_valid = srsp_valid_i && srsp_i.kind == SRSP_SNOOP;
+
   tsp_snoop_eng u_snoop_eng (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -621,7 +626,7 @@ module tsp_slice
       .wbb_snp_i        (wbb_snp),
       .wbb_done_valid_o (wbb_done_valid),
       .wbb_done_o       (wbb_done),
-      .srsp_valid_i     (srsp_valid_i),
+      .srsp_valid_i     (snoop_rsp_valid),
       .srsp_ready_o     (srsp_ready_o),
       .srsp_i           (srsp_i),
       .snp_valid_o      (dn_snp_valid),
