@@ -490,6 +490,7 @@ forward channel (D)   queues the request under D's page name for the migration c
 ====================  ======================================================================================
 
 The migration class takes its op round robin from three sources: the head of the move queue, the forwarded requests and D's held requests.
+The chosen source is kept until the slice arbiter takes its op, so an offer never changes while it waits.
 A forwarded or held request is an ordinary core request from there on, and may miss, snoop and replay.
 
 The interface leaves the following rules to the slice.

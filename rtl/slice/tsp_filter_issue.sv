@@ -41,7 +41,10 @@ module tsp_filter_issue
   tsp_slice_op_t fwd_head;
   logic          fwd_pop;
   logic [2:0]    src_valid;
+  logic [2:0]    src_req;
   logic [2:0]    src_grant;
+  logic          lock_q;
+  logic [2:0]    lock_grant_q;
   logic [1:0]    src_idx;
   logic          op_take;
 
@@ -91,12 +94,27 @@ module tsp_filter_issue
 
   assign src_valid = {held_valid_i, fwd_valid, move_valid};
 
+  // Keep the picked source while the slice arbiter stalls it, so that a source
+  // that becomes valid meanwhile cannot change the offer. Every source keeps
+  // its head valid until it is popped.
+  assign src_req = lock_q ? (src_valid & lock_grant_q) : src_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q       <= 1'b0;
+      lock_grant_q <= '0;
+    end else begin
+      lock_q       <= op_valid_o && !op_ready_i;
+      lock_grant_q <= src_grant;
+    end
+  end
+
   tsp_rr_arb #(
       .N(3)
   ) u_src_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (src_valid),
+      .req_i      (src_req),
       .accept_i   (op_take),
       .grant_o    (src_grant),
       .grant_idx_o(src_idx)
@@ -119,6 +137,7 @@ module tsp_filter_issue
 
   `TSP_ASSERT_HANDSHAKE(Fwd_A, fwd_valid_i, fwd_ready_o, fwd_i)
   `TSP_ASSERT_HANDSHAKE(Op_A, op_valid_o, op_ready_i, op_o)
+  `TSP_ASSERT(LockedSourceValid_A, lock_q |-> (src_valid & lock_grant_q) != '0)
   `TSP_ASSERT(MoveWithRoom_A, move_valid_i |-> move_room_o)
 
 endmodule
