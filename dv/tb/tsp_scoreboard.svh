@@ -470,7 +470,14 @@ class tsp_scoreboard;
     int    phase;
     int    outcome;
     string what;
-    if (m.victim && m.candidates.size() > 1) return 1'b1;
+    // Only the chosen victim has filter entries, so a Retry of a request from
+    // the slice of a candidate's current color names the victim.
+    if (m.victim && m.candidates.size() > 1) begin
+      if (msg.op != DN_RETRY || e.op == REQ_TT_LOOKUP ||
+          s != int'(model.page_color(pa_page(e.pa))) / COLORS_PER_SLICE)
+        return 1'b1;
+      model.resolve_victim(m, pa_page(e.pa));
+    end
     phase = move_phase(m, e.accept_cycle);
     what = $sformatf("slice %0d: %s to core %0d %s of %h (accepted at %0d by slice %0d) in the %s", s, msg.op.name(),
                      core, e.op.name(), e.pa, e.accept_cycle, e.slice, m.describe());
