@@ -21,25 +21,26 @@ Deadlock detection is in stuttering mode, and a finished run toggles a flag so
 that its end state is not taken for a deadlock. The liveness property of each
 model is checked in the same run, after the search of the reachable states.
 
-The pipeline model of the current revision passes ``make model MODELS=pipe``
-(1,180,305 states, 3,896,867 rules fired, 176 s, no error found). The message
-model has not passed ``make model``. Its figures below come from a verifier
-generated and compiled with the flags of ``make model`` and run by hand,
-which was stopped in its liveness pass. Both runs used rumur 2025.02.02 on a
-shared 8-core machine.
+The figures below were measured with rumur 2025.02.02 on a shared 8-core
+machine, and the times are the wall seconds that ``make model`` reports. The
+message model's row comes from ``make model``, whose pipeline run was ended
+by a signal from outside after about 140 s, so the pipeline model's row
+comes from ``make model MODELS=pipe`` run straight after it. The message model's
+verifier in that run was generated and compiled with the flags of ``make
+model`` from a copy of ``model/msg.m`` at another path, because a build of
+the 6 MB generated C takes about five minutes on the loaded machine. Its C
+differs from that of ``make model`` only in the file name in its messages.
 
-=====  =========  ==========  ===========================  =====================
-Model  States     Search (s)  Liveness pass                Result
-=====  =========  ==========  ===========================  =====================
-msg    9,497,818  265         stopped unfinished           no error, no deadlock
-pipe   1,180,305  38          finished, 176 s in all       no error found
-=====  =========  ==========  ===========================  =====================
+=====  =========  ===========  ========  ===============
+Model  States     Rules fired  Wall (s)  Result
+=====  =========  ===========  ========  ===============
+msg    4,749,184  21,270,869   237       no error found
+pipe   1,180,305  3,896,867    176       no error found
+=====  =========  ===========  ========  ===============
 
-The search time is the verifier's own. The message model therefore still
-exceeds the limit of 300 s with its liveness pass, and must be cut down
-further. The
-previous revision (6,103,070 and 2,202,358 states) passed in 167 s and 147 s
-on eight threads. ``make model-mutants`` runs the deliberate model bugs of
+Both runs include the liveness pass. Without its liveness property, the
+message model searched the same 4,749,184 states in 84 s (``make model
+MODELS=msg``). ``make model-mutants`` runs the deliberate model bugs of
 section 6.
 
 2 Message model
@@ -69,8 +70,9 @@ Cores             Core 0 at the mesh position of slice S, core 1 at that of D.
                   state.
 I/O bridge        Full-line writes, one in flight per line. A write is formed
                   from the TT in the step that sends it, and carries a
-                  sequence bit. The rename notice is acknowledged to the
-                  engine, with no fence.
+                  sequence bit. Both sequence bits of a line restart at 0
+                  when its write has its final response. The rename notice
+                  is acknowledged to the engine, with no fence.
 Slices S and D    Per line a directory entry (valid, dirty, data, sharer
                   vector, owner), one MSHR that collects snoop responses and
                   one writeback buffer entry for a capacity eviction with
@@ -130,7 +132,8 @@ I/O rename answer                  No I/O request reaches S after the bridge
 Answer phases                      S answers a request for the page only in
                                    IDLE and HOLD, D only in RELEASE and later.
 I/O write order                    Two I/O writes to one line land in the
-                                   order the bridge sent them.
+                                   order the bridge sent them, and every
+                                   write has landed when its line goes idle.
 Unexpected messages                Every handler asserts the state it expects
                                    (for example Data with no request, a second
                                    rename answer or fence, a fence outside
@@ -198,8 +201,11 @@ them as listed, and the specification must state them.
 ------------
 
 The checked configuration leaves out the following. With the fence and the
-retiring entry it no longer fits the limit (section 1), and no further cut
-has been chosen yet.
+retiring entry the model had 9,497,818 states and its liveness pass did not
+end within the limit. The sequence bits of the I/O bridge now restart at 0 on
+an idle line (section 2.1), which halves the states and leaves out no
+interleaving, because no message carries the bit of a write that has its
+final response.
 
 * I/O reads (constant ``IO_READS``). An earlier revision of the model with
   I/O reads explored 18.25 million states with no error, but its liveness
@@ -406,9 +412,8 @@ testbench and by assertions in the arrays.
 
 **F5 The rename answer, fence and retiring entry rules.** With the rules of
 section 2.3 (decisions 9 to 14) and 3.3 (decisions 6, 10 and 11), the
-pipeline model passes in full and the message model's search finds no error
-and no deadlock. Neither model found a case against these rules. The message
-model's liveness pass has not been completed on them.
+pipeline model and the message model pass ``make model`` with their liveness
+passes. Neither model found a case against these rules.
 
 5 Directed tests from counterexamples
 =====================================
@@ -521,32 +526,39 @@ sent again to D once the page has stopped moving.
 6 Deliberate model bugs
 =======================
 
-The rows below are deliberate test bugs. The results of the rows marked
-T1 to T12 were measured on the revision before the rename answer on SRSP
-and have not been rerun on the current one. The edit of
-``msg_release_early`` now removes the wait for the rename answers. Each applies one edit to a copy of a
+The rows below are deliberate test bugs. Each applies one edit to a copy of a
 model in ``build/model/mutants/`` and shows that the named check can fail.
 ``make model-mutants`` runs the twenty rows with a mutant name, and fails if
 any of them survives. The error reported first can change from run to run,
-because the verifier runs several threads. The other rows were run once by
-hand and are kept to record what the models cannot see at their size. The
-hand run in which D never issues its own held requests is caught only by the
-liveness pass, because the cores keep sending and retrying requests and no
-state is stuck.
+because the verifier runs several threads.
+
+The thirteen ``msg`` rows were last run one at a time through their
+``make`` result targets on the message model of this revision without its
+liveness property, with the verifiers compiled at ``-O0`` to shorten the
+builds (``MODEL_CFLAGS="-O0 -mcx16"``). Eleven were caught.
+``msg_io_held`` and ``msg_drain_ignores_wbb`` reached the limit of 300 s
+without an error (3.25 million states in the first), which is no kill, so
+both are listed as not caught. Whether they are caught at ``-O2`` or by the
+liveness pass has not been tried. No ``msg`` row has been run with the
+liveness property, and the ``pipe`` rows were not rerun on this revision. The other rows were run once
+by hand on earlier revisions and are kept to record what the models cannot
+see at their size. The hand run in which D never issues its own held
+requests is caught only by the liveness pass, because the cores keep
+sending and retrying requests and no state is stuck.
 
 ==============================  ==========================================  ==================================================
 Mutant                          Edit                                        Result
 ==============================  ==========================================  ==================================================
 msg_release_early               RELEASE without every rename answer         caught: no old name after RELEASE (T2)
-msg_fence_at_ingress            Fence counted behind older requests         not run yet (T13)
-msg_retiring_ends_early         Retiring entry ends without every fence     not run yet (T14)
-msg_releasing_holds             Releasing D entry holds late requests       not run yet (T15)
-msg_io_held                     I/O request held by the filter              not run yet
-msg_io_ack_early                Bridge acknowledges with a request out      not run yet (T16)
+msg_fence_at_ingress            Fence counted behind older requests         caught: no old-name request behind a counted fence (T13)
+msg_retiring_ends_early         Retiring entry ends without every fence     caught: no old name after RELEASE (T14)
+msg_releasing_holds             Releasing D entry holds late requests       caught: D's list is bounded at RELEASE (T15)
+msg_io_held                     I/O request held by the filter              not caught, time limit without liveness
+msg_io_ack_early                Bridge acknowledges with a request out      caught: I/O request to S after its rename answer (T16)
 msg_tt_no_retry                 TT answers TtLookup while moving            caught: TLB and L1 disagree on the name (T3)
-msg_refill_not_renamed          SnpRename leaves a pending TtLookup         caught: TLB and L1 disagree on the name (T4)
+msg_refill_not_renamed          SnpRename leaves a pending TtLookup         caught: no old-name request behind a counted fence (T4)
 msg_no_drain                    HOLD ends at once                           caught: source line in a transaction during MOVE
-msg_drain_ignores_wbb           HOLD ignores the writeback buffer           caught: no old name after RELEASE (T5)
+msg_drain_ignores_wbb           HOLD ignores the writeback buffer           not caught, time limit without liveness (T5)
 msg_stale_writeback             WriteBack or Evict from a non-owner taken   caught: directory covers the L1s (T6)
 msg_upgrade_ack_nonsharer       Upgrade from a non-sharer acknowledged      caught: owner beside a sharer (T7)
 msg_snoop_misses_wbuf           Snoop ignores the writeback buffer          caught: SnpShr to a core that holds nothing (T8)

@@ -1138,6 +1138,14 @@ ruleset s: slice_t do
       end;
     end;
     assert found "I/O response without a request";
+
+    -- The sequence bits restart at 0 on an idle line, so states that differ
+    -- only in their parity are not searched twice.
+    if forall t: slot_t do !io.req[m.line][t].active end then
+      assert io.next_seq[m.line] = land_seq[m.line] "I/O write acknowledged before it landed";
+      io.next_seq[m.line] := 0;
+      land_seq[m.line] := 0;
+    end;
   end;
 
 end;
