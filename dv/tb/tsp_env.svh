@@ -196,7 +196,7 @@ class tsp_env;
         tsp_ref_move m;
         m = model.moves[i];
         if (m.done >= 0 || m.renamed >= 0 || m.held_from >= 0 || m.from == m.to) continue;
-        if (m.victim && m.candidates.size() > 1) continue;
+        if (m.unsure()) continue;
         for (int l = 0; l < LINES_PER_PAGE; l++) begin
           int way;
           bd.find_way(pa_to_line(model.page_line(m.page, l), m.to), way);

@@ -70,6 +70,19 @@ typedef struct {
 // One page move, from its MIGRATE push to the completion read by software
 // ============================================================================
 
+typedef enum int {
+  MIG_OUT_OK        = 0,
+  MIG_OUT_VICTIM    = 1,
+  MIG_OUT_BUSY      = 2,
+  MIG_OUT_BAD_ARG   = 3,
+  MIG_OUT_NO_VICTIM = 4
+} tsp_mig_outcome_e;
+
+localparam bit [4:0] MIG_REFUSALS = 5'b11100;
+localparam longint   NEVER_CYCLE  = 64'h7fff_ffff_ffff_ffff;
+localparam int       MAYBE        = 2;
+
+
 class tsp_ref_move;
   int unsigned   tag;
   u64_t          page;
@@ -98,6 +111,18 @@ class tsp_ref_move;
   int unsigned   retries;
   int unsigned   forwarded;
   bit            swap;
+  // Outcomes the engine may still give, as far as the ports show the state of
+  // the TT set when it accepted the MIGRATE (bits indexed by tsp_mig_outcome_e).
+  // A victim move is optional while its owner may also complete without one.
+  int unsigned   seq;
+  bit [4:0]      allowed;
+  bit            optional;
+  tsp_ref_move   victim_move;
+
+  // victim move whose page is not known yet, or that may not take place
+  function bit unsure();
+    return victim && (candidates.size() > 1 || optional);
+  endfunction
 
   function int unsigned src_slice();
     return int'(from) / COLORS_PER_SLICE;
@@ -130,6 +155,12 @@ typedef struct {
   bit           snooped;
   bit           snoop_done;
 } tsp_victim_rec_t;
+
+// a TT_PERMIT command that changed an entry, in command order
+typedef struct {
+  int unsigned seq;
+  bit          value;
+} tsp_permit_rec_t;
 
 // ============================================================================
 // Model
@@ -175,6 +206,9 @@ class tsp_ref_model;
   tsp_color_t      tt_color[u64_t];
   bit              tt_permit[u64_t];
   tsp_ref_move     moves[$];
+  int unsigned     cmd_seq;
+  tsp_permit_rec_t permits[u64_t][$];
+  int unsigned     open_outcomes;
 
   // hit and miss sequence per (slice, partition), for isolation
   bit              hit_log[NUM_SLICES][NUM_PARTS][$];
@@ -214,6 +248,7 @@ class tsp_ref_model;
     tt_color.delete();
     tt_permit.delete();
     moves.delete();
+    permits.delete();
   endfunction
 
   // --------------------------------------------------------------------------
@@ -339,76 +374,277 @@ class tsp_ref_model;
     end
   endfunction
 
-  // pages whose entry may be given up for a new entry in its set
-  function void victim_candidates(u64_t page, output u64_t found[$]);
-    found.delete();
-    foreach (tt_color[p])
-      if (tt_set_of(p) == tt_set_of(page) && p != page && tt_permit.exists(p) && tt_permit[p] && open_move(p) == null)
-        found.push_back(p);
+  // ==========================================================================
+  // Translation-table state at the engine's acceptance of a MIGRATE
+  // ==========================================================================
+  // The engine decides BUSY_PAGE, BAD_ARG, NO_VICTIM and the need for a victim
+  // move when it accepts the MIGRATE, from the TT set as it stands then. The
+  // ports show the events that change the set only as windows: the accept
+  // falls between the push and the move's first sign in a slice, RELEASE ends
+  // after S has the last rename answer and before the first TtResp of the new
+  // color, and a completion is handed to the completion queue after S has the
+  // last RenameAck and before software reads it. Where a window overlaps the
+  // accept, both outcomes are kept and the completion picks one.
+  function int came_before(longint event_lo, longint event_hi, longint accept_lo, longint accept_hi);
+    if (event_hi <= accept_lo) return 1;
+    if (event_lo >= accept_hi) return 0;
+    return MAYBE;
   endfunction
 
-  function int unsigned tt_set_fill(u64_t page);
-    int unsigned n;
-    foreach (tt_color[p]) if (tt_set_of(p) == tt_set_of(page)) n++;
-    return n;
+  function int merge3(int a, int b);
+    return a == b ? a : MAYBE;
   endfunction
 
-  // Status that a MIGRATE pushed now must complete with (OK also stands for
-  // VICTIM_MOVED followed by OK).
-  function tsp_cpl_status_e migrate_status(u64_t page, tsp_color_t dest, output u64_t victims[$]);
-    victims.delete();
-    if (open_move(page) != null) return CPL_BUSY_PAGE;
-    if (dest == page_color(page)) return CPL_BAD_ARG;
-    if (!tt_color.exists(page) && tt_set_fill(page) >= 8) begin
-      victim_candidates(page, victims);
-      if (victims.size() == 0) return CPL_NO_VICTIM;
+  function int and3(int a, int b);
+    if (a == 0 || b == 0) return 0;
+    if (a == 1 && b == 1) return 1;
+    return MAYBE;
+  endfunction
+
+  function int not3(int a);
+    return a == MAYBE ? MAYBE : 1 - a;
+  endfunction
+
+  function void release_window(tsp_ref_move m, longint now, output longint lo, output longint hi);
+    lo = m.answered >= 0 ? m.answered : now;
+    hi = m.release_by >= 0 ? m.release_by : m.done >= 0 ? m.done : NEVER_CYCLE;
+  endfunction
+
+  function void handover_window(tsp_ref_move m, longint now, output longint lo, output longint hi);
+    lo = m.fenced >= 0 ? m.fenced : now;
+    hi = m.done >= 0 ? m.done : NEVER_CYCLE;
+  endfunction
+
+  // the accept of a move and of its victim move: after the push, before any sign in a slice
+  function void accept_window(tsp_ref_move m, longint now, bit completed, output longint lo, output longint hi);
+    lo = m.pushed;
+    hi = completed ? now : NEVER_CYCLE;
+    if (m.held_from >= 0 && m.held_from < hi) hi = m.held_from;
+    if (m.renamed >= 0 && m.renamed < hi) hi = m.renamed;
+    if (m.victim_move != null) begin
+      if (m.victim_move.held_from >= 0 && m.victim_move.held_from < hi) hi = m.victim_move.held_from;
+      if (m.victim_move.renamed >= 0 && m.victim_move.renamed < hi) hi = m.victim_move.renamed;
     end
-    return CPL_OK;
   endfunction
 
-  // a MIGRATE pushed by software; returns the status it must complete with
+  // a move that took place with this page for certain
+  function bit sure_move(tsp_ref_move m, u64_t page);
+    return m.page == page && !m.unsure() && (m.allowed & MIG_REFUSALS) == '0;
+  endfunction
+
+  // the color a page holds once every move seen so far has ended
+  function tsp_color_t color_after(u64_t page);
+    tsp_color_t color;
+    color = page_color(page);
+    foreach (moves[i]) if (sure_move(moves[i], page)) color = moves[i].to;
+    return color;
+  endfunction
+
+  // Entry of a page, and its moving mark, when the engine accepts the move at
+  // index k of moves (three-valued: 0, 1 or MAYBE). An entry is created at the
+  // accept of a move from the page's own color, or, when that move needs a
+  // victim, at the end of the victim's RELEASE, whose freed entry it takes.
+  // It is freed at the end of RELEASE of a move back to the page's own color.
+  function void tt_page_state(u64_t page, int k, longint accept_lo, longint accept_hi, longint now,
+                              output int exists, output int moving, output int unsigned created_seq);
+    tsp_color_t home;
+    home = tsp_color_t'(page);
+    exists = 0;
+    moving = 0;
+    created_seq = 0;
+    for (int i = 0; i < k; i++) begin
+      tsp_ref_move m;
+      longint      lo;
+      longint      hi;
+      int          released;
+      int          new_exists;
+      int          new_moving;
+      m = moves[i];
+      if (!m.has_page(page)) continue;
+      release_window(m, now, lo, hi);
+      released = came_before(lo, hi, accept_lo, accept_hi);
+      new_moving = not3(released);
+      if (m.victim || m.to == home) new_exists = not3(released);
+      else if (m.from != home) new_exists = 1;
+      else begin
+        new_exists = 1;
+        if (m.victim_move != null) begin
+          int taken;
+          release_window(m.victim_move, now, lo, hi);
+          taken = came_before(lo, hi, accept_lo, accept_hi);
+          new_exists = m.victim_move.optional ? merge3(1, taken) : taken;
+        end
+        created_seq = m.seq;
+      end
+      if (sure_move(m, page)) begin
+        exists = new_exists;
+        moving = new_moving;
+      end else begin
+        exists = merge3(exists, new_exists);
+        moving = merge3(moving, new_moving);
+      end
+    end
+  endfunction
+
+  // return-permitted bit of an entry created after command created_seq, before command seq
+  function int permitted(u64_t page, int unsigned created_seq, int unsigned seq);
+    int value;
+    value = 0;
+    if (permits.exists(page))
+      foreach (permits[page][i])
+        if (permits[page][i].seq > created_seq && permits[page][i].seq < seq) value = permits[page][i].value;
+    return value;
+  endfunction
+
+  // Outcomes of a MIGRATE of page to dest, accepted in [accept_lo, accept_hi]
+  // behind the first k moves, with the pages that may serve as its victim.
+  function bit [4:0] migrate_outcomes(u64_t page, tsp_color_t dest, int k, int unsigned seq, longint accept_lo,
+                                      longint accept_hi, longint now, output u64_t candidates[$]);
+    bit [4:0]    out;
+    int          busy;
+    int          own_exists;
+    int          own_moving;
+    int          fill;
+    int          need;
+    int unsigned created_seq;
+    int unsigned full_sure;
+    int unsigned full_maybe;
+    int unsigned free_sure;
+    int unsigned free_maybe;
+    bit          bad_maybe;
+    bit          seen[u64_t];
+    tsp_color_t  color;
+    out = '0;
+    candidates.delete();
+
+    // busy page and current color
+    busy = 0;
+    bad_maybe = 1'b0;
+    color = page_color(page);
+    for (int i = 0; i < k; i++) begin
+      longint lo;
+      longint hi;
+      int     busy_now;
+      if (!moves[i].has_page(page)) continue;
+      handover_window(moves[i], now, lo, hi);
+      busy_now = not3(came_before(lo, hi, accept_lo, accept_hi));
+      if (sure_move(moves[i], page)) begin
+        busy = busy_now;
+        color = moves[i].to;
+      end else begin
+        busy = merge3(busy, busy_now);
+        if (moves[i].to == dest) bad_maybe = 1'b1;
+      end
+    end
+    if (busy != 0) out[MIG_OUT_BUSY] = 1'b1;
+    if (busy == 1) return out;
+    if (dest == color) begin
+      out[MIG_OUT_BAD_ARG] = 1'b1;
+      return out;
+    end
+    if (bad_maybe) out[MIG_OUT_BAD_ARG] = 1'b1;
+
+    // the set: full, and which entries may return
+    tt_page_state(page, k, accept_lo, accept_hi, now, own_exists, own_moving, created_seq);
+    for (int i = 0; i < k; i++) begin
+      u64_t pages[$];
+      pages = moves[i].candidates;
+      pages.push_back(moves[i].page);
+      foreach (pages[j]) begin
+        int exists;
+        int moving;
+        int spare;
+        if (pages[j] == page || tt_set_of(pages[j]) != tt_set_of(page) || seen.exists(pages[j])) continue;
+        seen[pages[j]] = 1'b1;
+        tt_page_state(pages[j], k, accept_lo, accept_hi, now, exists, moving, created_seq);
+        spare = and3(exists, and3(not3(moving), permitted(pages[j], created_seq, seq)));
+        if (exists == 1) full_sure++;
+        if (exists == MAYBE) full_maybe++;
+        if (spare == 1) free_sure++;
+        if (spare == MAYBE) free_maybe++;
+        if (spare != 0) candidates.push_back(pages[j]);
+      end
+    end
+    fill = full_sure >= 8 ? 1 : full_sure + full_maybe >= 8 ? MAYBE : 0;
+    need = and3(not3(own_exists), fill);
+    if (need != 1) out[MIG_OUT_OK] = 1'b1;
+    if (need != 0) begin
+      if (free_sure + free_maybe > 0) out[MIG_OUT_VICTIM] = 1'b1;
+      if (free_sure == 0) out[MIG_OUT_NO_VICTIM] = 1'b1;
+    end
+    return out;
+  endfunction
+
+  function tsp_cpl_status_e refusal_status(bit [4:0] out);
+    if (out[MIG_OUT_BUSY]) return CPL_BUSY_PAGE;
+    if (out[MIG_OUT_BAD_ARG]) return CPL_BAD_ARG;
+    return CPL_NO_VICTIM;
+  endfunction
+
+  // A MIGRATE pushed by software. Returns its status when the model knows
+  // it will be refused, else OK (which also stands for VICTIM_MOVED followed
+  // by OK, and for an outcome that the completion decides).
   function tsp_cpl_status_e migrate_pushed(int unsigned tag, u64_t page, tsp_color_t dest, longint cycle);
-    tsp_cpl_status_e status;
-    u64_t            victims[$];
-    tsp_ref_move     m;
-    status = migrate_status(page, dest, victims);
-    if (status != CPL_OK) return status;
+    bit [4:0]    out;
+    u64_t        candidates[$];
+    tsp_ref_move m;
+    cmd_seq++;
+    out = migrate_outcomes(page, dest, moves.size(), cmd_seq, cycle, NEVER_CYCLE, cycle, candidates);
+    if ((out & ~MIG_REFUSALS) == '0 && $countones(out) == 1) return refusal_status(out);
+    if ($countones(out) > 1) open_outcomes++;
     m = new();
     m.tag = tag;
     m.page = page;
-    m.from = page_color(page);
+    m.from = color_after(page);
     m.to = dest;
     m.pushed = cycle;
-    foreach (moves[i])
-      if (moves[i].done < 0 && moves[i].from == m.to && moves[i].to == m.from) begin
-        moves[i].swap = 1'b1;
-        m.swap = 1'b1;
-      end
-    if (victims.size() > 0) begin
+    m.seq = cmd_seq;
+    m.allowed = out;
+    if ((out & MIG_REFUSALS) == '0)
+      foreach (moves[i])
+        if (moves[i].done < 0 && moves[i].from == m.to && moves[i].to == m.from) begin
+          moves[i].swap = 1'b1;
+          m.swap = 1'b1;
+        end
+    if (out[MIG_OUT_VICTIM]) begin
       tsp_ref_move v;
       v = new();
       v.tag = tag;
       v.victim = 1'b1;
-      v.candidates = victims;
+      v.optional = (out & ~(5'b1 << MIG_OUT_VICTIM)) != '0;
+      v.candidates = candidates;
       v.owner_move = m;
       v.pushed = cycle;
-      if (victims.size() == 1) resolve_victim(v, victims[0]);
-      foreach (victims[i]) page_inexact(victims[i], page_color(victims[i]));
-      foreach (victims[i]) page_inexact(victims[i], tsp_color_t'(victims[i]));
+      v.seq = cmd_seq;
+      if (candidates.size() == 1) resolve_victim(v, candidates[0]);
+      foreach (candidates[i]) page_inexact(candidates[i], color_after(candidates[i]));
+      foreach (candidates[i]) page_inexact(candidates[i], tsp_color_t'(candidates[i]));
+      m.victim_move = v;
       moves.push_back(v);
     end
     page_inexact(page, m.from);
     page_inexact(page, m.to);
     moves.push_back(m);
-    return status;
+    return CPL_OK;
   endfunction
 
   function void resolve_victim(tsp_ref_move v, u64_t page);
     v.page = page;
-    v.from = page_color(page);
+    v.from = color_after(page);
     v.to = tsp_color_t'(page);
     v.candidates.delete();
     v.candidates.push_back(page);
+  endfunction
+
+  // a victim move seen in a slice takes place, so its owner needs it
+  function void victim_certain(tsp_ref_move v);
+    if (!v.optional) return;
+    v.optional = 1'b0;
+    if (v.owner_move != null) v.owner_move.allowed = 5'b1 << MIG_OUT_VICTIM;
+  endfunction
+
+  function void drop_move(tsp_ref_move m);
+    for (int i = moves.size() - 1; i >= 0; i--) if (moves[i] == m) moves.delete(i);
   endfunction
 
   // SnpRename seen at slice s; returns the move it belongs to, or null
@@ -421,6 +657,7 @@ class tsp_ref_model;
       if (m.done >= 0 || m.renamed >= 0 || !m.has_page(page)) continue;
       if (m.victim && m.candidates.size() > 1) resolve_victim(m, page);
       if (line_color(msg.line) != m.from || s != m.src_slice()) continue;
+      if (m.victim) victim_certain(m);
       m.renamed = cycle;
       m.rename_tag = int'(msg.snp_tag);
       return m;
@@ -467,10 +704,78 @@ class tsp_ref_model;
     return "";
   endfunction
 
+  // The first completion of a MIGRATE whose outcome the push left open: the
+  // outcomes are taken again with the accept window the completion closes.
+  // A refusal drops the move; done_move is then null.
+  function string migrate_settle(tsp_ref_move owner, tsp_cpl_status_e status, bit [31:0] result,
+                                 bit [31:0] result2, longint cycle, output bit refused);
+    bit [4:0]    out;
+    u64_t        candidates[$];
+    longint      lo;
+    longint      hi;
+    int          k;
+    tsp_ref_move v;
+    refused = 1'b0;
+    v = owner.victim_move;
+    k = -1;
+    foreach (moves[i]) if (k < 0 && (moves[i] == owner || moves[i] == v)) k = i;
+    accept_window(owner, cycle, 1'b1, lo, hi);
+    out = migrate_outcomes(owner.page, owner.to, k, owner.seq, lo, hi, cycle, candidates);
+    case (status)
+      CPL_VICTIM_MOVED: begin
+        u64_t vpage;
+        bit   found;
+        vpage = {u64_t'(result2[3:0]), result};
+        if (!out[MIG_OUT_VICTIM] || v == null)
+          return $sformatf("%s completed VICTIM_MOVED (page %h), model outcomes %b", owner.describe(), vpage, out);
+        found = 1'b0;
+        foreach (candidates[i]) if (candidates[i] == vpage) found = 1'b1;
+        if (!found)
+          return $sformatf("victim page %h of the %s was not a permitted entry of the set that is not moving",
+                           vpage, owner.describe());
+        victim_certain(v);
+      end
+      CPL_OK: begin
+        if (!out[MIG_OUT_OK])
+          return $sformatf("%s completed OK without a victim move, model outcomes %b", owner.describe(), out);
+        if (v != null) begin
+          if (v.renamed >= 0) return $sformatf("%s completed OK before its victim move", owner.describe());
+          drop_move(v);
+          owner.victim_move = null;
+        end
+        owner.allowed = 5'b1 << MIG_OUT_OK;
+      end
+      CPL_BUSY_PAGE, CPL_BAD_ARG, CPL_NO_VICTIM: begin
+        if (!(status == CPL_BUSY_PAGE && out[MIG_OUT_BUSY] || status == CPL_BAD_ARG && out[MIG_OUT_BAD_ARG] ||
+              status == CPL_NO_VICTIM && out[MIG_OUT_NO_VICTIM]))
+          return $sformatf("MIGRATE of page %h to color %h completed %s, model outcomes %b", owner.page, owner.to,
+                           status.name(), out);
+        if (owner.renamed >= 0 || v != null && v.renamed >= 0)
+          return $sformatf("%s completed %s after it had started", owner.describe(), status.name());
+        if (v != null) drop_move(v);
+        drop_move(owner);
+        refused = 1'b1;
+      end
+      default: return $sformatf("%s completed %s", owner.describe(), status.name());
+    endcase
+    return "";
+  endfunction
+
   // A completion read by software. Returns an empty string if it was expected.
   function string migrate_done(int unsigned tag, tsp_cpl_status_e status, bit [31:0] result, bit [31:0] result2,
                                longint cycle, output tsp_ref_move done_move);
     done_move = null;
+    foreach (moves[i])
+      if (moves[i].done < 0 && moves[i].tag == tag) begin
+        tsp_ref_move owner;
+        string       why;
+        bit          refused;
+        owner = moves[i].victim ? moves[i].owner_move : moves[i];
+        if ($countones(owner.allowed) <= 1) break;
+        why = migrate_settle(owner, status, result, result2, cycle, refused);
+        if (why != "" || refused) return why;
+        break;
+      end
     foreach (moves[i]) begin
       tsp_ref_move m;
       m = moves[i];
@@ -491,6 +796,7 @@ class tsp_ref_model;
         drop_page_snoops(vpage);
         tt_color.delete(vpage);
         tt_permit.delete(vpage);
+        m.owner_move.allowed = 5'b1 << MIG_OUT_OK;
         return "";
       end
       if (status != CPL_OK) return $sformatf("%s completed %s, expected OK", m.describe(), status.name());
@@ -530,7 +836,10 @@ class tsp_ref_model;
   endfunction
 
   function void permit(u64_t page, bit value);
-    if (tt_color.exists(page)) tt_permit[page] = value;
+    if (!tt_color.exists(page)) return;
+    tt_permit[page] = value;
+    cmd_seq++;
+    permits[page].push_back('{seq: cmd_seq, value: value});
   endfunction
 
   // --------------------------------------------------------------------------

@@ -136,7 +136,7 @@ class tsp_scoreboard;
   // The earliest evidence counts. Victim moves whose page is not known yet
   // are left out.
   function void hold_seen(tsp_ref_move m, longint cycle);
-    if (m.victim && m.candidates.size() > 1) return;
+    if (m.unsure()) return;
     if (m.held_from < 0 || cycle < m.held_from) begin
       m.held_from = cycle;
       holds_seen++;
@@ -266,7 +266,7 @@ class tsp_scoreboard;
     begin
       tsp_ref_move m;
       m = model.move_for(line_to_pa(msg.line), tsp_log::cycle, tsp_log::cycle);
-      if (m != null && m.renamed >= 0 && m.answered < 0 && !(m.victim && m.candidates.size() > 1))
+      if (m != null && m.renamed >= 0 && m.answered < 0 && !(m.unsure()))
         tsp_log::fail($sformatf("slice %0d: %s line %h during COMMIT of the %s", s, msg.op.name(), msg.line, m.describe()));
     end
     if (!model.match_snoop(s, msg, victim, why, alloc_id, found))
@@ -472,11 +472,12 @@ class tsp_scoreboard;
     string what;
     // Only the chosen victim has filter entries, so a Retry of a request from
     // the slice of a candidate's current color names the victim.
-    if (m.victim && m.candidates.size() > 1) begin
+    if (m.unsure()) begin
       if (msg.op != DN_RETRY || e.op == REQ_TT_LOOKUP ||
-          s != int'(model.page_color(pa_page(e.pa))) / COLORS_PER_SLICE)
+          s != int'(model.color_after(pa_page(e.pa))) / COLORS_PER_SLICE)
         return 1'b1;
       model.resolve_victim(m, pa_page(e.pa));
+      model.victim_certain(m);
     end
     phase = move_phase(m, e.accept_cycle);
     what = $sformatf("slice %0d: %s to core %0d %s of %h (accepted at %0d by slice %0d) in the %s", s, msg.op.name(),

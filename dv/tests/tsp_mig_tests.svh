@@ -17,6 +17,7 @@
     longint          last_move_cycles;
     int unsigned     victim_moves;
     int unsigned     moves_ok;
+    int unsigned     refusals;
 
     function new(tsp_env env);
       super.new(env);
@@ -152,6 +153,13 @@
         return;
       end
       tsp_log::passed++;
+
+      // refused, as the model allowed for the TT set at the engine's accept
+      if (m == null) begin
+        refusals++;
+        forget(tag);
+        return;
+      end
       env.sb.move_done(m);
       if (status == CPL_VICTIM_MOVED) begin
         victim_moves++;
@@ -614,6 +622,8 @@
       foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
       tsp_log::info($sformatf("%0d MIGRATE commands issued, %0d of them in %0d swaps", issued, 2 * swaps_pushed,
                               swaps_pushed));
+      tsp_log::info($sformatf("%0d MIGRATE outcomes left open at the push by the TT set's timing, %0d refusals among them",
+                              env.model.open_outcomes, refusals));
       tsp_log::check(migrations < 40 || (env.sb.victim_moves > 0 && env.sb.swap_moves > 0),
                      $sformatf("the mix had %0d victim moves and %0d swap moves", env.sb.victim_moves, env.sb.swap_moves));
     endtask
