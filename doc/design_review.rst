@@ -76,8 +76,8 @@ Row    Failing case                                                 Severity  Fi
        I/O bursts to the page wait for as long as the traffic
        lasts
 23     The move budget had no RELEASE term, and the engine took     medium    Forwards cross the engine at one per cycle, RELEASE is a     top ``mig_bandwidth`` (reset token settings, move to the end of RELEASE in D) and
-       about one forward per three cycles, so 32 held requests                term of the budget, and the reset token settings meet both   ``mig_release_hold_full`` (32 held requests, RELEASE within 160 cycles of the last
-       alone added about 96 cycles                                            use-case-4 figures                                           rename answer)
+       about one forward per three cycles, so 32 held requests                term of the budget, and the reset token settings meet both   ``mig_release_hold_full`` (a full hold buffer in S, RELEASE within one cycle per
+       alone added about 96 cycles                                            use-case-4 figures                                           forward and three per issue of D's list, plus 32, after the last rename answer)
 24     MIGRATE completed at the end of RELEASE while old-name       low       MIGRATE completes only when S's retiring entry has ended,    top ``mig_mask_after_cpl`` (mask cleared at the completion, an old-name store queued
        requests could still be on REQ to S, so software that then             and the context stays busy until then                        to S until then, BUSY_PAGE while the page retires)
        removed the old color from the partition's mask made a

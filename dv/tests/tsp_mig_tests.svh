@@ -748,10 +748,14 @@
                                   what, rate_unloaded, rate_unloaded, budget_cycles, 2 * LINES_PER_PAGE,
                                   min_share * rate_unloaded * budget_cycles + 2 * LINES_PER_PAGE, budget_cycles,
                                   budget_cycles, min_share));
-        else
+        else begin
           tsp_log::check(release_cycles <= budget_cycles,
                          $sformatf("%s: demand %.3f per cycle does not saturate the slice (limit %.3f), yet RELEASE ended after %0d cycles, budget %0d",
                                    what, rate_unloaded, limit, release_cycles, budget_cycles));
+          tsp_log::check(share >= min_share,
+                         $sformatf("%s: demand %.3f per cycle does not saturate the slice, yet its share during the move was %.2f, target %.2f",
+                                   what, rate_unloaded, share, min_share));
+        end
       end else begin
         tsp_log::check(release_cycles <= budget_cycles,
                        $sformatf("%s: RELEASE in D ended %0d cycles after the push, budget %0d", what, release_cycles,
@@ -1783,6 +1787,7 @@
       int unsigned  s;
       longint       retries_wb;
       longint       retries_rd;
+      longint       retired;
       int           tag;
       s = 13;
       page = page_at(s * COLORS_PER_SLICE + 10, 231);
@@ -1808,6 +1813,7 @@
       // old-name WriteBack of X and RdShared of Y queue behind the blocked head
       retries_wb = env.cores[6].retries;
       retries_rd = env.cores[7].retries;
+      retired = env.sb.retire_retries;
       env.core_op(6, CORE_EVICT, x);
       env.core_op(7, CORE_LOAD, y);
       env.wait_cycles(50);
@@ -1829,6 +1835,9 @@
       if (stopped) return;
       tsp_log::check(env.cores[6].retries > retries_wb, "core 6's old-name WriteBack was not retried by S's retiring entry");
       tsp_log::check(env.cores[7].retries > retries_rd, "core 7's old-name RdShared was not retried by S's retiring entry");
+      tsp_log::check(env.sb.retire_retries - retired >= 2,
+                     $sformatf("%0d Retry from S's retiring entry, expected the old-name WriteBack and RdShared",
+                               env.sb.retire_retries - retired));
 
       // the store of core 6 reaches another core from D, under the one name
       env.core_op(9, CORE_LOAD, x);
@@ -1898,10 +1907,16 @@
   // buffer in S is full (32 held requests)
   // ==========================================================================
   class test_mig_release_hold_full extends tsp_mig_test;
-    // COMMIT's end to D's end of RELEASE: 32 forwards at one per cycle, 32
-    // issues at one migration-class turn (at most three cycles) each, and 32
-    // cycles for S's and D's MIG_RELEASE and the probe's TtLookup round trip.
-    int unsigned bound_cycles = 160;
+    // COMMIT's end to D's end of RELEASE: S's forwards at one per cycle, D's
+    // issues of those and of up to 32 requests of its own hold buffer at one
+    // migration-class turn (at most three cycles) each, and 32 cycles for S's
+    // and D's MIG_RELEASE and the probe's TtLookup round trip. S forwards more
+    // than its 32 held requests when old-name requests still queued in its
+    // ingress reach the filter check after the first forwards have freed
+    // entries, so the bound is taken from the count of forwards.
+    function int unsigned bound_cycles(int unsigned forwards);
+      return forwards + 3 * (forwards + 32) + 32;
+    endfunction
 
     function new(tsp_env env);
       super.new(env);
@@ -1942,14 +1957,14 @@
       wait_tag(tag);
       if (stopped || m == null || m.release_by < 0) return;
       release_time = m.release_by - m.answered;
-      tsp_log::info($sformatf("page %h with %0d held requests forwarded: RELEASE in D ended %0d cycles after the last rename answer (last TtLookup Retry %0d cycles after it), bound %0d; completion %0d cycles after the push",
+      tsp_log::info($sformatf("page %h with %0d held requests forwarded: RELEASE in D ended %0d cycles after the last rename answer (last TtLookup Retry %0d cycles after it), bound %0d; RELEASE ended %0d cycles and the completion %0d cycles after the push",
                               page, m.forwarded, release_time, m.release_after < 0 ? -1 : m.release_after - m.answered,
-                              bound_cycles, last_move_cycles));
-      tsp_log::check(m.forwarded == 32, $sformatf("%0d requests held in S and answered by D, expected a full hold buffer of 32",
+                              bound_cycles(m.forwarded), m.release_by - m.pushed, last_move_cycles));
+      tsp_log::check(m.forwarded >= 32, $sformatf("%0d requests held in S and answered by D, expected at least a full hold buffer of 32",
                                                   m.forwarded));
-      tsp_log::check(release_time <= bound_cycles,
-                     $sformatf("RELEASE with a full hold buffer took %0d cycles after the last rename answer, bound %0d",
-                               release_time, bound_cycles));
+      tsp_log::check(release_time <= bound_cycles(m.forwarded),
+                     $sformatf("RELEASE with a full hold buffer took %0d cycles after the last rename answer, bound %0d for %0d forwards",
+                               release_time, bound_cycles(m.forwarded), m.forwarded));
       env.wait_quiet();
     endtask
   endclass
@@ -1972,6 +1987,7 @@
       bit [31:0]           viol;
       int unsigned         s;
       int unsigned         core;
+      longint              retired;
       int                  tag;
       s = 9;
       core = 3;
@@ -1984,6 +2000,7 @@
       mask[from] = 1'b0;
 
       // core 3's old-name store waits on the mesh to S, its RenameAck behind it
+      retired = env.sb.retire_retries;
       env.mesh.req_hold[s][core] = 1'b1;
       env.core_op(core, CORE_STORE, line, 2);
       env.wait_cycles(20);
@@ -2003,6 +2020,8 @@
       env.mesh.req_hold[s][core] = 1'b0;
       wait_tag(tag);
       env.set_part_mask(env.cores[core].part, mask);
+      tsp_log::check(env.sb.retire_retries > retired,
+                     "core 3's old-name store was not answered with Retry by S's retiring entry before the completion");
       env.wait_quiet();
       if (stopped) return;
       env.apb.rd(16'h0020, viol);
