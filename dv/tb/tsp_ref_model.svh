@@ -316,12 +316,17 @@ class tsp_ref_model;
   endfunction
 
   // the move of the page whose window meets [first, last], newest first
+  // (a move known to be of the page goes ahead of a victim move that may not be)
   function tsp_ref_move move_for(tsp_pa_line_t pa, longint first, longint last);
-    u64_t page;
+    u64_t        page;
+    tsp_ref_move unsure_move;
     page = pa_page(pa);
     for (int i = moves.size() - 1; i >= 0; i--)
-      if (moves[i].has_page(page) && moves[i].open_at(first, last)) return moves[i];
-    return null;
+      if (moves[i].has_page(page) && moves[i].open_at(first, last)) begin
+        if (!moves[i].unsure()) return moves[i];
+        if (unsure_move == null) unsure_move = moves[i];
+      end
+    return unsure_move;
   endfunction
 
   // an earlier move of the page, open when the request was accepted by its S,
@@ -440,50 +445,67 @@ class tsp_ref_model;
     return color;
   endfunction
 
-  // Entry of a page, and its moving mark, when the engine accepts the move at
-  // index k of moves (three-valued: 0, 1 or MAYBE). An entry is created at the
-  // accept of a move from the page's own color, or, when that move needs a
-  // victim, at the end of the victim's RELEASE, whose freed entry it takes.
-  // It is freed at the end of RELEASE of a move back to the page's own color.
-  function void tt_page_state(u64_t page, int k, longint accept_lo, longint accept_hi, longint now,
-                              output int exists, output int moving, output int unsigned created_seq);
+  // The states a page's TT entry may be in when the engine accepts the move at
+  // index k of moves, as a set over (entry present, moving): bit 2 * present +
+  // moving. An entry is created at the accept of a move from the page's own
+  // color, or, when that move needs a victim, at the end of the victim's
+  // RELEASE, whose freed entry it takes. It is freed at the end of RELEASE of
+  // a move back to the page's own color. The moving mark ends with RELEASE.
+  function bit [3:0] tt_page_states(u64_t page, int k, longint accept_lo, longint accept_hi, longint now,
+                                    output int unsigned created_seq);
+    bit [3:0]   states;
     tsp_color_t home;
     home = tsp_color_t'(page);
-    exists = 0;
-    moving = 0;
+    states = 4'b0001;
     created_seq = 0;
     for (int i = 0; i < k; i++) begin
       tsp_ref_move m;
       longint      lo;
       longint      hi;
       int          released;
-      int          new_exists;
-      int          new_moving;
+      int          taken;
+      bit [3:0]    next;
       m = moves[i];
       if (!m.has_page(page)) continue;
       release_window(m, now, lo, hi);
       released = came_before(lo, hi, accept_lo, accept_hi);
-      new_moving = not3(released);
-      if (m.victim || m.to == home) new_exists = not3(released);
-      else if (m.from != home) new_exists = 1;
-      else begin
-        new_exists = 1;
+      taken = 1;
+      if (!m.victim && m.to != home && m.from == home) begin
         if (m.victim_move != null) begin
-          int taken;
           release_window(m.victim_move, now, lo, hi);
           taken = came_before(lo, hi, accept_lo, accept_hi);
-          new_exists = m.victim_move.optional ? merge3(1, taken) : taken;
+          if (m.victim_move.optional) taken = merge3(1, taken);
         end
         created_seq = m.seq;
       end
-      if (sure_move(m, page)) begin
-        exists = new_exists;
-        moving = new_moving;
-      end else begin
-        exists = merge3(exists, new_exists);
-        moving = merge3(moving, new_moving);
-      end
+      next = '0;
+      for (int r = 0; r < 2; r++)
+        for (int t = 0; t < 2; t++) begin
+          bit present;
+          if (!(released == MAYBE || released == r) || !(taken == MAYBE || taken == t)) continue;
+          // the victim's entry is freed before the page's own RELEASE can end
+          if (r == 1 && t == 0) continue;
+          if (m.victim || m.to == home) present = (r == 0);
+          else if (m.from != home) present = 1'b1;
+          else present = (t == 1);
+          next[2 * present + (r == 0)] = 1'b1;
+        end
+      states = sure_move(m, page) ? next : states | next;
     end
+    return states;
+  endfunction
+
+  function int present3(bit [3:0] states);
+    if (states[1:0] == '0) return 1;
+    if (states[3:2] == '0) return 0;
+    return MAYBE;
+  endfunction
+
+  // present, not moving and return-permitted
+  function int spare3(bit [3:0] states, int permit);
+    if (permit == 0 || !states[2]) return 0;
+    if (states == 4'b0100) return 1;
+    return MAYBE;
   endfunction
 
   // return-permitted bit of an entry created after command created_seq, before command seq
@@ -503,7 +525,6 @@ class tsp_ref_model;
     bit [4:0]    out;
     int          busy;
     int          own_exists;
-    int          own_moving;
     int          fill;
     int          need;
     int unsigned created_seq;
@@ -545,19 +566,20 @@ class tsp_ref_model;
     if (bad_maybe) out[MIG_OUT_BAD_ARG] = 1'b1;
 
     // the set: full, and which entries may return
-    tt_page_state(page, k, accept_lo, accept_hi, now, own_exists, own_moving, created_seq);
+    own_exists = present3(tt_page_states(page, k, accept_lo, accept_hi, now, created_seq));
     for (int i = 0; i < k; i++) begin
       u64_t pages[$];
       pages = moves[i].candidates;
       pages.push_back(moves[i].page);
       foreach (pages[j]) begin
-        int exists;
-        int moving;
-        int spare;
+        bit [3:0] states;
+        int       exists;
+        int       spare;
         if (pages[j] == page || tt_set_of(pages[j]) != tt_set_of(page) || seen.exists(pages[j])) continue;
         seen[pages[j]] = 1'b1;
-        tt_page_state(pages[j], k, accept_lo, accept_hi, now, exists, moving, created_seq);
-        spare = and3(exists, and3(not3(moving), permitted(pages[j], created_seq, seq)));
+        states = tt_page_states(pages[j], k, accept_lo, accept_hi, now, created_seq);
+        exists = present3(states);
+        spare = spare3(states, permitted(pages[j], created_seq, seq));
         if (exists == 1) full_sure++;
         if (exists == MAYBE) full_maybe++;
         if (spare == 1) free_sure++;

@@ -473,7 +473,13 @@ class tsp_scoreboard;
     // Only the chosen victim has filter entries, so a Retry of a request from
     // the slice of a candidate's current color names the victim.
     if (m.unsure()) begin
-      if (msg.op != DN_RETRY || e.op == REQ_TT_LOOKUP ||
+      // a TtLookup Retry shows that some candidate moves, not which one
+      if (msg.op == DN_RETRY && e.op == REQ_TT_LOOKUP) begin
+        tt_retries++;
+        tsp_log::passed++;
+        return 1'b0;
+      end
+      if (msg.op != DN_RETRY ||
           s != int'(model.color_after(pa_page(e.pa))) / COLORS_PER_SLICE)
         return 1'b1;
       model.resolve_victim(m, pa_page(e.pa));
