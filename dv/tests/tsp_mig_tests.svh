@@ -577,15 +577,24 @@
             swaps_pushed++;
           end
         end else if (kind < 4 && want.num() < 4) begin
-          // a page of the TT group, return-permitted once it has an entry
+          // A page of the TT group, return-permitted once it has an entry.
+          // Once the set is full, a page at its own color is chosen half the
+          // time, so that its move needs a victim.
           u64_t page;
-          int tag;
-          page = tt_group[$urandom_range(tt_group.size() - 1)];
+          u64_t homed[$];
+          int   entries;
+          int   tag;
+          foreach (tt_group[i])
+            if (env.model.tt_color.exists(tt_group[i])) entries++;
+            else if (move_of(tt_group[i]) == null) homed.push_back(tt_group[i]);
+          if (entries >= 8 && homed.size() > 0 && $urandom_range(1)) page = homed[$urandom_range(homed.size() - 1)];
+          else page = tt_group[$urandom_range(tt_group.size() - 1)];
           if (move_of(page) == null) begin
-            if (env.model.tt_color.exists(page) && !env.model.tt_permit[page] && $urandom_range(1)) tt_permit(page, 1'b1);
+            if (env.model.tt_color.exists(page) && !env.model.tt_permit[page] && $urandom_range(3) != 0)
+              tt_permit(page, 1'b1);
             else begin
               tsp_color_t dest;
-              dest = $urandom_range(3) == 0 ? tsp_color_t'(page) : tsp_color_t'(8'h9A ^ 8'(8'h10 * $urandom_range(1, 15)));
+              dest = $urandom_range(5) == 0 ? tsp_color_t'(page) : tsp_color_t'(8'h9A ^ 8'(8'h10 * $urandom_range(1, 15)));
               if (dest == color_of(page)) dest = dest ^ 8'h01;
               migrate_push(page, dest, tag);
               issued++;
