@@ -1028,6 +1028,72 @@ package tsp_tests_pkg;
   endclass
 
   // ==========================================================================
+  // ecc_snoop: a poisoned word in an M copy reaches a reader through the
+  // owner's snoop answer, and memory through the later writeback
+  // ==========================================================================
+  class test_ecc_snoop extends test_ecc;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task body();
+      tsp_pa_line_t   pa;
+      tsp_version_t   v;
+      tsp_l1_line     copy;
+      tsp_line_data_t data;
+      tsp_poison_t    poison;
+      bit [31:0]      value;
+      longint         answers;
+      int             row;
+
+      if (!env.bd.ready()) begin
+        tsp_log::fail($sformatf("array backdoor incomplete: %0d tag and %0d data banks", env.bd.found_tag, env.bd.found_data));
+        return;
+      end
+
+      // word 5 uncorrectable in the array, granted to core 3 and made M by a store to word 1
+      pa = line_at(S, 1, 26, 4);
+      make_resident(3, pa);
+      data_row(pa, row);
+      if (row >= 0) env.bd.flip_data(env.model.name_of(pa), row, 5, 3, 9);
+      env.chk.poison_word(pa, 5);
+      env.model.add_fault(FAULT_DATA_UE, S, 3, 0, env.model.name_of(pa), 1'b0);
+      env.core_op(3, CORE_LOAD, pa);
+      env.core_op(3, CORE_STORE, pa, 1);
+      env.wait_core(3);
+      env.wait_quiet();
+      v = env.chk.current(pa);
+      tsp_log::check(v.poison == 8'h20, $sformatf("model poison %b after a store to word 1, expected word 5 only", v.poison));
+      copy = env.cores[3].lines.exists(pa_key(pa)) ? env.cores[3].lines[pa_key(pa)] : null;
+      tsp_log::check(copy != null && copy.state == GRANT_M && copy.poison == v.poison,
+                     "core 3 does not hold the line in M with its poisoned word");
+
+      // core 6 reads it: the owner answers the snoop with the poisoned word
+      answers = env.sb.snoop_data;
+      env.core_op(6, CORE_LOAD, pa);
+      env.wait_core(6);
+      env.wait_quiet();
+      tsp_log::check(env.sb.snoop_data == answers + 1,
+                     $sformatf("%0d snoop answers with data for the read, expected 1", env.sb.snoop_data - answers));
+      copy = env.cores[6].lines.exists(pa_key(pa)) ? env.cores[6].lines[pa_key(pa)] : null;
+      tsp_log::check(copy != null && line_equal(copy.data, copy.poison, v.data, v.poison),
+                     copy == null ? "core 6 holds no copy after its read" :
+                                    $sformatf("core 6 read: %s", env.chk.describe(copy.data, copy.poison, v)));
+
+      // replacement in the set writes the dirty line to memory with its poison
+      for (int t = 30; t < 120 && !env.mem.mem.exists(pa_key(pa)); t++) make_resident(4, line_at(S, 1, t, 4));
+      env.wait_quiet();
+      data = env.mem.peek(pa, poison);
+      tsp_log::check(env.mem.mem.exists(pa_key(pa)) && line_equal(data, poison, v.data, v.poison),
+                     $sformatf("memory image of PA line %h: %s", pa, env.chk.describe(data, poison, v)));
+
+      env.apb.rd(16'h0010, value);
+      tsp_log::check(value[0], "IRQ_STATUS.UE not set");
+      env.check_fault_log(1'b1, 8'h10);
+    endtask
+  endclass
+
+  // ==========================================================================
   // reset_mid: reset under traffic, an access presented from the first cycle
   // after reset and accepted in the first cycle after initialization
   // ==========================================================================
@@ -2229,6 +2295,7 @@ package tsp_tests_pkg;
       "part_viol":      begin test_part_viol t = new(env);      return t; end
       "dma":            begin test_dma t = new(env);            return t; end
       "ecc":            begin test_ecc t = new(env);            return t; end
+      "ecc_snoop":      begin test_ecc_snoop t = new(env);      return t; end
       "reset_mid":      begin test_reset_mid t = new(env);      return t; end
       "isolation":      begin test_isolation t = new(env);      return t; end
       "mem_stream":     begin test_mem_stream t = new(env);     return t; end
