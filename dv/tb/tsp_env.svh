@@ -14,6 +14,7 @@ class tsp_env;
   tsp_apb_driver    apb;
   tsp_backdoor      bd;
   tsp_trk_outcomes  trk[NUM_SLICES];
+  tsp_victim_watch  victim_watch;
 
   // --------------------------------------------------------------------------
   // Run state
@@ -47,10 +48,12 @@ class tsp_env;
     dma = new(vif, model, chk);
     apb = new(vif);
     bd = new();
+    victim_watch = new(vif, model, chk);
     for (int c = 0; c < NUM_CORES; c++) begin
       cores[c] = new(c, chk);
       mesh.cores[c] = cores[c];
       sb.cores[c] = cores[c];
+      victim_watch.cores[c] = cores[c];
     end
     sb.mesh = mesh;
     foreach (trk[s]) trk[s] = new(s);
@@ -71,6 +74,7 @@ class tsp_env;
     mem.reset();
     dma.reset();
     foreach (cores[c]) cores[c].reset();
+    victim_watch.reset();
     foreach (trk[s]) begin
       trk[s].reset();
       trk_held[s].delete();
@@ -119,12 +123,14 @@ class tsp_env;
         tsp_req_msg_t msg;
         msg = mesh.pop_req(s);
         sb.req_accepted(s, msg);
+        victim_watch.req_accepted(msg);
         if (trk_model_on) track_request(s, msg);
       end
       if (mesh.srsp_fire[s]) sb.srsp_accepted(s, mesh.pop_srsp(s));
       if (mesh.dn_fire[s]) begin
         if (trk_model_on) track_response(s, mesh.dn_msg[s]);
         sb.dn_accepted(s, mesh.dn_msg[s], mesh.dn_first[s]);
+        victim_watch.dn_accepted(mesh.dn_msg[s]);
         mesh.carry_dn(s, mesh.dn_msg[s]);
       end
       if (init_done && mesh.srsp_valid[s] && !mesh.srsp_ready_s[s] && !mesh.srsp_fire[s])

@@ -102,7 +102,6 @@ module tsp_tb_cover
   logic              part_viol_core;
   logic              part_viol_io;
   logic              tt_lookup_retry;
-  logic              victim_taking;
   logic              one_slice_move;
   logic              two_slice_move;
   logic              victim_move;
@@ -195,7 +194,6 @@ module tsp_tb_cover
   end
 
   always_comb begin
-    victim_taking  = 1'b0;
     one_slice_move = 1'b0;
     two_slice_move = 1'b0;
     victim_move    = 1'b0;
@@ -204,7 +202,6 @@ module tsp_tb_cover
     for (int c = 0; c < NUM_MIG_CTX; c++) begin
       if (move_valid[c] && (phase[c] == MC_MOVE)) begin
         victim_move    = victim_move || victim[c];
-        victim_taking  = victim_taking || (victim[c] && (|srsp_fire) && srsp_data);
         one_slice_move = one_slice_move || (src_slice[c] == dst_slice[c]);
         two_slice_move = two_slice_move || (src_slice[c] != dst_slice[c]);
       end
@@ -282,10 +279,17 @@ module tsp_tb_cover
   // Page moves
   // ==========================================================================
 
+  // The testbench counts WriteBacks, under the new name, of lines that a core
+  // held in M when a victim move renamed their page.
+  int unsigned victim_l1_writebacks_seen = 0;
+
+  always_ff @(posedge clk_i) victim_l1_writebacks_seen <= tb_top.tb_if.victim_l1_writebacks;
+
   cover_move_two_slice    : cover property (@(posedge clk_i) disable iff (!rst_n) two_slice_move);
   cover_move_one_slice    : cover property (@(posedge clk_i) disable iff (!rst_n) one_slice_move);
   cover_move_victim       : cover property (@(posedge clk_i) disable iff (!rst_n) victim_move);
-  cover_victim_l1_data    : cover property (@(posedge clk_i) disable iff (!rst_n) victim_taking);
+  cover_victim_l1_data    : cover property (@(posedge clk_i) disable iff (!rst_n)
+                                            tb_top.tb_if.victim_l1_writebacks != victim_l1_writebacks_seen);
   cover_move_swap         : cover property (@(posedge clk_i) disable iff (!rst_n) swap_moves);
   cover_old_name_late     : cover property (@(posedge clk_i) disable iff (!rst_n) old_name_late);
   cover_held_forwarded    : cover property (@(posedge clk_i) disable iff (!rst_n) |mig_fwd_fire);

@@ -106,4 +106,7 @@ interface tsp_tb_if
   logic                  pslverr;
 
   logic irq;
+
+  // testbench events for cover points
+  int unsigned victim_l1_writebacks = 0;
 endinterface

@@ -16,6 +16,7 @@ package tsp_tb_pkg;
   `include "tsp_apb_driver.svh"
   `include "tsp_backdoor.svh"
   `include "tsp_scoreboard.svh"
+  `include "tsp_victim_watch.svh"
   `include "tsp_adv_model.svh"
   `include "tsp_trk_outcomes.svh"
   `include "tsp_env.svh"

@@ -909,7 +909,8 @@
 
   // ==========================================================================
   // mig_tt_full_victim: a full TT set gives up a permitted page that is dirty
-  // in an L1; NO_VICTIM, BUSY_PAGE and BAD_ARG on the way
+  // in an L1, and the L1 writes the line back under the victim move's name;
+  // NO_VICTIM, BUSY_PAGE and BAD_ARG on the way
   // ==========================================================================
   class test_mig_tt_full_victim extends tsp_mig_test;
     function new(tsp_env env);
@@ -920,7 +921,9 @@
       u64_t         pages[9];
       tsp_pa_line_t dirty_line;
       tsp_line_t    name;
+      tsp_version_t written;
       int           tag;
+      int           row;
       // nine pages of one TT set: color 0x35 and page tags of equal low bits
       foreach (pages[i]) pages[i] = page_at(8'h35, 4 * (i + 1));
       dirty_line = pl(pages[2], 9);
@@ -953,7 +956,19 @@
       tsp_log::check(env.cores[7].holds_name(dirty_line, name) && name == env.model.name_of(dirty_line),
                      $sformatf("core 7 holds PA %h as %h after the victim move, current %h", dirty_line, name,
                                env.model.name_of(dirty_line)));
+
+      // core 7 writes its M copy back under the new name, and D keeps that data
       env.core_op(7, CORE_STORE, dirty_line, 6);
+      env.core_op(7, CORE_EVICT, dirty_line);
+      env.wait_core(7);
+      env.wait_quiet();
+      tsp_log::check(env.victim_watch.writebacks == 1,
+                     $sformatf("%0d WriteBacks of lines renamed in M by a victim move, expected 1",
+                               env.victim_watch.writebacks));
+      written = env.chk.current(dirty_line);
+      env.bd.find_data_row(env.model.name_of(dirty_line), written.data, written.poison, row);
+      tsp_log::check(row >= 0, $sformatf("data written back for PA %h not found in slice %0d", dirty_line,
+                                         line_slice(env.model.name_of(dirty_line))));
       env.core_op(1, CORE_LOAD, dirty_line);
       env.wait_quiet();
       mig_checks();
