@@ -13,6 +13,7 @@ The testbench runs under the team simulator and under Verilator, and every test 
 
 The cover points are cover properties in the checker module ``tsp_tb_cover`` (``dv/tb/tsp_tb_cover.sv``), which is bound into ``tb_top``.
 It reads the design's ports and, where a point needs it, internal signals of the slices and the migration engine by hierarchical name.
+A point whose event only the testbench can tell, such as the MESI state of an L1 copy, reads a count that the testbench keeps in ``tsp_tb_if``.
 The scoreboard's covergroups are kept, but Verilator does not count covergroups declared in classes, so the points below are the ones that ``make coverage`` checks.
 Each point of the scoreboard's covergroups that can be told from the ports or the engine has a cover property of its own, and the crosses of request kind, hit and snoop state are not repeated.
 
@@ -56,6 +57,8 @@ part_viol          1            Error response, fault record and no allocation o
                                 mask change with dirty data
 ecc                1            Single and double errors placed in the tag and data arrays, and poison carried
                                 through writeback, memory and refill
+ecc_snoop          1, 2         A poisoned word in a line that a core made M reaches a reader through the
+                                owner's snoop answer, and memory through the line's later writeback
 mem_err            1            Memory read and write error responses
 mshr_full          1, 2         More misses to one slice than it has MSHRs, on few sets
 busy_victim        1            A miss chooses a way whose line is being snooped for a hit
@@ -81,8 +84,9 @@ mig_bandwidth            1      Time of a move of 64 resident lines, 16 dirty, s
 mig_one_slice            1      Time of a move between two colors of one slice
 mig_dma                  1, 2   I/O reads and writes in every phase of a move
 mig_late_old_name        1      An old-name request that reaches S after COMMIT began gets Retry
-mig_tt_full_victim       1      A full TT set gives up a permitted page that is dirty in an L1, and NO_VICTIM,
-                                BUSY_PAGE and BAD_ARG on the way
+mig_tt_full_victim       1      A full TT set gives up a permitted page that is dirty in an L1, whose line is
+                                written back under the victim move's name, and NO_VICTIM, BUSY_PAGE and BAD_ARG
+                                on the way
 mig_swap                 1, 2   Two pages that swap colors in two moves at once
 mig_ecc                  1      A single-bit error in a line being moved is corrected
 mig_reset                1      Reset in mid-move, and an access in the first cycle after it
@@ -142,7 +146,7 @@ cover_snoop_few         Snoop with 2 to 4 targets                               
 cover_snoop_many        Snoop with 5 or more targets                                    rand_hot
 cover_srsp_data         Snoop response with data                                        rand_coherence
 cover_srsp_no_data      Snoop response without data                                     rand_coherence
-cover_srsp_poison       Snoop response with poisoned data                               ecc
+cover_srsp_poison       Snoop response with poisoned data                               ecc_snoop
 ======================  ==============================================================  ====================
 
 Errors, Resources and Reset
@@ -174,6 +178,9 @@ Page Moves
 
 The points of page migration are listed below.
 A move is open from the engine's first phase for it until its completion.
+For ``cover_victim_l1_data`` the testbench follows every line that a core holds in M when the SnpRename of a victim move leaves S.
+The line's WriteBack under the new name is counted, and its data must be the line's newest version.
+A request of that core for the line, or a snoop of the line to that core, ends the watch first.
 
 =========================  ==============================================================  ====================
 Point                      Event                                                           Test
@@ -181,7 +188,8 @@ Point                      Event                                                
 cover_move_two_slice       A move between two slices in its line move phase                mig_bandwidth
 cover_move_one_slice       A move between two colors of one slice in its line move phase   mig_one_slice
 cover_move_victim          A victim move, after a full TT set, in its line move phase      mig_tt_full_victim
-cover_victim_l1_data       Dirty data returned from an L1 while a victim move takes lines  mig_tt_full_victim
+cover_victim_l1_data       WriteBack under the new name of a line that a core held in M    mig_tt_full_victim
+                           when the SnpRename of a victim move reached it
 cover_move_swap            Two open moves whose source and destination colors are swapped  mig_swap
 cover_old_name_late        A request on the page's old name accepted from COMMIT to the    mig_late_old_name
                            release of S

@@ -136,7 +136,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Top tests `tag_ue_fill` and `tag_ue_snoop` fail | the entry rebuilt for a way kept across an uncorrectable tag error reads RRPV 0 where the test expects 3, and a reader that waits on such a way is counted once more as a hit and once less as a miss than the test expects. `doc/interface.rst` does not yet fix the RRPV of the rebuilt entry or how the waiting reader is counted, so the test and the design read it differently |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
 | The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
-| Three cover points are not hit and are listed in `dv/coverage/cover_waivers.tsv` with their reasons | no test of the list makes a core answer a snoop with poisoned data (`cover_srsp_poison`) or reaches a filter clear while requests are held (`cover_held_clear_retry`), and `cover_victim_l1_data` waits for snoop data during a translation-table victim move, which the protocol never sends because the line moves with its owner. The Verilator runs of `make test` hit 45 of the other 46 points, and the 46th, `cover_data_grant_m`, has no grant in the RTL to hit |
+| `cover_held_clear_retry` is not hit and is listed in `dv/coverage/cover_waivers.tsv` with its reason | no test of the list reaches a filter clear while requests are held. `cover_data_grant_m` is listed there too, because `doc/interface.rst` grants only S or E with Data. `ecc_snoop` and `mig_tt_full_victim` hit `cover_srsp_poison` and `cover_victim_l1_data` in runs of their own under Verilator, and `make coverage` has not been run over the whole list since, so its figure in the results table is from before these two tests |
 | The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding), the Retry of held requests at a filter clear and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | The reference model can miss a translation-table victim move in `mig_random` | the model decides at the `MIGRATE` push whether the page needs a victim, counting the set's entries as of the last completed move, while the design creates a page's entry when the engine starts its move and frees a victim's entry before the victim move completes. A `MIGRATE` pushed while another move into the same full set is open can therefore take a victim that the model does not expect. The model then expects `OK` for a later move of that victim page, which completes with `BUSY_PAGE`, and reports the victim's Retries, SnpRename and RenameAcks as belonging to no move. Seed 7 met this case before the migration-class offer was held while stalled, and no longer reaches it |
