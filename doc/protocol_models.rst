@@ -127,6 +127,9 @@ Retiring entry                     An old-name request reaches S only in IDLE
                                    it on REQ to S.
 RELEASE bound                      D never holds or issues more requests
                                    than its list held when it took RELEASE.
+Completion                         Once the move has completed, S has no
+                                   filter entry and no message other than
+                                   TtLookup is on REQ to S.
 I/O rename answer                  No I/O request reaches S after the bridge
                                    has acknowledged the rename.
 Answer phases                      S answers a request for the page only in
@@ -138,7 +141,9 @@ Unexpected messages                Every handler asserts the state it expects
                                    (for example Data with no request, a second
                                    rename answer or fence, a fence outside
                                    COMMIT and the retiring entry, a snoop
-                                   under a name the core does not hold).
+                                   under a name the core does not hold, a
+                                   filter entry that ends with requests in
+                                   its list).
 Deadlock                           No reachable state without progress.
 Liveness                           From every reachable state, a state is
                                    reachable in which the move has ended and
@@ -190,9 +195,10 @@ them as listed, and the specification must state them.
     step. A fence is counted only at the head of its REQ channel, which stands
     for the filter check, and it may be counted before the rename answer of
     its core, during COMMIT.
-13. A filter clear answers every request left in its list with Retry. Both
-    lists are empty at every clear the model reaches, so that Retry is never
-    taken.
+13. No operation clears a filter entry. S's entry ends when it has counted
+    every fence and D's when it has issued its list, and each end asserts
+    that the entry holds no request, so no held request is ever answered
+    with Retry.
 14. A request for the page that reaches S under the old name after the
     retiring entry has ended, or D under the new name before COMMIT, is a
     protocol error. The model shows that neither occurs.
@@ -300,6 +306,10 @@ Fence order                         Once the fence is counted, no old-name
                                     request is at ingress or in the pipeline.
 RELEASE bound                       The held requests never outnumber those
                                     left of the list taken at RELEASE.
+Completion                          Once the move has completed, the old-name
+                                    entry has ended, no fence is at ingress
+                                    and no old-name request is at ingress,
+                                    in the pipeline or held.
 Busy ways                           Every busy way belongs to an active MSHR.
 Deadlock                            No reachable state without progress.
 No lost request                     From every reachable state, a state is
@@ -342,8 +352,8 @@ The model fixes the following points, which the specification must state.
 10. The fence is counted when it heads the request class, that is at the
     ingress head with no woken replay ahead. It takes the issue slot and no
     pipeline pass, regardless of hazards and credits.
-11. The end of the releasing entry answers any request left in the hold
-    buffer with Retry. None is left in any reachable state.
+11. No operation clears a filter entry. The releasing entry ends when it
+    has issued its list, and asserts then that the hold buffer is empty.
 12. An answered request keeps no kind or line in the model state.
 
 3.4 Left out

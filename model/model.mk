@@ -73,6 +73,7 @@ model: model-tools $(MODEL_BINS)
 MODEL_EDIT_msg_release_early         := s/& forall c: core_t do slice\[SRC\]\.rename_rsp\[c\] end/\& true/
 MODEL_EDIT_msg_fence_at_ingress      := s/  return i = 0;/  return true;/
 MODEL_EDIT_msg_retiring_ends_early   := s/  & forall c: core_t do slice\[SRC\]\.fence\[c\] end/  \& true/
+MODEL_EDIT_msg_complete_early        := s/  if !slice\[SRC\]\.retiring then/  if true then/
 MODEL_EDIT_msg_releasing_holds       := s/  if slice\[s\]\.filter & src != IO/  if (slice[s].filter | slice[s].releasing) \& src != IO/
 MODEL_EDIT_msg_io_held               := s/  if slice\[s\]\.filter & src != IO/  if slice[s].filter/
 MODEL_EDIT_msg_io_ack_early          := s/  & forall l: line_t do forall t: slot_t do !(io\.req\[l\]\[t\]\.active & io\.req\[l\]\[t\]\.sent) end end/  \& true/
@@ -89,6 +90,7 @@ MODEL_EDIT_pipe_no_mshr_credit       := s/  return free_mshrs() >= undecided + 1
 MODEL_EDIT_pipe_busy_ignores_pipe    := s/  return (exists st: T1\.\.D2 do pipe\[st\]\.valid & pipe\[st\]\.set = s end)/  return false/
 MODEL_EDIT_pipe_fence_at_ingress     := s/  push_fence();/  fence_counted := true;/
 MODEL_EDIT_pipe_retiring_ends_early  := s/^  retiring & fence_counted$$/  retiring/
+MODEL_EDIT_pipe_complete_early       := s/  if !retiring then/  if true then/
 MODEL_EDIT_pipe_releasing_holds      := s/  return holding() & hold\.count < HOLD_DEPTH;/  return (holding() | releasing) \& hold.count < HOLD_DEPTH;/
 
 MODEL_MUTANTS    := $(patsubst MODEL_EDIT_%,%,$(filter MODEL_EDIT_%,$(.VARIABLES)))

@@ -675,16 +675,10 @@ begin
   end;
 end;
 
--- a filter clear answers every request still in its list with Retry
-procedure clear_filter(s: slice_t);
+-- an entry ends only with its list empty, because nothing clears a list
+procedure end_entry(s: slice_t);
 begin
-  for i: 0..HOLD_DEPTH-1 do
-    if i < slice[s].hold.count then
-      send_retry(s, slice[s].hold.entry[i].src, slice[s].hold.entry[i].msg);
-    end;
-  end;
-  undefine slice[s].hold;
-  slice[s].hold.count := 0;
+  assert slice[s].hold.count = 0 "filter entry ends with held requests";
   slice[s].filter := false;
   slice[s].retiring := false;
   slice[s].releasing := false;
@@ -1425,7 +1419,7 @@ rule "engine: release ends in D"
   phase = PH_RELEASE & slice[DST].releasing & forward.count = 0 & release_left = 0
 ==>
 begin
-  clear_filter(DST);
+  end_entry(DST);
   tt_moving := false;
   if !slice[SRC].retiring then
     phase := PH_DONE;
@@ -1438,7 +1432,7 @@ rule "engine: retiring entry ends"
   & forall c: core_t do slice[SRC].fence[c] end
 ==>
 begin
-  clear_filter(SRC);
+  end_entry(SRC);
   for c: core_t do
     slice[SRC].fence[c] := false;
   end;
@@ -1521,6 +1515,16 @@ invariant "no old name after RELEASE"
      & (forall l: line_t do
           !slice[SRC].dir[l].valid & !line_busy(SRC, l)
         end);
+
+-- software may take the old color away once the move has completed
+invariant "no old-name request after completion"
+  phase = PH_DONE
+  -> !has_entry(SRC)
+     & forall a: agent_t do
+         forall i: 0..QUEUE_DEPTH-1 do
+           i < req_ch[a][SRC].count -> req_ch[a][SRC].entry[i].op = TT_LOOKUP
+         end
+       end;
 
 -- the fences of a core are never counted before its old-name requests
 invariant "no old-name request behind a counted fence"

@@ -1234,18 +1234,12 @@ begin
   release_left := hold.count;
 end;
 
--- the clear answers any request left in the list with Retry
+-- an entry ends only with its list empty, because nothing clears a list
 rule "engine: release ends"
   releasing & release_left = 0
 ==>
 begin
-  for i: 0..HOLD_DEPTH-1 do
-    if i < hold.count then
-      request[hold.entry[i]].state := R_RETRY;
-    end;
-  end;
-  undefine hold;
-  hold.count := 0;
+  assert hold.count = 0 "filter entry ends with held requests";
   releasing := false;
   if !retiring then
     phase := PH_DONE;
@@ -1289,6 +1283,16 @@ invariant "no old-name request behind a counted fence"
        (request[r].state = R_INGRESS | request[r].state = R_ACTIVE)
        -> request[r].line != P_OLD
      end;
+
+-- software may take the old color away once the move has completed
+invariant "no old-name request after completion"
+  phase = PH_DONE
+  -> !retiring
+     & (forall i: 0..INGRESS_DEPTH-1 do i < ingress.count -> !ingress.entry[i].fence end)
+     & forall r: req_id_t do
+         (request[r].state = R_INGRESS | request[r].state = R_ACTIVE | request[r].state = R_HELD)
+         -> request[r].line != P_OLD
+       end;
 
 invariant "D's list is bounded at RELEASE"
   releasing -> hold.count <= release_left;
