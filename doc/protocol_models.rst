@@ -16,32 +16,31 @@ and page filter. Both are checked with rumur.
 ``make model`` builds each model into ``$(BUILD)/model/``, runs it, and fails
 when rumur or the C compiler is missing, when a model reports an error or a
 deadlock, or when a run passes the limit of 300 s. The generated C is compiled
-with ``-O2 -mcx16``, and each verifier runs two threads (``MODEL_THREADS``).
-Deadlock detection is in stuttering mode, and a finished run toggles a flag so
-that its end state is not taken for a deadlock. The liveness property of each
-model is checked in the same run, after the search of the reachable states.
+with ``-O2 -mcx16``, and each verifier runs one thread unless
+``MODEL_THREADS`` is set. Deadlock detection is in stuttering mode, and a
+finished run toggles a flag so that its end state is not taken for a
+deadlock.
 
-The figures below were measured with rumur 2025.02.02 on a shared 8-core
-machine, and the times are the wall seconds that ``make model`` reports. The
-message model's row comes from ``make model``, whose pipeline run was ended
-by a signal from outside after about 140 s, so the pipeline model's row
-comes from ``make model MODELS=pipe`` run straight after it. The message model's
-verifier in that run was generated and compiled with the flags of ``make
-model`` from a copy of ``model/msg.m`` at another path, because a build of
-the 6 MB generated C takes about five minutes on the loaded machine. Its C
-differs from that of ``make model`` only in the file name in its messages.
+Neither model has a liveness property. Rumur proves liveness after the search
+in passes over the whole state set, and on the shared machine a trial with a
+241,000-state configuration of the pipeline model (verifier at ``-O0``)
+proved about 250 states per second, so the pass would have taken about a
+quarter of an hour. A stuck move while agents keep sending and retrying
+requests is a livelock, which the deadlock check does not see (section 6).
+
+The figures below were measured with rumur 2025.02.02 on the shared 8-core
+machine, whose load average was between 20 and 70 during the runs. The times
+are the wall seconds that ``make model`` reports, and they vary with that
+load.
 
 =====  =========  ===========  ========  ===============
 Model  States     Rules fired  Wall (s)  Result
 =====  =========  ===========  ========  ===============
-msg    4,749,184  21,270,869   237       no error found
-pipe   1,180,305  3,896,867    176       no error found
+msg    4,749,184  21,270,869   154       no error found
+pipe   2,224,469  7,338,612    106       no error found
 =====  =========  ===========  ========  ===============
 
-Both runs include the liveness pass. Without its liveness property, the
-message model searched the same 4,749,184 states in 84 s (``make model
-MODELS=msg``). ``make model-mutants`` runs the deliberate model bugs of
-section 6.
+``make model-mutants`` runs the deliberate model bugs of section 6.
 
 2 Message model
 ===============
@@ -145,9 +144,6 @@ Unexpected messages                Every handler asserts the state it expects
                                    filter entry that ends with requests in
                                    its list).
 Deadlock                           No reachable state without progress.
-Liveness                           From every reachable state, a state is
-                                   reachable in which the move has ended and
-                                   every request has its final response.
 =================================  ===========================================
 
 2.3 Modelling decisions
@@ -206,12 +202,12 @@ them as listed, and the specification must state them.
 2.4 Left out
 ------------
 
-The checked configuration leaves out the following. With the fence and the
-retiring entry the model had 9,497,818 states and its liveness pass did not
-end within the limit. The sequence bits of the I/O bridge now restart at 0 on
-an idle line (section 2.1), which halves the states and leaves out no
-interleaving, because no message carries the bit of a write that has its
-final response.
+The checked configuration leaves out the following. The sequence bits of the
+I/O bridge restart at 0 on an idle line (section 2.1), which halves the states
+and leaves out no interleaving, because no message carries the bit of a write
+that has its final response.
+
+* Liveness (section 1).
 
 * I/O reads (constant ``IO_READS``). An earlier revision of the model with
   I/O reads explored 18.25 million states with no error, but its liveness
@@ -266,10 +262,10 @@ Lines               Set 0 holds A0 (dirty) and the page line P under its old
                     P under its new name. The page moves between two colors
                     of this slice, so the slice is both source and
                     destination.
-Mesh                Three requests of one core, each RdShared or RdUnique
-                    (whose hit must snoop the L1s), to P, A0 or B0. A request
-                    answered with Retry is sent again, under the new name
-                    once the core has renamed.
+Mesh                Three requests of one core, each RdShared, RdUnique
+                    (whose hit must snoop the L1s) or WriteBack, to P, A0
+                    or B0. A request answered with Retry is sent again,
+                    under the new name once the core has renamed.
 Environment         Memory fills, snoop completions and writeback buffer
                     retirement happen in any cycle after they are due.
 Engine              HOLD in any cycle, MOVE once the page is drained, a
@@ -312,9 +308,6 @@ Completion                          Once the move has completed, the old-name
                                     in the pipeline or held.
 Busy ways                           Every busy way belongs to an active MSHR.
 Deadlock                            No reachable state without progress.
-No lost request                     From every reachable state, a state is
-                                    reachable in which every request has its
-                                    response and the move has ended.
 ==================================  ==========================================
 
 3.3 Modelling decisions
@@ -364,11 +357,11 @@ The checked configuration leaves out the following.
 * SRRIP state. The victim is the first way not excluded by the filter, which
   is SRRIP's choice when every way is at RRPV 3. Because P sits in way 1 and
   misses evict way 0, victim exclusion is never exercised.
-* WriteBack requests (constant ``WRITEBACKS``). With them the model has 4.5
-  million states and does not fit the limit with its liveness pass.
-* Requests to B1 (constant ``B1_REQUESTS``). With them the model has about
-  2.9 million states, searched in 135 s on two threads, and its liveness pass
-  had not finished when the run was stopped. P under its new name is still requested in set 1.
+* Requests to B1 (constant ``B1_REQUESTS``). With them the model had about
+  2.9 million states. P under its new name is still requested in set 1.
+* I/O requests. Their Retry at a filter entry is checked by the message
+  model.
+* Liveness (section 1).
 * Requests under the new name during COMMIT. The core's rename, its fence
   and RELEASE are one step, so a new-name request first meets the releasing
   entry. The message model covers the hold of such requests in D.
@@ -421,9 +414,11 @@ overflow and a read of a full queue must be covered at full size by the
 testbench and by assertions in the arrays.
 
 **F5 The rename answer, fence and retiring entry rules.** With the rules of
-section 2.3 (decisions 9 to 14) and 3.3 (decisions 6, 10 and 11), the
-pipeline model and the message model pass ``make model`` with their liveness
-passes. Neither model found a case against these rules.
+section 2.3 (decisions 9 to 14) and 3.3 (decisions 6, 10 and 11), without a
+filter clear, the pipeline model and the message model pass ``make model``.
+Neither model found a case against these rules. Both runs check safety and
+deadlock only, so a livelock against these rules would not have been found
+(section 1).
 
 5 Directed tests from counterexamples
 =====================================

@@ -13,7 +13,7 @@ RUMUR           ?= rumur
 MODEL_CC        ?= cc
 MODEL_CFLAGS    := -O2 -mcx16
 MODEL_TIMEOUT   := 300
-MODEL_THREADS   ?= 2
+MODEL_THREADS   ?= 1
 
 MODEL_RUMUR_FLAGS := --deadlock-detection stuttering --pack-state off --colour off --threads $(MODEL_THREADS)
 

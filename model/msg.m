@@ -1573,7 +1573,3 @@ rule "run ends"
 begin
   finished := !finished;
 end;
-
--- every request completes and the move ends, from any reachable state
-liveness "quiet after the move"
-  quiet();

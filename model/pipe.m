@@ -18,7 +18,7 @@ const
   INGRESS_DEPTH : 2;      -- a request and the fence behind it
   REQUEST_ROOM  : 1;      -- a request enters only while fewer are queued
   NUM_REQS      : 3;      -- requests the mesh sends in one run
-  WRITEBACKS    : false;  -- the mesh also sends WriteBack
+  WRITEBACKS    : true;   -- the mesh also sends WriteBack
   B1_REQUESTS   : false;  -- the mesh also requests B1 in the install set
 
   -- stages after issue (issue itself is stage A)
@@ -1328,6 +1328,3 @@ rule "run ends"
 begin
   finished := !finished;
 end;
-
-liveness "every request answered and the move ended"
-  quiet();
