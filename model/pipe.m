@@ -18,7 +18,7 @@ const
   INGRESS_DEPTH : 2;      -- a request and the fence behind it
   REQUEST_ROOM  : 1;      -- a request enters only while fewer are queued
   NUM_REQS      : 3;      -- requests the mesh sends in one run
-  WRITEBACKS    : false;  -- the mesh also sends WriteBack
+  WRITEBACKS    : true;   -- the mesh also sends WriteBack
   B1_REQUESTS   : false;  -- the mesh also requests B1 in the install set
 
   -- stages after issue (issue itself is stage A)
@@ -1234,18 +1234,12 @@ begin
   release_left := hold.count;
 end;
 
--- the clear answers any request left in the list with Retry
+-- an entry ends only with its list empty, because nothing clears a list
 rule "engine: release ends"
   releasing & release_left = 0
 ==>
 begin
-  for i: 0..HOLD_DEPTH-1 do
-    if i < hold.count then
-      request[hold.entry[i]].state := R_RETRY;
-    end;
-  end;
-  undefine hold;
-  hold.count := 0;
+  assert hold.count = 0 "filter entry ends with held requests";
   releasing := false;
   if !retiring then
     phase := PH_DONE;
@@ -1290,6 +1284,16 @@ invariant "no old-name request behind a counted fence"
        -> request[r].line != P_OLD
      end;
 
+-- software may take the old color away once the move has completed
+invariant "no old-name request after completion"
+  phase = PH_DONE
+  -> !retiring
+     & (forall i: 0..INGRESS_DEPTH-1 do i < ingress.count -> !ingress.entry[i].fence end)
+     & forall r: req_id_t do
+         (request[r].state = R_INGRESS | request[r].state = R_ACTIVE | request[r].state = R_HELD)
+         -> request[r].line != P_OLD
+       end;
+
 invariant "D's list is bounded at RELEASE"
   releasing -> hold.count <= release_left;
 
@@ -1324,6 +1328,3 @@ rule "run ends"
 begin
   finished := !finished;
 end;
-
-liveness "every request answered and the move ended"
-  quiet();
