@@ -208,12 +208,16 @@ and leaves out no interleaving, because no message carries the bit of a write
 that has its final response.
 
 * Liveness (section 1).
-
 * I/O reads (constant ``IO_READS``). An earlier revision of the model with
   I/O reads explored 18.25 million states with no error, but its liveness
-  pass had not finished when the run was stopped at 500 s. With reads, an I/O
+  pass had not finished when the run was stopped at 500 s. Reads have not
+  been tried since the liveness property was taken out. With reads, an I/O
   read of an owned line sends SnpShr to the owner, which keeps an S copy while
   the LLC takes the dirty data.
+* The time between S's part of RELEASE and D's ``MIG_RELEASE``. Both take
+  one step (decision 10), so a request that reaches D in between, which D
+  holds and issues after the forwarded requests, is not modelled. Every
+  request that reaches D after that step meets the releasing entry.
 * A page of two lines. Order between the lines of one page is not checked.
 * TLB refills by core 0. Its TtLookup goes to S, whose DN channel also carries
   the SnpRename, so it adds no order that core 1's refills through D lack.
@@ -228,6 +232,8 @@ that has its final response.
   fence can still be held back behind older requests only by the order of
   its channel. Finding F1 (section 4) comes from the replay queue, and the
   pipeline model covers it.
+* Memory writes in flight. A writeback buffer entry writes memory in the
+  step that takes its last snoop answer (section 6).
 * The pipeline timing of the slices, and the engine's line move, which takes
   one step. Both slices hold the page during MOVE, so nothing can observe the
   line in between.
@@ -357,8 +363,12 @@ The checked configuration leaves out the following.
 * SRRIP state. The victim is the first way not excluded by the filter, which
   is SRRIP's choice when every way is at RRPV 3. Because P sits in way 1 and
   misses evict way 0, victim exclusion is never exercised.
-* Requests to B1 (constant ``B1_REQUESTS``). With them the model had about
-  2.9 million states. P under its new name is still requested in set 1.
+* Requests to B1 (constant ``B1_REQUESTS``). With them and without
+  WriteBack requests the model had about 2.9 million states. P under its new
+  name is still requested in set 1. Without them no request ever needs a
+  third MSHR, because two MSHRs in set 0 keep both of its ways busy and set 1
+  is requested only after the move. The MSHR credit is therefore not
+  exercised, and ``pipe_no_mshr_credit`` survives (section 6).
 * I/O requests. Their Retry at a filter entry is checked by the message
   model.
 * Liveness (section 1).
@@ -367,9 +377,9 @@ The checked configuration leaves out the following.
   entry. The message model covers the hold of such requests in D.
 * More than one core. Every request comes from one core, and its fence
   follows all of them. The message model has two cores with a fence each.
-* TT lookups, partition checks,
-  ECC, egress backpressure, and the internals of the snoop engine and the
-  writeback buffer, which appear as single events.
+* TT lookups, partition checks, ECC, egress backpressure, and the internals
+  of the snoop engine and the writeback buffer, which appear as single
+  events.
 * Queue pressure. With one operation per set in flight and two sets per bank,
   a bank is read in at most two cycles in a row, so a queue of two always
   drains. A run with a third set in the bank did not fill a queue either.
@@ -533,52 +543,67 @@ sent again to D once the page has stopped moving.
 
 The rows below are deliberate test bugs. Each applies one edit to a copy of a
 model in ``build/model/mutants/`` and shows that the named check can fail.
-``make model-mutants`` runs the twenty rows with a mutant name, and fails if
-any of them survives. The error reported first can change from run to run,
-because the verifier runs several threads.
+``make model-mutants`` runs every row with a mutant name, and fails if any of
+them survives. It therefore fails as long as ``msg_io_held`` is not caught
+(see the end of this section).
 
-The thirteen ``msg`` rows were last run one at a time through their
-``make`` result targets on the message model of this revision without its
-liveness property, with the verifiers compiled at ``-O0`` to shorten the
-builds (``MODEL_CFLAGS="-O0 -mcx16"``). Eleven were caught.
-``msg_io_held`` and ``msg_drain_ignores_wbb`` reached the limit of 300 s
-without an error (3.25 million states in the first), which is no kill, so
-both are listed as not caught. Whether they are caught at ``-O2`` or by the
-liveness pass has not been tried. No ``msg`` row has been run with the
-liveness property, and the ``pipe`` rows were not rerun on this revision. The other rows were run once
-by hand on earlier revisions and are kept to record what the models cannot
-see at their size. The hand run in which D never issues its own held
-requests is caught only by the liveness pass, because the cores keep
-sending and retrying requests and no state is stuck.
+The rows were run on the models of this revision, single-threaded, one at a
+time. The verifiers were compiled at ``-O0`` (``MODEL_CFLAGS="-O0 -mcx16"``)
+to shorten the builds on the loaded machine, and the ``pipe`` rows marked
+``-O2`` were compiled with the flags of ``make model`` from the same edited
+copy, because at ``-O0`` ``pipe_drain_without_replay`` reached the limit of
+300 s without an error. The rows without a mutant name were run once by hand
+on earlier revisions and are kept to record what the models cannot see at
+their size.
 
-==============================  ==========================================  ==================================================
-Mutant                          Edit                                        Result
-==============================  ==========================================  ==================================================
-msg_release_early               RELEASE without every rename answer         caught: no old name after RELEASE (T2)
-msg_fence_at_ingress            Fence counted behind older requests         caught: no old-name request behind a counted fence (T13)
-msg_retiring_ends_early         Retiring entry ends without every fence     caught: no old name after RELEASE (T14)
-msg_releasing_holds             Releasing D entry holds late requests       caught: D's list is bounded at RELEASE (T15)
-msg_io_held                     I/O request held by the filter              not caught, time limit without liveness
-msg_io_ack_early                Bridge acknowledges with a request out      caught: I/O request to S after its rename answer (T16)
-msg_tt_no_retry                 TT answers TtLookup while moving            caught: TLB and L1 disagree on the name (T3)
-msg_refill_not_renamed          SnpRename leaves a pending TtLookup         caught: no old-name request behind a counted fence (T4)
-msg_no_drain                    HOLD ends at once                           caught: source line in a transaction during MOVE
-msg_drain_ignores_wbb           HOLD ignores the writeback buffer           not caught, time limit without liveness (T5)
-msg_stale_writeback             WriteBack or Evict from a non-owner taken   caught: directory covers the L1s (T6)
-msg_upgrade_ack_nonsharer       Upgrade from a non-sharer acknowledged      caught: owner beside a sharer (T7)
-msg_snoop_misses_wbuf           Snoop ignores the writeback buffer          caught: SnpShr to a core that holds nothing (T8)
-pipe_drain_without_replay       Original HOLD drain rule                    caught: old name allocated after HOLD drained (T1)
-pipe_fill_behind_replay         Fills wait behind a woken replay            caught: deadlock (T9)
-pipe_no_mshr_credit             No MSHR credit at issue                     caught: no MSHR despite the credit (T10)
-pipe_busy_ignores_pipe          Busy rule ignores operations in flight      caught: one op per set in flight (T11)
-pipe_fence_at_ingress           Fence counted as it enters ingress          caught: no old-name request behind a counted fence (T13)
-pipe_retiring_ends_early        Retiring entry ends without the fence       caught: RenameAck outside COMMIT and the retiring entry (T14)
-pipe_releasing_holds            Releasing entry holds late requests         not run yet (T15)
-msg, IO_WINDOW 2                Bridge sends a second write to a line       caught by hand: I/O write order (T12)
-msg, D's held never issued      D never issues its own held requests        caught by hand: liveness, not deadlock
-msg, D's held first             D issues its own held requests first        survived (F3), not rerun
-pipe, replay skips filter       Replays bypass the filter                   survived (F2)
-pipe, busy ignores tag queue    Busy rule ignores queued tag writes         survived (F4)
-pipe, no tag write credit       No tag write-queue credit                   survived (F4)
-pipe, no victim exclusion       Filter does not exclude victims             survived (section 3.4)
-==============================  ==========================================  ==================================================
+The deliberate bugs and their results are listed below.
+
+============================  ==========================================  ==============================================================
+Mutant                        Edit                                        Result
+============================  ==========================================  ==============================================================
+msg_release_early             RELEASE without every rename answer         caught: no old name after RELEASE (T2)
+msg_fence_at_ingress          Fence counted ahead of older requests       caught: no old-name request behind a counted fence (T13)
+msg_retiring_ends_early       Retiring entry ends without every fence     caught: no old name after RELEASE (T14)
+msg_complete_early            Move completes while S still retires        caught: no old-name request after completion (T14)
+msg_releasing_holds           Releasing D entry holds late requests       caught: D's list is bounded at RELEASE (T15)
+msg_io_held                   I/O request held by the filter              not caught: livelock, not run on this revision
+msg_io_ack_early              Bridge acknowledges with a request out      caught: I/O request to S after its rename answer (T16)
+msg_tt_no_retry               TT answers TtLookup while moving            caught: TLB and L1 disagree on the name (T3)
+msg_refill_not_renamed        SnpRename leaves a pending TtLookup         caught: no old-name request behind a counted fence (T4)
+msg_no_drain                  HOLD ends at once                           caught: source line in a transaction during MOVE
+msg_drain_ignores_wbb         HOLD ignores the writeback buffer           not caught, limit of 300 s (T5)
+msg_stale_writeback           WriteBack or Evict from a non-owner taken   caught: directory covers the L1s (T6)
+msg_upgrade_ack_nonsharer     Upgrade from a non-sharer acknowledged      caught: owner beside a sharer (T7)
+msg_snoop_misses_wbuf         Snoop ignores the writeback buffer          caught: SnpShr to a core that holds nothing (T8)
+pipe_drain_without_replay     Original HOLD drain rule                    caught at -O2: no old-name request behind a counted fence (T1)
+pipe_fill_behind_replay       Fills wait behind a woken replay            caught at -O2: deadlock (T9)
+pipe_no_mshr_credit           No MSHR credit at issue                     survived at -O2 (section 3.4)
+pipe_busy_ignores_pipe        Busy rule ignores operations in flight      caught at -O2: one op per set in flight (T11)
+pipe_fence_at_ingress         Fence counted as it enters ingress          caught: no old-name request behind a counted fence (T13)
+pipe_retiring_ends_early      Retiring entry ends without the fence       caught: no old-name request after completion (T14)
+pipe_complete_early           Move completes while the old entry retires  caught: no old-name request after completion (T14)
+pipe_releasing_holds          Releasing entry holds late requests         caught: D's list is bounded at RELEASE (T15)
+msg, IO_WINDOW 2              Bridge sends a second write to a line       caught by hand: I/O write order (T12)
+msg, D's held never issued    D never issues its own held requests        caught by hand: liveness, not deadlock
+msg, D's held first           D issues its own held requests first        survived (F3), not rerun
+pipe, replay skips filter     Replays bypass the filter                   survived (F2)
+pipe, busy ignores tag queue  Busy rule ignores queued tag writes         survived (F4)
+pipe, no tag write credit     No tag write-queue credit                   survived (F4)
+pipe, no victim exclusion     Filter does not exclude victims             survived (section 3.4)
+============================  ==========================================  ==============================================================
+
+``msg_drain_ignores_wbb`` cannot fail in this model, as far as the model's
+rules show. The rename answer of every core that S back-invalidates queues
+on SRSP behind its snoop answer, and the writeback buffer writes memory in
+the step that takes its last snoop answer, so the buffer is empty before
+COMMIT can end. The hazard of the HOLD drain rule is a memory write still in
+flight from S when D reads memory, which the model does not have, so T5 must
+cover it.
+
+Without a liveness property, a bug that leaves the move stuck while the
+agents keep sending and retrying requests is not caught. ``msg_io_held`` is
+such a bug: the held I/O request keeps the bridge from acknowledging the
+rename, so COMMIT never ends, and the cores keep retrying. It has never been
+run with a liveness property and is listed as not caught. The hand run in
+which D never issues its own held requests is of the same kind, and was
+caught by the liveness pass of an earlier revision.
