@@ -368,7 +368,9 @@ The checked configuration leaves out the following.
   name is still requested in set 1. Without them no request ever needs a
   third MSHR, because two MSHRs in set 0 keep both of its ways busy and set 1
   is requested only after the move. The MSHR credit is therefore not
-  exercised, and ``pipe_no_mshr_credit`` survives (section 6).
+  exercised by ``make model``. Without B1 requests ``pipe_no_mshr_credit``
+  survived a full search of 2,358,857 states, so its edit turns them on in
+  its copy (section 6).
 * I/O requests. Their Retry at a filter entry is checked by the message
   model.
 * Liveness (section 1).
@@ -554,13 +556,15 @@ to shorten the builds on the loaded machine, and the ``pipe`` rows marked
 copy, because at ``-O0`` ``pipe_drain_without_replay`` reached the limit of
 300 s without an error. The rows without a mutant name were run once by hand
 on earlier revisions and are kept to record what the models cannot see at
-their size.
+their size. ``msg_drain_ignores_wbb`` reached the limit after at least
+3.57 million states. The edit of ``pipe_no_mshr_credit`` also turns on
+requests to B1 (section 3.4).
 
 The deliberate bugs and their results are listed below.
 
-============================  ==========================================  ==============================================================
+============================  ==========================================  ================================================================
 Mutant                        Edit                                        Result
-============================  ==========================================  ==============================================================
+============================  ==========================================  ================================================================
 msg_release_early             RELEASE without every rename answer         caught: no old name after RELEASE (T2)
 msg_fence_at_ingress          Fence counted ahead of older requests       caught: no old-name request behind a counted fence (T13)
 msg_retiring_ends_early       Retiring entry ends without every fence     caught: no old name after RELEASE (T14)
@@ -577,7 +581,7 @@ msg_upgrade_ack_nonsharer     Upgrade from a non-sharer acknowledged      caught
 msg_snoop_misses_wbuf         Snoop ignores the writeback buffer          caught: SnpShr to a core that holds nothing (T8)
 pipe_drain_without_replay     Original HOLD drain rule                    caught at -O2: no old-name request behind a counted fence (T1)
 pipe_fill_behind_replay       Fills wait behind a woken replay            caught at -O2: deadlock (T9)
-pipe_no_mshr_credit           No MSHR credit at issue                     survived at -O2 (section 3.4)
+pipe_no_mshr_credit           No MSHR credit at issue                     caught at -O2 with B1 requests: no MSHR despite the credit (T10)
 pipe_busy_ignores_pipe        Busy rule ignores operations in flight      caught at -O2: one op per set in flight (T11)
 pipe_fence_at_ingress         Fence counted as it enters ingress          caught: no old-name request behind a counted fence (T13)
 pipe_retiring_ends_early      Retiring entry ends without the fence       caught: no old-name request after completion (T14)
@@ -590,15 +594,7 @@ pipe, replay skips filter     Replays bypass the filter                   surviv
 pipe, busy ignores tag queue  Busy rule ignores queued tag writes         survived (F4)
 pipe, no tag write credit     No tag write-queue credit                   survived (F4)
 pipe, no victim exclusion     Filter does not exclude victims             survived (section 3.4)
-============================  ==========================================  ==============================================================
-
-``msg_drain_ignores_wbb`` cannot fail in this model, as far as the model's
-rules show. The rename answer of every core that S back-invalidates queues
-on SRSP behind its snoop answer, and the writeback buffer writes memory in
-the step that takes its last snoop answer, so the buffer is empty before
-COMMIT can end. The hazard of the HOLD drain rule is a memory write still in
-flight from S when D reads memory, which the model does not have, so T5 must
-cover it.
+============================  ==========================================  ================================================================
 
 Without a liveness property, a bug that leaves the move stuck while the
 agents keep sending and retrying requests is not caught. ``msg_io_held`` is

@@ -70,6 +70,9 @@ model: model-tools $(MODEL_BINS)
 # Each mutant is one sed edit applied to a copy of a model in the build
 # folder. Every one must be caught, by an error trace or a deadlock.
 
+# Only requests to B1 need a third MSHR, so the credit mutant turns them on.
+MODEL_B1_ON := s/^  B1_REQUESTS   : false;/  B1_REQUESTS   : true; /
+
 MODEL_EDIT_msg_release_early         := s/& forall c: core_t do slice\[SRC\]\.rename_rsp\[c\] end/\& true/
 MODEL_EDIT_msg_fence_at_ingress      := s/  return i = 0;/  return true;/
 MODEL_EDIT_msg_retiring_ends_early   := s/  & forall c: core_t do slice\[SRC\]\.fence\[c\] end/  \& true/
@@ -86,7 +89,7 @@ MODEL_EDIT_msg_upgrade_ack_nonsharer := s/if m\.op = UPGRADE & d\.sharer\[src\] 
 MODEL_EDIT_msg_snoop_misses_wbuf     := s/elsif r\.active & r\.op = WRITE_BACK then/elsif false then/
 MODEL_EDIT_pipe_drain_without_replay := s/  & !exists i: 0\.\.REPLAY_DEPTH-1 do replay\[i\]\.valid & is_page(request\[replay\[i\]\.req\]\.line) end/  \& true/
 MODEL_EDIT_pipe_fill_behind_replay   := s/    return !set_busy(set_of(mshr\[completion\.entry\[0\]\]\.line))/    return oldest_ready_replay() = REPLAY_DEPTH \& !set_busy(set_of(mshr[completion.entry[0]].line))/
-MODEL_EDIT_pipe_no_mshr_credit       := s/  return free_mshrs() >= undecided + 1/  return true/
+MODEL_EDIT_pipe_no_mshr_credit       := s/  return free_mshrs() >= undecided + 1/  return true/;$(MODEL_B1_ON)
 MODEL_EDIT_pipe_busy_ignores_pipe    := s/  return (exists st: T1\.\.D2 do pipe\[st\]\.valid & pipe\[st\]\.set = s end)/  return false/
 MODEL_EDIT_pipe_fence_at_ingress     := s/  push_fence();/  fence_counted := true;/
 MODEL_EDIT_pipe_retiring_ends_early  := s/^  retiring & fence_counted$$/  retiring/
