@@ -546,8 +546,8 @@ sent again to D once the page has stopped moving.
 The rows below are deliberate test bugs. Each applies one edit to a copy of a
 model in ``build/model/mutants/`` and shows that the named check can fail.
 ``make model-mutants`` runs every row with a mutant name, and fails if any of
-them survives. It therefore fails as long as ``msg_io_held`` is not caught
-(see the end of this section).
+them survives. It therefore fails while ``msg_io_held`` and
+``msg_drain_ignores_wbb`` are not caught (see the end of this section).
 
 The rows were run on the models of this revision, single-threaded, one at a
 time. The verifiers were compiled at ``-O0`` (``MODEL_CFLAGS="-O0 -mcx16"``)
@@ -556,8 +556,8 @@ to shorten the builds on the loaded machine, and the ``pipe`` rows marked
 copy, because at ``-O0`` ``pipe_drain_without_replay`` reached the limit of
 300 s without an error. The rows without a mutant name were run once by hand
 on earlier revisions and are kept to record what the models cannot see at
-their size. ``msg_drain_ignores_wbb`` reached the limit after at least
-3.57 million states. The edit of ``pipe_no_mshr_credit`` also turns on
+their size. ``msg_drain_ignores_wbb`` and ``msg_io_held`` each reached the
+limit after at least 3.57 million states without an error. The edit of ``pipe_no_mshr_credit`` also turns on
 requests to B1 (section 3.4).
 
 The deliberate bugs and their results are listed below.
@@ -570,7 +570,7 @@ msg_fence_at_ingress          Fence counted ahead of older requests       caught
 msg_retiring_ends_early       Retiring entry ends without every fence     caught: no old name after RELEASE (T14)
 msg_complete_early            Move completes while S still retires        caught: no old-name request after completion (T14)
 msg_releasing_holds           Releasing D entry holds late requests       caught: D's list is bounded at RELEASE (T15)
-msg_io_held                   I/O request held by the filter              not caught: livelock, not run on this revision
+msg_io_held                   I/O request held by the filter              not caught, limit of 300 s (livelock)
 msg_io_ack_early              Bridge acknowledges with a request out      caught: I/O request to S after its rename answer (T16)
 msg_tt_no_retry               TT answers TtLookup while moving            caught: TLB and L1 disagree on the name (T3)
 msg_refill_not_renamed        SnpRename leaves a pending TtLookup         caught: no old-name request behind a counted fence (T4)
@@ -600,6 +600,6 @@ Without a liveness property, a bug that leaves the move stuck while the
 agents keep sending and retrying requests is not caught. ``msg_io_held`` is
 such a bug: the held I/O request keeps the bridge from acknowledging the
 rename, so COMMIT never ends, and the cores keep retrying. It has never been
-run with a liveness property and is listed as not caught. The hand run in
+run with a liveness property. The hand run in
 which D never issues its own held requests is of the same kind, and was
 caught by the liveness pass of an earlier revision.
