@@ -187,7 +187,6 @@ cover_old_name_late        A request on the page's old name accepted from COMMIT
                            release of S
 cover_held_forwarded       A held request forwarded from S to D                            mig_hold_full
 cover_hold_full_retry      Retry of a request because the hold buffer is full              mig_hold_full
-cover_held_clear_retry     Retry of a held request at a filter clear                       mig_stale_evict
 cover_tt_lookup_retry      A TT answer with retry                                          mig_ttlookup_retry
 cover_dma_write_moving     An I/O write to a page from the filter set to the release of D  mig_dma
 cover_ce_on_moving_line    A corrected data error on a line of a page before COMMIT ends   mig_ecc

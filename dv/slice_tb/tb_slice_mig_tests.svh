@@ -122,8 +122,9 @@
   // Core agents: SnpRename
   // ==========================================================================
 
-  // Each core renames every structure that names the page, then answers
-  // with RenameAck behind its earlier requests.
+  // Each core renames every structure that names the page, then sends its
+  // rename answer on SRSP and a RenameAck on REQ behind its earlier requests,
+  // as a fence.
   function automatic void mig_on_rename(tsp_dn_msg_t msg);
     tsp_page_t   old_page = line_page(msg.line);
     core_line_t  keys[$];
@@ -182,7 +183,13 @@
     end
 
     for (int c = 0; c < NUM_CORES; c++) begin
-      tsp_req_msg_t ack;
+      tsp_req_msg_t  ack;
+      tsp_srsp_msg_t answer;
+      answer         = '0;
+      answer.kind    = SRSP_RENAME;
+      answer.src     = tsp_core_id_t'(c);
+      answer.snp_tag = msg.snp_tag;
+      srsp_q[c].push_back('{cyc + $urandom_range(srsp_delay_max, 1), answer});
       ack         = '0;
       ack.op      = REQ_RENAME_ACK;
       ack.src     = tsp_core_id_t'(c);
@@ -237,7 +244,8 @@
 
   // TAKE every line in S and INSTALL the present ones in D
   task automatic mig_move_lines(int ctx, tsp_page_t s_page, tsp_page_t d_page,
-                                tsp_line_t s_lines[LINES_PER_PAGE], output int moved);
+                                tsp_line_t s_lines[LINES_PER_PAGE], output int moved,
+                                input bit check_data = 1'b1);
     tsp_mig_rsp_t rsp;
     tsp_mig_op_t  op;
     moved = 0;
@@ -247,7 +255,7 @@
             $sformatf("TAKE answer for line %0d names line %0d", i, rsp.line_index));
       if (!rsp.state.valid) continue;
       moved++;
-      check_line_data($sformatf("TAKE of line %0d", i), s_lines[i], rsp.data, rsp.poison);
+      if (check_data) check_line_data($sformatf("TAKE of line %0d", i), s_lines[i], rsp.data, rsp.poison);
       op        = mig_make(MIG_LINE_INSTALL, ctx, 1'b1, d_page, i);
       op.state  = rsp.state;
       op.data   = rsp.data;
@@ -429,32 +437,42 @@
   endtask
 
   // ==========================================================================
-  // Directed: full hold buffer, line buffers and FILTER_CLEAR
+  // Directed: full hold buffer and line buffers
   // ==========================================================================
 
   task automatic test_mig_hold_full();
     int            ctx = 2;
     tsp_color_t    s_color = local_to_color(3);
+    tsp_color_t    d_color = local_to_color(4);
     tsp_line_t     lines[LINES_PER_PAGE];
+    tsp_line_t     d_lines[LINES_PER_PAGE];
     tsp_page_t     page;
+    tsp_page_t     d_page;
     tsp_mig_rsp_t  rsp;
     tsp_mig_op_t   op;
     tsp_dn_msg_t   r;
     tsp_txn_id_t   ids[$];
     int            cores[$];
     int            retries;
+    int            moved;
+    int            forwards;
 
     mig_start_test();
-    for (int i = 0; i < LINES_PER_PAGE; i++) lines[i] = page_line_of(s_color, 800, s_color, i);
-    page = line_page(lines[0]);
+    for (int i = 0; i < LINES_PER_PAGE; i++) begin
+      lines[i]   = page_line_of(s_color, 800, s_color, i);
+      d_lines[i] = page_line_of(s_color, 800, d_color, i);
+    end
+    page   = line_page(lines[0]);
+    d_page = line_page(d_lines[0]);
 
     // ten lines in M in core 0, for WriteBacks during HOLD
     for (int i = 0; i < 10; i++) do_req(0, REQ_RD_UNIQUE, lines[i], r, 1'b1);
     wait_idle();
 
     op = mig_make(MIG_FILTER_SET, ctx, 1'b0, page);
-    op.new_color = local_to_color(4);
+    op.new_color = d_color;
     mig_do(op, rsp);
+    mig_do(mig_make(MIG_FILTER_SET, ctx, 1'b1, d_page), rsp);
 
     // ten WriteBacks take the eight line buffers, the last two retry
     retries = retry_count;
@@ -481,13 +499,18 @@
             $sformatf("request %0d answered while its page is held", i));
     end
 
-    // FILTER_CLEAR answers every held request with Retry, and all are then served
-    mig_send(mig_make(MIG_FILTER_CLEAR, ctx, 1'b0, page));
+    // the move ends, and every request, held or retried, is then served in D
+    mig_drain(ctx, page);
+    // the newest data of lines 0 to 9 is in the held WriteBacks, not in the cache
+    mig_move_lines(ctx, page, d_page, lines, moved, 1'b0);
+    check(moved == 10, $sformatf("%0d lines moved, expected 10", moved));
+    mig_commit_release(ctx, page, d_page, forwards);
+    check(forwards >= 16, $sformatf("%0d held requests forwarded with a full hold buffer", forwards));
     foreach (ids[i]) wait_rsp(cores[i], ids[i], r);
     wait_idle();
     for (int i = 0; i < 10; i++) begin
-      do_req(5, REQ_RD_SHARED, lines[i], r);
-      check(r.op == DN_DATA, $sformatf("read after the clear of line %0d", i));
+      do_req(5, REQ_RD_SHARED, d_lines[i], r);
+      check(r.op == DN_DATA, $sformatf("read after the move of line %0d", i));
     end
     wait_idle();
     check_no_faults("hold full");

@@ -33,7 +33,6 @@ module tsp_tb_cover
   logic            [   NUM_SLICES-1:0] mig_fwd_fire;
   logic            [   NUM_SLICES-1:0] mshr_none_free;
   logic            [   NUM_SLICES-1:0] hold_full_retry;
-  logic            [   NUM_SLICES-1:0] clear_retry;
   logic            [   NUM_SLICES-1:0] mon_count_at_snapshot;
   logic            [   NUM_SLICES-1:0] trk_count_at_snapshot;
   tsp_mig_phase_e  [  NUM_MIG_CTX-1:0] phase;
@@ -64,7 +63,6 @@ module tsp_tb_cover
     assign mig_fwd_fire[s]   = tb_top.u_dut.mig_fwd_valid[s] && tb_top.u_dut.mig_fwd_ready[s];
     assign mshr_none_free[s] = tb_top.u_dut.g_slice[s].u_slice.mshr_free_count == '0;
     assign hold_full_retry[s] = tb_top.u_dut.g_slice[s].u_slice.u_page_filter.take_retry;
-    assign clear_retry[s]    = tb_top.u_dut.g_slice[s].u_slice.u_page_filter.retry_push;
     assign mon_count_at_snapshot[s] = tb_top.u_dut.g_slice[s].u_slice.u_color_mon.snapshot_i &&
         tb_top.u_dut.g_slice[s].u_slice.u_color_mon.evt_valid_i;
     assign trk_count_at_snapshot[s] = tb_top.u_dut.g_slice[s].u_slice.u_hot_tracker.snapshot_i &&
@@ -290,7 +288,6 @@ module tsp_tb_cover
   cover_old_name_late     : cover property (@(posedge clk_i) disable iff (!rst_n) old_name_late);
   cover_held_forwarded    : cover property (@(posedge clk_i) disable iff (!rst_n) |mig_fwd_fire);
   cover_hold_full_retry   : cover property (@(posedge clk_i) disable iff (!rst_n) |hold_full_retry);
-  cover_held_clear_retry  : cover property (@(posedge clk_i) disable iff (!rst_n) |clear_retry);
   cover_tt_lookup_retry   : cover property (@(posedge clk_i) disable iff (!rst_n) tt_lookup_retry);
   cover_dma_write_moving  : cover property (@(posedge clk_i) disable iff (!rst_n) dma_write_moving);
   cover_ce_on_moving_line : cover property (@(posedge clk_i) disable iff (!rst_n) ce_on_moving);

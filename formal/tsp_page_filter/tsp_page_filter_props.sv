@@ -207,7 +207,7 @@ module tsp_page_filter_props
   // After a context's SnpRename has left on DN, each core sends one RenameAck
   // fence for it, which reaches the filter check as a request-class
   // candidate. The engine keeps the context, and so the S entry, until the
-  // retire poll says done, so it neither sets, clears nor renames the S entry
+  // retire poll says done, so it neither sets nor renames the S entry
   // of a context while its fences are out. Candidates are taken only when the
   // filter hits and agrees, as the slice arbiter does.
   logic          [NUM_MIG_CTX-1:0] fencing_q;
@@ -245,7 +245,7 @@ module tsp_page_filter_props
                    (fencing_q[fence_ctx] && !fenced_q[fence_ctx][cand_op_i.src]));
   AsmEntryKept:
   assume property (@(posedge clk_i) !rst_ni || !mig_valid_i || mig_i.role_dest ||
-                   !(mig_i.op inside {MIG_FILTER_SET, MIG_FILTER_CLEAR, MIG_RENAME}) ||
+                   !(mig_i.op inside {MIG_FILTER_SET, MIG_RENAME}) ||
                    !(fencing_q[mig_i.ctx] || u_gold.renaming_q[mig_i.ctx]));
   // the unit's RenameHasEntry_A rule on the engine
   AsmRenameHasEntry:
@@ -274,7 +274,7 @@ module tsp_page_filter_props
 
   // every flop of both copies, product first
   `define TSP_PAGE_FILTER_STATE(u) { \
-      u.ent_valid_q, u.ent_page_q, u.ent_tag_q, u.ent_color_q, u.ent_release_q, u.ent_clear_q, \
+      u.ent_valid_q, u.ent_page_q, u.ent_tag_q, u.ent_color_q, u.ent_release_q, \
       u.ent_retire_q, u.ack_q, u.fence_q, u.released_q, \
       u.renaming_q, u.rename_sent_q, u.drained_q, u.ctx_busy_q, u.ctx_moves_q, \
       u.io_slot_q, u.io_tag_q, u.moves_issued_q, u.u_answers.resv_count, \
@@ -294,7 +294,7 @@ module tsp_page_filter_props
       u.u_dn.u_dn_fifo.count_q, \
       u.u_answers.u_rsp_fifo.entry_q, u.u_answers.u_rsp_fifo.wr_ptr_q, \
       u.u_answers.u_rsp_fifo.rd_ptr_q, u.u_answers.u_rsp_fifo.count_q, \
-      u.u_issue.u_src_arb.mask_q}
+      u.u_issue.u_src_arb.mask_q, u.u_issue.lock_q, u.u_issue.lock_grant_q}
 
   logic same_state;
 

@@ -582,9 +582,9 @@ package tsp_pkg;
   // Migration class (engine to slice, slice to engine)
   // ==========================================================================
 
+  // 3'd1 is not used.
   typedef enum logic [2:0] {
     MIG_FILTER_SET   = 3'd0,
-    MIG_FILTER_CLEAR = 3'd1,
     MIG_DRAIN_POLL   = 3'd2,
     MIG_LINE_TAKE    = 3'd3,
     MIG_LINE_INSTALL = 3'd4,

@@ -25,11 +25,6 @@ module tsp_filter_dn
     input  logic [MIG_CTX_W-1:0] rename_ctx_i,
     input  tsp_line_t            rename_line_i,
     input  tsp_color_t           rename_color_i,
-    // Retry of a request held by a cleared entry
-    input  logic                 held_retry_i,
-    input  tsp_core_id_t         held_src_i,
-    input  tsp_txn_id_t          held_txn_id_i,
-    input  tsp_line_t            held_line_i,
     // to egress
     output logic                 dn_valid_o,
     input  logic                 dn_ready_i,
@@ -45,18 +40,13 @@ module tsp_filter_dn
       dn_in.target = core_onehot(check_src_i);
       dn_in.txn_id = check_txn_id_i;
       dn_in.line   = check_line_i;
-    end else if (rename_i) begin
+    end else begin
       dn_in.op            = DN_SNP_RENAME;
       dn_in.target        = '1;
       dn_in.snp_tag.owner = SNP_OWNER_RENAME;
       dn_in.snp_tag.entry = MSHR_ID_W'(rename_ctx_i);
       dn_in.line          = rename_line_i;
       dn_in.color         = rename_color_i;
-    end else begin
-      dn_in.op     = DN_RETRY;
-      dn_in.target = core_onehot(held_src_i);
-      dn_in.txn_id = held_txn_id_i;
-      dn_in.line   = held_line_i;
     end
   end
 
@@ -66,7 +56,7 @@ module tsp_filter_dn
   ) u_dn_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (check_retry_i || rename_i || held_retry_i),
+      .in_valid_i (check_retry_i || rename_i),
       .in_ready_o (room_o),
       .in_data_i  (dn_in),
       .out_valid_o(dn_valid_o),
@@ -78,7 +68,7 @@ module tsp_filter_dn
   );
 
   `TSP_ASSERT_HANDSHAKE(Dn_A, dn_valid_o, dn_ready_i, dn_o)
-  `TSP_ASSERT(PushWithRoom_A, (check_retry_i || rename_i || held_retry_i) |-> room_o)
-  `TSP_ASSERT(OnePush_A, $onehot0({check_retry_i, rename_i, held_retry_i}))
+  `TSP_ASSERT(PushWithRoom_A, (check_retry_i || rename_i) |-> room_o)
+  `TSP_ASSERT(OnePush_A, !(check_retry_i && rename_i))
 
 endmodule

@@ -115,7 +115,6 @@ module tsp_page_filter
   tsp_tag_t       [ NUM_FILTER-1:0] ent_tag_q;
   tsp_color_t     [ NUM_FILTER-1:0] ent_color_q;
   logic           [ NUM_FILTER-1:0] ent_release_q;
-  logic           [ NUM_FILTER-1:0] ent_clear_q;
   logic           [ NUM_FILTER-1:0] ent_retire_q;
   tsp_core_vec_t  [NUM_MIG_CTX-1:0] ack_q;
   tsp_core_vec_t  [NUM_MIG_CTX-1:0] fence_q;
@@ -309,7 +308,7 @@ module tsp_page_filter
       accept_ok &= ctx_idle;
     end
     unique case (mig_i.op)
-      MIG_FILTER_SET:                  accept_ok &= !ent_valid_q[mig_id] && !list_busy[mig_id];
+      MIG_FILTER_SET:                  accept_ok &= !ent_valid_q[mig_id];
       MIG_DRAIN_POLL:                  accept_ok &= !poll_busy;
       MIG_LINE_TAKE, MIG_LINE_INSTALL: accept_ok &= !ctx_busy_q[mig_i.ctx] && move_room;
       MIG_RELEASE:                     accept_ok &= !mig_i.role_dest || !fwd_valid;
@@ -360,23 +359,21 @@ module tsp_page_filter
 
 
   // ==========================================================================
-  // Hold buffer pops: S forwards, D issues, cleared entries retry
+  // Hold buffer pops: S forwards, D issues
   // ==========================================================================
 
   logic          [NUM_FILTER-1:0] pop_want;
   logic                           pop_any;
   logic                           pop_is_d;
-  logic                           pop_is_clear;
   logic                           held_valid;
   tsp_slice_op_t                  held_op;
   logic                           fwd_rsp_push;
-  logic                           retry_push;
 
   always_comb begin
     pop_list = '0;
     pop_any  = 1'b0;
     for (int e = NUM_FILTER - 1; e >= 0; e--) begin
-      pop_want[e] = list_queued[e] && (ent_release_q[e] || ent_clear_q[e]);
+      pop_want[e] = list_queued[e] && ent_release_q[e];
       if (pop_want[e]) begin
         pop_list = tsp_filter_id_t'(e);
         pop_any  = 1'b1;
@@ -384,8 +381,7 @@ module tsp_page_filter
     end
   end
 
-  assign pop_is_clear = ent_clear_q[pop_list];
-  assign pop_is_d     = pop_list[0] == 1'(ROLE_D) && !pop_is_clear;
+  assign pop_is_d = pop_list[0] == 1'(ROLE_D);
 
   always_comb begin
     held_op              = '0;
@@ -447,7 +443,6 @@ module tsp_page_filter
   logic                           pend_push;
   tsp_mig_rsp_t                   pend_rsp;
   tsp_mig_rsp_t                   fwd_rsp;
-  logic                           answers;
 
   always_comb begin
     pend_ctx = '0;
@@ -483,22 +478,20 @@ module tsp_page_filter
   ) u_answers (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .reserve_i   (mig_take && answers),
+      .reserve_i   (mig_take),
       .room_o      (rsp_room),
       .pipe_valid_i(pipe_rsp_valid_i),
       .pipe_i      (pipe_rsp_i),
       .pend_valid_i(|pend_q),
       .pend_i      (pend_rsp),
       .pend_push_o (pend_push),
-      .fwd_valid_i (pop_any && !pop_is_d && !pop_is_clear && head_valid),
+      .fwd_valid_i (pop_any && !pop_is_d && head_valid),
       .fwd_i       (fwd_rsp),
       .fwd_push_o  (fwd_rsp_push),
       .rsp_valid_o (mig_rsp_valid_o),
       .rsp_ready_i (mig_rsp_ready_i),
       .rsp_o       (mig_rsp_o)
   );
-
-  assign answers = mig_i.op != MIG_FILTER_CLEAR;
 
   // line moves per context, from acceptance to answer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -608,8 +601,6 @@ module tsp_page_filter
 
   assign dn_room = dn_fifo_room;
   assign snp_push = snp_want && dn_fifo_room;
-  assign retry_push = pop_any && pop_is_clear && head_valid && !take_retry && !snp_want &&
-      dn_fifo_room;
 
   tsp_filter_dn #(
       .DEPTH(DN_DEPTH)
@@ -625,16 +616,12 @@ module tsp_page_filter
       .rename_ctx_i  (snp_ctx),
       .rename_line_i (page_line(ent_page_q[filter_id(snp_ctx, 1'b0)], '0)),
       .rename_color_i(ent_color_q[filter_id(snp_ctx, 1'b0)]),
-      .held_retry_i  (retry_push),
-      .held_src_i    (head.src),
-      .held_txn_id_i (head.txn_id),
-      .held_line_i   (page_line(ent_page_q[pop_list], head.line_index)),
       .dn_valid_o    (dn_valid_o),
       .dn_ready_i    (dn_ready_i),
       .dn_o          (dn_o)
   );
 
-  assign pop = fwd_rsp_push || retry_push;
+  assign pop = fwd_rsp_push;
 
   // ==========================================================================
   // Entry and context state
@@ -686,7 +673,6 @@ module tsp_page_filter
       ent_tag_q     <= '0;
       ent_color_q   <= '0;
       ent_release_q <= '0;
-      ent_clear_q   <= '0;
       ent_retire_q  <= '0;
       ack_q         <= '0;
       fence_q       <= '0;
@@ -701,11 +687,7 @@ module tsp_page_filter
         pend_op_q[c] <= MIG_FILTER_SET;
       end
     end else begin
-      // cleared entries that have answered every held request
       for (int e = 0; e < NUM_FILTER; e++) begin
-        if (ent_clear_q[e] && !list_busy[e]) begin
-          ent_clear_q[e] <= 1'b0;
-        end
         // S's entry retires until every fence is in
         if (release_end[e]) begin
           ent_release_q[e] <= 1'b0;
@@ -767,7 +749,7 @@ module tsp_page_filter
       end
 
       if (mig_take) begin
-        if (answers && !is_move) begin
+        if (!is_move) begin
           ctx_busy_q[mig_i.ctx] <= 1'b1;
         end
         unique case (mig_i.op)
@@ -787,16 +769,6 @@ module tsp_page_filter
               ack_q[mig_i.ctx]         <= '0;
               fence_q[mig_i.ctx]       <= '0;
               released_q[mig_i.ctx]    <= 1'b0;
-            end
-          end
-          MIG_FILTER_CLEAR: begin
-            ent_valid_q[mig_id]   <= 1'b0;
-            ent_release_q[mig_id] <= 1'b0;
-            ent_retire_q[mig_id]  <= 1'b0;
-            ent_clear_q[mig_id]   <= list_busy[mig_id];
-            if (!mig_i.role_dest) begin
-              drained_q[mig_i.ctx]  <= 1'b0;
-              renaming_q[mig_i.ctx] <= 1'b0;
             end
           end
           MIG_RENAME: begin
@@ -824,17 +796,25 @@ module tsp_page_filter
 
   `TSP_ASSERT_HANDSHAKE(MigOp_A, mig_valid_i, mig_ready_o, mig_i)
   `TSP_ASSERT_HANDSHAKE(IoRsp_A, io_rsp_valid_o, io_rsp_ready_i, io_rsp_o)
+  `TSP_ASSERT_HANDSHAKE(MigClassOp_A, op_valid_o, op_ready_i, op_o)
+  `TSP_ASSERT_HANDSHAKE(MigFwd_A, fwd_valid_i, fwd_ready_o, fwd_i)
+  `TSP_ASSERT_HANDSHAKE(MigRsp_A, mig_rsp_valid_o, mig_rsp_ready_i, mig_rsp_o)
+  `TSP_ASSERT_HANDSHAKE(Dn_A, dn_valid_o, dn_ready_i, dn_o)
   `TSP_ASSERT(TakeOnlyHit_A, cand_take_i |-> cand_hit_o && cand_ok_o)
   `TSP_ASSERT(RenameBeforeRetry_A, take_retry |-> !snp_want)
   `TSP_ASSERT(MoveAnswerIssued_A, pipe_rsp_valid_i |-> moves_issued_q != '0)
   `TSP_ASSERT(MoveAnswerOwned_A, pipe_rsp_valid_i |-> ctx_moves_q[pipe_rsp_i.ctx] != '0)
   `TSP_ASSERT(MoveNotBehindOther_A, mig_take && is_move |-> !ctx_busy_q[mig_i.ctx])
   `TSP_ASSERT(OtherNotBehindMove_A,
-              mig_take && answers && !is_move |-> ctx_moves_q[mig_i.ctx] == '0)
+              mig_take && !is_move |-> ctx_moves_q[mig_i.ctx] == '0)
   `TSP_ASSERT(RenameAckExpected_A, ack_valid_i |-> ack_ctx_ok)
   `TSP_ASSERT(RenameAckOnce_A, ack_valid_i && ack_ctx_ok |-> !ack_q[ack_ctx][ack_src_i])
   `TSP_ASSERT(ForwardHasDest_A, fwd_valid_i |-> ent_valid_q[filter_id(fwd_i.ctx, 1'b1)])
   `TSP_ASSERT(NoForwardOp_A, mig_valid_i |-> mig_i.op != MIG_FORWARD)
+  `TSP_ASSERT(OpDefined_A, mig_valid_i |-> mig_i.op inside {MIG_FILTER_SET, MIG_DRAIN_POLL,
+                           MIG_LINE_TAKE, MIG_LINE_INSTALL, MIG_RENAME, MIG_RELEASE})
+  // an entry that is not valid has an empty list, so a set finds it empty
+  `TSP_ASSERT(SetListEmpty_A, mig_take && mig_i.op == MIG_FILTER_SET |-> !list_busy[mig_id])
   `TSP_ASSERT(PollHasEntry_A, mig_take && mig_i.op == MIG_DRAIN_POLL |-> ent_valid_q[filter_id(
                               mig_i.ctx, 1'b0)] || released_q[mig_i.ctx])
   `TSP_ASSERT(RenameHasEntry_A, mig_take && mig_i.op == MIG_RENAME |-> ent_valid_q[filter_id(
@@ -848,8 +828,6 @@ module tsp_page_filter
   `TSP_ASSERT(FenceOnce_A, take_fence |-> !fence_q[fence_ctx][cand_op_i.src])
   `TSP_ASSERT(FenceNeverHeld_A, take_fence |-> !take_hold && !take_retry)
   `TSP_ASSERT(NoHoldWhenClosed_A, take_hold |-> !cand_closed)
-  `TSP_ASSERT(NoFilterClearInRelease_A,
-              mig_take && mig_i.op == MIG_FILTER_CLEAR && mig_i.role_dest |-> !ent_release_q[mig_id])
 
   // A drained page stays drained. Queued writes of other pages in its sets may come and go.
   `TSP_ASSERT(DrainedStays_A, poll2_q && drained_q[poll_ctx_q] |-> !poll_exact_q)

@@ -150,6 +150,7 @@ module tb_page_filter;
   // a retiring S entry or a releasing D entry: every request gets Retry
   bit           model_closed[NUM_FILTER];
   tsp_core_vec_t model_fences[NUM_MIG_CTX];
+  tsp_core_vec_t model_acks[NUM_MIG_CTX];
   int           late_fences[NUM_MIG_CTX][$];
   held_t        retry_expect[$];
   held_t        op_expect[$];
@@ -343,8 +344,48 @@ module tb_page_filter;
     model_valid[{ctx[MIG_CTX_W-1:0], dest}]  = 1'b1;
     model_closed[{ctx[MIG_CTX_W-1:0], dest}] = 1'b0;
     model_page[{ctx[MIG_CTX_W-1:0], dest}]   = page;
-    if (!dest) model_fences[ctx] = '0;
+    if (!dest) begin
+      model_fences[ctx] = '0;
+      model_acks[ctx]   = '0;
+    end
   endtask
+
+  // The filter counts rename answers and fences apart, one bit per core each.
+  function automatic void check_counts(int ctx, string when);
+    check(u_dut.fence_q[ctx] == model_fences[ctx],
+          $sformatf("%s: fences %h, expected %h", when, u_dut.fence_q[ctx], model_fences[ctx]));
+    check(u_dut.ack_q[ctx] == model_acks[ctx],
+          $sformatf("%s: rename answers %h, expected %h", when, u_dut.ack_q[ctx], model_acks[ctx]));
+  endfunction
+
+  // The retiring state of S's entry and the valid state of both entries
+  function automatic void check_entry(int ctx, string when);
+    for (int d = 0; d < 2; d++) begin
+      int e = 2 * ctx + d;
+      check(u_dut.ent_valid_q[e] == model_valid[e],
+            $sformatf("%s: entry %0d valid %0b, expected %0b", when, e, u_dut.ent_valid_q[e],
+                      model_valid[e]));
+    end
+    check(u_dut.ent_retire_q[2 * ctx] == (model_valid[2 * ctx] && model_closed[2 * ctx]),
+          $sformatf("%s: S entry retiring %0b, expected %0b", when, u_dut.ent_retire_q[2 * ctx],
+                    model_valid[2 * ctx] && model_closed[2 * ctx]));
+    check(!u_dut.ent_retire_q[2 * ctx + 1], $sformatf("%s: D entry retiring", when));
+  endfunction
+
+  // D's list never grows while it releases: later requests get Retry
+  int release_list_cycles[NUM_FILTER];
+
+  for (genvar e = 1; e < NUM_FILTER; e += 2) begin : g_release_bound
+    always @(posedge clk) begin
+      if (rst_n && u_dut.ent_release_q[e] && u_dut.list_busy[e]) release_list_cycles[e]++;
+    end
+    ReleaseListBounded_A: assert property (@(posedge clk) disable iff (!rst_n)
+        u_dut.ent_release_q[e] |=> u_dut.u_hold_buf.size_q[e] <= $past(u_dut.u_hold_buf.size_q[e]))
+      else begin
+        failed++;
+        $display("FAIL cycle %0d: D list %0d grew while it released", cycle, e);
+      end
+  end
 
   tsp_txn_id_t next_txn;
 
@@ -417,6 +458,7 @@ module tb_page_filter;
     @(negedge clk);
     cand_take  = 1'b0;
     cand_valid = 1'b0;
+    check_counts(ctx, $sformatf("fence of core %0d", core));
   endtask
 
   // RELEASE in S: the forwards come in hold order, then done
@@ -456,6 +498,8 @@ module tb_page_filter;
     // the entry retires until every fence is in
     if (&model_fences[ctx]) model_valid[list] = 1'b0;
     else model_closed[list] = 1'b1;
+    @(negedge clk);
+    check_entry(ctx, "after RELEASE in S");
   endtask
 
   // the rest of the fences, with a retire poll after each group
@@ -475,6 +519,7 @@ module tb_page_filter;
     end
     model_valid[2 * ctx]  = 1'b0;
     model_closed[2 * ctx] = 1'b0;
+    check_entry(ctx, "after the retire poll said done");
   endtask
 
   // forwards to D, then RELEASE in D: forwards issue snp_mark D's own held requests
@@ -528,6 +573,9 @@ module tb_page_filter;
     int           snp_mark = snp_seen.size();
     int           when[NUM_CORES];
     send_op(make_op(MIG_RENAME, ctx, 1'b0, model_page[2 * ctx]));
+    model_fences[ctx] = '0;
+    model_acks[ctx]   = '0;
+    check_counts(ctx, "MIG_RENAME taken");
     while (snp_seen.size() == snp_mark) @(posedge clk);
     check(snp_seen[snp_mark].snp_tag.owner == SNP_OWNER_RENAME &&
           snp_seen[snp_mark].snp_tag.entry == MSHR_ID_W'(ctx), "SnpRename tag");
@@ -547,6 +595,9 @@ module tb_page_filter;
       ack_tag   = '{SNP_OWNER_RENAME, MSHR_ID_W'(ctx)};
       @(negedge clk);
       ack_valid = 1'b0;
+      model_acks[ctx][c] = 1'b1;
+      @(negedge clk);
+      check_counts(ctx, $sformatf("rename answer of core %0d", c));
       if (when[c] == 1) send_fence(ctx, c);
       repeat ($urandom_range(3)) @(negedge clk);
       check(c == NUM_CORES - 1 || !(rsp_q.size() != 0 && rsp_q[$].op == MIG_RENAME),
@@ -554,6 +605,18 @@ module tb_page_filter;
     end
     wait_rsp(ctx, MIG_RENAME, r);
     check(r.done, "RENAME done");
+  endtask
+
+  // End a move that holds no request: every fence before RELEASE in S, so
+  // the S entry goes at its release, then RELEASE in D if D has an entry.
+  task automatic end_move(int ctx, bit has_d);
+    held_t none[$];
+    rename(ctx, 0);
+    release_s(ctx, none);
+    check(none.size() == 0, "no forward from an empty list");
+    check(!model_valid[2 * ctx], "S entry removed at its release with every fence in");
+    if (has_d) release_d(ctx, none);
+    retire(ctx);
   endtask
 
   task automatic poll(int ctx, output bit done);
@@ -735,32 +798,9 @@ module tb_page_filter;
     end
     check(move_expect.size() == 0, "every line move issued");
 
-    send_op(make_op(MIG_FILTER_CLEAR, ctx_a, 1'b0, pages[0][0]));
-    send_op(make_op(MIG_FILTER_CLEAR, ctx_a, 1'b1, pages[0][1]));
-    send_op(make_op(MIG_FILTER_CLEAR, ctx_b, 1'b0, pages[1][0]));
-    send_op(make_op(MIG_FILTER_CLEAR, ctx_b, 1'b1, pages[1][1]));
-    model_valid[2 * ctx_a]     = 1'b0;
-    model_valid[2 * ctx_a + 1] = 1'b0;
-    model_valid[2 * ctx_b]     = 1'b0;
-    model_valid[2 * ctx_b + 1] = 1'b0;
+    end_move(ctx_a, 1'b1);
+    end_move(ctx_b, 1'b1);
     repeat (5) @(posedge clk);
-  endtask
-
-  // FILTER_CLEAR answers every held request with Retry
-  task automatic test_clear();
-    tsp_page_t page = random_page();
-    int        ctx  = 1;
-    filter_set(ctx, 1'b0, page);
-    for (int i = 0; i < 12; i++) present(REQ_RD_SHARED, page, i);
-    foreach (model_list[2 * ctx][i]) retry_expect.push_back(model_list[2 * ctx][i]);
-    model_count -= model_list[2 * ctx].size();
-    model_list[2 * ctx].delete();
-    model_valid[2 * ctx] = 1'b0;
-    send_op(make_op(MIG_FILTER_CLEAR, ctx, 1'b0, page));
-    for (int n = 0; n < 500 && retry_expect.size() != 0; n++) @(posedge clk);
-    check(retry_expect.size() == 0, $sformatf("%0d held requests not retried after the clear",
-                                              retry_expect.size()));
-    present(REQ_RD_SHARED, page, 1);
   endtask
 
   `include "tb_page_filter_pipe.svh"
@@ -807,7 +847,6 @@ module tb_page_filter;
     test_move(10);
     test_move(60);
     test_move_stream(24, 1'b1);
-    test_clear();
 
     // random: backpressure on every output
     for (int round = 0; round < 6; round++) begin
@@ -820,7 +859,9 @@ module tb_page_filter;
 
     repeat (50) @(posedge clk);
     check(retry_expect.size() == 0 && op_expect.size() == 0, "nothing left expected");
-    $display("Retry answers %0d, issued held requests %0d", retries_seen, ops_seen);
+    $display("Retry answers %0d, issued held requests %0d, %0d cycles of a releasing D list",
+             retries_seen, ops_seen, release_list_cycles.sum());
+    check(release_list_cycles.sum() > 0, "no D list was seen while it released");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_page_filter failed");
     $finish;

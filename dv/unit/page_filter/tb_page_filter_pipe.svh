@@ -105,10 +105,7 @@
     $display("  exclusion: %0d ways excluded, %0d kept", excluded, kept);
     check(excluded > 0 && kept > 0, "exclusion test saw both outcomes");
 
-    send_op(make_op(MIG_FILTER_CLEAR, ctx, 1'b0, pages[0]));
-    send_op(make_op(MIG_FILTER_CLEAR, ctx, 1'b1, pages[1]));
-    model_valid[2 * ctx]     = 1'b0;
-    model_valid[2 * ctx + 1] = 1'b0;
+    end_move(ctx, 1'b1);
     repeat (5) @(posedge clk);
   endtask
 
@@ -172,8 +169,7 @@
     poll_with_stream(ctx, page, 0, 1'b1, done);
     check(done, "drain not done with only other pages in the pipeline");
 
-    send_op(make_op(MIG_FILTER_CLEAR, ctx, 1'b0, page));
-    model_valid[2 * ctx] = 1'b0;
+    end_move(ctx, 1'b0);
     repeat (5) @(posedge clk);
   endtask
 
