@@ -11,7 +11,7 @@ smtbmc bitwuzla
 [script]
 read_slang -DFORMAL -I. --top tsp_replay_q_props tsp_pkg.sv tsp_slice_pkg.sv tsp_ram_2p.sv tsp_replay_q.sv tsp_replay_q_props.sv
 prep -top tsp_replay_q_props
-select -assert-count 7 t:$check r:FLAVOR=assert %i n:*Help* %d
+select -assert-count 8 t:$check r:FLAVOR=assert %i n:*Help* %d
 select -assert-count 65 t:$check r:FLAVOR=assert %i n:*Help* %i
 
 [files]

@@ -216,6 +216,35 @@ module tsp_replay_q_props
     end
   end
 
+  // The requests ready, for a cycle already, when the offer on the output
+  // was made. The offer holds until it is taken, so a request that becomes
+  // ready while it waits may be passed by that one offer.
+  logic         offer_prev_q;
+  logic         pop_prev_q;
+  logic         offer_new;
+  logic [N-1:0] start_ready;
+  logic [N-1:0] start_ready_q;
+  tsp_slice_op_t out_prev_q;
+
+  assign offer_new   = out_valid_o && (!offer_prev_q || pop_prev_q);
+  assign start_ready = offer_new ? (ready & ready_prev_q) : start_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_prev_q  <= 1'b0;
+      pop_prev_q    <= 1'b0;
+      start_ready_q <= '0;
+    end else begin
+      offer_prev_q  <= out_valid_o;
+      pop_prev_q    <= pop;
+      start_ready_q <= start_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_prev_q <= out_op_o;
+  end
+
   // ==========================================================================
   // Reset and pipeline rules
   // ==========================================================================
@@ -254,10 +283,16 @@ module tsp_replay_q_props
   // a woken request with no older one of its set is offered from the next cycle on
   ValidWhenReady:
   assert property (@(posedge clk_i) !rst_ni || !(|(ready & ready_prev_q)) || out_valid_o);
-  // no younger request passes one that was ready a cycle earlier
+  // no younger request passes one that was ready a cycle earlier when its
+  // offer was made
   OldestFirst:
   assert property (@(posedge clk_i) !rst_ni || !pop ||
-                   ((before_q[pop_slot] & ready & ready_prev_q) == '0));
+                   ((before_q[pop_slot] & start_ready) == '0));
+  // an offer that waits stays on the output unchanged until it is taken; the
+  // payload fields come from the RAM and are compared in the simulation form
+  OfferHeld:
+  assert property (@(posedge clk_i) !rst_ni || !offer_prev_q || pop_prev_q ||
+                   (out_valid_o && op_head(out_op_o) == op_head(out_prev_q)));
   // the request leaves as it entered, with the fetch error of its MSHR
   // The payload fields sit in a RAM, whose words the proof does not reach,
   // so here they are left out; the simulation form below checks them.
@@ -278,8 +313,7 @@ module tsp_replay_q_props
   HelpErr: assert property (@(posedge clk_i) !rst_ni || (u_dut.err_q & held_q) == (err_q & held_q));
   HelpOffer:
   assert property (@(posedge clk_i) !rst_ni || !out_valid_o ||
-                   (ready[u_dut.out_id_q] &&
-                    (before_q[u_dut.out_id_q] & ready & ready_prev_q) == '0));
+                   (ready[u_dut.out_id_q] && (before_q[u_dut.out_id_q] & start_ready) == '0));
 
   for (genvar i = 0; i < N; i++) begin : g_help
     HelpWoken:
@@ -319,7 +353,7 @@ module tsp_replay_q_props
   // ==========================================================================
 
 `ifndef FORMAL
-  int unsigned fail_count[7];
+  int unsigned fail_count[8];
 
   FreeSlotIsFree_A:
   assert property (@(posedge clk_i) disable iff (!rst_ni) enq_new |-> !held_q[free_id_o])
@@ -337,8 +371,12 @@ module tsp_replay_q_props
   else fail_count[3]++;
   OldestFirst_A:
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pop |-> (before_q[pop_slot] & ready & ready_prev_q) == '0)
+                   pop |-> (before_q[pop_slot] & start_ready) == '0)
   else fail_count[4]++;
+  OfferHeld_A:
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_op_o))
+  else fail_count[7]++;
   ContentKept_A:
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pop |-> op_match(out_op_o, op_q[pop_slot]) && out_op_o.err == err_q[pop_slot])

@@ -8,7 +8,7 @@ module tsp_replay_q_props_tb;
   import tsp_slice_pkg::*;
 
   localparam int unsigned CYCLES = 30000;
-  localparam int unsigned NUM_PROPS = 7;
+  localparam int unsigned NUM_PROPS = 8;
   // few sets, so that requests meet on one
   localparam int unsigned NUM_TEST_SETS = 4;
 
@@ -163,7 +163,8 @@ module tsp_replay_q_props_tb;
       "ValidWhenReady",
       "OldestFirst",
       "ContentKept",
-      "SetCheck"
+      "SetCheck",
+      "OfferHeld"
   };
 
   always @(posedge clk) begin
@@ -176,6 +177,7 @@ module tsp_replay_q_props_tb;
         hit_count[4]++;
       if (out_valid && out_ready && out_op.err) hit_count[5]++;
       if (u_props.set_waiting) hit_count[6]++;
+      if (out_valid && !out_ready) hit_count[7]++;
     end
   end
 

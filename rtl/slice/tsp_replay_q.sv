@@ -131,9 +131,11 @@ module tsp_replay_q
   logic           [NUM_REPLAY-1:0] oldest;
 
   // The payload RAM is read a cycle ahead, so the oldest eligible slot is
-  // offered from a register, and the slot on offer is not picked again. An
-  // older slot that wakes up while the offer waits takes its place, which
-  // keeps replays in age order.
+  // offered from a register, and the slot on offer is not picked again. The
+  // offer holds until it is taken, as a valid/ready offer must, so a slot
+  // that wakes up while the offer waits goes after it. Replays of one set
+  // still leave in age order, because a slot is eligible only when no older
+  // slot of its set is held.
   logic                            out_valid_q;
   tsp_replay_id_t                  out_id_q;
   logic                            load;
@@ -157,7 +159,7 @@ module tsp_replay_q
     end
   end
 
-  assign load = (|eligible) && (!out_valid_q || out_ready_i || older_q[out_id_q][pick]);
+  assign load = (|eligible) && (!out_valid_q || out_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -325,6 +327,7 @@ module tsp_replay_q
   `TSP_ASSERT(DropNotDone_A, drop_valid_i && done_valid_i |-> drop_id_i != done_id_i)
   `TSP_ASSERT(DropNotEnq_A, drop_valid_i && enq_valid_i |-> drop_id_i != enq_slot)
   `TSP_ASSERT(PopWithValid_A, out_ready_i |-> out_valid_o)
+  `TSP_ASSERT_HANDSHAKE(Out_A, out_valid_o, out_ready_i, out_op_o)
   // replays leave in age order within a set
   `TSP_ASSERT(SetOrder_A, pop |-> (older_same_q[out_id_q] & valid_q) == '0)
   `TSP_ASSERT(OfferEligible_A,

@@ -844,5 +844,18 @@ module tsp_slice
   `TSP_ASSERT_HANDSHAKE(MemWr_A, mem_wr_valid_o, mem_wr_ready_i, mem_wr_o)
   `TSP_ASSERT_HANDSHAKE(Fault_A, fault_valid_o, fault_ready_i, fault_o)
   `TSP_ASSERT_HANDSHAKE(TtLookup_A, tt_lookup_valid_o, tt_lookup_ready_i, tt_lookup_o)
+  `TSP_ASSERT_HANDSHAKE(MigFwd_A, mig_fwd_valid_i, mig_fwd_ready_o, mig_fwd_i)
+  `TSP_ASSERT_HANDSHAKE(Srsp_A, srsp_valid_i, srsp_ready_o, srsp_i)
+  // offers into the slice arbiter: completions, replays, new requests, migration class
+  `TSP_ASSERT_HANDSHAKE(CmpOffer_A, cmp_valid, cmp_ready, cmp_op)
+  `TSP_ASSERT_HANDSHAKE(ReplayOffer_A, rq_valid, rq_ready, rq_op)
+  `TSP_ASSERT_HANDSHAKE(InOffer_A, in_valid, in_ready, in_op)
+  `TSP_ASSERT_HANDSHAKE(MigOffer_A, mig_cand_valid, mig_cand_ready, mig_cand_op)
+  // offers into egress and the I/O response FIFO
+  `TSP_ASSERT_HANDSHAKE(SnpOffer_A, dn_snp_valid, dn_snp_ready, dn_snp)
+  `TSP_ASSERT_HANDSHAKE(IngRspOffer_A, ing_rsp_valid, ing_rsp_ready, ing_rsp)
+  `TSP_ASSERT_HANDSHAKE(FiltDnOffer_A, filt_dn_valid, filt_dn_ready, filt_dn)
+  `TSP_ASSERT_HANDSHAKE(IngIoRspOffer_A, ing_io_rsp_valid, ing_io_rsp_ready, ing_io_rsp)
+  `TSP_ASSERT_HANDSHAKE(FiltIoRspOffer_A, filt_io_rsp_valid, filt_io_rsp_ready, filt_io_rsp)
 
 endmodule
