@@ -19,5 +19,6 @@ rtl/top/tsp_ctrl.sv
 rtl/top/tsp_token_bucket.sv
 rtl/top/tsp_mig_ctx.sv
 rtl/top/tsp_mig_out_reg.sv
+rtl/top/tsp_mig_fwd.sv
 rtl/top/tsp_mig_engine.sv
 rtl/top/tsp_llc_top.sv

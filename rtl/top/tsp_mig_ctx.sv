@@ -50,6 +50,9 @@ module tsp_mig_ctx
     // a forward of this context still waits in the engine
     input logic fwd_busy_i,
 
+    // another context still holds filter entries of this context's page
+    input logic page_held_i,
+
     // completion
     output logic     cpl_want_o,
     output tsp_cpl_t cpl_o,
@@ -193,7 +196,8 @@ module tsp_mig_ctx
         end
       end
 
-      // HOLD
+      // HOLD, once no other context holds filter entries of the page (a victim
+      // whose own previous move still retires)
       MC_FILTER_S: if (ctl_grant_i) phase_d = MC_FILTER_D;
       MC_FILTER_D: if (ctl_grant_i) phase_d = MC_FILTER_WAIT;
       MC_FILTER_WAIT: begin
@@ -424,8 +428,8 @@ module tsp_mig_ctx
     endcase
   end
 
-  assign ctl_want_o = (phase_q inside {MC_FILTER_S, MC_FILTER_D, MC_DRAIN, MC_RENAME,
-                                       MC_RELEASE_S, MC_RETIRE}) ||
+  assign ctl_want_o = (phase_q inside {MC_FILTER_D, MC_DRAIN, MC_RENAME, MC_RELEASE_S, MC_RETIRE}) ||
+                      ((phase_q == MC_FILTER_S) && !page_held_i) ||
                       ((phase_q == MC_RELEASE_D) && !fwd_busy_i);
 
   assign take_want_o = (phase_q == MC_MOVE) && (next_take_q != ALL_LINES);
@@ -461,6 +465,9 @@ module tsp_mig_ctx
   `TSP_ASSERT(RenameAfterMove_A,
               (ctl_grant_i && ctl_o.op == MIG_RENAME) |-> lines_done_q == ALL_LINES)
   `TSP_ASSERT(ReleaseDAfterS_A, (ctl_grant_i && phase_q == MC_RELEASE_D) |-> !fwd_busy_i)
+  `TSP_ASSERT(FilterWhenFree_A, (ctl_grant_i && phase_q == MC_FILTER_S) |-> !page_held_i)
+  // only a victim move can find its page still held by another context
+  `TSP_ASSERT(HeldOnlyVictim_A, (phase_q == MC_FILTER_S && page_held_i) |-> victim_q)
   `TSP_ASSERT(MarkedWhileMoving_A,
               (phase_q inside {[MC_FILTER_S : MC_RETIRE_GAP]}) |-> move_valid_q)
   `TSP_ASSERT(RetireAfterRelease_A, (phase_q == MC_RETIRE) |-> (ctl_o.op == MIG_DRAIN_POLL) &&

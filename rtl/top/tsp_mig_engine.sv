@@ -82,6 +82,7 @@ module tsp_mig_engine
   logic            [NUM_MIG_CTX-1:0] notice_want;
   logic            [NUM_MIG_CTX-1:0] notice_grant;
   logic            [NUM_MIG_CTX-1:0] fwd_busy;
+  logic            [NUM_MIG_CTX-1:0] page_held;
   logic            [NUM_MIG_CTX-1:0] cpl_want;
   tsp_cpl_t        [NUM_MIG_CTX-1:0] cpl_req;
   logic            [NUM_MIG_CTX-1:0] cpl_grant;
@@ -126,6 +127,7 @@ module tsp_mig_engine
         .notice_grant_i (notice_grant[k]),
         .notice_ack_i   (rename_ack_i[k]),
         .fwd_busy_i     (fwd_busy[k]),
+        .page_held_i    (page_held[k]),
         .cpl_want_o     (cpl_want[k]),
         .cpl_o          (cpl_req[k]),
         .cpl_grant_i    (cpl_grant[k]),
@@ -155,6 +157,22 @@ module tsp_mig_engine
       if (!(phase[k] inside {MC_IDLE, MC_CPL}) &&
           ((ctx_page[k] == cmd_i.page) || (move_valid[k] && (move_page[k] == cmd_i.page)))) begin
         cmd_busy = 1'b1;
+      end
+    end
+  end
+
+  // The table clears a page's moving mark at the end of RELEASE, while the
+  // context still holds S's retiring entry, so the page can be picked as a
+  // victim then. The victim move sets no filter entry until that context has
+  // left, as two entries of one page in a slice would both match.
+  always_comb begin
+    page_held = '0;
+    for (int k = 0; k < NUM_MIG_CTX; k++) begin
+      for (int j = 0; j < NUM_MIG_CTX; j++) begin
+        if ((j != k) && (phase[j] inside {[MC_FILTER_D : MC_RETIRE_GAP]}) &&
+            (move_page[j] == move_page[k])) begin
+          page_held[k] = 1'b1;
+        end
       end
     end
   end
@@ -297,28 +315,16 @@ module tsp_mig_engine
   );
 
   // ==========================================================================
-  // Forward buffer
+  // Forward path
   // ==========================================================================
 
   // Forwards have their own channel to the slices, so a forward to D waits
   // only for room in D's forward queue and never for the operation stage. A
   // shared register would let an op to a slice with a full answer queue hold
   // up the forward that frees that queue.
-  logic                                fwd_load;
-  logic                                fwd_buf_valid;
-  tsp_mig_fwd_t                        fwd_buf;
-  logic         [$clog2(FWD_BUF_DEPTH+1)-1:0] fwd_buf_count;
-  tsp_mig_fwd_t                        fwd_in;
-  logic                                fwd_fire;
-  logic                                fwd_out_valid_q;
-  tsp_mig_fwd_t                        fwd_out_q;
-  tsp_slice_id_t                       fwd_out_slice_q;
-  logic                                fwd_out_free;
-  logic                                fwd_sent;
-
-  assign fwd_out_free = !fwd_out_valid_q || mig_fwd_ready_i[fwd_out_slice_q];
-  assign fwd_fire     = fwd_out_free && fwd_buf_valid;
-  assign fwd_sent     = fwd_out_valid_q && mig_fwd_ready_i[fwd_out_slice_q];
+  logic         fwd_load;
+  logic         fwd_full;
+  tsp_mig_fwd_t fwd_in;
 
   always_comb begin
     fwd_in            = '0;
@@ -330,68 +336,18 @@ module tsp_mig_engine
     fwd_in.data       = rsp.data;
   end
 
-  tsp_fifo #(
-      .T    (tsp_mig_fwd_t),
-      .DEPTH(FWD_BUF_DEPTH)
-  ) u_fwd_buf (
+  tsp_mig_fwd u_fwd (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (fwd_load),
-      /* verilator lint_off PINCONNECTEMPTY */  // the take rule keeps room for every forward
-      .in_ready_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data_i  (fwd_in),
-      .out_valid_o(fwd_buf_valid),
-      .out_ready_i(fwd_fire),
-      .out_data_o (fwd_buf),
-      .count_o    (fwd_buf_count)
+      .load_i     (fwd_load),
+      .load_fwd_i (fwd_in),
+      .full_o     (fwd_full),
+      .dst_slice_i(dst_slice),
+      .busy_o     (fwd_busy),
+      .fwd_valid_o(mig_fwd_valid_o),
+      .fwd_ready_i(mig_fwd_ready_i),
+      .fwd_o      (mig_fwd_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_out_valid_q <= 1'b0;
-      fwd_out_slice_q <= '0;
-    end else if (fwd_out_free) begin
-      fwd_out_valid_q <= fwd_buf_valid;
-      if (fwd_buf_valid) begin
-        fwd_out_slice_q <= dst_slice[fwd_buf.ctx];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fwd_fire) begin
-      fwd_out_q <= fwd_buf;
-    end
-  end
-
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_fwd_port
-    assign mig_fwd_valid_o[s] = fwd_out_valid_q && (fwd_out_slice_q == tsp_slice_id_t'(s));
-  end
-
-  assign mig_fwd_o = fwd_out_q;
-
-  // D's RELEASE waits while a forward of its context is still in the engine,
-  // from the answer register to the handshake with D.
-  logic [NUM_MIG_CTX-1:0][FWD_CNT_W-1:0] fwd_count_q;
-
-  for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_fwd_busy
-    logic up;
-    logic down;
-
-    assign up   = fwd_load && (rsp_ctx == tsp_mig_ctx_t'(k));
-    assign down = fwd_sent && (fwd_out_q.ctx == tsp_mig_ctx_t'(k));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        fwd_count_q[k] <= '0;
-      end else begin
-        fwd_count_q[k] <= fwd_count_q[k] + FWD_CNT_W'(up) - FWD_CNT_W'(down);
-      end
-    end
-
-    assign fwd_busy[k] = up || (fwd_count_q[k] != '0);
-  end
 
   // ==========================================================================
   // Operation stage
@@ -507,11 +463,8 @@ module tsp_mig_engine
   logic [NUM_SLICES-1:0] rsp_grant;
   logic [   SLICE_W-1:0] rsp_grant_idx;
   logic                  rsp_is_line;
-  logic                  fwd_full;
   logic                  rsp_valid_q;
   tsp_mig_rsp_t          rsp_q;
-
-  assign fwd_full = (32'(fwd_buf_count) + 32'(fwd_load)) >= FWD_BUF_DEPTH;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rsp_req
     assign rsp_req[s] = mig_rsp_valid_i[s] && !((mig_rsp_i[s].op == MIG_FORWARD) && fwd_full);
@@ -722,14 +675,21 @@ module tsp_mig_engine
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_port_assert
     `TSP_ASSERT_HANDSHAKE(OpHandshake_A, mig_valid_o[s], mig_ready_i[s], mig_o[s])
     `TSP_ASSERT_HANDSHAKE(RspHandshake_A, mig_rsp_valid_i[s], mig_rsp_ready_o[s], mig_rsp_i[s])
-    `TSP_ASSERT_HANDSHAKE(FwdHandshake_A, mig_fwd_valid_o[s], mig_fwd_ready_i[s], mig_fwd_o)
   end
 
-  // one context per moving page
+  // One context per moving page. The exceptions are a victim move that waits
+  // before HOLD while the context whose S entry of the page still retires
+  // ends, and a context that only hands over its completion.
   for (genvar j = 0; j < NUM_MIG_CTX; j++) begin : g_page_assert
-    for (genvar k = j + 1; k < NUM_MIG_CTX; k++) begin : g_other
-      `TSP_ASSERT(OnePagePerContext_A,
-                  (move_valid[j] && move_valid[k]) |-> (move_page[j] != move_page[k]))
+    for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_other
+      if (j != k) begin : g_pair
+        logic same;
+        assign same = move_valid[j] && move_valid[k] && (move_page[j] == move_page[k]);
+        `TSP_ASSERT(OnePagePerContext_A, same |-> (phase[j] inside {MC_FILTER_S, MC_CPL}) ||
+                                                  (phase[k] inside {MC_FILTER_S, MC_CPL}))
+        `TSP_ASSERT(HeldByRetiring_A, (same && (phase[k] == MC_FILTER_S)) |->
+                                      (phase[j] inside {[MC_CLEAR : MC_RETIRE_GAP], MC_CPL}))
+      end
     end
   end
 
@@ -747,24 +707,17 @@ module tsp_mig_engine
   `TSP_ASSERT(StartAccepted_A, (|ctx_start) |-> (cmd_valid_i && cmd_ready_o))
   `TSP_ASSERT(OneOpSource_A, $onehot0({install_fire, ctx_fire}))
   `TSP_ASSERT(NoForwardOp_A, op_valid_q |-> (op_q.op != MIG_FORWARD))
-  `TSP_ASSERT(ForwardBufferRoom_A, fwd_load |-> 32'(fwd_buf_count) < FWD_BUF_DEPTH)
   `TSP_ASSERT(TakeHasEntry_A, take_fire |-> (lb_free_any && token))
   `TSP_ASSERT(InstallDataRead_A, install_fire |-> (lb_read_q && lb_wait[lb_install_idx]))
   `TSP_ASSERT(LineRspMatches_A, (rsp_take && rsp_is_line) |-> $onehot(lb_rsp_hit))
   `TSP_ASSERT(TtOrderRoom_A, (tt_valid_q && tt_upd_ready_i) |-> tt_order_ready)
   `TSP_ASSERT(TtAnswerExpected_A, tt_upd_rsp_valid_i |-> tt_order_valid)
   `TSP_ASSERT(TtOneEach_A, 32'(tt_order_count) + 32'(tt_valid_q) <= NUM_MIG_CTX)
-  `TSP_ASSERT(FwdForMoving_A,
-              fwd_buf_valid |-> (phase[fwd_buf.ctx] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
-  `TSP_ASSERT(FwdOutForMoving_A,
-              fwd_out_valid_q |-> (phase[fwd_out_q.ctx] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
-  `TSP_ASSERT(OpKnown_A, op_valid_q |-> !$isunknown({op_q.op, op_q.ctx, op_q.page}))
-  // a D entry is never cleared while its release runs
-  `TSP_ASSERT(NoClearInRelease_A, (op_valid_q && (op_q.op == MIG_FILTER_CLEAR) && op_q.role_dest)
-                                  |-> (phase[op_q.ctx] != MC_RELEASE_D_WAIT))
+  // a forward in the engine belongs to a context between its releases in S and D
   for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_fwd_assert
-    `TSP_ASSERT(FwdCountBounded_A, 32'(fwd_count_q[k]) <= FWD_BUF_DEPTH + 2)
+    `TSP_ASSERT(FwdForMoving_A, fwd_busy[k] |-> (phase[k] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
   end
+  `TSP_ASSERT(OpKnown_A, op_valid_q |-> !$isunknown({op_q.op, op_q.ctx, op_q.page}))
   `TSP_ASSERT_KNOWN(ValidKnown_A, {mig_valid_o, mig_fwd_valid_o, mig_rsp_ready_o, tt_upd_valid_o,
                                    cpl_valid_o, rename_valid_o, cmd_ready_o})
 

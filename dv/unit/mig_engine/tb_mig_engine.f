@@ -11,5 +11,6 @@ rtl/common/tsp_rr_arb.sv
 rtl/top/tsp_token_bucket.sv
 rtl/top/tsp_mig_ctx.sv
 rtl/top/tsp_mig_out_reg.sv
+rtl/top/tsp_mig_fwd.sv
 rtl/top/tsp_mig_engine.sv
 dv/unit/mig_engine/tb_mig_engine.sv

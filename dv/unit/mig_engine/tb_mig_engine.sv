@@ -275,6 +275,16 @@ module tb_mig_engine;
     moves[page] = m;
   endfunction
 
+  // A victim picked while its own previous move still retires starts its move
+  // in the model when that move has ended: the engine must not set a filter
+  // entry for it before then.
+  typedef struct {
+    logic [7:0] from;
+    logic [7:0] to;
+  } victim_wait_t;
+  victim_wait_t victim_wait[logic [35:0]];
+  int           victims_waited = 0;
+
   function automatic tsp_tt_update_rsp_t tt_apply(tsp_tt_update_t u);
     tsp_tt_update_rsp_t r;
     logic [9:0]         set;
@@ -314,7 +324,12 @@ module tb_mig_engine;
               r.victim_valid = 1'b1;
               r.victim_page  = tt[set][v].page;
               r.victim_color = tt[set][v].color;
-              start_move(tt[set][v].page, tt[set][v].color, tt[set][v].page[7:0], 1);
+              if (moves.exists(tt[set][v].page)) begin
+                victim_wait[tt[set][v].page] = '{tt[set][v].color, tt[set][v].page[7:0]};
+                victims_waited++;
+              end else begin
+                start_move(tt[set][v].page, tt[set][v].color, tt[set][v].page[7:0], 1);
+              end
             end
           end
         end
@@ -395,6 +410,10 @@ module tb_mig_engine;
     moves.delete(page);
     if (m.ctx >= 0) ctx_busy[m.ctx] = 0;
     moves_done++;
+    if (victim_wait.exists(page)) begin
+      start_move(page, victim_wait[page].from, victim_wait[page].to, 1);
+      victim_wait.delete(page);
+    end
   endfunction
 
   // ==========================================================================
@@ -427,6 +446,9 @@ module tb_mig_engine;
     if (o.op == MIG_FILTER_SET) begin
       page = page_of(o.page);
       if (!moves.exists(page)) return 0;
+      check(moves[page].ctx < 0 || moves[page].ctx == o.ctx,
+            $sformatf("context %0d sets a filter entry of page %h, which context %0d still moves",
+                      o.ctx, page, moves[page].ctx));
       check(ctx_busy[o.ctx] == 0 || ctx_page[o.ctx] == page,
             $sformatf("context %0d takes page %h while it moves %h", o.ctx, page, ctx_page[o.ctx]));
       ctx_page[o.ctx] = page;
@@ -664,7 +686,8 @@ module tb_mig_engine;
       cpls.push_back(cpl);
       cpl_cycle.push_back(cycle);
       if (cpl.status == CPL_OK && tag_page.exists(cpl.tag)) begin
-        check(!moves.exists(tag_page[cpl.tag]),
+        // a victim move of the page may already have started in its place
+        check(!moves.exists(tag_page[cpl.tag]) || moves[tag_page[cpl.tag]].victim,
               $sformatf("tag %h completes while S's entry of page %h still retires", cpl.tag,
                         tag_page[cpl.tag]));
       end
@@ -1020,6 +1043,7 @@ module tb_mig_engine;
       "drain_gap":  test_drain_gap();
       "busy_retire": test_busy_retire();
       "fwd_rate":   test_fwd_rate();
+      "victim_retire": test_victim_retire();
       default:      check(0, {"unknown test ", test});
     endcase
 

@@ -80,3 +80,63 @@
     max_forwards  = 3;
     fwd_ready_pct = 60;
   endtask
+
+  // ==========================================================================
+  // Test: a victim whose own previous move still retires
+  // ==========================================================================
+
+  // Page P moves away from its original color and its S entry retires for
+  // many polls. Its table entry is no longer moving, and is the only
+  // return-permitted one of its full set, so a MIGRATE of another page of the
+  // set picks P as its victim meanwhile. The victim move waits before HOLD
+  // until P's first move has completed, which the slice models check, and
+  // then moves P back.
+  task automatic test_victim_retire();
+    logic [35:0] p;
+    logic [35:0] q;
+    int          w;
+    int          held_cycles;
+    p = pick_page(70, 8'h3a);
+    max_retire_polls = 0;
+    fill_page(p, 8'h3a, 30, 8);
+    dest_of[p] = 8'hb6;
+    tag_page[8'ha0] = p;
+    cmd_q.push_back('{tag: 8'ha0, page: p, color: 8'hb6});
+    while (!(moves.exists(p) && moves[p].cleared)) @(posedge clk);
+    moves[p].retire_polls = 30;
+    // P's entry is return-permitted, every other way of its set is taken
+    w = tt_hit(p);
+    check(w >= 0, "no table entry for the moved page");
+    if (w >= 0) tt[p[9:0]][w].permitted = 1;
+    for (int k = 0; k < TT_WAYS_MODEL; k++) begin
+      if (k != w) begin
+        logic [35:0] other;
+        other = {p[35:10] + 26'(k + 1), p[9:0]};
+        tt[p[9:0]][k] = '{1, other, 8'h70 + 8'(k), 0, 0};
+      end
+    end
+    q = {p[35:10] + 26'h200, p[9:0]};
+    fill_page(q, q[7:0], 12, 3);
+    push(8'ha1, q, 8'h21);
+    // the victim move waits while P's first move retires
+    held_cycles = 0;
+    for (int n = 0; n < 2000 && victims_waited == 0 && moves.exists(p); n++) @(posedge clk);
+    while (victim_wait.exists(p)) begin
+      for (int k = 0; k < NUM_MIG_CTX; k++) begin
+        if (u_dut.phase[k] == tsp_mig_pkg::MC_FILTER_S && u_dut.move_valid[k] && u_dut.move_page[k] == p) held_cycles++;
+      end
+      @(posedge clk);
+    end
+    $display("  victim move of a retiring page held for %0d cycles", held_cycles);
+    check(victims_waited == 1, $sformatf("%0d victims picked while retiring", victims_waited));
+    check(held_cycles > 0, "the victim move never waited for the retiring move");
+    wait_cpls(3, 200000);
+    expect_cpl(8'ha0, CPL_OK, 32'h3a);
+    expect_cpl(8'ha1, CPL_VICTIM_MOVED, p[31:0]);
+    expect_cpl(8'ha1, CPL_OK, 32'(q[7:0]));
+    check(find_cpl(8'ha0, CPL_OK) < find_cpl(8'ha1, CPL_VICTIM_MOVED),
+          "the victim move completed before the move it waited for");
+    check(tt_hit(p) < 0, "victim entry not freed");
+    check(moves.size() == 0, $sformatf("%0d moves never ended", moves.size()));
+    max_retire_polls = 2;
+  endtask
