@@ -104,6 +104,7 @@ No operation is issued to a busy set, so no operation ever reads a row that an o
 An operation issued when an older one of its set is in DP reaches T3 after the older one has passed E, so the older response enters egress before any DN message of the younger operation.
 This holds while ``TAG_RD_LATENCY + 1`` is at least ``DATA_RD_LATENCY``, which the arbiter asserts for every pair of operations in flight.
 The arbiter also holds credits, so that nothing after stage A ever stalls.
+Every valid/ready offer into the arbiter (completions, replays, new requests, the migration class) and into egress holds its payload while it waits, and ``tsp_slice`` asserts this for each with ``TSP_ASSERT_HANDSHAKE``, beside the assertions of the units at their own ports.
 Its counts of operations in flight are kept in flops and moved by the operation that enters T1 and the one that leaves the counted stages.
 An operation issues only if the egress FIFO can take its response, and a request-class operation issues only if an MSHR, a writeback entry and a replay slot are free for it.
 
@@ -184,6 +185,8 @@ When the snoop or the fetch completes, the request replays, so a snooping hit ta
 
 A request that meets a busy way, an active MSHR or a writeback entry of its line waits in the replay queue.
 It is replayed when that entry retires.
+The queue offers the oldest woken request from a register, and the offer holds until the arbiter's two-entry stage takes it, as every valid/ready offer in the design must.
+A request that wakes while an offer waits goes after that offer, and requests of one set always leave in age order, because a request is eligible only when no older request of its set is held.
 Replacement state and the hit or miss classification are updated at the first lookup only.
 
 Replacement
@@ -343,7 +346,8 @@ The steps of a context in each phase are given below.
 Phase      Steps of a context
 =========  ==========================================================================================================
 HOLD       ``TT_UPD_SET_MOVING``, which returns the current color; ``MIG_FILTER_SET`` to S and to D, and the wait for
-           both answers; ``MIG_DRAIN_POLL`` to S, repeated 8 cycles after each answer with ``done`` = 0
+           both answers; ``MIG_DRAIN_POLL`` to S, repeated 8 cycles after each answer with ``done`` = 0. A victim move
+           sends its first ``MIG_FILTER_SET`` only once no other context still holds filter entries of the page
 MOVE       ``MIG_LINE_TAKE`` of lines 0 to 63 in S, paced by the token bucket; ``MIG_LINE_INSTALL`` in D of every line
            taken with valid state, issued again after ``done`` = 0
 COMMIT     ``TT_UPD_COMMIT`` with the new color, ``MIG_RENAME`` to S and the rename notice, issued together, and the wait
@@ -357,6 +361,8 @@ RETIRE     ``MIG_DRAIN_POLL`` to S, repeated 8 cycles after each answer with ``d
 The TT answers ``TT_UPD_SET_MOVING`` with ``ok`` = 0, ``busy`` = 0 and ``err`` = 0 when the page needs a new entry in a full set.
 The context then sends ``TT_UPD_PICK_VICTIM``, which marks the chosen victim moving.
 The context moves the victim back to its original color through the same phases, completes it with ``VICTIM_MOVED`` and sends ``TT_UPD_SET_MOVING`` for its own page again.
+The table clears a page's moving mark at the end of RELEASE, while the context of that move still holds S's retiring entry, so the page can be picked as a victim before its move has completed.
+The victim move then waits before HOLD until that context has left RETIRE, because two filter entries of one page in a slice would both match its requests; the engine asserts that two contexts share a page only in that case or while one of them hands over its completion.
 The completions that end a ``MIGRATE`` early are given below.
 
 ==================================================  ==============  ============================================
@@ -383,6 +389,7 @@ The register is loaded with an install chosen round-robin among the waiting buff
 Installs go before takes because they free buffer entries.
 A slice that holds its ready low keeps the register, and delays the operations of other slices meanwhile.
 Forwarded requests leave through a second register with its own valid and ready per slice, the forward channel, which is loaded from the three-entry forward buffer whenever it is free.
+The forward buffer, that register and the count of forwards per context form the engine's forward path (``tsp_mig_fwd``).
 A forward therefore never waits for the operation register.
 This breaks a loop that a shared register would close: an operation waiting for answer room in slice X, X's answer FIFO headed by a forward, and the forward buffer waiting for the register.
 Responses are taken round-robin from the 16 slices, one per cycle, into an answer register, and are acted on from that register in the next cycle.
@@ -402,15 +409,15 @@ A take needs a level of at least 256, a nonzero rate and a nonzero depth.
 Every take uses a token, of a resident or an absent line, because each uses a pipeline pass in S.
 An install sent again after ``done`` = 0 uses none.
 
-``TOKEN_RATE`` resets to 0x33, which is 0.199 line moves per cycle.
+``TOKEN_RATE`` resets to 0x33, which is 0.199 line moves per cycle, and ``TOKEN_DEPTH`` to 16; the move budget below gives the reasons.
 A line move uses one issue slot in S for the take and one in D for the install.
-At this rate demand requests to other pages keep at least 80% of the issue slots of S and of D, even when they alone could fill every slot.
 A move between two colors of one slice uses two slots per line move there and leaves demand 60% of that slice, and software lowers ``TOKEN_RATE`` during such moves where that matters.
+
 Move budget
 -----------
 
 The 400-cycle move of use case 4 runs from ``MIGRATE`` accepted to the end of RELEASE in D, with demand to other pages of S and D running.
-Its four terms are given below, for a page with 64 resident lines.
+Its four terms are given below, for a page with 64 resident lines, 16 of them dirty, and the figures of ``mig_bandwidth`` at the reset settings.
 
 =========  =================================================================================  =================
 Term       Cost                                                                               At reset settings
@@ -418,29 +425,51 @@ Term       Cost                                                                 
 HOLD       ``TT_UPD_SET_MOVING``, ``MIG_FILTER_SET`` to S and D, one drain poll, and 8 to 16  about 30 cycles
            cycles more for each poll refused because S still holds the page
 MOVE       (64 - ``TOKEN_DEPTH``) x 256 / ``TOKEN_RATE`` cycles once the full bucket is       241 cycles
-           spent, each line one slot in S (take) and one in D (install)
+           spent, each line one slot in S (take) and one in D (install), and the answer of
+           the last install
 COMMIT     ``TT_UPD_COMMIT``, one DN trip for SnpRename and one SRSP trip back for the        about 20 cycles
            rename answers, beside the I/O bridge's answer
-RELEASE    one cycle per forwarded request through the engine, and one migration-class        a few cycles per
-           turn in D per forwarded or held request, up to three cycles each when demand       held request
-           fills the other classes
+RELEASE    one cycle per forwarded request through the engine, and one migration-class        none held in use
+           turn in D per forwarded or held request, up to three cycles each when demand       case 4; a few
+           fills the other classes                                                            cycles per held
+                                                                                              request
 =========  =================================================================================  =================
 
 The fences do not count against the budget.
-They queue behind demand on REQ to S, which took about 250 cycles under use case 4 when COMMIT waited for them, and the completion follows them.
-A move also uses 64 issue slots in each of S and D, and demand keeps 80% of its unloaded rate only if those slots are spread over about 320 cycles or more at a saturating load.
-The reset rate and depth must keep the move between those two bounds, which the top-level test ``mig_bandwidth`` measures.
+They queue behind demand on REQ to S, and the completion follows them: in ``mig_bandwidth`` the last RenameAck was counted 587 cycles after the push and the completion left at 625 cycles, while RELEASE in D had ended at 347.
 
-The budget test of ``make test-mig_engine-vl`` moves a page with 64 resident lines, 16 of them dirty, at the reset rate and depth.
+Every term but MOVE is fixed by the protocol and the mesh, and together they came to 105 or 106 cycles in every run of ``mig_bandwidth``, whatever the token settings.
+A move of length T therefore ends RELEASE at T = 105 + (64 - ``TOKEN_DEPTH``) x 256 / ``TOKEN_RATE`` cycles, which the runs below confirm (team simulator, the test's own demand).
+
+==============  ===============  =========  ===========  ==========
+``TOKEN_RATE``  ``TOKEN_DEPTH``  MOVE term  T predicted  T measured
+==============  ===============  =========  ===========  ==========
+44              16               279        384          384
+48              16               256        361          361
+51 (0x33)       16               241        346          347, 346
+56              8                256        361          361
+64              16               192        297          298
+==============  ===============  =========  ===========  ==========
+
+The reset settings must meet two bounds at once.
+T may be at most 400 cycles, the move time of use case 4.
+The move takes 64 issue slots in each of S and D, so demand that alone would fill every slot keeps 80% of its unloaded rate only if T is at least 320 cycles (64 / 320 = 20%).
+The MOVE term must therefore lie between 215 and 295 cycles; a rate of 64 with a depth of 16 ends the move in 298 cycles, too fast for a saturating load.
+The budget test of the engine's unit bench adds a second upper bound: its slice models answer every operation after 10 cycles, so its other terms come to about 144 cycles, and it stays within 400 cycles only for a MOVE term of 256 cycles or less.
+``TOKEN_RATE`` 0x33 with ``TOKEN_DEPTH`` 16 gives 241 cycles, near the middle of the 215 to 256 cycles that meet all three: the move ends RELEASE after 347 cycles, 53 under the bound, and its slots are 18.4% of that time, which leaves demand 81.6% at a saturating load.
+A depth of 16 lets the first 16 takes leave back to back once HOLD has ended; a smaller depth spreads them but needs a higher rate for the same MOVE term, and 56 with a depth of 8 measured the same 361 cycles as 48 with 16.
+The demand of ``mig_bandwidth`` (0.71 to 0.77 requests per cycle to S and D together) does not saturate the slices, so its share, 94% and 108% at the reset settings, is above the bound that the arithmetic gives for a saturating load.
+
+The budget test of ``make test-mig_engine-team`` moves a page with 64 resident lines, 16 of them dirty, at the reset rate and depth.
 Its slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, and the bridge model answers the notice within 10 cycles.
-It measures 382 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, and migration operations in 17.8% of the cycles of S and 17.3% of D.
+It measures 385 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, and migration operations in 17.7% of the cycles of S and 17.1% of D.
 These figures come from the testbench's slice models, not from the slices, and depend on their answer latencies.
 
 Page filter
 -----------
 
 The page filter (``tsp_page_filter``) holds eight entries, one per context and role, indexed by {context, role}.
-An entry holds the page name as the slice knows it, the new color for the rename, and its release, retire and clear flags.
+An entry holds the page name as the slice knows it, the new color for the rename, and its release and retire flags.
 Each context also has a vector of rename answers, a separate vector of fences, a drained flag and a released flag.
 The filter is split into the entry logic (``tsp_page_filter``), the drain and retire poll (``tsp_filter_drain``), the answer FIFO with its reservations (``tsp_filter_answers``), the migration-class candidate (``tsp_filter_issue``) and the Retry and SnpRename queue (``tsp_filter_dn``).
 
@@ -486,7 +515,6 @@ Operation             Slice behaviour
                       retire, or clears it if all 16 fences are already in
 forward channel (D)   queues the request under D's page name for the migration class
 ``MIG_RELEASE`` (D)   issues the requests of the entry's list through the migration class, then clears it
-``MIG_FILTER_CLEAR``  clears the entry and answers each held request with Retry
 ====================  ======================================================================================
 
 The migration class takes its op round robin from three sources: the head of the move queue, the forwarded requests and D's held requests.
@@ -503,7 +531,7 @@ The interface leaves the following rules to the slice.
 #. ``MIG_RELEASE`` to D is taken only when no forwarded request waits in the slice, so forwarded requests issue before D's own.
 #. Requests that reach a releasing S entry join its list and leave with it, so new requests stay behind the held ones.
    Requests that reach a releasing D entry, or a retiring S entry, get Retry, so D's list only shrinks.
-#. ``MIG_FILTER_SET`` for an entry waits until a clear has answered every request of its list.
+#. No operation clears an entry: D's entry goes at the end of its release and S's at the end of its retirement, each with an empty list, so ``MIG_FILTER_SET`` always finds the list of a free entry empty (``SetListEmpty_A``).
 #. A queued write names only its set, so the drain counts a queued write to any set of the page's color.
 #. A snoop belongs to an MSHR or a writeback entry that stays until the snoop completes, so the drain covers snoops through those entries.
 #. An install answers ``done`` = 0 when its victim is busy or its row holds an uncorrectable way, and changes nothing but the rewrite that drops that way.

@@ -61,25 +61,27 @@ Second round
 ============
 
 The page move was reviewed again after COMMIT was changed to end on rename answers sent on SRSP, with RenameAck kept on REQ as a fence and S's filter entry kept as a retiring entry until every fence is in.
-The rows below continue the numbering of the first round, and each one is covered as listed.
+The rows below carry the numbers of the second round of the plan's review (rows 16 to 19), which restarts after that review's own first round of 15 rows; they are not rows 16 to 19 of the table above, which are this project's additions to the first round.
+Each row is covered as listed: a top-level test, the unit benches of the page filter and the engine, and where one exists a proof of ``make formal`` or a Murphi model of ``make model``.
 
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
 Row    Failing case                                                 Severity  Fix                                                          Test or run
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
-21     A RenameAck counted at ingress ends S's retiring entry       high      S counts a RenameAck at the request-class filter check, in   top ``mig_fence_order`` (every MSHR of S busy, old-name WriteBack and RdShared queued
-       while an older old-name WriteBack of the same core still               order behind every REQ message it received before, and       behind the blocked head with every RenameAck)
-       waits behind a blocked head. The WriteBack then misses in S            never at ingress
-       and is dropped while D records the core as owner, and an
+16     A RenameAck counted at ingress ends S's retiring entry       high      S counts a RenameAck at the request-class filter check, in   top ``mig_fence_order`` (every MSHR of S busy, old-name WriteBack and RdShared queued
+       while an older old-name WriteBack of the same core still               order behind every REQ message it received before, and       behind the blocked head with every RenameAck); unit ``page_filter`` ``retire`` (fences
+       waits behind a blocked head. The WriteBack then misses in S            never at ingress; a fence takes no pipeline pass, and        before, between and after the rename answers, fence and answer counts checked apart);
+       and is dropped while D records the core as owner, and an               fences and rename answers are counted apart                  formal ``tsp_page_filter`` ``fence_bmc``; Murphi message and pipeline models
        old-name RdShared in the same place installs a second copy
-22     Requests that reach a releasing D entry join its list, so a  medium    D issues exactly the requests in its list when it takes      top ``mig_release_load`` (16 cores on the page at the full rate, completion within
-       page in constant use keeps RELEASE open, and TtLookup and              MIG_RELEASE, and a later request gets Retry                  1,000 cycles of the push)
-       I/O bursts to the page wait for as long as the traffic
+17     Requests that reach a releasing D entry join its list, so a  medium    D issues exactly the requests in its list when it takes      top ``mig_release_load`` (16 cores on the page at the full rate, completion within
+       page in constant use keeps RELEASE open, and TtLookup and              MIG_RELEASE, S's forwarded requests first, and a later       1,000 cycles of the push); unit ``page_filter`` ``default`` and ``retire`` (requests
+       I/O bursts to the page wait for as long as the traffic                 request that meets the releasing entry gets Retry            sent to a releasing D entry get Retry, D's list never grows while it releases)
        lasts
-23     The move budget had no RELEASE term, and the engine took     medium    Forwards cross the engine at one per cycle, RELEASE is a     top ``mig_bandwidth`` (reset token settings, move to the end of RELEASE in D) and
-       about one forward per three cycles, so 32 held requests                term of the budget, and the reset token settings meet both   ``mig_release_hold_full`` (32 held requests, RELEASE within 160 cycles of the last
-       alone added about 96 cycles                                            use-case-4 figures                                           rename answer)
-24     MIGRATE completed at the end of RELEASE while old-name       low       MIGRATE completes only when S's retiring entry has ended,    top ``mig_mask_after_cpl`` (mask cleared at the completion, an old-name store queued
-       requests could still be on REQ to S, so software that then             and the context stays busy until then                        to S until then, BUSY_PAGE while the page retires)
-       removed the old color from the partition's mask made a
-       legal old-name store fail with Error and a fault record
+18     The move budget had no RELEASE term, and the engine took     medium    Forwards cross the engine at one per cycle through a         top ``mig_bandwidth`` (reset token settings, move to the end of RELEASE in D, demand
+       about one forward per three cycles, so 32 held requests                three-entry forward buffer taken while it has room;          share) and ``mig_release_hold_full`` (32 held requests, RELEASE within 160 cycles of the
+       alone added about 96 cycles                                            RELEASE is a term of the budget, and the reset token         last rename answer); unit ``mig_engine`` ``fwd_rate`` (24 forwards in 24 cycles) and
+                                                                              settings meet both use-case-4 figures                        ``budget``
+19     MIGRATE completed at the end of RELEASE while old-name       low       MIGRATE completes only when S's retiring entry has ended,    top ``mig_mask_after_cpl`` (mask cleared at the completion, an old-name store queued
+       requests could still be on REQ to S, so software that then             and the context stays busy until then; a MIGRATE of a        to S until then, BUSY_PAGE while the page retires); unit ``mig_engine``
+       removed the old color from the partition's mask made a                 page that still retires completes with BUSY_PAGE, and a      ``busy_retire`` and ``victim_retire`` (a victim picked while its previous move retires
+       legal old-name store fail with Error and a fault record                victim move of such a page waits until it has completed      waits for it)
 =====  ===========================================================  ========  ===========================================================  ======================================================================================

@@ -118,7 +118,9 @@ FreeSlotIsFree  a new request never takes a slot that holds one, so no request i
 FreeCountExact  the free count equals the number of empty slots
 IssueOnlyReady  only a woken request with no older request of its set held issues, and only once per wait
 ValidWhenReady  the output is valid while a request has been ready for at least one cycle
-OldestFirst     no younger request issues while an older one has been ready for at least one cycle
+OldestFirst     no younger request issues while an older one had been ready for at least one cycle when
+                the younger one's offer was made
+OfferHeld       an offer that waits stays on the output unchanged until it is taken
 ContentKept     the issued op is the op that was queued, with the fetch error of its MSHR
 SetCheck        the set check hits exactly when a held request has the set
 ==============  =====================================================================================
@@ -133,8 +135,11 @@ slots_n4        4 slots                          prove, k-induction, depth 3    
 
 The payload of a slot is read from its RAM one cycle before it is offered, so a request that becomes ready
 is offered from the next cycle, and ValidWhenReady and OldestFirst count from that cycle.
-IssueOnlyReady and ValidWhenReady together mean that a woken request is passed only by older requests and
-by the one request already on offer when it woke.
+The offer is a valid/ready offer and holds until the arbiter takes it, so a request that wakes while an offer
+waits goes after that offer; replays of one set still leave in age order, because a request is ready only
+when no older request of its set is held.
+IssueOnlyReady, ValidWhenReady and OldestFirst together mean that a woken request is passed only by older
+requests and by the one request already on offer when it woke.
 Left out: a bound in cycles, because an older request may wait and wake again without limit, and the
 arbiter decides when the queue is served; 16 slots, which run only in the testbench; the line data, strobes
 and poison, which are held in the RAM, whose words the proof front end does not reach, so the proof form of
@@ -295,9 +300,12 @@ are open.
 A SnpRename is open from the cycle after it leaves on DN until each of the 16 cores has answered it once on
 SRSP with its tag, which is the rule that the top-level scoreboard checks for every rename answer.
 In ``rename_ack``, ``rename_cover`` and ``m38_equal`` no other input is restricted.
-The task ``fence`` adds the fence rule at the ports: after a context's SnpRename has left, each core presents one
-RenameAck for it at the filter check, a candidate is taken only when the filter hits and agrees, and the engine
-neither sets, clears nor renames the S entry of a context while its fences are out.
+The task ``fence_bmc`` adds the fence rule at the ports: after a context's SnpRename has left, each core presents
+one RenameAck for it at the filter check, a candidate is taken only when the filter hits and agrees, and the engine
+neither sets nor renames the S entry of a context while its fences are out (no operation clears an entry, since
+``MIG_FILTER_CLEAR`` has left the design).
+The operation input is otherwise free, including the unused operation code 1, which the unit takes and never
+answers, so the proofs also cover an engine that sends it.
 Under these rules it proves that every fence finds its context's S entry, so a retiring entry is never removed
 before all 16 fences are in, and that no fence is counted twice.
 The proofs read the unit with ``SYNTHESIS`` defined, which leaves out its own assertions, because several of

@@ -612,6 +612,7 @@ The engine sees the end of RETIRE at its next poll of S, which follows the previ
 The context stays busy until the completion has been handed over.
 It completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
 When a set is full and a victim qualifies, the victim page is first moved back to its original color in the same context, which frees its entry, and that move completes with ``VICTIM_MOVED``.
+A victim can be a page whose own previous move has ended RELEASE but not yet RETIRE, because its moving mark is cleared at the end of RELEASE; its victim move starts HOLD only once that previous move has completed.
 The engine does not check partition masks.
 Software must only move a page to a color that every partition using it may access.
 
@@ -838,7 +839,9 @@ Migration class
 
 The engine drives one ``tsp_mig_op_t`` operation channel and one ``tsp_mig_fwd_t`` forward channel into each slice's migration class, and takes one ``tsp_mig_rsp_t`` channel from each slice, all three valid/ready.
 ``page`` always names the page as the receiving slice knows it, the old name for the S role and the new name for the D role.
-Every operation except ``MIG_FILTER_CLEAR`` is answered by exactly one response with the same ``op`` and ``ctx``, and a slice answers the operations of one context in the order it received them.
+Every operation is answered by exactly one response with the same ``op`` and ``ctx``, and a slice answers the operations of one context in the order it received them.
+The operation code 1 is not used: the engine never sends it, and the slice asserts that it never receives it.
+A filter entry is removed only by the end of its own move (D's at the end of its release, S's at the end of its retirement), so no operation clears an entry early and no held request is ever dropped or retried by a clear.
 ``MIG_RELEASE`` to S is preceded by one ``MIG_FORWARD`` response per held request, which the engine passes to D on the forward channel.
 
 ====================  ======  ========================================================  ==============================================
@@ -861,10 +864,8 @@ Operation             Role    Action in the slice                               
                               ``state.part``, ``data`` and ``poison``                   fences are counted
 ``MIG_RELEASE``       D       issue the requests in D's list of ``ctx`` in order, then  ``done`` = 1 when every request of the list has
                               clear the filter entry; later requests get ``Retry``      issued
-``MIG_FILTER_CLEAR``  S, D    clear the filter entry of ``ctx`` without forwarding      none
 ====================  ======  ========================================================  ==============================================
 
-The engine never sends ``MIG_FILTER_CLEAR`` to a D entry that is releasing, and both the engine and the slice assert this.
 After S's ``MIG_RELEASE`` has been answered and D's has been answered, the engine clears the moving mark and then polls S with ``MIG_DRAIN_POLL`` until the retiring entry has been removed, with the same spacing as the drain polls.
 
 A slice never refuses an operation for lack of room after it has taken it, and keeps every response until the engine takes it.
