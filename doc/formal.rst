@@ -138,6 +138,10 @@ is offered from the next cycle, and ValidWhenReady and OldestFirst count from th
 The offer is a valid/ready offer and holds until the arbiter takes it, so a request that wakes while an offer
 waits goes after that offer; replays of one set still leave in age order, because a request is ready only
 when no older request of its set is held.
+The proof form of OfferHeld compares the fields kept in flops except the fetch error flag, because the proof
+leaves the MSHR retire input free, so a retire may name the offered request as the waiter of a failed fetch a
+second time; the testbench names as waiter only a request that waits for that MSHR, as the MSHR does, and its
+simulation form compares the whole op.
 IssueOnlyReady, ValidWhenReady and OldestFirst together mean that a woken request is passed only by older
 requests and by the one request already on offer when it woke.
 Left out: a bound in cycles, because an older request may wait and wake again without limit, and the

@@ -289,10 +289,13 @@ module tsp_replay_q_props
   assert property (@(posedge clk_i) !rst_ni || !pop ||
                    ((before_q[pop_slot] & start_ready) == '0));
   // an offer that waits stays on the output unchanged until it is taken; the
-  // payload fields come from the RAM and are compared in the simulation form
+  // payload fields come from the RAM and are compared in the simulation form,
+  // and the fetch error flag is left out here, because the free MSHR retire
+  // input may name the offered slot as the waiter of a failed fetch again
   OfferHeld:
   assert property (@(posedge clk_i) !rst_ni || !offer_prev_q || pop_prev_q ||
-                   (out_valid_o && op_head(out_op_o) == op_head(out_prev_q)));
+                   (out_valid_o && op_match(op_head(out_op_o), op_head(out_prev_q)) &&
+                    out_op_o.replay_id == out_prev_q.replay_id));
   // the request leaves as it entered, with the fetch error of its MSHR
   // The payload fields sit in a RAM, whose words the proof does not reach,
   // so here they are left out; the simulation form below checks them.

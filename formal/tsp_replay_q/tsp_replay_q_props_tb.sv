@@ -104,7 +104,16 @@ module tsp_replay_q_props_tb;
     cam_set           = tsp_set_t'($urandom % NUM_TEST_SETS);
     mshr_retire_valid = ($urandom % 100) < 20;
     mshr_retire       = '{id: tsp_mshr_id_t'($urandom % 4), err: ($urandom % 100) < 10,
-                          waiter_valid: $urandom % 2, waiter: tsp_replay_id_t'($urandom)};
+                          waiter_valid: 1'b0, waiter: '0};
+    // As in the MSHR, the waiter is a request that waits for this MSHR's fetch.
+    for (int s = 0; s < NUM_REPLAY; s++) begin
+      if (!mshr_retire.waiter_valid && u_props.held_q[s] && !u_props.woken_q[s] &&
+          u_props.kind_q[s] == DEP_MSHR && u_props.dep_id_q[s] == mshr_retire.id &&
+          $urandom % 2) begin
+        mshr_retire.waiter_valid = 1'b1;
+        mshr_retire.waiter       = tsp_replay_id_t'(s);
+      end
+    end
     wbb_retire_valid  = ($urandom % 100) < 20;
     wbb_retire_id     = tsp_wbb_id_t'($urandom % 4);
 
