@@ -351,15 +351,15 @@ module tb_page_filter;
   endtask
 
   // The filter counts rename answers and fences apart, one bit per core each.
-  function automatic void check_counts(int ctx, string when);
+  task automatic check_counts(int ctx, string when);
     check(u_dut.fence_q[ctx] == model_fences[ctx],
           $sformatf("%s: fences %h, expected %h", when, u_dut.fence_q[ctx], model_fences[ctx]));
     check(u_dut.ack_q[ctx] == model_acks[ctx],
           $sformatf("%s: rename answers %h, expected %h", when, u_dut.ack_q[ctx], model_acks[ctx]));
-  endfunction
+  endtask
 
   // The retiring state of S's entry and the valid state of both entries
-  function automatic void check_entry(int ctx, string when);
+  task automatic check_entry(int ctx, string when);
     for (int d = 0; d < 2; d++) begin
       int e = 2 * ctx + d;
       check(u_dut.ent_valid_q[e] == model_valid[e],
@@ -370,7 +370,7 @@ module tb_page_filter;
           $sformatf("%s: S entry retiring %0b, expected %0b", when, u_dut.ent_retire_q[2 * ctx],
                     model_valid[2 * ctx] && model_closed[2 * ctx]));
     check(!u_dut.ent_retire_q[2 * ctx + 1], $sformatf("%s: D entry retiring", when));
-  endfunction
+  endtask
 
   // D's list never grows while it releases: later requests get Retry
   int release_list_cycles[NUM_FILTER];

@@ -140,7 +140,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | The reference model can miss a translation-table victim move in `mig_random` | the model decides at the `MIGRATE` push whether the page needs a victim, counting the set's entries as of the last completed move, while the design creates a page's entry when the engine starts its move and frees a victim's entry before the victim move completes. A `MIGRATE` pushed while another move into the same full set is open can therefore take a victim that the model does not expect. The model then expects `OK` for a later move of that victim page, which completes with `BUSY_PAGE`, and reports the victim's Retries, SnpRename and RenameAcks as belonging to no move. Seed 7 met this case before the migration-class offer was held while stalled, and no longer reaches it |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
-| The fence rule of the page filter is proved only to depth 15 | the task `fence_bmc` of `make formal` checks that a counted RenameAck has no older request of its core behind it, but unbounded proofs of it (k-induction and PDR, on the full and on a reduced unit) had not ended after about 30 minutes, and depth 20 after 9 |
+| The fence rule of the page filter is proved only to depth 15 | the task `fence_bmc` of `make formal` checks, to depth 15, that every counted RenameAck finds its context's S entry with its SnpRename sent and that no fence is counted twice, so a retiring entry never ends early. Unbounded proofs of it (k-induction and PDR, on the full and on a reduced unit) had not ended after about 30 minutes, and depth 20 after 9. On this revision it passed in 1,640 s beside other jobs on a loaded machine (134 s when it ran alone). That a fence has no older old-name request of its core behind it follows from its place in the request class and is checked by the Murphi models and `mig_fence_order`, not by a proof of the RTL |
 | The demand share of use case 4 has not been measured at a saturating load | `mig_bandwidth` offers 0.71 to 0.77 requests per cycle to S and D together, so its share (94% and 108%) does not test the bound. The reset token settings keep the move at 347 cycles, so its 64 slots in each of S and D are 18.4% of the slots of that time, which leaves demand 81.6% at a saturating load by the budget arithmetic of `doc/architecture.rst`, a margin of 1.6 points |
 | The testbench's model takes a move as open until software reads its completion, while the design frees the context when the completion is handed to the completion queue | a `MIGRATE` of the same page pushed between the two is accepted and moved by the design where the model expects `BUSY_PAGE`. No test pushes in that window |
 | The array unit bench builds the tag and data arrays with two-entry write queues only | the eight-entry tag and three-entry data write queues of the product are exercised by the slice and top-level benches only |
