@@ -343,18 +343,19 @@ The tasks are given below.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-rename_ack      full package sizes               prove, abc pdr, unbounded                    988 s
-rename_cover    full package sizes               cover, depth 12                              704 s
-m38_equal       full package sizes               prove, k-induction, depth 2                 2103 s
-fence_bmc       full package sizes               bounded, depth 15 only                       134 s
+rename_ack      full package sizes               prove, abc pdr, unbounded                   1184 s
+rename_cover    full package sizes               cover, depth 12                              129 s
+m38_equal       full package sizes               prove, k-induction, depth 2                 3454 s
+fence_bmc       full package sizes               bounded, depth 15 only                      1640 s
 ==============  ===============================  ========================================  ========
 
-These times were measured by running only this file's tasks under ``make formal``, four at a time, on a
-shared machine under heavy load, so they are wall-clock times far above the processor time (117 s for
-``rename_ack``, 56 s for ``rename_cover`` and 499 s for ``m38_equal``).
+These times were measured on the revision without ``MIG_FILTER_CLEAR`` by running only this file's tasks
+through the ``formal-proofs`` target of ``formal/formal.mk``, four at a time, on a machine shared with other
+jobs at a load of 30 to 55 on 8 cores, so they are wall-clock times far above the processor time (an earlier
+revision took 117 s of processor time for ``rename_ack``, 56 s for ``rename_cover`` and 499 s for
+``m38_equal``, and 134 s of wall-clock time for ``fence_bmc`` run alone).
 The fence rule is checked only to depth 15, which covers a filter set, a SnpRename and a few answers and
 fences, but not a whole move with 16 answers and 16 fences, so it is a bounded check and not a proof.
-``fence_bmc`` was run outside ``make formal`` with ``formal/run_proof.sh``, on its own beside other jobs.
 Unbounded proofs of the fence rule with abc pdr, on the full unit and on a unit without line moves, forwards,
 I/O and drain sources, had not ended after about 30 minutes, and a depth of 20 had not ended after 9 minutes,
 so neither is part of ``make formal``.

@@ -111,8 +111,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Routed netlists of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 33 s and 46 s | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Gate-level test, netlist of synthesis of the layout slice, four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,715 checks passed and 0 failed, no cycle with an unknown control output (seed 1) | `make synth-slice`, then `make gl-slice` |
-| Page filter mutants killed or proved equivalent | every row | 3 killed, M38 proved equivalent | `make formal`, then `make mutants` (`page_filter` share) |
-| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 41 rows: 38 killed, M38 proved, M12 and M13 waived; the tracker rows, run on their own afterwards, M71 and M72 killed and M73 proved | `make formal`, then `make mutants` |
+| Page filter and engine mutants killed or proved equivalent | every row | M31, M32, M35, M36 and M37 killed, M38 proved equivalent (M33 left the table with `MIG_FILTER_CLEAR`) | `make formal`, then `make mutants MUTANT_UNITS="page_filter mig_engine"` |
+| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 40 rows: 37 killed, M38 proved, M12 and M13 waived; the tracker rows, run on their own afterwards, M71 and M72 killed and M73 proved; on this revision only the `page_filter` and `mig_engine` shares were run again | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 6,103,070 in 167 s | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,202,358 in 147 s | `make model` |
 
