@@ -130,7 +130,7 @@ The task is given below.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-slots_n4        4 slots                          prove, k-induction, depth 3               302 s
+slots_n4        4 slots                          prove, k-induction, depth 3               143 s
 ==============  ===============================  ========================================  ========
 
 The payload of a slot is read from its RAM one cycle before it is offered, so a request that becomes ready

@@ -137,7 +137,7 @@ The Murphi figures are from the models as they were before migration was built; 
 | Two cover points are not hit and are listed in `dv/coverage/cover_waivers.tsv` with their reasons | no test of the list makes a core answer a snoop with poisoned data (`cover_srsp_poison`), and `cover_victim_l1_data` waits for snoop data during a translation-table victim move, which the protocol never sends because the line moves with its owner. The Verilator runs of `make test` hit 45 of the other 46 points, and the 46th, `cover_data_grant_m`, has no grant in the RTL to hit |
 | The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding) and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
-| The reference model can miss a translation-table victim move in `mig_random` | the model decides at the `MIGRATE` push whether the page needs a victim, counting the set's entries as of the last completed move, while the design creates a page's entry when the engine starts its move and frees a victim's entry before the victim move completes. A `MIGRATE` pushed while another move into the same full set is open can therefore take a victim that the model does not expect. The model then expects `OK` for a later move of that victim page, which completes with `BUSY_PAGE`, and reports the victim's Retries, SnpRename and RenameAcks as belonging to no move. Seed 7 met this case before the migration-class offer was held while stalled, and no longer reaches it |
+| The reference model can miss a translation-table victim move in `mig_random` | the model decides at the `MIGRATE` push whether the page needs a victim, counting the set's entries as of the last completed move, while the design creates a page's entry when the engine starts its move and frees a victim's entry before the victim move completes. A `MIGRATE` pushed while another move into the same full set is open can therefore take a victim that the model does not expect. The model then expects `OK` for a later move of that victim page, which completes with `BUSY_PAGE`, and reports the victim's Retries, SnpRename and RenameAcks as belonging to no move. Seed 7 met this case before the migration-class offer was held while stalled, and met it again once the replay queue held its offer while stalled, which changed the run's timing: `MIGRATE` tag 0x56 of page 0x1ad9a was pushed while the move of page 0x1b19a into the same set had started but not completed, the design found the set's 8 entries taken with none return-permitted and completed `NO_VICTIM`, and the model expected `OK`. Its later errors (a victim move it does not expect, RenameAcks and rename answers it does not owe, TLB and directory checks against its stale colors) follow from that. With the earlier replay queue and every other change of this revision the run passes with the same 98,613 checks as before, and no victim move waited for a retiring one in it |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
 | The fence rule of the page filter is proved only to depth 15 | the task `fence_bmc` of `make formal` checks, to depth 15, that every counted RenameAck finds its context's S entry with its SnpRename sent and that no fence is counted twice, so a retiring entry never ends early. Unbounded proofs of it (k-induction and PDR, on the full and on a reduced unit) had not ended after about 30 minutes, and depth 20 after 9. On this revision it passed in 1,640 s beside other jobs on a loaded machine (134 s when it ran alone). That a fence has no older old-name request of its core behind it follows from its place in the request class and is checked by the Murphi models and `mig_fence_order`, not by a proof of the RTL |
