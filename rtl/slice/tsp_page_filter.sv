@@ -394,8 +394,11 @@ module tsp_page_filter
     held_op.line         = page_line(ent_page_q[rel_list], rel.line_index);
     held_op.mig.released = 1'b1;
     held_op.strb         = '1;
-    held_op.poison       = rel_poison;
-    held_op.data         = rel_data;
+    // Only a WriteBack owns a line buffer. The buffer number of another
+    // request is left over and may name a buffer that a later WriteBack takes,
+    // so its data would change while the op waits for the arbiter.
+    held_op.poison       = rel.has_buf ? rel_poison : '0;
+    held_op.data         = rel.has_buf ? rel_data : '0;
   end
 
   // D's held requests issue from the hold buffer's release register, which
@@ -469,8 +472,8 @@ module tsp_page_filter
     fwd_rsp.req.src    = head.src;
     fwd_rsp.req.txn_id = head.txn_id;
     fwd_rsp.state.part = head.part;
-    fwd_rsp.poison     = head_poison;
-    fwd_rsp.data       = head_data;
+    fwd_rsp.poison     = head.has_buf ? head_poison : '0;
+    fwd_rsp.data       = head.has_buf ? head_data : '0;
   end
 
   tsp_filter_answers #(

@@ -233,6 +233,70 @@
   endtask
 
   // ==========================================================================
+  // Held request waiting for the arbiter
+  // ==========================================================================
+
+  // D's held reads carry no line buffer. While the first of them waits in the
+  // release register and the arbiter refuses the migration class, WriteBacks
+  // held by another context take the line buffers. The waiting offer must not
+  // change (MigClassOp_A), and every request issues as it was held.
+  task automatic test_release_stall();
+    tsp_page_t    a_s = random_page();
+    tsp_page_t    a_d = random_page();
+    tsp_page_t    b_s = random_page();
+    held_t        fwd[$];
+    tsp_mig_rsp_t r;
+    int           ca  = $urandom_range(NUM_MIG_CTX - 1);
+    int           cb  = (ca + 1) % NUM_MIG_CTX;
+    int           list = 2 * ca + 1;
+    int           stalled = 0;
+
+    clear_sources();
+    filter_set(ca, 1'b0, a_s);
+    filter_set(ca, 1'b1, a_d);
+    filter_set(cb, 1'b0, b_s);
+    for (int i = 0; i < 4; i++) present(REQ_RD_SHARED, a_d, i);
+    rename(ca, 0);
+    release_s(ca, fwd);
+    check(fwd.size() == 0, "no forward from an empty S list");
+
+    pct_op_ready = 0;
+    repeat (2) @(posedge clk);
+    foreach (model_list[list][i]) op_expect.push_back(model_list[list][i]);
+    send_op(make_op(MIG_RELEASE, ca, 1'b1, a_d));
+    model_closed[list] = 1'b1;
+    for (int n = 0; n < 20 && !op_valid; n++) @(posedge clk);
+    check(op_valid, "no held request offered after RELEASE in D");
+    for (int i = 0; i < 6; i++) begin
+      present(REQ_WRITEBACK, b_s, 10 + i);
+      if (op_valid && !op_ready) stalled++;
+    end
+    repeat (4) @(posedge clk);
+    check(stalled > 0, "the held request was never offered while WriteBacks arrived");
+    pct_op_ready = 100;
+
+    wait_rsp(ca, MIG_RELEASE, r);
+    check(r.done, "RELEASE in D done");
+    model_count -= model_list[list].size();
+    model_list[list].delete();
+    model_valid[list]  = 1'b0;
+    model_closed[list] = 1'b0;
+    for (int n = 0; n < 2000 && op_expect.size() != 0; n++) @(posedge clk);
+    check(op_expect.size() == 0, $sformatf("%0d held requests never issued", op_expect.size()));
+    retire(ca);
+
+    // B forwards its WriteBacks with their data, and ends
+    fwd.delete();
+    rename(cb, 0);
+    release_s(cb, fwd);
+    check(fwd.size() == 6, $sformatf("%0d WriteBacks forwarded, expected 6", fwd.size()));
+    retire(cb);
+    for (int n = 0; n < 200 && retry_expect.size() != 0; n++) @(posedge clk);
+    check(retry_expect.size() == 0, $sformatf("%0d Retry answers missing", retry_expect.size()));
+    check(model_count == 0, "hold buffer empty after the moves");
+  endtask
+
+  // ==========================================================================
   // Named tests
   // ==========================================================================
 
@@ -248,6 +312,9 @@
       end
       "retire": begin
         for (int k = 0; k < 4; k++) test_retire();
+      end
+      "release_stall": begin
+        for (int k = 0; k < 3; k++) test_release_stall();
       end
       default: check(1'b0, {"unknown test ", name});
     endcase
