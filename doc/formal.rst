@@ -118,7 +118,9 @@ FreeSlotIsFree  a new request never takes a slot that holds one, so no request i
 FreeCountExact  the free count equals the number of empty slots
 IssueOnlyReady  only a woken request with no older request of its set held issues, and only once per wait
 ValidWhenReady  the output is valid while a request has been ready for at least one cycle
-OldestFirst     no younger request issues while an older one has been ready for at least one cycle
+OldestFirst     no younger request issues while an older one had been ready for at least one cycle when
+                the younger one's offer was made
+OfferHeld       an offer that waits stays on the output unchanged until it is taken
 ContentKept     the issued op is the op that was queued, with the fetch error of its MSHR
 SetCheck        the set check hits exactly when a held request has the set
 ==============  =====================================================================================
@@ -128,13 +130,20 @@ The task is given below.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-slots_n4        4 slots                          prove, k-induction, depth 3               302 s
+slots_n4        4 slots                          prove, k-induction, depth 3               143 s
 ==============  ===============================  ========================================  ========
 
 The payload of a slot is read from its RAM one cycle before it is offered, so a request that becomes ready
 is offered from the next cycle, and ValidWhenReady and OldestFirst count from that cycle.
-IssueOnlyReady and ValidWhenReady together mean that a woken request is passed only by older requests and
-by the one request already on offer when it woke.
+The offer is a valid/ready offer and holds until the arbiter takes it, so a request that wakes while an offer
+waits goes after that offer; replays of one set still leave in age order, because a request is ready only
+when no older request of its set is held.
+The proof form of OfferHeld compares the fields kept in flops except the fetch error flag, because the proof
+leaves the MSHR retire input free, so a retire may name the offered request as the waiter of a failed fetch a
+second time; the testbench names as waiter only a request that waits for that MSHR, as the MSHR does, and its
+simulation form compares the whole op.
+IssueOnlyReady, ValidWhenReady and OldestFirst together mean that a woken request is passed only by older
+requests and by the one request already on offer when it woke.
 Left out: a bound in cycles, because an older request may wait and wake again without limit, and the
 arbiter decides when the queue is served; 16 slots, which run only in the testbench; the line data, strobes
 and poison, which are held in the RAM, whose words the proof front end does not reach, so the proof form of
@@ -295,9 +304,12 @@ are open.
 A SnpRename is open from the cycle after it leaves on DN until each of the 16 cores has answered it once on
 SRSP with its tag, which is the rule that the top-level scoreboard checks for every rename answer.
 In ``rename_ack``, ``rename_cover`` and ``m38_equal`` no other input is restricted.
-The task ``fence`` adds the fence rule at the ports: after a context's SnpRename has left, each core presents one
-RenameAck for it at the filter check, a candidate is taken only when the filter hits and agrees, and the engine
-neither sets, clears nor renames the S entry of a context while its fences are out.
+The task ``fence_bmc`` adds the fence rule at the ports: after a context's SnpRename has left, each core presents
+one RenameAck for it at the filter check, a candidate is taken only when the filter hits and agrees, and the engine
+neither sets nor renames the S entry of a context while its fences are out (no operation clears an entry, since
+``MIG_FILTER_CLEAR`` has left the design).
+The operation input is otherwise free, including the unused operation code 1, which the unit takes and never
+answers, so the proofs also cover an engine that sends it.
 Under these rules it proves that every fence finds its context's S entry, so a retiring entry is never removed
 before all 16 fences are in, and that no fence is counted twice.
 The proofs read the unit with ``SYNTHESIS`` defined, which leaves out its own assertions, because several of
@@ -331,18 +343,19 @@ The tasks are given below.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-rename_ack      full package sizes               prove, abc pdr, unbounded                    988 s
-rename_cover    full package sizes               cover, depth 12                              704 s
-m38_equal       full package sizes               prove, k-induction, depth 2                 2103 s
-fence_bmc       full package sizes               bounded, depth 15 only                       134 s
+rename_ack      full package sizes               prove, abc pdr, unbounded                   1184 s
+rename_cover    full package sizes               cover, depth 12                              129 s
+m38_equal       full package sizes               prove, k-induction, depth 2                 3454 s
+fence_bmc       full package sizes               bounded, depth 15 only                      1640 s
 ==============  ===============================  ========================================  ========
 
-These times were measured by running only this file's tasks under ``make formal``, four at a time, on a
-shared machine under heavy load, so they are wall-clock times far above the processor time (117 s for
-``rename_ack``, 56 s for ``rename_cover`` and 499 s for ``m38_equal``).
+These times were measured on the revision without ``MIG_FILTER_CLEAR`` by running only this file's tasks
+through the ``formal-proofs`` target of ``formal/formal.mk``, four at a time, on a machine shared with other
+jobs at a load of 30 to 55 on 8 cores, so they are wall-clock times far above the processor time (an earlier
+revision took 117 s of processor time for ``rename_ack``, 56 s for ``rename_cover`` and 499 s for
+``m38_equal``, and 134 s of wall-clock time for ``fence_bmc`` run alone).
 The fence rule is checked only to depth 15, which covers a filter set, a SnpRename and a few answers and
 fences, but not a whole move with 16 answers and 16 fences, so it is a bounded check and not a proof.
-``fence_bmc`` was run outside ``make formal`` with ``formal/run_proof.sh``, on its own beside other jobs.
 Unbounded proofs of the fence rule with abc pdr, on the full unit and on a unit without line moves, forwards,
 I/O and drain sources, had not ended after about 30 minutes, and a depth of 20 had not ended after 9 minutes,
 so neither is part of ``make formal``.
