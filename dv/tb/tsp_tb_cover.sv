@@ -33,7 +33,6 @@ module tsp_tb_cover
   logic            [   NUM_SLICES-1:0] mig_fwd_fire;
   logic            [   NUM_SLICES-1:0] mshr_none_free;
   logic            [   NUM_SLICES-1:0] hold_full_retry;
-  logic            [   NUM_SLICES-1:0] clear_retry;
   logic            [   NUM_SLICES-1:0] mon_count_at_snapshot;
   logic            [   NUM_SLICES-1:0] trk_count_at_snapshot;
   tsp_mig_phase_e  [  NUM_MIG_CTX-1:0] phase;
@@ -64,7 +63,6 @@ module tsp_tb_cover
     assign mig_fwd_fire[s]   = tb_top.u_dut.mig_fwd_valid[s] && tb_top.u_dut.mig_fwd_ready[s];
     assign mshr_none_free[s] = tb_top.u_dut.g_slice[s].u_slice.mshr_free_count == '0;
     assign hold_full_retry[s] = tb_top.u_dut.g_slice[s].u_slice.u_page_filter.take_retry;
-    assign clear_retry[s]    = tb_top.u_dut.g_slice[s].u_slice.u_page_filter.retry_push;
     assign mon_count_at_snapshot[s] = tb_top.u_dut.g_slice[s].u_slice.u_color_mon.snapshot_i &&
         tb_top.u_dut.g_slice[s].u_slice.u_color_mon.evt_valid_i;
     assign trk_count_at_snapshot[s] = tb_top.u_dut.g_slice[s].u_slice.u_hot_tracker.snapshot_i &&
@@ -102,7 +100,6 @@ module tsp_tb_cover
   logic              part_viol_core;
   logic              part_viol_io;
   logic              tt_lookup_retry;
-  logic              victim_taking;
   logic              one_slice_move;
   logic              two_slice_move;
   logic              victim_move;
@@ -195,7 +192,6 @@ module tsp_tb_cover
   end
 
   always_comb begin
-    victim_taking  = 1'b0;
     one_slice_move = 1'b0;
     two_slice_move = 1'b0;
     victim_move    = 1'b0;
@@ -204,7 +200,6 @@ module tsp_tb_cover
     for (int c = 0; c < NUM_MIG_CTX; c++) begin
       if (move_valid[c] && (phase[c] == MC_MOVE)) begin
         victim_move    = victim_move || victim[c];
-        victim_taking  = victim_taking || (victim[c] && (|srsp_fire) && srsp_data);
         one_slice_move = one_slice_move || (src_slice[c] == dst_slice[c]);
         two_slice_move = two_slice_move || (src_slice[c] != dst_slice[c]);
       end
@@ -282,15 +277,21 @@ module tsp_tb_cover
   // Page moves
   // ==========================================================================
 
+  // The testbench counts WriteBacks, under the new name, of lines that a core
+  // held in M when a victim move renamed their page.
+  int unsigned victim_l1_writebacks_seen = 0;
+
+  always_ff @(posedge clk_i) victim_l1_writebacks_seen <= tb_top.tb_if.victim_l1_writebacks;
+
   cover_move_two_slice    : cover property (@(posedge clk_i) disable iff (!rst_n) two_slice_move);
   cover_move_one_slice    : cover property (@(posedge clk_i) disable iff (!rst_n) one_slice_move);
   cover_move_victim       : cover property (@(posedge clk_i) disable iff (!rst_n) victim_move);
-  cover_victim_l1_data    : cover property (@(posedge clk_i) disable iff (!rst_n) victim_taking);
+  cover_victim_l1_data    : cover property (@(posedge clk_i) disable iff (!rst_n)
+                                            tb_top.tb_if.victim_l1_writebacks != victim_l1_writebacks_seen);
   cover_move_swap         : cover property (@(posedge clk_i) disable iff (!rst_n) swap_moves);
   cover_old_name_late     : cover property (@(posedge clk_i) disable iff (!rst_n) old_name_late);
   cover_held_forwarded    : cover property (@(posedge clk_i) disable iff (!rst_n) |mig_fwd_fire);
   cover_hold_full_retry   : cover property (@(posedge clk_i) disable iff (!rst_n) |hold_full_retry);
-  cover_held_clear_retry  : cover property (@(posedge clk_i) disable iff (!rst_n) |clear_retry);
   cover_tt_lookup_retry   : cover property (@(posedge clk_i) disable iff (!rst_n) tt_lookup_retry);
   cover_dma_write_moving  : cover property (@(posedge clk_i) disable iff (!rst_n) dma_write_moving);
   cover_ce_on_moving_line : cover property (@(posedge clk_i) disable iff (!rst_n) ce_on_moving);

@@ -217,7 +217,14 @@ package tsp_pkg;
   // Mesh SRSP channel (core to slice)
   // ==========================================================================
 
+  // A rename answer carries no data and has has_data low.
+  typedef enum logic {
+    SRSP_SNOOP  = 1'b0,
+    SRSP_RENAME = 1'b1
+  } tsp_srsp_kind_e;
+
   typedef struct packed {
+    tsp_srsp_kind_e kind;
     tsp_core_id_t   src;
     tsp_snp_tag_t   snp_tag;
     logic           has_data;
@@ -575,9 +582,9 @@ package tsp_pkg;
   // Migration class (engine to slice, slice to engine)
   // ==========================================================================
 
+  // 3'd1 is not used.
   typedef enum logic [2:0] {
     MIG_FILTER_SET   = 3'd0,
-    MIG_FILTER_CLEAR = 3'd1,
     MIG_DRAIN_POLL   = 3'd2,
     MIG_LINE_TAKE    = 3'd3,
     MIG_LINE_INSTALL = 3'd4,

@@ -183,9 +183,6 @@ module tsp_slice
   tsp_io_rsp_t                         ing_io_rsp;
   logic           [NUM_FAULT_SRCS-1:0] fault_src_valid;
   tsp_fault_t     [NUM_FAULT_SRCS-1:0] fault_src;
-  logic                                ack_valid;
-  tsp_core_id_t                        ack_src;
-  tsp_snp_tag_t                        ack_tag;
 
   tsp_slice_ingress u_ingress (
       .clk_i            (clk_i),
@@ -205,9 +202,6 @@ module tsp_slice
       .tt_lookup_valid_o(tt_lookup_valid_o),
       .tt_lookup_ready_i(tt_lookup_ready_i),
       .tt_lookup_o      (tt_lookup_o),
-      .ack_valid_o      (ack_valid),
-      .ack_src_o        (ack_src),
-      .ack_tag_o        (ack_tag),
       .rsp_valid_o      (ing_rsp_valid),
       .rsp_ready_i      (ing_rsp_ready),
       .rsp_o            (ing_rsp),
@@ -613,6 +607,11 @@ module tsp_slice
       .line_o            (wbb_line)
   );
 
+  // rename answers share SRSP but belong to the page filter
+  logic snoop_rsp_valid;
+
+  assign snoop_rsp_valid = srsp_valid_i && srsp_i.kind == SRSP_SNOOP;
+
   tsp_snoop_eng u_snoop_eng (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -627,7 +626,7 @@ module tsp_slice
       .wbb_snp_i        (wbb_snp),
       .wbb_done_valid_o (wbb_done_valid),
       .wbb_done_o       (wbb_done),
-      .srsp_valid_i     (srsp_valid_i),
+      .srsp_valid_i     (snoop_rsp_valid),
       .srsp_ready_o     (srsp_ready_o),
       .srsp_i           (srsp_i),
       .snp_valid_o      (dn_snp_valid),
@@ -641,6 +640,26 @@ module tsp_slice
   // ==========================================================================
   // Page filter
   // ==========================================================================
+
+  // rename answers from SRSP, registered on their way to the filter
+  logic         ack_valid;
+  tsp_core_id_t ack_src;
+  tsp_snp_tag_t ack_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid <= 1'b0;
+    end else begin
+      ack_valid <= srsp_valid_i && srsp_ready_o && srsp_i.kind == SRSP_RENAME;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (srsp_valid_i && srsp_ready_o) begin
+      ack_src <= srsp_i.src;
+      ack_tag <= srsp_i.snp_tag;
+    end
+  end
 
   logic          filt_dn_valid;
   logic          filt_dn_ready;
@@ -825,5 +844,18 @@ module tsp_slice
   `TSP_ASSERT_HANDSHAKE(MemWr_A, mem_wr_valid_o, mem_wr_ready_i, mem_wr_o)
   `TSP_ASSERT_HANDSHAKE(Fault_A, fault_valid_o, fault_ready_i, fault_o)
   `TSP_ASSERT_HANDSHAKE(TtLookup_A, tt_lookup_valid_o, tt_lookup_ready_i, tt_lookup_o)
+  `TSP_ASSERT_HANDSHAKE(MigFwd_A, mig_fwd_valid_i, mig_fwd_ready_o, mig_fwd_i)
+  `TSP_ASSERT_HANDSHAKE(Srsp_A, srsp_valid_i, srsp_ready_o, srsp_i)
+  // offers into the slice arbiter: completions, replays, new requests, migration class
+  `TSP_ASSERT_HANDSHAKE(CmpOffer_A, cmp_valid, cmp_ready, cmp_op)
+  `TSP_ASSERT_HANDSHAKE(ReplayOffer_A, rq_valid, rq_ready, rq_op)
+  `TSP_ASSERT_HANDSHAKE(InOffer_A, in_valid, in_ready, in_op)
+  `TSP_ASSERT_HANDSHAKE(MigOffer_A, mig_cand_valid, mig_cand_ready, mig_cand_op)
+  // offers into egress and the I/O response FIFO
+  `TSP_ASSERT_HANDSHAKE(SnpOffer_A, dn_snp_valid, dn_snp_ready, dn_snp)
+  `TSP_ASSERT_HANDSHAKE(IngRspOffer_A, ing_rsp_valid, ing_rsp_ready, ing_rsp)
+  `TSP_ASSERT_HANDSHAKE(FiltDnOffer_A, filt_dn_valid, filt_dn_ready, filt_dn)
+  `TSP_ASSERT_HANDSHAKE(IngIoRspOffer_A, ing_io_rsp_valid, ing_io_rsp_ready, ing_io_rsp)
+  `TSP_ASSERT_HANDSHAKE(FiltIoRspOffer_A, filt_io_rsp_valid, filt_io_rsp_ready, filt_io_rsp)
 
 endmodule

@@ -82,6 +82,7 @@ module tsp_mig_engine
   logic            [NUM_MIG_CTX-1:0] notice_want;
   logic            [NUM_MIG_CTX-1:0] notice_grant;
   logic            [NUM_MIG_CTX-1:0] fwd_busy;
+  logic            [NUM_MIG_CTX-1:0] page_held;
   logic            [NUM_MIG_CTX-1:0] cpl_want;
   tsp_cpl_t        [NUM_MIG_CTX-1:0] cpl_req;
   logic            [NUM_MIG_CTX-1:0] cpl_grant;
@@ -126,6 +127,7 @@ module tsp_mig_engine
         .notice_grant_i (notice_grant[k]),
         .notice_ack_i   (rename_ack_i[k]),
         .fwd_busy_i     (fwd_busy[k]),
+        .page_held_i    (page_held[k]),
         .cpl_want_o     (cpl_want[k]),
         .cpl_o          (cpl_req[k]),
         .cpl_grant_i    (cpl_grant[k]),
@@ -155,6 +157,22 @@ module tsp_mig_engine
       if (!(phase[k] inside {MC_IDLE, MC_CPL}) &&
           ((ctx_page[k] == cmd_i.page) || (move_valid[k] && (move_page[k] == cmd_i.page)))) begin
         cmd_busy = 1'b1;
+      end
+    end
+  end
+
+  // The table clears a page's moving mark at the end of RELEASE, while the
+  // context still holds S's retiring entry, so the page can be picked as a
+  // victim then. The victim move sets no filter entry until that context has
+  // left, as two entries of one page in a slice would both match.
+  always_comb begin
+    page_held = '0;
+    for (int k = 0; k < NUM_MIG_CTX; k++) begin
+      for (int j = 0; j < NUM_MIG_CTX; j++) begin
+        if ((j != k) && (phase[j] inside {[MC_FILTER_D : MC_RETIRE_GAP]}) &&
+            (move_page[j] == move_page[k])) begin
+          page_held[k] = 1'b1;
+        end
       end
     end
   end
@@ -297,55 +315,39 @@ module tsp_mig_engine
   );
 
   // ==========================================================================
-  // Forward buffer
+  // Forward path
   // ==========================================================================
 
   // Forwards have their own channel to the slices, so a forward to D waits
   // only for room in D's forward queue and never for the operation stage. A
   // shared register would let an op to a slice with a full answer queue hold
   // up the forward that frees that queue.
-  logic          fwd_valid_q;
-  tsp_mig_fwd_t  fwd_q;
-  logic          fwd_load;
-  logic          fwd_fire;
-  logic          fwd_out_valid_q;
-  tsp_mig_fwd_t  fwd_out_q;
-  tsp_slice_id_t fwd_out_slice_q;
-  logic          fwd_out_free;
+  logic         fwd_load;
+  logic         fwd_full;
+  tsp_mig_fwd_t fwd_in;
 
-  assign fwd_out_free = !fwd_out_valid_q || mig_fwd_ready_i[fwd_out_slice_q];
-  assign fwd_fire     = fwd_out_free && fwd_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_out_valid_q <= 1'b0;
-      fwd_out_slice_q <= '0;
-    end else if (fwd_out_free) begin
-      fwd_out_valid_q <= fwd_valid_q;
-      if (fwd_valid_q) begin
-        fwd_out_slice_q <= dst_slice[fwd_q.ctx];
-      end
-    end
+  always_comb begin
+    fwd_in            = '0;
+    fwd_in.ctx        = rsp_ctx;
+    fwd_in.line_index = rsp.line_index;
+    fwd_in.req        = rsp.req;
+    fwd_in.part       = rsp.state.part;
+    fwd_in.poison     = rsp.poison;
+    fwd_in.data       = rsp.data;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (fwd_fire) begin
-      fwd_out_q <= fwd_q;
-    end
-  end
-
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_fwd_port
-    assign mig_fwd_valid_o[s] = fwd_out_valid_q && (fwd_out_slice_q == tsp_slice_id_t'(s));
-  end
-
-  assign mig_fwd_o = fwd_out_q;
-
-  // D's RELEASE waits while a forward of its context is still in the engine
-  for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_fwd_busy
-    assign fwd_busy[k] = (fwd_load && (rsp_ctx == tsp_mig_ctx_t'(k))) ||
-        (fwd_valid_q && (fwd_q.ctx == tsp_mig_ctx_t'(k))) ||
-        (fwd_out_valid_q && (fwd_out_q.ctx == tsp_mig_ctx_t'(k)));
-  end
+  tsp_mig_fwd u_fwd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .load_i     (fwd_load),
+      .load_fwd_i (fwd_in),
+      .full_o     (fwd_full),
+      .dst_slice_i(dst_slice),
+      .busy_o     (fwd_busy),
+      .fwd_valid_o(mig_fwd_valid_o),
+      .fwd_ready_i(mig_fwd_ready_i),
+      .fwd_o      (mig_fwd_o)
+  );
 
   // ==========================================================================
   // Operation stage
@@ -453,18 +455,16 @@ module tsp_mig_engine
   // Slice responses
   // ==========================================================================
 
-  // A forward is taken only while the forward buffer is empty and the answer
-  // register holds no forward. Every other response is always taken, so a
-  // waiting forward never blocks D's answers.
+  // A forward is taken while the forward buffer has room for it beside the
+  // forward the answer register may hold, so forwards cross at one per cycle.
+  // Every other response is always taken, so a waiting forward never blocks
+  // D's answers.
   logic [NUM_SLICES-1:0] rsp_req;
   logic [NUM_SLICES-1:0] rsp_grant;
   logic [   SLICE_W-1:0] rsp_grant_idx;
   logic                  rsp_is_line;
-  logic                  fwd_full;
   logic                  rsp_valid_q;
   tsp_mig_rsp_t          rsp_q;
-
-  assign fwd_full = fwd_valid_q || fwd_load;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rsp_req
     assign rsp_req[s] = mig_rsp_valid_i[s] && !((mig_rsp_i[s].op == MIG_FORWARD) && fwd_full);
@@ -512,27 +512,6 @@ module tsp_mig_engine
     assign line_done[k] = rsp_take && (rsp_ctx == tsp_mig_ctx_t'(k)) &&
         (((rsp.op == MIG_LINE_TAKE) && !rsp.state.valid) ||
          ((rsp.op == MIG_LINE_INSTALL) && rsp.done));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_valid_q <= 1'b0;
-    end else if (fwd_load) begin
-      fwd_valid_q <= 1'b1;
-    end else if (fwd_fire) begin
-      fwd_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fwd_load) begin
-      fwd_q.ctx        <= rsp_ctx;
-      fwd_q.line_index <= rsp.line_index;
-      fwd_q.req        <= rsp.req;
-      fwd_q.part       <= rsp.state.part;
-      fwd_q.poison     <= rsp.poison;
-      fwd_q.data       <= rsp.data;
-    end
   end
 
   // ==========================================================================
@@ -647,92 +626,47 @@ module tsp_mig_engine
   end
 
   // ==========================================================================
-  // Rename notice
+  // Rename notice and completions
   // ==========================================================================
 
-  logic                            notice_valid_q;
-  tsp_slice_id_t                   notice_slice_q;
-  tsp_mig_ctx_t                    notice_ctx_q;
-  logic                            notice_free;
-  logic                            notice_load;
-  logic          [NUM_MIG_CTX-1:0] notice_arb_grant;
-  logic          [  MIG_CTX_W-1:0] notice_grant_idx;
+  tsp_mig_notice_t [NUM_MIG_CTX-1:0] notice_req;
+  tsp_mig_notice_t                   notice;
 
-  assign notice_free  = !notice_valid_q || rename_ready_i;
-  assign notice_load  = notice_free && (|notice_want);
-  assign notice_grant = notice_load ? notice_arb_grant : '0;
+  for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_notice
+    assign notice_req[k].slice = src_slice[k];
+    assign notice_req[k].ctx   = tsp_mig_ctx_t'(k);
+  end
 
-  tsp_rr_arb #(
+  tsp_mig_out_reg #(
+      .T(tsp_mig_notice_t),
       .N(NUM_MIG_CTX)
-  ) u_notice_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (notice_want),
-      .accept_i   (notice_load),
-      .grant_o    (notice_arb_grant),
-      .grant_idx_o(notice_grant_idx)
+  ) u_notice_reg (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .want_i (notice_want),
+      .data_i (notice_req),
+      .grant_o(notice_grant),
+      .valid_o(rename_valid_o),
+      .ready_i(rename_ready_i),
+      .data_o (notice)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      notice_valid_q <= 1'b0;
-      notice_slice_q <= '0;
-      notice_ctx_q   <= '0;
-    end else if (notice_free) begin
-      notice_valid_q <= notice_load;
-      if (notice_load) begin
-        notice_slice_q <= src_slice[notice_grant_idx];
-        notice_ctx_q   <= notice_grant_idx;
-      end
-    end
-  end
+  assign rename_slice_o = notice.slice;
+  assign rename_ctx_o   = notice.ctx;
 
-  assign rename_valid_o = notice_valid_q;
-  assign rename_slice_o = notice_slice_q;
-  assign rename_ctx_o   = notice_ctx_q;
-
-  // ==========================================================================
-  // Completions
-  // ==========================================================================
-
-  logic                       cpl_valid_q;
-  tsp_cpl_t                   cpl_q;
-  logic                       cpl_free;
-  logic                       cpl_load;
-  logic     [NUM_MIG_CTX-1:0] cpl_arb_grant;
-  logic     [  MIG_CTX_W-1:0] cpl_grant_idx;
-
-  assign cpl_free  = !cpl_valid_q || cpl_ready_i;
-  assign cpl_load  = cpl_free && (|cpl_want);
-  assign cpl_grant = cpl_load ? cpl_arb_grant : '0;
-
-  tsp_rr_arb #(
+  tsp_mig_out_reg #(
+      .T(tsp_cpl_t),
       .N(NUM_MIG_CTX)
-  ) u_cpl_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (cpl_want),
-      .accept_i   (cpl_load),
-      .grant_o    (cpl_arb_grant),
-      .grant_idx_o(cpl_grant_idx)
+  ) u_cpl_reg (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .want_i (cpl_want),
+      .data_i (cpl_req),
+      .grant_o(cpl_grant),
+      .valid_o(cpl_valid_o),
+      .ready_i(cpl_ready_i),
+      .data_o (cpl_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_valid_q <= 1'b0;
-    end else if (cpl_free) begin
-      cpl_valid_q <= cpl_load;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cpl_load) begin
-      cpl_q <= cpl_req[cpl_grant_idx];
-    end
-  end
-
-  assign cpl_valid_o = cpl_valid_q;
-  assign cpl_o       = cpl_q;
 
   // ==========================================================================
   // Assertions
@@ -741,14 +675,21 @@ module tsp_mig_engine
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_port_assert
     `TSP_ASSERT_HANDSHAKE(OpHandshake_A, mig_valid_o[s], mig_ready_i[s], mig_o[s])
     `TSP_ASSERT_HANDSHAKE(RspHandshake_A, mig_rsp_valid_i[s], mig_rsp_ready_o[s], mig_rsp_i[s])
-    `TSP_ASSERT_HANDSHAKE(FwdHandshake_A, mig_fwd_valid_o[s], mig_fwd_ready_i[s], mig_fwd_o)
   end
 
-  // one context per moving page
+  // One context per moving page. The exceptions are a victim move that waits
+  // before HOLD while the context whose S entry of the page still retires
+  // ends, and a context that only hands over its completion.
   for (genvar j = 0; j < NUM_MIG_CTX; j++) begin : g_page_assert
-    for (genvar k = j + 1; k < NUM_MIG_CTX; k++) begin : g_other
-      `TSP_ASSERT(OnePagePerContext_A,
-                  (move_valid[j] && move_valid[k]) |-> (move_page[j] != move_page[k]))
+    for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_other
+      if (j != k) begin : g_pair
+        logic same;
+        assign same = move_valid[j] && move_valid[k] && (move_page[j] == move_page[k]);
+        `TSP_ASSERT(OnePagePerContext_A, same |-> (phase[j] inside {MC_FILTER_S, MC_CPL}) ||
+                                                  (phase[k] inside {MC_FILTER_S, MC_CPL}))
+        `TSP_ASSERT(HeldByRetiring_A, (same && (phase[k] == MC_FILTER_S)) |->
+                                      (phase[j] inside {[MC_CLEAR : MC_RETIRE_GAP], MC_CPL}))
+      end
     end
   end
 
@@ -766,17 +707,16 @@ module tsp_mig_engine
   `TSP_ASSERT(StartAccepted_A, (|ctx_start) |-> (cmd_valid_i && cmd_ready_o))
   `TSP_ASSERT(OneOpSource_A, $onehot0({install_fire, ctx_fire}))
   `TSP_ASSERT(NoForwardOp_A, op_valid_q |-> (op_q.op != MIG_FORWARD))
-  `TSP_ASSERT(ForwardBufferFree_A, fwd_load |-> !fwd_valid_q)
   `TSP_ASSERT(TakeHasEntry_A, take_fire |-> (lb_free_any && token))
   `TSP_ASSERT(InstallDataRead_A, install_fire |-> (lb_read_q && lb_wait[lb_install_idx]))
   `TSP_ASSERT(LineRspMatches_A, (rsp_take && rsp_is_line) |-> $onehot(lb_rsp_hit))
   `TSP_ASSERT(TtOrderRoom_A, (tt_valid_q && tt_upd_ready_i) |-> tt_order_ready)
   `TSP_ASSERT(TtAnswerExpected_A, tt_upd_rsp_valid_i |-> tt_order_valid)
   `TSP_ASSERT(TtOneEach_A, 32'(tt_order_count) + 32'(tt_valid_q) <= NUM_MIG_CTX)
-  `TSP_ASSERT(FwdForMoving_A,
-              fwd_valid_q |-> (phase[fwd_q.ctx] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
-  `TSP_ASSERT(FwdOutForMoving_A,
-              fwd_out_valid_q |-> (phase[fwd_out_q.ctx] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
+  // a forward in the engine belongs to a context between its releases in S and D
+  for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_fwd_assert
+    `TSP_ASSERT(FwdForMoving_A, fwd_busy[k] |-> (phase[k] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
+  end
   `TSP_ASSERT(OpKnown_A, op_valid_q |-> !$isunknown({op_q.op, op_q.ctx, op_q.page}))
   `TSP_ASSERT_KNOWN(ValidKnown_A, {mig_valid_o, mig_fwd_valid_o, mig_rsp_ready_o, tt_upd_valid_o,
                                    cpl_valid_o, rename_valid_o, cmd_ready_o})

@@ -130,6 +130,7 @@ module tb_mig_engine;
   int unsigned tt_ready_pct = 80;
   int unsigned cpl_ready_pct = 80;
   int unsigned ack_max_lat = 20;
+  int unsigned max_retire_polls = 2;
 
   // ==========================================================================
   // Moves seen by the models
@@ -156,6 +157,8 @@ module tb_mig_engine;
     bit           renamed;
     bit           released_s;
     bit           released_d;
+    bit           cleared;
+    int           retire_polls;
     tsp_mig_req_t fwd_req[$];
     int           fwd_seen;
     longint unsigned start;
@@ -268,8 +271,19 @@ module tb_mig_engine;
     m.victim = victim;
     m.ctx = -1;
     m.start = cycle;
+    m.retire_polls = $urandom_range(0, max_retire_polls);
     moves[page] = m;
   endfunction
+
+  // A victim picked while its own previous move still retires starts its move
+  // in the model when that move has ended: the engine must not set a filter
+  // entry for it before then.
+  typedef struct {
+    logic [7:0] from;
+    logic [7:0] to;
+  } victim_wait_t;
+  victim_wait_t victim_wait[logic [35:0]];
+  int           victims_waited = 0;
 
   function automatic tsp_tt_update_rsp_t tt_apply(tsp_tt_update_t u);
     tsp_tt_update_rsp_t r;
@@ -310,7 +324,12 @@ module tb_mig_engine;
               r.victim_valid = 1'b1;
               r.victim_page  = tt[set][v].page;
               r.victim_color = tt[set][v].color;
-              start_move(tt[set][v].page, tt[set][v].color, tt[set][v].page[7:0], 1);
+              if (moves.exists(tt[set][v].page)) begin
+                victim_wait[tt[set][v].page] = '{tt[set][v].color, tt[set][v].page[7:0]};
+                victims_waited++;
+              end else begin
+                start_move(tt[set][v].page, tt[set][v].color, tt[set][v].page[7:0], 1);
+              end
             end
           end
         end
@@ -330,7 +349,7 @@ module tb_mig_engine;
       default: begin
         if (moves.exists(u.page)) begin
           check(moves[u.page].released_d, $sformatf("CLEAR_MOVING of page %h before D's release", u.page));
-          finish_move(u.page);
+          moves[u.page].cleared = 1;
         end
         if (w >= 0 && tt[set][w].moving) begin
           tt[set][w].moving = 0;
@@ -391,6 +410,10 @@ module tb_mig_engine;
     moves.delete(page);
     if (m.ctx >= 0) ctx_busy[m.ctx] = 0;
     moves_done++;
+    if (victim_wait.exists(page)) begin
+      start_move(page, victim_wait[page].from, victim_wait[page].to, 1);
+      victim_wait.delete(page);
+    end
   endfunction
 
   // ==========================================================================
@@ -402,13 +425,30 @@ module tb_mig_engine;
     tsp_mig_rsp_t    rsp;
   } sl_pend_t;
 
-  sl_pend_t sl_q[NUM_SLICES][4][$];
-  int       polls[logic [35:0]];
+  sl_pend_t    sl_q[NUM_SLICES][4][$];
+  int          polls[logic [35:0]];
+  logic [35:0] retired_pages[$];
+  int          force_forwards[logic [35:0]];
+
+  // A move ends in the model when its retiring entry has gone, which the
+  // retire poll's done answer reports.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      while (retired_pages.size() != 0) begin
+        logic [35:0] page;
+        page = retired_pages.pop_front();
+        if (moves.exists(page)) finish_move(page);
+      end
+    end
+  end
 
   function automatic bit find_move(tsp_mig_op_t o, int s, output logic [35:0] page);
     if (o.op == MIG_FILTER_SET) begin
       page = page_of(o.page);
       if (!moves.exists(page)) return 0;
+      check(moves[page].ctx < 0 || moves[page].ctx == o.ctx,
+            $sformatf("context %0d sets a filter entry of page %h, which context %0d still moves",
+                      o.ctx, page, moves[page].ctx));
       check(ctx_busy[o.ctx] == 0 || ctx_page[o.ctx] == page,
             $sformatf("context %0d takes page %h while it moves %h", o.ctx, page, ctx_page[o.ctx]));
       ctx_page[o.ctx] = page;
@@ -451,12 +491,24 @@ module tb_mig_engine;
         else begin
           moves[page].filter_s = 1;
           moves[page].fwd_req.delete();
-          for (int n = $urandom_range(0, max_forwards); n > 0; n--) begin
+          for (int n = force_forwards.exists(page) ? force_forwards[page] :
+                       $urandom_range(0, max_forwards); n > 0; n--) begin
             moves[page].fwd_req.push_back(tsp_mig_req_t'($urandom));
           end
         end
       end
-      MIG_DRAIN_POLL: begin
+      // after RELEASE the poll asks for the end of S's retiring entry, which
+      // the model ends after a random number of refused polls
+      MIG_DRAIN_POLL: if (moves[page].released_s) begin
+        check(!o.role_dest && moves[page].released_d && moves[page].cleared,
+              $sformatf("retire poll of page %h before D's release and the table's clear", page));
+        p.rsp.done = (moves[page].retire_polls == 0);
+        if (moves[page].retire_polls == 0) begin
+          retired_pages.push_back(page);
+        end else begin
+          moves[page].retire_polls--;
+        end
+      end else begin
         check(!o.role_dest && moves[page].filter_s && moves[page].filter_d,
               "DRAIN_POLL before both filters are set");
         if (!polls.exists(page)) polls[page] = $urandom_range(0, max_polls);
@@ -625,6 +677,7 @@ module tb_mig_engine;
   // ==========================================================================
 
   tsp_cpl_t        cpls[$];
+  logic [35:0]     tag_page[logic [7:0]];
   longint unsigned cpl_cycle[$];
   longint unsigned accept_cycle[logic [7:0]];
 
@@ -632,6 +685,12 @@ module tb_mig_engine;
     if (rst_n && cpl_valid && cpl_ready) begin
       cpls.push_back(cpl);
       cpl_cycle.push_back(cycle);
+      if (cpl.status == CPL_OK && tag_page.exists(cpl.tag)) begin
+        // a victim move of the page may already have started in its place
+        check(!moves.exists(tag_page[cpl.tag]) || moves[tag_page[cpl.tag]].victim,
+              $sformatf("tag %h completes while S's entry of page %h still retires", cpl.tag,
+                        tag_page[cpl.tag]));
+      end
     end
     if (rst_n && cmd_valid && cmd_ready) begin
       accept_cycle[cmd.tag] = cycle;
@@ -661,6 +720,7 @@ module tb_mig_engine;
     tsp_mig_cmd_t c;
     int           target;
     dest_of[page] = color;
+    tag_page[tag] = page;
     c.tag   = tag;
     c.page  = page;
     c.color = color;
@@ -951,6 +1011,7 @@ module tb_mig_engine;
   endtask
 
   `include "tb_mig_engine_drain.svh"
+  `include "tb_mig_engine_retire.svh"
 
   // ==========================================================================
   // Main
@@ -980,6 +1041,9 @@ module tb_mig_engine;
       "budget":     test_budget();
       "reset_mid":  test_reset_mid();
       "drain_gap":  test_drain_gap();
+      "busy_retire": test_busy_retire();
+      "fwd_rate":   test_fwd_rate();
+      "victim_retire": test_victim_retire();
       default:      check(0, {"unknown test ", test});
     endcase
 

@@ -147,6 +147,11 @@ module tb_page_filter;
   int           model_bufs;
   tsp_page_t    model_page[NUM_FILTER];
   bit           model_valid[NUM_FILTER];
+  // a retiring S entry or a releasing D entry: every request gets Retry
+  bit           model_closed[NUM_FILTER];
+  tsp_core_vec_t model_fences[NUM_MIG_CTX];
+  tsp_core_vec_t model_acks[NUM_MIG_CTX];
+  int           late_fences[NUM_MIG_CTX][$];
   held_t        retry_expect[$];
   held_t        op_expect[$];
   int           retries_seen;
@@ -336,16 +341,58 @@ module tb_page_filter;
     send_op(m);
     wait_rsp(ctx, MIG_FILTER_SET, r);
     check(r.done, "FILTER_SET done");
-    model_valid[{ctx[MIG_CTX_W-1:0], dest}] = 1'b1;
-    model_page[{ctx[MIG_CTX_W-1:0], dest}]  = page;
+    model_valid[{ctx[MIG_CTX_W-1:0], dest}]  = 1'b1;
+    model_closed[{ctx[MIG_CTX_W-1:0], dest}] = 1'b0;
+    model_page[{ctx[MIG_CTX_W-1:0], dest}]   = page;
+    if (!dest) begin
+      model_fences[ctx] = '0;
+      model_acks[ctx]   = '0;
+    end
   endtask
+
+  // The filter counts rename answers and fences apart, one bit per core each.
+  task automatic check_counts(int ctx, string when);
+    check(u_dut.fence_q[ctx] == model_fences[ctx],
+          $sformatf("%s: fences %h, expected %h", when, u_dut.fence_q[ctx], model_fences[ctx]));
+    check(u_dut.ack_q[ctx] == model_acks[ctx],
+          $sformatf("%s: rename answers %h, expected %h", when, u_dut.ack_q[ctx], model_acks[ctx]));
+  endtask
+
+  // The retiring state of S's entry and the valid state of both entries
+  task automatic check_entry(int ctx, string when);
+    for (int d = 0; d < 2; d++) begin
+      int e = 2 * ctx + d;
+      check(u_dut.ent_valid_q[e] == model_valid[e],
+            $sformatf("%s: entry %0d valid %0b, expected %0b", when, e, u_dut.ent_valid_q[e],
+                      model_valid[e]));
+    end
+    check(u_dut.ent_retire_q[2 * ctx] == (model_valid[2 * ctx] && model_closed[2 * ctx]),
+          $sformatf("%s: S entry retiring %0b, expected %0b", when, u_dut.ent_retire_q[2 * ctx],
+                    model_valid[2 * ctx] && model_closed[2 * ctx]));
+    check(!u_dut.ent_retire_q[2 * ctx + 1], $sformatf("%s: D entry retiring", when));
+  endtask
+
+  // D's list never grows while it releases: later requests get Retry
+  int release_list_cycles[NUM_FILTER];
+
+  for (genvar e = 1; e < NUM_FILTER; e += 2) begin : g_release_bound
+    always @(posedge clk) begin
+      if (rst_n && u_dut.ent_release_q[e] && u_dut.list_busy[e]) release_list_cycles[e]++;
+    end
+    ReleaseListBounded_A: assert property (@(posedge clk) disable iff (!rst_n)
+        u_dut.ent_release_q[e] |=> u_dut.u_hold_buf.size_q[e] <= $past(u_dut.u_hold_buf.size_q[e]))
+      else begin
+        failed++;
+        $display("FAIL cycle %0d: D list %0d grew while it released", cycle, e);
+      end
+  end
 
   tsp_txn_id_t next_txn;
 
   // Present one request at A. The model decides hold or Retry, and the
   // filter's answer must agree. A request that misses every entry is not taken.
   task automatic present(tsp_req_op_e req_op, tsp_page_t page, int index, bit released = 1'b0,
-                         bit io = 1'b0);
+                         bit io = 1'b0, bit replay = 1'b0);
     held_t h;
     int    list;
     h.req_op = req_op;
@@ -365,6 +412,7 @@ module tb_page_filter;
     cand_op.io_tag        = tsp_io_tag_t'(h.txn_id);
     cand_op.line          = {page, h.index};
     cand_op.mig.released  = released;
+    cand_op.replay        = replay;
     cand_op.data          = h.data;
     #1;
     list = model_match(page);
@@ -376,7 +424,9 @@ module tb_page_filter;
         #1;
       end
       cand_take = 1'b1;
-      if (!io) begin
+      if (!io && model_closed[list]) begin
+        retry_expect.push_back(h);
+      end else if (!io) begin
         if (model_count < NUM_HOLD && (req_op != REQ_WRITEBACK || model_bufs < NUM_HOLD_BUF)) begin
           model_list[list].push_back(h);
           model_count++;
@@ -389,6 +439,26 @@ module tb_page_filter;
       cand_take = 1'b0;
     end
     cand_valid = 1'b0;
+  endtask
+
+  // A RenameAck at A: always a hit and always taken, with no answer
+  task automatic send_fence(int ctx, int core);
+    @(negedge clk);
+    cand_valid     = 1'b1;
+    cand_op        = '0;
+    cand_op.kind   = OPK_CORE;
+    cand_op.req_op = REQ_RENAME_ACK;
+    cand_op.src    = tsp_core_id_t'(core);
+    cand_op.txn_id = next_txn++;
+    cand_op.mig.ctx = MIG_CTX_W'(ctx);
+    #1;
+    check(cand_hit && cand_ok, "RenameAck is not taken at once at the filter check");
+    cand_take = 1'b1;
+    model_fences[ctx][core] = 1'b1;
+    @(negedge clk);
+    cand_take  = 1'b0;
+    cand_valid = 1'b0;
+    check_counts(ctx, $sformatf("fence of core %0d", core));
   endtask
 
   // RELEASE in S: the forwards come in hold order, then done
@@ -425,13 +495,38 @@ module tb_page_filter;
     end
     check(r.done, "RELEASE in S done");
     check(model_list[list].size() == 0, "every held request forwarded");
-    model_valid[list] = 1'b0;
+    // the entry retires until every fence is in
+    if (&model_fences[ctx]) model_valid[list] = 1'b0;
+    else model_closed[list] = 1'b1;
+    @(negedge clk);
+    check_entry(ctx, "after RELEASE in S");
+  endtask
+
+  // the rest of the fences, with a retire poll after each group
+  task automatic retire(int ctx);
+    bit done;
+    poll(ctx, done);
+    check(done == (&model_fences[ctx]), $sformatf("retire poll done %0b with fences %h", done,
+                                                   model_fences[ctx]));
+    while (late_fences[ctx].size() != 0) begin
+      send_fence(ctx, late_fences[ctx].pop_front());
+      if ($urandom_range(3) == 0 || late_fences[ctx].size() == 0) begin
+        repeat (2) @(posedge clk);
+        poll(ctx, done);
+        check(done == (&model_fences[ctx]), $sformatf("retire poll done %0b with fences %h",
+                                                       done, model_fences[ctx]));
+      end
+    end
+    model_valid[2 * ctx]  = 1'b0;
+    model_closed[2 * ctx] = 1'b0;
+    check_entry(ctx, "after the retire poll said done");
   endtask
 
   // forwards to D, then RELEASE in D: forwards issue snp_mark D's own held requests
-  task automatic release_d(int ctx, held_t fwd[$]);
+  task automatic release_d(int ctx, held_t fwd[$], bit probe = 1'b0);
     tsp_mig_rsp_t r;
     int           list = 2 * ctx + 1;
+    int           keep_op_ready = pct_op_ready;
     foreach (fwd[i]) begin
       tsp_mig_fwd_t f = '0;
       f.ctx        = MIG_CTX_W'(ctx);
@@ -444,41 +539,84 @@ module tb_page_filter;
       op_expect.push_back(fwd[i]);
       send_fwd(f);
     end
+    // A probe stops the issue, so that requests meet the releasing entry. An
+    // empty list ends the release at once, so there is nothing to probe.
+    if (model_list[list].size() == 0) probe = 1'b0;
+    if (probe) begin
+      for (int n = 0; n < 2000 && op_expect.size() != 0; n++) @(posedge clk);
+      pct_op_ready = 0;
+      repeat (2) @(posedge clk);
+    end
     foreach (model_list[list][i]) op_expect.push_back(model_list[list][i]);
     send_op(make_op(MIG_RELEASE, ctx, 1'b1, model_page[list]));
+    model_closed[list] = 1'b1;
+    if (probe) begin
+      for (int i = 0; i < 3; i++) present(REQ_RD_SHARED, model_page[list], 20 + i);
+      present(REQ_WRITEBACK, model_page[list], 30);
+      pct_op_ready = keep_op_ready;
+    end
     wait_rsp(ctx, MIG_RELEASE, r);
     check(r.done, "RELEASE in D done");
     model_count -= model_list[list].size();
     foreach (model_list[list][i]) if (model_list[list][i].req_op == REQ_WRITEBACK) model_bufs--;
     model_list[list].delete();
-    model_valid[list] = 1'b0;
+    model_valid[list]  = 1'b0;
+    model_closed[list] = 1'b0;
     for (int n = 0; n < 2000 && op_expect.size() != 0; n++) @(posedge clk);
     check(op_expect.size() == 0, $sformatf("%0d held requests never issued", op_expect.size()));
   endtask
 
   // RENAME: done only when every core has answered
-  task automatic rename(int ctx);
+  // Each core's fence comes before its answer, after it, or after RELEASE in S.
+  task automatic rename(int ctx, int pct_late = 30);
     tsp_mig_rsp_t r;
     int           snp_mark = snp_seen.size();
+    int           when[NUM_CORES];
     send_op(make_op(MIG_RENAME, ctx, 1'b0, model_page[2 * ctx]));
+    model_fences[ctx] = '0;
+    model_acks[ctx]   = '0;
+    check_counts(ctx, "MIG_RENAME taken");
     while (snp_seen.size() == snp_mark) @(posedge clk);
     check(snp_seen[snp_mark].snp_tag.owner == SNP_OWNER_RENAME &&
           snp_seen[snp_mark].snp_tag.entry == MSHR_ID_W'(ctx), "SnpRename tag");
     check(line_page(snp_seen[snp_mark].line) == model_page[2 * ctx], "SnpRename names the old page");
     check(snp_seen[snp_mark].color == 8'h5a, "SnpRename carries the new color");
+    late_fences[ctx].delete();
+    foreach (when[c]) begin
+      when[c] = ($urandom_range(99) < pct_late) ? 2 : $urandom_range(1);
+      if (when[c] == 2) late_fences[ctx].push_back(c);
+    end
+    late_fences[ctx].shuffle();
     for (int c = 0; c < NUM_CORES; c++) begin
+      if (when[c] == 0) send_fence(ctx, c);
       @(negedge clk);
       ack_valid = 1'b1;
       ack_src   = tsp_core_id_t'(c);
       ack_tag   = '{SNP_OWNER_RENAME, MSHR_ID_W'(ctx)};
       @(negedge clk);
       ack_valid = 1'b0;
+      model_acks[ctx][c] = 1'b1;
+      @(negedge clk);
+      check_counts(ctx, $sformatf("rename answer of core %0d", c));
+      if (when[c] == 1) send_fence(ctx, c);
       repeat ($urandom_range(3)) @(negedge clk);
       check(c == NUM_CORES - 1 || !(rsp_q.size() != 0 && rsp_q[$].op == MIG_RENAME),
             $sformatf("RENAME answered after %0d acks", c + 1));
     end
     wait_rsp(ctx, MIG_RENAME, r);
     check(r.done, "RENAME done");
+  endtask
+
+  // End a move that holds no request: every fence before RELEASE in S, so
+  // the S entry goes at its release, then RELEASE in D if D has an entry.
+  task automatic end_move(int ctx, bit has_d);
+    held_t none[$];
+    rename(ctx, 0);
+    release_s(ctx, none);
+    check(none.size() == 0, "no forward from an empty list");
+    check(!model_valid[2 * ctx], "S entry removed at its release with every fence in");
+    if (has_d) release_d(ctx, none);
+    retire(ctx);
   endtask
 
   task automatic poll(int ctx, output bit done);
@@ -572,9 +710,15 @@ module tb_page_filter;
 
     rename(ctx);
     release_s(ctx, fwd);
+    // old-name requests meet the retiring entry, new and replayed
+    if (model_closed[2 * ctx]) begin
+      present(REQ_RD_SHARED, s_page, 9);
+      present(REQ_WRITEBACK, s_page, 10, 1'b0, 1'b0, 1'b1);
+    end
     // in RELEASE of D a released request passes the filter
     present(REQ_RD_SHARED, d_page, 5, 1'b1);
-    release_d(ctx, fwd);
+    release_d(ctx, fwd, $urandom_range(1));
+    retire(ctx);
     for (int n = 0; n < 200 && retry_expect.size() != 0; n++) @(posedge clk);
     check(retry_expect.size() == 0, $sformatf("%0d Retry answers missing", retry_expect.size()));
     check(model_count == 0, "hold buffer empty after the move");
@@ -654,32 +798,9 @@ module tb_page_filter;
     end
     check(move_expect.size() == 0, "every line move issued");
 
-    send_op(make_op(MIG_FILTER_CLEAR, ctx_a, 1'b0, pages[0][0]));
-    send_op(make_op(MIG_FILTER_CLEAR, ctx_a, 1'b1, pages[0][1]));
-    send_op(make_op(MIG_FILTER_CLEAR, ctx_b, 1'b0, pages[1][0]));
-    send_op(make_op(MIG_FILTER_CLEAR, ctx_b, 1'b1, pages[1][1]));
-    model_valid[2 * ctx_a]     = 1'b0;
-    model_valid[2 * ctx_a + 1] = 1'b0;
-    model_valid[2 * ctx_b]     = 1'b0;
-    model_valid[2 * ctx_b + 1] = 1'b0;
+    end_move(ctx_a, 1'b1);
+    end_move(ctx_b, 1'b1);
     repeat (5) @(posedge clk);
-  endtask
-
-  // FILTER_CLEAR answers every held request with Retry
-  task automatic test_clear();
-    tsp_page_t page = random_page();
-    int        ctx  = 1;
-    filter_set(ctx, 1'b0, page);
-    for (int i = 0; i < 12; i++) present(REQ_RD_SHARED, page, i);
-    foreach (model_list[2 * ctx][i]) retry_expect.push_back(model_list[2 * ctx][i]);
-    model_count -= model_list[2 * ctx].size();
-    model_list[2 * ctx].delete();
-    model_valid[2 * ctx] = 1'b0;
-    send_op(make_op(MIG_FILTER_CLEAR, ctx, 1'b0, page));
-    for (int n = 0; n < 500 && retry_expect.size() != 0; n++) @(posedge clk);
-    check(retry_expect.size() == 0, $sformatf("%0d held requests not retried after the clear",
-                                              retry_expect.size()));
-    present(REQ_RD_SHARED, page, 1);
   endtask
 
   `include "tb_page_filter_pipe.svh"
@@ -694,6 +815,7 @@ module tb_page_filter;
     model_count   = 0;
     model_bufs    = 0;
     foreach (model_valid[e]) model_valid[e] = 1'b0;
+    foreach (model_closed[e]) model_closed[e] = 1'b0;
     mig_valid     = 1'b0;
     mig           = '0;
     fwd_valid     = 1'b0;
@@ -725,7 +847,6 @@ module tb_page_filter;
     test_move(10);
     test_move(60);
     test_move_stream(24, 1'b1);
-    test_clear();
 
     // random: backpressure on every output
     for (int round = 0; round < 6; round++) begin
@@ -738,7 +859,9 @@ module tb_page_filter;
 
     repeat (50) @(posedge clk);
     check(retry_expect.size() == 0 && op_expect.size() == 0, "nothing left expected");
-    $display("Retry answers %0d, issued held requests %0d", retries_seen, ops_seen);
+    $display("Retry answers %0d, issued held requests %0d, %0d cycles of a releasing D list",
+             retries_seen, ops_seen, release_list_cycles.sum());
+    check(release_list_cycles.sum() > 0, "no D list was seen while it released");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_page_filter failed");
     $finish;

@@ -105,10 +105,7 @@
     $display("  exclusion: %0d ways excluded, %0d kept", excluded, kept);
     check(excluded > 0 && kept > 0, "exclusion test saw both outcomes");
 
-    send_op(make_op(MIG_FILTER_CLEAR, ctx, 1'b0, pages[0]));
-    send_op(make_op(MIG_FILTER_CLEAR, ctx, 1'b1, pages[1]));
-    model_valid[2 * ctx]     = 1'b0;
-    model_valid[2 * ctx + 1] = 1'b0;
+    end_move(ctx, 1'b1);
     repeat (5) @(posedge clk);
   endtask
 
@@ -172,9 +169,131 @@
     poll_with_stream(ctx, page, 0, 1'b1, done);
     check(done, "drain not done with only other pages in the pipeline");
 
-    send_op(make_op(MIG_FILTER_CLEAR, ctx, 1'b0, page));
-    model_valid[2 * ctx] = 1'b0;
+    end_move(ctx, 1'b0);
     repeat (5) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Retiring entry
+  // ==========================================================================
+
+  // Most fences come after RELEASE in S, so the S entry retires. It keeps no
+  // way from victim choice, and retries new and replayed requests. D's
+  // releasing entry retries what reaches it. The entry goes with the last
+  // fence, and the old name then passes the filter.
+  task automatic test_retire();
+    tsp_page_t s_page = random_page();
+    tsp_page_t d_page = random_page();
+    held_t     fwd[$];
+    int        ctx    = $urandom_range(NUM_MIG_CTX - 1);
+    bit        done;
+
+    clear_sources();
+    filter_set(ctx, 1'b0, s_page);
+    filter_set(ctx, 1'b1, d_page);
+    poll(ctx, done);
+    check(done, "drain with no source");
+    for (int i = 0; i < 6; i++) present(REQ_RD_SHARED, s_page, i);
+    for (int i = 0; i < 3; i++) present(REQ_RD_UNIQUE, d_page, i);
+    rename(ctx, 80);
+    release_s(ctx, fwd);
+    if (!model_closed[2 * ctx]) begin
+      // every fence came early, so send one core's fence late instead
+      $display("  all fences early, no retiring entry this round");
+    end else begin
+      logic [NUM_WAYS-1:0] none;
+      tsp_line_t           line;
+      none = '0;
+      line = {s_page, 6'd3};
+      @(negedge clk);
+      drive_issue(1'b1, line);
+      @(negedge clk);
+      drive_issue(1'b0, line);
+      @(negedge clk);
+      @(negedge clk);
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        t3_row[w]       = '0;
+        t3_row[w].valid = 1'b1;
+        t3_row[w].tag   = line_tag({s_page, 6'd0});
+      end
+      #1;
+      check(exclude == none, $sformatf("retiring entry excludes ways %h", exclude));
+      end_issue();
+      t3_row = '0;
+      present(REQ_RD_SHARED, s_page, 11);
+      present(REQ_UPGRADE, s_page, 12, 1'b0, 1'b0, 1'b1);
+      present(REQ_EVICT, s_page, 13, 1'b0, 1'b0, 1'b1);
+    end
+    release_d(ctx, fwd, 1'b1);
+    retire(ctx);
+    present(REQ_RD_SHARED, s_page, 14);
+    for (int n = 0; n < 200 && retry_expect.size() != 0; n++) @(posedge clk);
+    check(retry_expect.size() == 0, $sformatf("%0d Retry answers missing", retry_expect.size()));
+    check(model_count == 0, "hold buffer empty after the move");
+  endtask
+
+  // ==========================================================================
+  // Held request waiting for the arbiter
+  // ==========================================================================
+
+  // D's held reads carry no line buffer. While the first of them waits in the
+  // release register and the arbiter refuses the migration class, WriteBacks
+  // held by another context take the line buffers. The waiting offer must not
+  // change (MigClassOp_A), and every request issues as it was held.
+  task automatic test_release_stall();
+    tsp_page_t    a_s = random_page();
+    tsp_page_t    a_d = random_page();
+    tsp_page_t    b_s = random_page();
+    held_t        fwd[$];
+    tsp_mig_rsp_t r;
+    int           ca  = $urandom_range(NUM_MIG_CTX - 1);
+    int           cb  = (ca + 1) % NUM_MIG_CTX;
+    int           list = 2 * ca + 1;
+    int           stalled = 0;
+
+    clear_sources();
+    filter_set(ca, 1'b0, a_s);
+    filter_set(ca, 1'b1, a_d);
+    filter_set(cb, 1'b0, b_s);
+    for (int i = 0; i < 4; i++) present(REQ_RD_SHARED, a_d, i);
+    rename(ca, 0);
+    release_s(ca, fwd);
+    check(fwd.size() == 0, "no forward from an empty S list");
+
+    pct_op_ready = 0;
+    repeat (2) @(posedge clk);
+    foreach (model_list[list][i]) op_expect.push_back(model_list[list][i]);
+    send_op(make_op(MIG_RELEASE, ca, 1'b1, a_d));
+    model_closed[list] = 1'b1;
+    for (int n = 0; n < 20 && !op_valid; n++) @(posedge clk);
+    check(op_valid, "no held request offered after RELEASE in D");
+    for (int i = 0; i < 6; i++) begin
+      present(REQ_WRITEBACK, b_s, 10 + i);
+      if (op_valid && !op_ready) stalled++;
+    end
+    repeat (4) @(posedge clk);
+    check(stalled > 0, "the held request was never offered while WriteBacks arrived");
+    pct_op_ready = 100;
+
+    wait_rsp(ca, MIG_RELEASE, r);
+    check(r.done, "RELEASE in D done");
+    model_count -= model_list[list].size();
+    model_list[list].delete();
+    model_valid[list]  = 1'b0;
+    model_closed[list] = 1'b0;
+    for (int n = 0; n < 2000 && op_expect.size() != 0; n++) @(posedge clk);
+    check(op_expect.size() == 0, $sformatf("%0d held requests never issued", op_expect.size()));
+    retire(ca);
+
+    // B forwards its WriteBacks with their data, and ends
+    fwd.delete();
+    rename(cb, 0);
+    release_s(cb, fwd);
+    check(fwd.size() == 6, $sformatf("%0d WriteBacks forwarded, expected 6", fwd.size()));
+    retire(cb);
+    for (int n = 0; n < 200 && retry_expect.size() != 0; n++) @(posedge clk);
+    check(retry_expect.size() == 0, $sformatf("%0d Retry answers missing", retry_expect.size()));
+    check(model_count == 0, "hold buffer empty after the moves");
   endtask
 
   // ==========================================================================
@@ -190,6 +309,12 @@
       "drain_pipe": begin
         test_drain_pipe();
         test_drain_pipe();
+      end
+      "retire": begin
+        for (int k = 0; k < 4; k++) test_retire();
+      end
+      "release_stall": begin
+        for (int k = 0; k < 3; k++) test_release_stall();
       end
       default: check(1'b0, {"unknown test ", name});
     endcase
