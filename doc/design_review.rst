@@ -77,9 +77,9 @@ Row    Failing case                                                 Severity  Fi
        I/O bursts to the page wait for as long as the traffic                 request that meets the releasing entry gets Retry            sent to a releasing D entry get Retry, D's list never grows while it releases)
        lasts
 18     The move budget had no RELEASE term, and the engine took     medium    Forwards cross the engine at one per cycle through a         top ``mig_bandwidth`` (reset token settings, move to the end of RELEASE in D, demand
-       about one forward per three cycles, so 32 held requests                three-entry forward buffer taken while it has room;          share) and ``mig_release_hold_full`` (32 held requests, RELEASE within 160 cycles of the
-       alone added about 96 cycles                                            RELEASE is a term of the budget, and the reset token         last rename answer); unit ``mig_engine`` ``fwd_rate`` (24 forwards in 24 cycles) and
-                                                                              settings meet both use-case-4 figures                        ``budget``
+       about one forward per three cycles, so 32 held requests                three-entry forward buffer taken while it has room;          share) and ``mig_release_hold_full`` (full hold buffer in S, RELEASE within one cycle per
+       alone added about 96 cycles                                            RELEASE is a term of the budget, and the reset token         forward and three per issue of D's list, plus 32, after the last rename answer); unit
+                                                                              settings meet both use-case-4 figures                        ``mig_engine`` ``fwd_rate`` (24 forwards in 24 cycles) and ``budget``
 19     MIGRATE completed at the end of RELEASE while old-name       low       MIGRATE completes only when S's retiring entry has ended,    top ``mig_mask_after_cpl`` (mask cleared at the completion, an old-name store queued
        requests could still be on REQ to S, so software that then             and the context stays busy until then; a MIGRATE of a        to S until then, BUSY_PAGE while the page retires); unit ``mig_engine``
        removed the old color from the partition's mask made a                 page that still retires completes with BUSY_PAGE, and a      ``busy_retire`` and ``victim_retire`` (a victim picked while its previous move retires

@@ -104,8 +104,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 45 of 48 hit, the other 3 listed in `dv/coverage/cover_waivers.tsv` (measured with 49 points, before `cover_held_clear_retry` left with `MIG_FILTER_CLEAR`) | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -180.5 ps after synthesis, 315 failing endpoints (+11.6 ps by the synthesis estimate of the layout) | `make synth-slice` |
-| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -277.6 ps after synthesis, 18,050 failing endpoints (-27.7 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -180.5 ps after synthesis, 315 failing endpoints (+11.6 ps by the synthesis estimate of the layout), on the revision before the rename protocol change and the twelve-entry tag write queues | `make synth-slice` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -277.6 ps after synthesis, 18,050 failing endpoints (-27.7 ps by the layout estimate, which leaves out paths between modules), on the revision before the rename protocol change and the twelve-entry tag write queues | `make synth` |
 | Layout of unit `tsp_data_array` (31,977 cells and 48 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 113,613 cells after repair, setup +145.2 ps (WC) and +1,045.2 ps (BC), hold +73.6 ps (WC) and +25.0 ps (BC), die 593.0 um square, 1,006 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_data_array`, then `make pnr PNR_TOP=tsp_data_array` |
 | Layout of unit `tsp_mshr` (18,924 cells and 18 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 57,477 cells after repair, setup +103.7 ps (WC) and +566.7 ps (BC), hold +149.8 ps (WC) and +93.5 ps (BC), die 137.8 um square, 401 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_mshr`, then `make pnr PNR_TOP=tsp_mshr` |
 | Routed netlists of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 33 s and 46 s | `make equiv EQUIV_TOP=<unit>` |
@@ -113,32 +113,32 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Gate-level test, netlist of synthesis of the layout slice, four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,715 checks passed and 0 failed, no cycle with an unknown control output (seed 1) | `make synth-slice`, then `make gl-slice` |
 | Page filter and engine mutants killed or proved equivalent | every row | M31, M32, M35, M36 and M37 killed, M38 proved equivalent (M33 left the table with `MIG_FILTER_CLEAR`) | `make formal`, then `make mutants MUTANT_UNITS="page_filter mig_engine"` |
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 40 rows: 37 killed, M38 proved, M12 and M13 waived; the tracker rows, run on their own afterwards, M71 and M72 killed and M73 proved; on this revision only the `page_filter` and `mig_engine` shares were run again | `make formal`, then `make mutants` |
-| Message model, states explored without error | within 5 minutes | 6,103,070 in 167 s | `make model` |
-| Pipeline model, states explored without error | within 5 minutes | 2,202,358 in 147 s | `make model` |
+| Message model, states explored without error | within 5 minutes | 4,749,184 in 154 s, safety and deadlock only | `make model` |
+| Pipeline model, states explored without error | within 5 minutes | 2,224,469 in 106 s, safety and deadlock only | `make model` |
 
 The two unit layouts were run again from clock tree synthesis or global routing on after the hold and setup repair settings of `syn/config.mk` and `syn/hold_repair.tcl` were changed, because the earlier steps do not read them.
 The move figures were measured by the team simulator at the reset settings, `TOKEN_RATE` 0x33 and `TOKEN_DEPTH` 16, which `doc/architecture.rst` (move budget) derives from the budget and from runs of `mig_bandwidth` at other settings; they have not been measured under Verilator since the rename protocol came back.
-The Murphi figures are from the models as they were before migration was built; `make model` was not run again.
+The Murphi figures are from the models of the rename protocol on this revision, run single-threaded on a machine shared with other jobs.
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
-| A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. It has not yet run under either simulator |
+| A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
 | A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 351 cycles |
 | Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 3 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle |
 | Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked |
-| Full-size timing is not closed | `make synth` misses 2.60 ns by 277.6 ps with 18,050 failing endpoints and `make synth-slice` by 180.5 ps with 315. The worst paths of the top run, in every slice, from the slice arbiter's in-flight counts into the page filter's hold buffer (-277.6 ps, 287 endpoints in each slice, 40 cells deep), from the tag array's uncorrectable-error flags through the tag pipe into the replay queue's order matrix (-251.4 ps, 579 endpoints in each slice) and from the page filter's entry tags into the writeback buffer's snoop FIFO (-57.4 ps, 252 endpoints in each slice), and from the translation table's compare stage into the migration engine's contexts, its own credits and arbiter, the I/O bridge's lookup order and the slices' ingress (-176.8 ps, 85 endpoints). Smaller misses are inside the advisor's product stage (-105.5 ps, 29 endpoints), inside each slice's MSHRs (-50.2 ps) and inside the slice arbiter (-16.5 ps). In the layout slice the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (-180.5 ps, 180 endpoints, 35 cells deep) and down FIFO (-151.5 ps, 129 endpoints), and from the tag array's uncorrectable-error flags through the tag pipe into the writeback buffer's snoop wait flags (-69.3 ps, 6 endpoints). The run of `make synth` on the revision before the changes to the hot tracker's update, the I/O candidate line, the translation table's record room and the advisor's cost add missed by 242.8 ps with 2,774 failing endpoints, and the paths inside the I/O read path (-205.3 ps) and the advisor's cost add (-93.7 ps) that it reported no longer fail. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the worst path into the page filter's hold buffer, whose logic did not change, gave -154.4 ps in one run of `make synth-slice` and -180.5 ps in the next), so a single run ranks the paths only roughly |
+| Full-size timing is not closed | `make synth` misses 2.60 ns by 277.6 ps with 18,050 failing endpoints and `make synth-slice` by 180.5 ps with 315. The worst paths of the top run, in every slice, from the slice arbiter's in-flight counts into the page filter's hold buffer (-277.6 ps, 287 endpoints in each slice, 40 cells deep), from the tag array's uncorrectable-error flags through the tag pipe into the replay queue's order matrix (-251.4 ps, 579 endpoints in each slice) and from the page filter's entry tags into the writeback buffer's snoop FIFO (-57.4 ps, 252 endpoints in each slice), and from the translation table's compare stage into the migration engine's contexts, its own credits and arbiter, the I/O bridge's lookup order and the slices' ingress (-176.8 ps, 85 endpoints). Smaller misses are inside the advisor's product stage (-105.5 ps, 29 endpoints), inside each slice's MSHRs (-50.2 ps) and inside the slice arbiter (-16.5 ps). In the layout slice the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (-180.5 ps, 180 endpoints, 35 cells deep) and down FIFO (-151.5 ps, 129 endpoints), and from the tag array's uncorrectable-error flags through the tag pipe into the writeback buffer's snoop wait flags (-69.3 ps, 6 endpoints). The run of `make synth` on the revision before the changes to the hot tracker's update, the I/O candidate line, the translation table's record room and the advisor's cost add missed by 242.8 ps with 2,774 failing endpoints, and the paths inside the I/O read path (-205.3 ps) and the advisor's cost add (-93.7 ps) that it reported no longer fail. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the worst path into the page filter's hold buffer, whose logic did not change, gave -154.4 ps in one run of `make synth-slice` and -180.5 ps in the next), so a single run ranks the paths only roughly. Both runs were made before the rename protocol change and the twelve-entry tag write queues were merged, and neither has been repeated on this revision |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
 | Hold at the units' input ports is met only by long chains of hold buffers | the input ports carry a minimum delay of 50 ps from the ideal clock, while the registers behind them are clocked about 300 ps later through the clock tree, so hold repair pads every path from a port (74,196 timing repair buffers in `tsp_data_array`). The stock flow's own hold repair stops at its cap of 20% more buffers and left hold at BC 13.8 ps short at the fakeram write data pins of `tsp_data_array`, and padding to a 100 ps margin without a later setup repair left setup at WC 39.6 ps short. `syn/hold_repair.tcl` now repairs hold after global routing with a 100 ps margin and a 60% cap, then setup with a 40 ps margin, which meets both corners on both units. The port model has not been changed |
 | The RRPV that a snoop completion writes into a way rebuilt after an uncorrectable tag error is not checked | the replay of the snoop's own request follows in the next pass of the set and promotes the line to 0 whatever the completion wrote, so `tag_ue_snoop` passes with either value (seed 1 also passed on the revision that wrote 3). The RRPV of a rebuilt fill is checked by `tag_ue_fill` and by the slice bench's `ecc_tag_busy` |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
 | The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
-| Two cover points are not hit and are listed in `dv/coverage/cover_waivers.tsv` with their reasons | no test of the list makes a core answer a snoop with poisoned data (`cover_srsp_poison`), and `cover_victim_l1_data` waits for snoop data during a translation-table victim move, which the protocol never sends because the line moves with its owner. The Verilator runs of `make test` hit 45 of the other 46 points, and the 46th, `cover_data_grant_m`, has no grant in the RTL to hit |
-| The Murphi models run cut-down configurations and were not rerun after migration was built | I/O reads, two-line pages, WriteBack in the pipeline model and SRRIP state are left out to stay within five minutes (`doc/protocol_models.rst`) |
+| `cover_data_grant_m` is not hit and is listed in `dv/coverage/cover_waivers.tsv` | `doc/interface.rst` grants only S or E with Data, because a core makes an E line M by writing it, so no grant of M exists to be covered. `ecc_snoop` hits `cover_srsp_poison`, and `mig_tt_full_victim` hits `cover_victim_l1_data`, now written for a line held in M that the victim move renames and that its core later writes back under the new name |
+| The Murphi models run cut-down configurations without their liveness properties | rumur's liveness pass cannot end within five minutes on this machine, so both models check safety and deadlock only, and a move that stays open while agents keep retrying is not found. The message model leaves out I/O reads, a two-line page, TLB refills, a second or victim move and the replay queue, and the pipeline model leaves out SRRIP state, I/O requests, more than one core, TT lookups, partition checks, ECC and queue pressure (`doc/protocol_models.rst`). Two deliberate model bugs, an I/O request held instead of retried and a drain that ignores the writeback buffer, are not caught by `make model-mutants` within its time limit |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding) and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
-| The reference model can miss a translation-table victim move in `mig_random` | the model decides at the `MIGRATE` push whether the page needs a victim, counting the set's entries as of the last completed move, while the design creates a page's entry when the engine starts its move and frees a victim's entry before the victim move completes. A `MIGRATE` pushed while another move into the same full set is open can therefore take a victim that the model does not expect. The model then expects `OK` for a later move of that victim page, which completes with `BUSY_PAGE`, and reports the victim's Retries, SnpRename and RenameAcks as belonging to no move. Seed 7 met this case before the migration-class offer was held while stalled, and met it again once the replay queue held its offer while stalled, which changed the run's timing: `MIGRATE` tag 0x56 of page 0x1ad9a was pushed while the move of page 0x1b19a into the same set had started but not completed, the design found the set's 8 entries taken with none return-permitted and completed `NO_VICTIM`, and the model expected `OK`. Its later errors (a victim move it does not expect, RenameAcks and rename answers it does not owe, TLB and directory checks against its stale colors) follow from that. With the earlier replay queue and every other change of this revision the run passes with the same 98,613 checks as before, and no victim move waited for a retiring one in it |
+| The testbench's model keeps some `MIGRATE` outcomes open until the completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and the ports show the accept and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps the accept, the model allows each outcome that the specification gives for either order, and `mig_random` prints how many outcomes were left open. The specification does not say whether another `MIGRATE` accepted between the end of a victim's RELEASE and the start of its owner's HOLD may take the freed entry. The model assumes that the owner keeps it, and a design that gives it away would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | An I/O read burst that turns bad at a fresh lookup after some of its lines were sent is not unwound | a rename notice can send the split head back to lookup in the middle of its burst, and an answer with an uncorrectable set then marks the whole burst bad. The read path pops it without clearing its beat count, so the next burst would start at a later line, and the R channel answers it with SLVERR without retiring the slots of the lines already sent, so later bursts would read those slots. This was found by reading `rtl/top/tsp_io_rd_path.sv` and `rtl/top/tsp_io_burst_q.sv`, and no test reaches it |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
