@@ -97,9 +97,9 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves, on the revision before the timing changes of the memory masters, I/O bridge, engine, hold buffer and arbiter | `make mig-2000` (its command, run under Verilator on a build without coverage counters) |
-| Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 347 cycles (346 with seed 2); the completion, which waits for every RenameAck fence, 625 cycles after the push (701 with seed 2) | `make test` (top bench, `mig_bandwidth`) |
-| Demand to S and D during that move, share of unloaded | at least 80% | 94% (108% with seed 2) | `make test` (top bench, `mig_bandwidth`) |
-| Page move between two colors of one slice | 400 cycles, a known limit | 351 cycles, completion 706 cycles after the push, demand share 87%, with demand of 0.49 requests per cycle, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
+| Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 349 cycles; the completion, which waits for every RenameAck fence, 592 cycles after the push | `make test` (top bench, `mig_bandwidth`) |
+| Demand to S and D during that move, share of unloaded | at least 80% | 106% at 0.68 requests per cycle unloaded | `make test` (top bench, `mig_bandwidth`) |
+| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 350 cycles, completion 740 cycles after the push, demand share 96% at 0.47 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.4% of line points (933 of 978), 96.5% of branch points (1,461 of 1,514), 54 runs | `make coverage` |
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 45 of 48 hit, the other 3 listed in `dv/coverage/cover_waivers.tsv` (measured with 49 points, before `cover_held_clear_retry` left with `MIG_FILTER_CLEAR`) | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
@@ -117,7 +117,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Pipeline model, states explored without error | within 5 minutes | 2,224,469 in 106 s, safety and deadlock only | `make model` |
 
 The two unit layouts were run again from clock tree synthesis or global routing on after the hold and setup repair settings of `syn/config.mk` and `syn/hold_repair.tcl` were changed, because the earlier steps do not read them.
-The move figures were measured by the team simulator at the reset settings, `TOKEN_RATE` 0x33 and `TOKEN_DEPTH` 16, which `doc/architecture.rst` (move budget) derives from the budget and from runs of `mig_bandwidth` at other settings; they have not been measured under Verilator since the rename protocol came back.
+The move figures were measured by the team simulator, seed 1, at the reset settings, `TOKEN_RATE` 0x33 and `TOKEN_DEPTH` 16, which `doc/architecture.rst` (move budget) derives from the budget and from runs of `mig_bandwidth` at other settings.
 The Murphi figures are from the models of the rename protocol on this revision, run single-threaded on a machine shared with other jobs.
 
 ## Known issues
@@ -126,7 +126,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | --- | --- |
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
-| A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 351 cycles |
+| A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 350 cycles |
 | Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 3 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle |
 | Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked |
 | Full-size timing is not closed | `make synth` misses 2.60 ns by 277.6 ps with 18,050 failing endpoints and `make synth-slice` by 180.5 ps with 315. The worst paths of the top run, in every slice, from the slice arbiter's in-flight counts into the page filter's hold buffer (-277.6 ps, 287 endpoints in each slice, 40 cells deep), from the tag array's uncorrectable-error flags through the tag pipe into the replay queue's order matrix (-251.4 ps, 579 endpoints in each slice) and from the page filter's entry tags into the writeback buffer's snoop FIFO (-57.4 ps, 252 endpoints in each slice), and from the translation table's compare stage into the migration engine's contexts, its own credits and arbiter, the I/O bridge's lookup order and the slices' ingress (-176.8 ps, 85 endpoints). Smaller misses are inside the advisor's product stage (-105.5 ps, 29 endpoints), inside each slice's MSHRs (-50.2 ps) and inside the slice arbiter (-16.5 ps). In the layout slice the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (-180.5 ps, 180 endpoints, 35 cells deep) and down FIFO (-151.5 ps, 129 endpoints), and from the tag array's uncorrectable-error flags through the tag pipe into the writeback buffer's snoop wait flags (-69.3 ps, 6 endpoints). The run of `make synth` on the revision before the changes to the hot tracker's update, the I/O candidate line, the translation table's record room and the advisor's cost add missed by 242.8 ps with 2,774 failing endpoints, and the paths inside the I/O read path (-205.3 ps) and the advisor's cost add (-93.7 ps) that it reported no longer fail. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the worst path into the page filter's hold buffer, whose logic did not change, gave -154.4 ps in one run of `make synth-slice` and -180.5 ps in the next), so a single run ranks the paths only roughly. Both runs were made before the rename protocol change and the twelve-entry tag write queues were merged, and neither has been repeated on this revision |
@@ -143,6 +143,6 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | An I/O read burst that turns bad at a fresh lookup after some of its lines were sent is not unwound | a rename notice can send the split head back to lookup in the middle of its burst, and an answer with an uncorrectable set then marks the whole burst bad. The read path pops it without clearing its beat count, so the next burst would start at a later line, and the R channel answers it with SLVERR without retiring the slots of the lines already sent, so later bursts would read those slots. This was found by reading `rtl/top/tsp_io_rd_path.sv` and `rtl/top/tsp_io_burst_q.sv`, and no test reaches it |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
 | The fence rule of the page filter is proved only to depth 15 | the task `fence_bmc` of `make formal` checks, to depth 15, that every counted RenameAck finds its context's S entry with its SnpRename sent and that no fence is counted twice, so a retiring entry never ends early. Unbounded proofs of it (k-induction and PDR, on the full and on a reduced unit) had not ended after about 30 minutes, and depth 20 after 9. On this revision it passed in 1,640 s beside other jobs on a loaded machine (134 s when it ran alone). That a fence has no older old-name request of its core behind it follows from its place in the request class and is checked by the Murphi models and `mig_fence_order`, not by a proof of the RTL |
-| The demand share of use case 4 has not been measured at a saturating load | `mig_bandwidth` offers 0.71 to 0.77 requests per cycle to S and D together, so its share (94% and 108%) does not test the bound. The reset token settings keep the move at 347 cycles, so its 64 slots in each of S and D are 18.4% of the slots of that time, which leaves demand 81.6% at a saturating load by the budget arithmetic of `doc/architecture.rst`, a margin of 1.6 points |
+| The demand share of use case 4 has not been measured at a saturating load | `mig_bandwidth` offers about 0.7 requests per cycle to S and D together, so its share (106%) does not test the bound. The reset token settings keep the move near 350 cycles, so its 64 slots in each of S and D are 18.4% of the slots of that time, which leaves demand 81.6% at a saturating load by the budget arithmetic of `doc/architecture.rst`, a margin of 1.6 points |
 | The array unit bench builds the tag and data arrays with two-entry write queues only | the twelve-entry tag and three-entry data write queues of the product are exercised by the slice and top-level benches only |
 | The replay queue's proof leaves its payload out | the payload is in a register-file RAM that the prover does not read; the simulation run of the same properties checks it |
