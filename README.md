@@ -143,6 +143,6 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | An I/O read burst that turns bad at a fresh lookup after some of its lines were sent is not unwound | a rename notice can send the split head back to lookup in the middle of its burst, and an answer with an uncorrectable set then marks the whole burst bad. The read path pops it without clearing its beat count, so the next burst would start at a later line, and the R channel answers it with SLVERR without retiring the slots of the lines already sent, so later bursts would read those slots. This was found by reading `rtl/top/tsp_io_rd_path.sv` and `rtl/top/tsp_io_burst_q.sv`, and no test reaches it |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
 | The fence rule of the page filter is proved only to depth 15 | the task `fence_bmc` of `make formal` checks, to depth 15, that every counted RenameAck finds its context's S entry with its SnpRename sent and that no fence is counted twice, so a retiring entry never ends early. Unbounded proofs of it (k-induction and PDR, on the full and on a reduced unit) had not ended after about 30 minutes, and depth 20 after 9. On this revision it passed in 1,640 s beside other jobs on a loaded machine (134 s when it ran alone). That a fence has no older old-name request of its core behind it follows from its place in the request class and is checked by the Murphi models and `mig_fence_order`, not by a proof of the RTL |
-| The demand share of use case 4 has not been measured at a saturating load | `mig_bandwidth` offers about 0.7 requests per cycle to S and D together, so its share (106%) does not test the bound. The reset token settings keep the move near 350 cycles, so its 64 slots in each of S and D are 18.4% of the slots of that time, which leaves demand 81.6% at a saturating load by the budget arithmetic of `doc/architecture.rst`, a margin of 1.6 points |
+| The demand share of use case 4 has not been measured at a saturating load | `mig_bandwidth` offers about 0.7 requests per cycle to S and D together, so its share (106%) does not test the bound. The reset token settings keep the move at 349 cycles, so its 64 slots in each of S and D are 18.3% of the slots of that time, which leaves demand 81.7% at a saturating load by the budget arithmetic of `doc/architecture.rst`, a margin of 1.7 points |
 | The array unit bench builds the tag and data arrays with two-entry write queues only | the twelve-entry tag and three-entry data write queues of the product are exercised by the slice and top-level benches only |
 | The replay queue's proof leaves its payload out | the payload is in a register-file RAM that the prover does not read; the simulation run of the same properties checks it |
