@@ -496,6 +496,7 @@ Release register    1      D's next held request, taken from its list as the one
 ==================  =====  ==================================================================
 
 A request in the release register keeps its entry and line buffer until it issues, so the buffer holds 32 requests in all.
+Only a WriteBack owns a line buffer. A held or forwarded request of another kind carries zero data and poison, because the buffer number left in its entry may name a buffer that a later WriteBack takes, which would change the migration-class offer while it waits.
 The migration class therefore offers a held request from flops, and the arbiter's grant only moves the list pointers.
 
 The slice carries out the engine's operations as listed below.

@@ -77,8 +77,8 @@ module tsp_slice_arb
 
   // Completions and replays are picked from 32 and 16 entries. Each pick
   // enters a two-entry stage first, so that the issue choice starts from flops
-  // and the stage takes one pick per cycle. A pick may change while it waits,
-  // so it is offered to a stage only when the stage has room.
+  // and the stage takes one pick per cycle. The completion pick may change
+  // while it waits, so a pick is offered to a stage only when it has room.
   logic          cmp_room;
   logic          rq_room;
   logic          cmp_valid;
