@@ -97,11 +97,11 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves, on the revision before the timing changes of the memory masters, I/O bridge, engine, hold buffer and arbiter | `make mig-2000` (its command, run under Verilator on a build without coverage counters) |
-| Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 349 cycles; the completion, which waits for every RenameAck fence, 592 cycles after the push | `make test` (top bench, `mig_bandwidth`) |
-| Demand to S and D during that move, share of unloaded | at least 80% | 106% at 0.68 requests per cycle unloaded | `make test` (top bench, `mig_bandwidth`) |
-| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 350 cycles, completion 740 cycles after the push, demand share 96% at 0.47 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
-| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.4% of line points (933 of 978), 96.5% of branch points (1,461 of 1,514), 54 runs | `make coverage` |
-| Cover points of the test plan, the same runs | every point hit, or listed with its reason | 45 of 48 hit, the other 3 listed in `dv/coverage/cover_waivers.tsv` (measured with 49 points, before `cover_held_clear_retry` left with `MIG_FILTER_CLEAR`) | `make coverage` |
+| Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 349 cycles (348 under Verilator); the completion, which waits for every RenameAck fence, 592 cycles after the push (724) | `make test` (top bench, `mig_bandwidth`) |
+| Demand to S and D during that move, share of unloaded | at least 80% | 106% at 0.68 requests per cycle unloaded (104% under Verilator) | `make test` (top bench, `mig_bandwidth`) |
+| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 350 cycles (351 under Verilator), completion 740 cycles after the push (727), demand share 96% (88%) at 0.47 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
+| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.7% of line points (963 of 1,006), 96.8% of branch points (1,505 of 1,554), 68 runs | `make coverage` |
+| Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -180.5 ps after synthesis, 315 failing endpoints (+11.6 ps by the synthesis estimate of the layout), on the revision before the rename protocol change and the twelve-entry tag write queues | `make synth-slice` |
@@ -111,8 +111,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Routed netlists of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 33 s and 46 s | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Gate-level test, netlist of synthesis of the layout slice, four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,715 checks passed and 0 failed, no cycle with an unknown control output (seed 1) | `make synth-slice`, then `make gl-slice` |
-| Page filter and engine mutants killed or proved equivalent | every row | M31, M32, M35, M36 and M37 killed, M38 proved equivalent (M33 left the table with `MIG_FILTER_CLEAR`) | `make formal`, then `make mutants MUTANT_UNITS="page_filter mig_engine"` |
-| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 40 rows: 37 killed, M38 proved, M12 and M13 waived; the tracker rows, run on their own afterwards, M71 and M72 killed and M73 proved; on this revision only the `page_filter` and `mig_engine` shares were run again | `make formal`, then `make mutants` |
+| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 40 rows: 36 killed, M38 and M73 proved, M12 and M13 waived (M33 and M71 left the table with their lines) | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 154 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,224,469 in 106 s, safety and deadlock only | `make model` |
 
