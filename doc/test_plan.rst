@@ -30,7 +30,7 @@ Test               Seeds        Checks
 =================  ===========  ==================================================================================
 smoke              1, 2         Register reset values, and one miss and one hit in every slice
 rand_coherence     1, 2, 3      16 cores on shared lines with backpressure, every grant and snoop against the model
-hit_rate           1            Lookups per cycle and first-data latency of plain read hits, 16 cores
+hit_rate           1 2          Lookups per cycle and first-data latency of plain read hits, 16 cores
 mem_stream         1            Reads in flight and data rate per memory port, clean and with dirty victims
 isolation          1            A victim's hits and misses do not depend on aggressors on their own colors
 rand_hot           1, 2         Many cores on few lines, long mesh delays and heavy backpressure
@@ -82,7 +82,7 @@ The tests of page migration are listed below.
 =======================  =====  ====================================================================================
 Test                     Seeds  Checks
 =======================  =====  ====================================================================================
-mig_random               7      Random moves under traffic from every core and DMA
+mig_random               1 7    Random moves under traffic from every core and DMA
 mig_bandwidth            1      Time of a move of 64 resident lines, 16 dirty, slice to slice, and demand during it
 mig_one_slice            1      Time of a move between two colors of one slice
 mig_dma                  1, 2   I/O reads and writes in every phase of a move
