@@ -30,7 +30,7 @@ Test               Seeds        Checks
 =================  ===========  ==================================================================================
 smoke              1, 2         Register reset values, and one miss and one hit in every slice
 rand_coherence     1, 2, 3      16 cores on shared lines with backpressure, every grant and snoop against the model
-hit_rate           1 2          Lookups per cycle and first-data latency of plain read hits, 16 cores
+hit_rate           1, 2         Lookups per cycle and first-data latency of plain read hits, 16 cores
 mem_stream         1            Reads in flight and data rate per memory port, clean and with dirty victims
 isolation          1            A victim's hits and misses do not depend on aggressors on their own colors
 rand_hot           1, 2         Many cores on few lines, long mesh delays and heavy backpressure
