@@ -226,15 +226,8 @@ begin
 end;
 
 procedure pop(var q: queue_t);
-var i: 0..QUEUE_DEPTH;
 begin
-  i := 1;
-  while i < q.count do
-    q.entry[i - 1] := q.entry[i];
-    i := i + 1;
-  end;
-  undefine q.entry[q.count - 1];
-  q.count := q.count - 1;
+  remove(q, 0);
 end;
 
 procedure hold_push(var q: hold_queue_t; src: agent_t; m: msg_t);
