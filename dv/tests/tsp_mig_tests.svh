@@ -648,9 +648,40 @@
     // a one-slice move costs two passes per line in one pipeline
     bit          one_slice;
     int unsigned probe_core    = 1;
+    // the demand must offer a request to S and to D in every cycle
+    bit          saturate;
 
     function new(tsp_env env);
       super.new(env);
+    endfunction
+
+    virtual function void demand_on(tsp_pa_line_t others[$]);
+      for (int c = 4; c < NUM_CORES; c++) begin
+        env.cores[c].pool = others;
+        env.cores[c].rate_pct = 100;
+        env.cores[c].store_pct = 0;
+        env.cores[c].drop_after_load = 1'b1;
+        env.cores[c].capacity = 32;
+        env.cores[c].max_outstanding = 16;
+        env.cores[c].random_on = 1'b1;
+      end
+    endfunction
+
+    // other pages of S and D, resident before the move
+    virtual function void other_lines(tsp_color_t from, tsp_color_t dest, output tsp_pa_line_t others[$]);
+      int unsigned s_slice;
+      int unsigned d_slice;
+      s_slice = from / COLORS_PER_SLICE;
+      d_slice = dest / COLORS_PER_SLICE;
+      for (int t = 0; t < 8; t++)
+        for (int l = 0; l < 8; l++) begin
+          others.push_back(make_pa(40 + t, s_slice * COLORS_PER_SLICE + 3 + t % 2, l * 8));
+          others.push_back(make_pa(40 + t, d_slice * COLORS_PER_SLICE + 5 + t % 2, l * 8 + 1));
+        end
+    endfunction
+
+    function longint offered(int unsigned slice);
+      return longint'(env.mesh.req_offered[slice]);
     endfunction
 
     // Demand is plain hits on other pages resident in S and D, from 12 cores,
@@ -677,17 +708,15 @@
       tsp_color_t   from;
       int           tag;
       int           count;
+      longint       offered_unloaded[2];
+      longint       offered_loaded[2];
 
       from = color_of(page);
       s_slice = from / COLORS_PER_SLICE;
       d_slice = dest / COLORS_PER_SLICE;
       slices.push_back(s_slice);
       if (d_slice != s_slice) slices.push_back(d_slice);
-      for (int t = 0; t < 8; t++)
-        for (int l = 0; l < 8; l++) begin
-          others.push_back(make_pa(40 + t, s_slice * COLORS_PER_SLICE + 3 + t % 2, l * 8));
-          others.push_back(make_pa(40 + t, d_slice * COLORS_PER_SLICE + 5 + t % 2, l * 8 + 1));
-        end
+      other_lines(from, dest, others);
 
       // the page: 64 lines resident, 16 of them dirty, sharers in the L1s
       warm_page(page, LINES_PER_PAGE, 16, 0);
@@ -699,28 +728,23 @@
       resident(page, from, count);
       tsp_log::check(count == LINES_PER_PAGE, $sformatf("%0d of 64 lines of page %h resident before the move", count, page));
 
-      for (int c = 4; c < NUM_CORES; c++) begin
-        env.cores[c].pool = others;
-        env.cores[c].rate_pct = 100;
-        env.cores[c].store_pct = 0;
-        env.cores[c].drop_after_load = 1'b1;
-        env.cores[c].capacity = 32;
-        env.cores[c].max_outstanding = 16;
-        env.cores[c].random_on = 1'b1;
-      end
+      demand_on(others);
       env.wait_cycles(300);
 
       start = tsp_log::cycle;
       unloaded = traffic_count(slices);
+      foreach (slices[i]) offered_unloaded[i] = offered(slices[i]);
       env.wait_cycles(budget_cycles);
       unloaded = traffic_count(slices) - unloaded;
       unloaded_cycles = tsp_log::cycle - start;
+      foreach (slices[i]) offered_unloaded[i] = offered(slices[i]) - offered_unloaded[i];
 
       mem_before = (env.mem.page_reads.exists(page) ? env.mem.page_reads[page] : 0) +
                    (env.mem.page_writes.exists(page) ? env.mem.page_writes[page] : 0);
-      loaded = traffic_count(slices);
       migrate_push(page, dest, tag);
       start = pushed_at.exists(tag) ? pushed_at[tag] : tsp_log::cycle;
+      loaded = traffic_count(slices);
+      foreach (slices[i]) offered_loaded[i] = offered(slices[i]);
       m = move_of(page);
       if (m == null) begin
         tsp_log::fail($sformatf("%s: MIGRATE of page %h not taken", what, page));
@@ -729,6 +753,7 @@
       release_probe(page, probe_core);
       wait_release(m);
       loaded = traffic_count(slices) - loaded;
+      foreach (slices[i]) offered_loaded[i] = offered(slices[i]) - offered_loaded[i];
       loaded_cycles = tsp_log::cycle - start;
       release_cycles = m.release_by - start;
       release_after = m.release_after < 0 ? -1 : m.release_after - start;
@@ -746,6 +771,16 @@
                               what, last_move_cycles, m.answered - start, m.fenced - start));
       tsp_log::info($sformatf("%s: demand to S and D %.3f requests per cycle unloaded, %.3f until the end of RELEASE, share %.2f (target %.2f)",
                               what, rate_unloaded, rate_loaded, share, min_share));
+      foreach (slices[i]) begin
+        real unloaded_offer;
+        unloaded_offer = real'(offered_unloaded[i]) / real'(unloaded_cycles);
+        tsp_log::info($sformatf("%s: slice %0d offered a request in %.3f of the cycles unloaded and %.3f during the move",
+                                what, slices[i], unloaded_offer, real'(offered_loaded[i]) / real'(loaded_cycles)));
+        if (saturate)
+          tsp_log::check(unloaded_offer >= 0.99,
+                         $sformatf("%s: slice %0d offered a request in only %.3f of the cycles unloaded, so the load does not saturate it",
+                                   what, slices[i], unloaded_offer));
+      end
       if (one_slice) begin
         // In one pipeline the move takes 2 x 64 passes. Both figures hold only
         // if 0.8 x demand x 400 + 128 passes fit in 400 cycles at one issue
