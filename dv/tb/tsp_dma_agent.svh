@@ -62,6 +62,8 @@ class tsp_dma_agent;
   longint unsigned move_bursts;
   longint unsigned move_latency_max;
   bit              w_valid_q;
+  // translation-table sets given an uncorrectable entry by the test, until reset
+  bit              tt_ue_set[int unsigned];
 
   function new(virtual tsp_tb_if vif, tsp_ref_model model, tsp_data_checker chk);
     this.vif = vif;
@@ -78,6 +80,7 @@ class tsp_dma_agent;
     w_beat = 0;
     r_beat = 0;
     w_valid_q = 1'b0;
+    tt_ue_set.delete();
   endfunction
 
   function bit idle();
@@ -177,10 +180,12 @@ class tsp_dma_agent;
     end
   endfunction
 
-  // A burst to a page in a move is delayed, never refused.
+  // A burst to a page in a move is delayed, never refused, unless its lookup
+  // meets an uncorrectable translation-table entry.
   local function void check_move(tsp_dma_burst b, logic [1:0] resp, bit poisoned);
     tsp_ref_move m;
     if (!b.supported()) return;
+    if (tt_ue_set.exists(model.tt_set_of(pa_page(b.beat_pa(0))))) return;
     m = model.move_for(b.beat_pa(0), b.issued, tsp_log::cycle);
     if (m == null) return;
     if (b.resp.size() == 1) begin
