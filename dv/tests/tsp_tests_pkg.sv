@@ -2283,6 +2283,7 @@ package tsp_tests_pkg;
 
   `include "tsp_mig_tests.svh"
   `include "tsp_check_tests.svh"
+  `include "tsp_mig_load_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -2313,6 +2314,7 @@ package tsp_tests_pkg;
         t = create_adv_test(name, env);
         if (t == null) t = create_mig_test(name, env);
         if (t == null) t = create_check_test(name, env);
+        if (t == null) t = create_load_test(name, env);
         return t;
       end
     endcase
