@@ -84,8 +84,14 @@ Test                     Seeds  Checks
 =======================  =====  ====================================================================================
 mig_random               1 7    Random moves under traffic from every core and DMA
 mig_bandwidth            1      Time of a move of 64 resident lines, 16 dirty, slice to slice, and demand during it
+mig_bandwidth_sat        1, 2   The same move and figures, with every core but the probe loading one line in each
+                                of 240 sets of S and of D, so that both slices are offered a request in every cycle
 mig_one_slice            1      Time of a move between two colors of one slice
 mig_dma                  1, 2   I/O reads and writes in every phase of a move
+io_burst_bad_mid         1, 2   A 64-beat I/O read of a moving page whose lookup after RELEASE meets an
+                                uncorrectable translation-table entry: the beats returned before stand with their
+                                data, the rest answer SLVERR with no access, a read behind it gets its own data
+                                with OKAY, and TT_UE records are logged
 mig_late_old_name        1      An old-name request that reaches S after COMMIT began gets Retry
 mig_tt_full_victim       1      A full TT set gives up a permitted page that is dirty in an L1, whose line is
                                 written back under the victim move's name, and NO_VICTIM, BUSY_PAGE and BAD_ARG
