@@ -769,7 +769,7 @@
                               TOKEN_DEPTH_RESET));
       tsp_log::info($sformatf("%s: completion after the RenameAcks %0d cycles after the push (last rename answer at %0d, last RenameAck at %0d)",
                               what, last_move_cycles, m.answered - start, m.fenced - start));
-      tsp_log::info($sformatf("%s: demand to S and D %.3f requests per cycle unloaded, %.3f until the end of RELEASE, share %.2f (target %.2f)",
+      tsp_log::info($sformatf("%s: demand to S and D %.3f requests per cycle unloaded, %.3f until the end of RELEASE, share %.3f (target %.2f)",
                               what, rate_unloaded, rate_loaded, share, min_share));
       foreach (slices[i]) begin
         real unloaded_offer;
@@ -804,7 +804,7 @@
         tsp_log::check(release_cycles <= budget_cycles,
                        $sformatf("%s: RELEASE in D ended %0d cycles after the push, budget %0d", what, release_cycles,
                                  budget_cycles));
-        tsp_log::check(share >= min_share, $sformatf("%s: demand bandwidth share %.2f during the move, target %.2f", what,
+        tsp_log::check(share >= min_share, $sformatf("%s: demand bandwidth share %.3f during the move, target %.2f", what,
                                                      share, min_share));
       end
       tsp_log::check((env.mem.page_reads.exists(page) ? env.mem.page_reads[page] : 0) +
