@@ -98,7 +98,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves, on the revision before the timing changes of the memory masters, I/O bridge, engine, hold buffer and arbiter | `make mig-2000` (its command, run under Verilator on a build without coverage counters) |
 | Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 349 cycles (348 under Verilator); the completion, which waits for every RenameAck fence, 592 cycles after the push (724) | `make test` (top bench, `mig_bandwidth`) |
-| Demand to S and D during that move, share of unloaded | at least 80% | 106% at 0.68 requests per cycle unloaded (104% under Verilator) | `make test` (top bench, `mig_bandwidth`) |
+| Demand to S and D during that move, share of unloaded | at least 80% | 99.0% at 0.68 requests per cycle unloaded, counted from the push (the earlier count, which began before the command's register writes, gave 106%, and 104% under Verilator) | `make test` (top bench, `mig_bandwidth`) |
+| The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 352 cycles after the push, share 79.9% (1.114 of 1.395 requests per cycle), completion after 756 cycles; seed 2: 352 cycles, share 91.6% (1.298 of 1.417), completion after 882 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
 | Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 350 cycles (351 under Verilator), completion 740 cycles after the push (727), demand share 96% (88%) at 0.47 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.7% of line points (963 of 1,006), 96.8% of branch points (1,505 of 1,554), 68 runs | `make coverage` |
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
@@ -143,6 +144,6 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | An I/O read burst that turns bad at a fresh lookup after some of its lines were sent is not unwound | a rename notice can send the split head back to lookup in the middle of its burst, and an answer with an uncorrectable set then marks the whole burst bad. The read path pops it without clearing its beat count, so the next burst would start at a later line, and the R channel answers it with SLVERR without retiring the slots of the lines already sent, so later bursts would read those slots. This was found by reading `rtl/top/tsp_io_rd_path.sv` and `rtl/top/tsp_io_burst_q.sv`. Top test `io_burst_bad_mid` reaches it and fails on seeds 1 and 2 under the team simulator with 34 failed checks: the 64-beat read ends as expected, with 6 beats OKAY and their data and then 58 SLVERR, but slice 0 then reads memory for lines 16 to 21 of the page under a wrong name, the 8-beat read behind it returns lines 6 to 13 of the first page with OKAY, the bridge's assertion `RespBehindSplit_A` fails from the end of the first burst, and lines 16 to 21 are then held under two names. `doc/interface.rst` does not say how a burst answers when its lookup in mid-burst meets an uncorrectable entry, and the test assumes that the beats already returned stand and the rest answer SLVERR |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
 | The fence rule of the page filter is proved only to depth 15 | the task `fence_bmc` of `make formal` checks, to depth 15, that every counted RenameAck finds its context's S entry with its SnpRename sent and that no fence is counted twice, so a retiring entry never ends early. Unbounded proofs of it (k-induction and PDR, on the full and on a reduced unit) had not ended after about 30 minutes, and depth 20 after 9. On this revision it passed in 1,640 s beside other jobs on a loaded machine (134 s when it ran alone). That a fence has no older old-name request of its core behind it follows from its place in the request class and is checked by the Murphi models and `mig_fence_order`, not by a proof of the RTL |
-| The demand share of use case 4 has not been measured at a saturating load | `mig_bandwidth` offers about 0.7 requests per cycle to S and D together, so its share (106%) does not test the bound. The reset token settings keep the move at 349 cycles, so its 64 slots in each of S and D are 18.3% of the slots of that time, which leaves demand 81.7% at a saturating load by the budget arithmetic of `doc/architecture.rst`, a margin of 1.7 points |
+| Top test `mig_bandwidth_sat` fails on seed 1: the demand share of use case 4 at a saturating load is 79.9% (target 80%) | every core but the probe loads one line in each of 240 sets of S and of D, so each slice is offered a request in every cycle, and S and D accept 1.395 requests per cycle together unloaded. From the push to the end of RELEASE in D (352 cycles) they accept 1.114 per cycle. Seed 2 gives 91.6% with the same unloaded rate and the same move time, so the share varies more between seeds than the margin of the budget arithmetic in `doc/architecture.rst` (81.7% at 349 cycles). The cause of the difference has not been traced. `mig_bandwidth` also offers a request in every cycle, but its lines lie in one bank of each slice, which accept only 0.68 requests per cycle together, so its share (99.0%) does not test the bound |
 | The array unit bench builds the tag and data arrays with two-entry write queues only | the twelve-entry tag and three-entry data write queues of the product are exercised by the slice and top-level benches only |
 | The replay queue's proof leaves its payload out | the payload is in a register-file RAM that the prover does not read; the simulation run of the same properties checks it |
