@@ -13,7 +13,7 @@
     endfunction
 
     // One line in each of 240 sets of S and of D, in every color of the slice
-    // but the page's, so that neither bank nor set conflicts limit the demand.
+    // but the page's, so that the demand is not held to one bank or a few sets.
     virtual function void other_lines(tsp_color_t from, tsp_color_t dest, output tsp_pa_line_t others[$]);
       for (int lc = 0; lc < COLORS_PER_SLICE; lc++)
         for (int l = 0; l < 16; l++) begin
@@ -53,8 +53,9 @@
     longint moving_at = -1;
     bit     watched;
 
-    // Every lookup of the page now meets the entry, so the final read-back
-    // over I/O is left out; the second burst reads the other page.
+    // Once the entry is uncorrectable every lookup of the page meets it, so
+    // the final read-back over I/O is left out. The second burst reads the
+    // other page.
     function new(tsp_env env);
       super.new(env);
       read_back = 1'b0;
