@@ -29,8 +29,11 @@ run_one() {
   cmd=${cmd//@SEED@/$seed}
   cmd=${cmd//@SLOT@/$slot}
   local log="$logdir/$name.$seed.log"
-  timeout "$limit" bash -c "$cmd" > "$log" 2>&1
+  local TIMEFORMAT='%0R %0U %0S'
+  { time timeout "$limit" bash -c "$cmd" > "$log" 2>&1; } 2> "$log.time"
   local rc=$?
+  local wall user system
+  read -r wall user system < "$log.time"
 
   # the test's own closing line decides, together with the exit code
   local closing bad good verdict
@@ -45,14 +48,14 @@ run_one() {
 
   if [ -n "$reason" ]; then
     if [ "$verdict" = pass ]; then
-      echo "PASS $name seed $seed (listed as a known issue, now passes)"
+      echo "PASS $name seed $seed (listed as a known issue, now passes), $wall s"
     else
-      echo "KNOWN-ISSUE $name seed $seed (exit $rc, ${closing:-no closing line}):$reason"
+      echo "KNOWN-ISSUE $name seed $seed (exit $rc, ${closing:-no closing line}, $wall s):$reason"
     fi
   elif [ "$verdict" = pass ]; then
-    echo "PASS $name seed $seed: $closing"
+    echo "PASS $name seed $seed: $closing, $wall s"
   else
-    echo "FAIL $name seed $seed (exit $rc, ${closing:-no closing line}), log $log"
+    echo "FAIL $name seed $seed (exit $rc, ${closing:-no closing line}, $wall s), log $log"
     tail -n 20 "$log" | sed 's/^/    /'
   fi > "$log.verdict"
 }
@@ -66,7 +69,9 @@ for ((slot = 0; slot < jobs; slot++)); do
   echo "$slot" >&3
 done
 
+# runs in list order, with their known-issue reasons
 runs=()
+reasons=()
 while IFS= read -r entry || [ -n "$entry" ]; do
   case "$entry" in ''|'#'*) continue ;; esac
 
@@ -83,19 +88,40 @@ while IFS= read -r entry || [ -n "$entry" ]; do
   fi
 
   for seed in $seeds; do
-    rm -f "$logdir/$name.$seed.log.verdict"
-    runs+=("$logdir/$name.$seed.log.verdict")
-    read -r slot <&3
-    { run_one "$name" "$seed" "$reason" "$slot"; echo "$slot" >&3; } &
+    rm -f "$logdir/$name.$seed.log.verdict" "$logdir/$name.$seed.log.time"
+    runs+=("$name $seed")
+    reasons+=("$reason")
   done
 done < "$list"
+
+# The tests named in LIST_FIRST start first, in that order, because they take longest.
+order=()
+for first in ${LIST_FIRST:-}; do
+  for i in "${!runs[@]}"; do
+    [ "${runs[$i]%% *}" = "$first" ] && order+=("$i")
+  done
+done
+for i in "${!runs[@]}"; do
+  [[ " ${LIST_FIRST:-} " == *" ${runs[$i]%% *} "* ]] || order+=("$i")
+done
+
+for i in "${order[@]}"; do
+  read -r name seed <<< "${runs[$i]}"
+  read -r slot <&3
+  { run_one "$name" "$seed" "${reasons[$i]}" "$slot"; echo "$slot" >&3; } &
+done
 wait
 exec 3>&-
 
 # verdicts in list order; a run that left none has failed
-for verdict in "${runs[@]}"; do
+cpu=0
+longest=""
+longest_wall=-1
+for run in "${runs[@]}"; do
+  read -r name seed <<< "$run"
+  verdict="$logdir/$name.$seed.log.verdict"
   if [ ! -s "$verdict" ]; then
-    echo "FAIL $(basename "${verdict%.log.verdict}"): no verdict"
+    echo "FAIL $name.$seed: no verdict"
     failed=$((failed + 1))
     continue
   fi
@@ -105,9 +131,14 @@ for verdict in "${runs[@]}"; do
     KNOWN-ISSUE*) known=$((known + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
+  if read -r wall user system < "$logdir/$name.$seed.log.time" 2> /dev/null; then
+    cpu=$((cpu + user + system))
+    [ "$wall" -le "$longest_wall" ] || { longest_wall=$wall; longest="$name seed $seed"; }
+  fi
 done
 
-echo "$passed $failed $known" > "$logdir/summary"
+echo "$passed $failed $known $cpu" > "$logdir/summary"
 echo "$(basename "$logdir"): $passed passed, $failed failed"
+echo "$(basename "$logdir"): ${#runs[@]} runs, $cpu s of CPU time, longest $longest ($longest_wall s)"
 [ "$known" -eq 0 ] || echo "$(basename "$logdir"): $known known issues ran and failed as listed"
 [ "$failed" -eq 0 ]
