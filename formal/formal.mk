@@ -10,6 +10,11 @@ FORMAL_SBY  := $(sort $(wildcard formal/*/*_props.sby))
 FORMAL_TB   := $(sort $(wildcard formal/*/*_props_tb.f))
 FORMAL_SEEDS ?= 1 2
 
+# the longest proofs, which start first
+FORMAL_FIRST ?= tsp_page_filter:m38_equal tsp_hot_tracker:m73_equal tsp_page_filter:fence_bmc \
+                tsp_slice_egress:order_d6 tsp_slice_egress:order_d4 tsp_page_filter:rename_ack \
+                tsp_snoop_eng:acks_e8 tsp_slice_egress:progress_d4
+
 ifndef team_sim_cmd
 include tools/tools.mk
 endif
@@ -71,9 +76,14 @@ formal-proofs: $(FORMAL_PKG) $(FORMAL_MUTANTS)
 	  tasks=$$($(SBY) --dumptasks $$sby) || tasks=missing-task-list; \
 	  for task in $$tasks; do echo "$$sby $$task"; done; \
 	done > $(FORMAL_DIR)/results/proofs.list
+	@awk -v first="$(FORMAL_FIRST)" \
+	  'BEGIN { n = split(first, name, " "); for (i = 1; i <= n; i++) rank[name[i]] = i } \
+	   { split($$1, path, "/"); key = path[2] ":" $$2; print (key in rank ? rank[key] : n + 1), NR, $$0 }' \
+	  $(FORMAL_DIR)/results/proofs.list \
+	  | sort -k1,1n -k2,2n | cut -d' ' -f3- > $(FORMAL_DIR)/results/proofs.order
 	@xargs -P $(FORMAL_JOBS) -L 1 sh -c \
 	  'SBY=$(SBY) formal/run_proof.sh "$$0" "$$1" $(FORMAL_DIR)/$$(basename "$$0" .sby)' \
-	  < $(FORMAL_DIR)/results/proofs.list > /dev/null || true
+	  < $(FORMAL_DIR)/results/proofs.order > /dev/null || true
 	@while read -r sby task; do \
 	  result=$(FORMAL_DIR)/$$(basename $$sby .sby)_$$task.result; \
 	  if [ -s $$result ]; then cat $$result; \
