@@ -17,15 +17,24 @@ mkdir -p "$logs"
 # The top bench's build and runs are the longest chain, so the proofs and the mutant rows
 # run at a lower priority.
 declare -A pids
+
+# wall and CPU time of one command, the CPU time summed over all its processes
+timed() {
+  local name=$1 status wall user system
+  shift
+  local TIMEFORMAT='%0R %0U %0S'
+  { time "$@" 2>&3 3>&-; } 3>&2 2> "$logs/$name.times"
+  status=$?
+  read -r wall user system < "$logs/$name.times"
+  echo "$name: $wall s wall, $((user + system)) s CPU" > "$logs/$name.time"
+  return $status
+}
+
 step() {
   local name=$1 priority=$2
   shift 2
   (
-    start=$SECONDS
-    nice -n "$priority" make --no-print-directory BUILD="$build" "$@" > "$logs/$name.log" 2>&1
-    status=$?
-    echo "$name: $((SECONDS - start)) s" > "$logs/$name.time"
-    exit $status
+    timed "$name" nice -n "$priority" make --no-print-directory BUILD="$build" "$@" > "$logs/$name.log" 2>&1
   ) &
   pids[$name]=$!
 }
@@ -41,19 +50,19 @@ failed=()
 for name in test lint elab formal mutants-run; do
   wait "${pids[$name]}" || { status=1; failed+=("$name"); }
 done
-start=$SECONDS
-make --no-print-directory BUILD="$build" mutants-report > "$logs/mutants.log" 2>&1 \
+timed mutants make --no-print-directory BUILD="$build" mutants-report > "$logs/mutants.log" 2>&1 \
   || { status=1; failed+=(mutants); }
-make --no-print-directory BUILD="$build" coverage > "$logs/coverage.log" 2>&1 \
+timed coverage make --no-print-directory BUILD="$build" coverage > "$logs/coverage.log" 2>&1 \
   || { status=1; failed+=(coverage); }
-echo "mutants-report and coverage: $((SECONDS - start)) s" > "$logs/last.time"
 
 for name in lint elab formal mutants-run mutants test coverage; do
   echo "=== $name"
   cat "$logs/$name.log"
 done
-echo "=== wall time of each step"
-cat "$logs"/*.time
+echo "=== wall and CPU time of each step"
+for name in lint elab formal mutants-run mutants test coverage; do
+  cat "$logs/$name.time" 2> /dev/null || echo "$name: no time"
+done
 echo "total: $SECONDS s"
 [ "$status" -eq 0 ] || echo "failed steps: ${failed[*]}"
 exit "$status"
