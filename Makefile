@@ -81,10 +81,13 @@ $(BUILD)/vl/$(1)/V$(3): $(2) $$(BENCH_SOURCES)
 
 .PHONY: test-$(1)-vl test-$(1)-team
 test-$(1)-vl: $(BUILD)/vl/$(1)/V$(3)
-	LIST_JOBS=$$(VL_LIST_JOBS) dv/run_tests.sh $(4) $(BUILD)/results/$(1)-vl "$(BUILD)/vl/$(1)/V$(3) $(VL_RUN) $(7)"
+	LIST_JOBS=$$(VL_LIST_JOBS) LIST_FIRST="$$(LIST_FIRST_$(1))" \
+	  dv/run_tests.sh $(4) $(BUILD)/results/$(1)-vl "$(BUILD)/vl/$(1)/V$(3) $(VL_RUN) $(7)"
 
 test-$(1)-team:
-	LIST_JOBS=$$(if $$(filter $(1),$$(VL_TEST_BENCHES)),$$(TEAM_LIST_JOBS),1) \
+	LIST_JOBS=$$(or $$(LIST_JOBS_$(1)),$$(if $$(filter $(1),$$(VL_TEST_BENCHES)),$$(TEAM_LIST_JOBS),1)) \
+	  LIST_FIRST="$$(LIST_FIRST_$(1))" \
+	  nice -n $$(TEAM_NICE) \
 	  dv/run_tests.sh $(4) $(BUILD)/results/$(1)-team "$(call team_sim_cmd,$(2),$(3),$(5),$(1)-@SLOT@)"
 
 TEST_RUNS += $(if $(filter $(1),$(VL_TEST_BENCHES)),test-$(1)-vl) test-$(1)-team
@@ -98,14 +101,26 @@ VL_TEST_BENCHES := top
 
 include dv/benches.mk
 
-# The top bench's Verilator build and its two lists go first, because they take longest.
-TEST_RUNS := $(filter test-top-%,$(TEST_RUNS)) $(filter-out test-top-%,$(TEST_RUNS))
+# The top bench's Verilator build and its two lists go first, because they take longest,
+# and the two long lists of the slice bench follow them.
+LONG_RUNS := test-top-vl test-top-team test-slice-team test-slice_layout-team
+TEST_RUNS := $(filter $(TEST_RUNS),$(LONG_RUNS)) $(filter-out $(LONG_RUNS),$(TEST_RUNS))
 
 # Bench lists side by side, and runs of one list side by side. Each run of the team
 # simulator gets a compile cache of its own run slot, so that no two runs share one.
 TEST_JOBS      ?= $(JOBS)
 VL_LIST_JOBS   ?= 4
 TEAM_LIST_JOBS ?= 4
+
+# The Verilator build and runs of the top bench are the longest chain, so the lists of the
+# team simulator run at a lower priority beside them. The longest tests of a list start first.
+TEAM_NICE      ?= 5
+LIST_FIRST_top ?= isolation
+
+# The slice bench's lists hold over 60 runs each, so two run side by side, each slot with
+# its own compile cache.
+LIST_JOBS_slice        ?= 2
+LIST_JOBS_slice_layout ?= 2
 
 test:
 	@rm -rf $(BUILD)/results $(BUILD)/coverage
@@ -115,9 +130,10 @@ test:
 	expected=$(words $(TEST_RUNS)); \
 	found=$$(ls $(BUILD)/results/*/summary 2>/dev/null | wc -l); \
 	cat $(BUILD)/results/*/summary 2>/dev/null | awk -v missing=$$((expected - found)) \
-	  '{ p += $$1; f += $$2; k += $$3 } \
+	  '{ p += $$1; f += $$2; k += $$3; cpu += $$4 } \
 	   END { f += missing; \
 	         if (missing) print missing " test runs did not start (build failed)"; \
+	         print "CPU time of the test runs: " cpu " s"; \
 	         print "known issues: " k; print "test: " p " passed, " f " failed" }'; \
 	exit $$status
 
