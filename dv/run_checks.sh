@@ -14,8 +14,9 @@ logs=$build/ci
 rm -rf "$logs"
 mkdir -p "$logs"
 
-# The top bench's build and runs are the longest chain, so the proofs and the mutant rows
-# run at a lower priority.
+# The top bench's Verilator build and runs and the two longest proofs are the longest
+# chains, so they keep the normal priority. The team simulator's lists, the other proofs
+# and the mutant rows run at a lower one and fill the cores beside them.
 declare -A pids
 
 # wall and CPU time of one command, the CPU time summed over all its processes
@@ -42,7 +43,7 @@ step() {
 step test 0 test
 step lint 0 -j 2 lint
 step elab 0 elab
-step formal 5 formal
+step formal 0 formal
 step mutants-run 5 mutants-run
 
 status=0

@@ -10,10 +10,14 @@ FORMAL_SBY  := $(sort $(wildcard formal/*/*_props.sby))
 FORMAL_TB   := $(sort $(wildcard formal/*/*_props_tb.f))
 FORMAL_SEEDS ?= 1 2
 
-# the longest proofs, which start first
+# The longest proofs start first. The two longest are a chain as long as the top bench's
+# build and runs, so only they keep the priority of make formal, and the rest yield to
+# other steps by FORMAL_NICE.
 FORMAL_FIRST ?= tsp_page_filter:m38_equal tsp_hot_tracker:m73_equal tsp_page_filter:fence_bmc \
                 tsp_slice_egress:order_d6 tsp_slice_egress:order_d4 tsp_page_filter:rename_ack \
                 tsp_snoop_eng:acks_e8 tsp_slice_egress:progress_d4
+FORMAL_LONG  ?= 2
+FORMAL_NICE  ?= 5
 
 ifndef team_sim_cmd
 include tools/tools.mk
@@ -76,13 +80,14 @@ formal-proofs: $(FORMAL_PKG) $(FORMAL_MUTANTS)
 	  tasks=$$($(SBY) --dumptasks $$sby) || tasks=missing-task-list; \
 	  for task in $$tasks; do echo "$$sby $$task"; done; \
 	done > $(FORMAL_DIR)/results/proofs.list
-	@awk -v first="$(FORMAL_FIRST)" \
+	@awk -v first="$(FORMAL_FIRST)" -v long=$(FORMAL_LONG) -v nice=$(FORMAL_NICE) \
 	  'BEGIN { n = split(first, name, " "); for (i = 1; i <= n; i++) rank[name[i]] = i } \
-	   { split($$1, path, "/"); key = path[2] ":" $$2; print (key in rank ? rank[key] : n + 1), NR, $$0 }' \
+	   { split($$1, path, "/"); key = path[2] ":" $$2; r = key in rank ? rank[key] : n + 1; \
+	     print r, NR, $$0, (r <= long ? 0 : nice) }' \
 	  $(FORMAL_DIR)/results/proofs.list \
 	  | sort -k1,1n -k2,2n | cut -d' ' -f3- > $(FORMAL_DIR)/results/proofs.order
 	@xargs -P $(FORMAL_JOBS) -L 1 sh -c \
-	  'SBY=$(SBY) formal/run_proof.sh "$$0" "$$1" $(FORMAL_DIR)/$$(basename "$$0" .sby)' \
+	  'SBY=$(SBY) nice -n "$$2" formal/run_proof.sh "$$0" "$$1" $(FORMAL_DIR)/$$(basename "$$0" .sby)' \
 	  < $(FORMAL_DIR)/results/proofs.order > /dev/null || true
 	@while read -r sby task; do \
 	  result=$(FORMAL_DIR)/$$(basename $$sby .sby)_$$task.result; \
