@@ -94,15 +94,22 @@ while IFS= read -r entry || [ -n "$entry" ]; do
   done
 done < "$list"
 
+# a list that names no run has failed
+if [ ${#runs[@]} -eq 0 ]; then
+  echo "FAIL $list: no runs"
+  failed=$((failed + 1))
+fi
+
 # The tests named in LIST_FIRST start first, in that order, because they take longest.
 order=()
-for first in ${LIST_FIRST:-}; do
+declare -A queued
+for first in ${LIST_FIRST:-} "${runs[@]%% *}"; do
   for i in "${!runs[@]}"; do
-    [ "${runs[$i]%% *}" = "$first" ] && order+=("$i")
+    if [ "${runs[$i]%% *}" = "$first" ] && [ -z "${queued[$i]:-}" ]; then
+      order+=("$i")
+      queued[$i]=1
+    fi
   done
-done
-for i in "${!runs[@]}"; do
-  [[ " ${LIST_FIRST:-} " == *" ${runs[$i]%% *} "* ]] || order+=("$i")
 done
 
 for i in "${order[@]}"; do
