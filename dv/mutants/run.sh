@@ -73,15 +73,29 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   [[ $units == *" $unit "* ]] || continue
   ids+=("$id")
   [ "$step" != report ] || continue
-  run_one "$id" "$file" "$line" "$old" "$new" "$test" &
+  {
+    TIMEFORMAT='%0R %0U %0S'
+    { time run_one "$id" "$file" "$line" "$old" "$new" "$test"; } 2> "$work/$id.time"
+  } &
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
     wait -n
   done
 done < "$table"
 wait
 
+# wall and CPU time of the rows
+cpu=0
+longest=""
+longest_wall=-1
+for id in "${ids[@]}"; do
+  read -r wall user system < <(tail -n 1 "$work/$id.time" 2> /dev/null) && [ -n "$system" ] || continue
+  cpu=$((cpu + user + system))
+  [ "$wall" -le "$longest_wall" ] || { longest_wall=$wall; longest=$id; }
+done
+[ "$step" = report ] || echo "mutants: ${#ids[@]} rows run, $cpu s of CPU time, longest $longest ($longest_wall s)"
+
 if [ "$step" = run ]; then
-  echo "mutants: ${#ids[@]} rows run, results in $work"
+  echo "mutants: results in $work"
   exit 0
 fi
 
