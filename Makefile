@@ -18,10 +18,19 @@ include formal/formal.mk
 RTL_INC  := -Irtl/include
 LINT_CFG := rtl/lint/verilator.vlt
 
-VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) \
-            -j $(JOBS) --build-jobs $(JOBS) --x-assign unique --x-initial unique
-VL_OPT   := -CFLAGS -O1
-VL_RUN   := +verilator+rand+reset+2 +verilator+seed+@SEED@ +TEST=@TEST@
+# Verilator joins its C++ files into one file per build job unless told otherwise. For
+# the top bench that gave a few files of tens of megabytes, each needing gigabytes to
+# compile, with cores idle while the last ones finished. A fixed count keeps the files
+# small and the build the same whatever the job count.
+VL_GROUPS := 64
+VL_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(RTL_INC) \
+             -j $(JOBS) --build-jobs $(JOBS) --output-groups $(VL_GROUPS) \
+             --x-assign unique --x-initial unique
+
+# Code that runs once at start-up (constructors, initial blocks, the coverage point
+# table) is compiled without optimization, and the code of every cycle with -O1.
+VL_OPT    := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+VL_RUN    := +verilator+rand+reset+2 +verilator+seed+@SEED@ +TEST=@TEST@
 
 # The top bench is built with line, branch and cover-point counters, and each of its
 # Verilator runs in make test leaves one coverage file, which make coverage merges.
