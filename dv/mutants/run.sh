@@ -27,6 +27,16 @@ case "$step" in
 esac
 mkdir -p "$work"
 
+# Every copy compiles the same Verilator run-time library, so the rows share a compiler
+# cache where ccache is installed; without it they compile it each time.
+if command -v ccache > /dev/null; then
+  case "$work" in
+    /*) export CCACHE_DIR=$work/ccache ;;
+    *) export CCACHE_DIR=$PWD/$work/ccache ;;
+  esac
+  export OBJCACHE=ccache CCACHE_NOHASHDIR=true
+fi
+
 bench_top() {
   awk -v b="$1" '$0 ~ "call bench,"b"," {split($0, f, ","); print f[4]}' dv/benches.mk
 }
