@@ -28,6 +28,7 @@ timed() {
   status=$?
   read -r wall user system < "$logs/$name.times"
   echo "$name: $wall s wall, $((user + system)) s CPU" > "$logs/$name.time"
+  echo "$((user + system))" > "$logs/$name.cpu"
   return $status
 }
 
@@ -64,6 +65,6 @@ echo "=== wall and CPU time of each step"
 for name in lint elab formal mutants-run mutants test coverage; do
   cat "$logs/$name.time" 2> /dev/null || echo "$name: no time"
 done
-echo "total: $SECONDS s"
+echo "total: $SECONDS s wall, $(cat "$logs"/*.cpu 2> /dev/null | awk '{ s += $1 } END { print s + 0 }') s CPU"
 [ "$status" -eq 0 ] || echo "failed steps: ${failed[*]}"
 exit "$status"
