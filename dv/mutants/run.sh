@@ -59,7 +59,9 @@ run_one() {
     return
   fi
 
-  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 "build/vl/$bench/V$top" \
+  # A row's build takes far longer than its run, so the copy is compiled without
+  # optimization.
+  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 VL_OPT="-CFLAGS -O0" "build/vl/$bench/V$top" \
       > "$copy/build.log" 2>&1; then
     echo "broken does not build" > "$work/$id.result"
     return
