@@ -80,20 +80,39 @@ run_one() {
 }
 
 ids=()
+rows=()
 while IFS=$'\t' read -r id unit kind file line old new test; do
   [ "$id" = id ] && continue
   [[ $units == *" $unit "* ]] || continue
   ids+=("$id")
-  [ "$step" != report ] || continue
-  {
-    TIMEFORMAT='%0R %0U %0S'
-    { time run_one "$id" "$file" "$line" "$old" "$new" "$test"; } 2> "$work/$id.time"
-  } &
-  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
-    wait -n
-  done
+  rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test")
 done < "$table"
-wait
+
+# The first row of each bench goes first and fills the compiler cache for the others.
+order=()
+declare -A seen picked
+for i in "${!rows[@]}"; do
+  bench=${rows[$i]##*$'\t'}
+  bench=${bench%%:*}
+  [ -n "${seen[$bench]:-}" ] || { order+=("$i"); seen[$bench]=1; picked[$i]=1; }
+done
+for i in "${!rows[@]}"; do
+  [ -n "${picked[$i]:-}" ] || order+=("$i")
+done
+
+if [ "$step" != report ]; then
+  for i in "${order[@]}"; do
+    IFS=$'\t' read -r id file line old new test <<< "${rows[$i]}"
+    {
+      TIMEFORMAT='%0R %0U %0S'
+      { time run_one "$id" "$file" "$line" "$old" "$new" "$test"; } 2> "$work/$id.time"
+    } &
+    while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+      wait -n
+    done
+  done
+  wait
+fi
 
 # wall and CPU time of the rows
 cpu=0
