@@ -27,6 +27,16 @@ case "$step" in
 esac
 mkdir -p "$work"
 
+# Every copy compiles the same Verilator run-time library, so the rows share a compiler
+# cache where ccache is installed; without it they compile it each time.
+if command -v ccache > /dev/null; then
+  case "$work" in
+    /*) export CCACHE_DIR=$work/ccache ;;
+    *) export CCACHE_DIR=$PWD/$work/ccache ;;
+  esac
+  export OBJCACHE=ccache CCACHE_NOHASHDIR=true
+fi
+
 bench_top() {
   awk -v b="$1" '$0 ~ "call bench,"b"," {split($0, f, ","); print f[4]}' dv/benches.mk
 }
@@ -49,7 +59,9 @@ run_one() {
     return
   fi
 
-  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 "build/vl/$bench/V$top" \
+  # A row's build takes far longer than its run, so the copy is compiled without
+  # optimization.
+  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 VL_OPT="-CFLAGS -O0" "build/vl/$bench/V$top" \
       > "$copy/build.log" 2>&1; then
     echo "broken does not build" > "$work/$id.result"
     return
@@ -68,20 +80,53 @@ run_one() {
 }
 
 ids=()
+rows=()
 while IFS=$'\t' read -r id unit kind file line old new test; do
   [ "$id" = id ] && continue
   [[ $units == *" $unit "* ]] || continue
   ids+=("$id")
-  [ "$step" != report ] || continue
-  run_one "$id" "$file" "$line" "$old" "$new" "$test" &
-  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
-    wait -n
-  done
+  rows+=("$id"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$test")
 done < "$table"
-wait
+
+# The first row of each bench goes first and fills the compiler cache for the others.
+order=()
+declare -A seen picked
+for i in "${!rows[@]}"; do
+  bench=${rows[$i]##*$'\t'}
+  bench=${bench%%:*}
+  [ -n "${seen[$bench]:-}" ] || { order+=("$i"); seen[$bench]=1; picked[$i]=1; }
+done
+for i in "${!rows[@]}"; do
+  [ -n "${picked[$i]:-}" ] || order+=("$i")
+done
+
+if [ "$step" != report ]; then
+  for i in "${order[@]}"; do
+    IFS=$'\t' read -r id file line old new test <<< "${rows[$i]}"
+    {
+      TIMEFORMAT='%0R %0U %0S'
+      { time run_one "$id" "$file" "$line" "$old" "$new" "$test"; } 2> "$work/$id.time"
+    } &
+    while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+      wait -n
+    done
+  done
+  wait
+fi
+
+# wall and CPU time of the rows
+cpu=0
+longest=""
+longest_wall=-1
+for id in "${ids[@]}"; do
+  read -r wall user system < <(tail -n 1 "$work/$id.time" 2> /dev/null) && [ -n "$system" ] || continue
+  cpu=$((cpu + user + system))
+  [ "$wall" -le "$longest_wall" ] || { longest_wall=$wall; longest=$id; }
+done
+[ "$step" = report ] || echo "mutants: ${#ids[@]} rows run, $cpu s of CPU time, longest $longest ($longest_wall s)"
 
 if [ "$step" = run ]; then
-  echo "mutants: ${#ids[@]} rows run, results in $work"
+  echo "mutants: results in $work"
   exit 0
 fi
 
