@@ -26,7 +26,7 @@ module tsp_io_burst_q
     input  logic              answer_valid_i,
     input  tsp_io_burst_idx_t answer_idx_i,
     input  logic              answer_moving_i,
-    // the page's set is uncorrectable: the burst is refused like a bad one
+    // an uncorrectable set marks the burst bad, also after some of its lines were split
     input  logic              answer_err_i,
     input  tsp_color_t        answer_color_i,
 

@@ -196,11 +196,23 @@ module tsp_io_rd_path
   tsp_io_slot_t                     retire_slot;
   logic                             slot_free;
 
+  // A burst can turn bad at a fresh lookup after some of its lines were
+  // sent, so every slot keeps the number of its burst. The R side then
+  // tells the slots of its head from those of the bursts behind it.
+  tsp_io_burst_idx_t [IO_RD_SLOTS-1:0] owner_q;
+  tsp_io_burst_idx_t                   split_num_q;
+  tsp_io_burst_idx_t                   resp_num_q;
+  logic              [IO_RD_SLOTS-1:0] resp_slots;
+
   assign alloc_slot   = alloc_q[IO_SLOT_W-1:0];
   assign retire_slot  = retire_q[IO_SLOT_W-1:0];
   assign slot_free    = (SLOT_PTR_W'(alloc_q - retire_q) < SLOTS_CNT);
   assign slot_state_o = state_q;
   assign slot_name_o  = name_q;
+
+  for (genvar i = 0; i < IO_RD_SLOTS; i++) begin : g_resp_slots
+    assign resp_slots[i] = (state_q[i] != SLOT_FREE) && (owner_q[i] == resp_num_q);
+  end
 
   // ==========================================================================
   // Line candidate
@@ -275,10 +287,13 @@ module tsp_io_rd_path
 
   // The candidate line is formed a cycle ahead, for the head and beat that
   // follow this cycle's step, so that the same-line check starts at a register.
+  // A head that turned bad pops at any beat, so every pop clears the count.
   always_comb begin
     beat_d = beat_q;
-    if (load_new) begin
-      beat_d = cand_last ? '0 : beat_q + 1'b1;
+    if (split_pop) begin
+      beat_d = '0;
+    end else if (load_new) begin
+      beat_d = beat_q + 1'b1;
     end
   end
 
@@ -315,15 +330,19 @@ module tsp_io_rd_path
 
   logic [AXI_LEN_W-1:0] r_beat_q;
   logic                 r_last;
+  logic                 r_from_slot;
   logic                 r_ready_beat;
   logic                 r_load;
   logic                 r_retire;
   logic                 rvalid_q;
 
+  // A bad burst still answers from the slots of the lines it sent before it
+  // turned bad, and gives SLVERR for the beats after them.
   assign r_last = (r_beat_q == resp.len);
-  assign r_ready_beat = resp.bad ? resp_split_done : (state_q[retire_slot] == SLOT_DONE);
+  assign r_from_slot = !resp.bad || resp_slots[retire_slot];
+  assign r_ready_beat = r_from_slot ? (state_q[retire_slot] == SLOT_DONE) : resp_split_done;
   assign r_load = resp_valid && r_ready_beat && (!rvalid_q || s_axi_rready_i);
-  assign r_retire = r_load && !resp.bad;
+  assign r_retire = r_load && r_from_slot;
   assign resp_pop = r_load && r_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -344,7 +363,7 @@ module tsp_io_rd_path
     if (r_load) begin
       s_axi_rid_o   <= resp.id;
       s_axi_rlast_o <= r_last;
-      if (resp.bad) begin
+      if (!r_from_slot) begin
         s_axi_rdata_o <= '0;
         s_axi_ruser_o <= '0;
         s_axi_rresp_o <= AXI_RESP_SLVERR;
@@ -362,6 +381,20 @@ module tsp_io_rd_path
   // ==========================================================================
   // Slot state
   // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_num_q <= '0;
+      resp_num_q  <= '0;
+    end else begin
+      if (split_pop) begin
+        split_num_q <= split_num_q + 1'b1;
+      end
+      if (resp_pop) begin
+        resp_num_q <= resp_num_q + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,8 +427,9 @@ module tsp_io_rd_path
       name_q[slot_answer_slot_i] <= pa_to_line(answer_pa, answer_color_i);
     end
     if (load_new) begin
-      name_q[alloc_slot] <= pa_to_line(cand_pa_q, head_color);
-      part_q[alloc_slot] <= head.part;
+      name_q[alloc_slot]  <= pa_to_line(cand_pa_q, head_color);
+      part_q[alloc_slot]  <= head.part;
+      owner_q[alloc_slot] <= split_num_q;
     end
     if (rsp_valid_i && !rsp_retry_i) begin
       poison_q[rsp_slot_i] <= rsp_err_i ? '0 : rsp_poison_i;
@@ -422,6 +456,14 @@ module tsp_io_rd_path
   `TSP_ASSERT(RdSlotsInRange_A, SLOT_PTR_W'(alloc_q - retire_q) <= SLOTS_CNT)
   `TSP_ASSERT(RdAllocFree_A, load_new |-> (state_q[alloc_slot] == SLOT_FREE))
   `TSP_ASSERT(RdRspWhileSent_A, rsp_valid_i |-> (state_q[rsp_slot_i] == SLOT_SENT))
+  `TSP_ASSERT(RdRetireOwn_A, r_retire |-> resp_slots[retire_slot])
+  `TSP_ASSERT(RdGoodFromSlot_A,
+              (resp_valid && !resp.bad && (state_q[retire_slot] != SLOT_FREE)) |->
+              resp_slots[retire_slot])
+  `TSP_ASSERT(SplitPopClean_A, split_pop |=> (beat_q == '0))
+  `TSP_ASSERT(RespPopClean_A,
+              resp_pop |->
+              ((resp_slots & ~(IO_RD_SLOTS'(r_retire) << retire_slot)) == '0) ##1 (r_beat_q == '0))
   `TSP_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
 
 endmodule
