@@ -206,6 +206,7 @@ module tb;
   int unsigned slice_max_lat = 12;
   int unsigned retry_pct = 0;
   int unsigned axi_ready_pct = 80;
+  bit hold_r = 0;
   int unsigned tt_ready_pct = 80;
   bit [15:0] deny_part = '0;
   logic [7:0] poison_map[logic [41:0]];
@@ -527,7 +528,7 @@ module tb;
     end
     if (fault_valid && fault_ready) faults.push_back(fault);
     bready      <= ($urandom_range(0, 99) < axi_ready_pct);
-    rready      <= ($urandom_range(0, 99) < axi_ready_pct);
+    rready      <= !hold_r && ($urandom_range(0, 99) < axi_ready_pct);
     fault_ready <= ($urandom_range(0, 99) < 70);
   end
 
@@ -543,7 +544,7 @@ module tb;
 
   always @(posedge clk) begin
     for (int k = 0; k < 4; k++) begin
-      if (rename_ack[k]) begin
+      if (rst_n && rename_ack[k]) begin
         acks_seen[k]++;
         check(notice_open[k], $sformatf("rename ack for context %0d without a notice", k));
         foreach (notice_wait[k][pa]) begin
@@ -614,18 +615,16 @@ module tb;
     exp_b.push_back(b);
   endtask
 
-  task automatic read_burst(logic [7:0] id, logic [47:0] addr, logic [7:0] len, logic [3:0] part,
-                            logic [2:0] size = 3'd6, logic [1:0] burst = 2'b01);
-    ax_t a;
-    bit  bad;
-    bad = is_bad(addr, len, size, burst) || tt_damaged.exists(addr[47:12]);
+  // beats from cut_at on fail, as in a burst that turned bad after cut_at lines were sent
+  task automatic expect_read(logic [7:0] id, logic [47:0] addr, logic [7:0] len, logic [3:0] part,
+                             bit bad, int cut_at = 256);
     for (int i = 0; i <= int'(len); i++) begin
       r_t r;
       logic [41:0] pa;
       pa = addr[47:6] + 42'(i);
       r.id = id;
       r.last = (i == int'(len));
-      if (bad || deny_part[part] || memerr_map.exists(pa)) begin
+      if (bad || i >= cut_at || deny_part[part] || memerr_map.exists(pa)) begin
         r.data = '0;
         r.user = '0;
         r.resp = RESP_SLVERR;
@@ -636,8 +635,118 @@ module tb;
       end
       exp_r.push_back(r);
     end
+  endtask
+
+  task automatic read_burst(logic [7:0] id, logic [47:0] addr, logic [7:0] len, logic [3:0] part,
+                            logic [2:0] size = 3'd6, logic [1:0] burst = 2'b01);
+    ax_t a;
+    expect_read(id, addr, len, part, is_bad(addr, len, size, burst) || tt_damaged.exists(addr[47:12]));
     a = '{id, addr, len, size, burst, part};
     ar_q.push_back(a);
+  endtask
+
+  function automatic int lines_logged(logic [35:0] page);
+    int n;
+    n = 0;
+    foreach (name_log[i]) begin
+      logic [41:0] pa;
+      pa = spec_pa(name_log[i]);
+      if (pa[41:6] == page) n++;
+    end
+    return n;
+  endfunction
+
+  // Line requests of the page seen by the slices must be the burst's first beats in order.
+  function automatic bit lines_in_order(logic [47:0] addr);
+    int k;
+    k = 0;
+    foreach (name_log[i]) begin
+      logic [41:0] pa;
+      pa = spec_pa(name_log[i]);
+      if (pa[41:6] == addr[47:12]) begin
+        if (pa != addr[47:6] + 42'(k)) return 0;
+        k++;
+      end
+    end
+    return 1;
+  endfunction
+
+  // A rename notice sends the read burst at addr back for a lookup in the
+  // middle of its split, and the lookup meets an uncorrectable set. The lines
+  // the slices got from it must return as usual and every later beat SLVERR,
+  // and the burst at next_addr behind it must be served in full. With
+  // stall_slices the slices take nothing until the lookup is answered,
+  // otherwise R is held until the split stops for want of slots.
+  task automatic cut_read(logic [47:0] addr, logic [7:0] len, logic [47:0] next_addr,
+                          logic [7:0] next_len, logic [1:0] ctx, bit stall_slices);
+    ax_t         a;
+    logic [35:0] page;
+    logic [3:0]  slice;
+    int          sent;
+    int          last_count;
+    int          still;
+    int          n;
+
+    page  = addr[47:12];
+    slice = page[7:4];
+    acks_seen[ctx] = 0;
+    lookups.delete();
+    name_log.delete();
+    hold_r = 1;
+    if (stall_slices) slice_ready_pct = 0;
+    a = '{8'h80, addr, len, 3'd6, 2'b01, 4'd0};
+    ar_q.push_back(a);
+    a = '{8'h81, next_addr, next_len, 3'd6, 2'b01, 4'd0};
+    ar_q.push_back(a);
+
+    // split under way and stopped
+    n = 0;
+    still = 0;
+    last_count = 0;
+    while (n < 5000 && still < 50) begin
+      @(posedge clk);
+      n++;
+      if (stall_slices) begin
+        if (req_valid[slice]) still++;
+      end else if (lines_logged(page) > 0 && lines_logged(page) == last_count) begin
+        still++;
+      end else begin
+        still = 0;
+      end
+      last_count = lines_logged(page);
+    end
+    check(still == 50, "the burst sent no line request");
+    check(lines_logged(page) <= int'(len), "the burst split in full before the notice");
+
+    tt_damaged[page] = 1'b1;
+    send_notice(slice, ctx);
+    n = 0;
+    while (n < 2000 && !(lookups.exists(page) && lookups[page] == 2 && tt_q.size() == 0)) begin
+      @(posedge clk);
+      n++;
+    end
+    repeat (10) @(posedge clk);
+    check(lookups.exists(page) && lookups[page] == 2, $sformatf(
+          "%0d lookups of the page, expected 2", lookups.exists(page) ? lookups[page] : 0));
+    slice_ready_pct = 80;
+
+    // every line sent before the lookup reaches its slice
+    repeat (100) @(posedge clk);
+    sent = lines_logged(page);
+    $display("  %0d of %0d lines sent before the failed lookup", sent, int'(len) + 1);
+    check(sent >= 1 && sent <= int'(len), $sformatf("%0d lines sent, expected a cut burst", sent));
+    check(lines_in_order(addr), "the cut burst's lines are not its first beats");
+
+    expect_read(8'h80, addr, len, 4'd0, 1'b0, sent);
+    expect_read(8'h81, next_addr, next_len, 4'd0, 1'b0);
+    hold_r = 0;
+    wait_idle();
+    check(lines_logged(page) == sent, "a line of the cut burst was sent after the failed lookup");
+    check(lines_in_order(next_addr), "the next burst does not start at its first beat");
+    check(lines_logged(next_addr[47:12]) == int'(next_len) + 1,
+          $sformatf("%0d lines of the next burst", lines_logged(next_addr[47:12])));
+    check(acks_seen[ctx] == 1, $sformatf("%0d acks for the notice", acks_seen[ctx]));
+    tt_damaged.delete(page);
   endtask
 
   task automatic full_write(logic [7:0] id, logic [47:0] addr, logic [7:0] len, logic [3:0] part);
@@ -931,6 +1040,22 @@ module tb;
     slice_min_lat = 2;
     slice_max_lat = 12;
     slice_ready_pct = 80;
+    end_case();
+
+    begin_case("read burst cut by a failed lookup after a rename notice, slices stalled");
+    cut_read(48'h0000_0123_7000, 8'd7, 48'h0000_0456_9000, 8'd3, 2'd3, 1'b1);
+    end_case();
+
+    begin_case("read burst cut by a failed lookup after a rename notice, slots full");
+    slice_min_lat = 20;
+    slice_max_lat = 30;
+    full_write(8'h82, 48'h0000_0457_c000, 8'd5, 4'd0);
+    wait_idle();
+    cut_read(48'h0000_0124_a000, 8'd63, 48'h0000_0457_c000, 8'd5, 2'd0, 1'b0);
+    read_burst(8'h83, 48'h0000_0457_c040, 8'd2, 4'd0);
+    wait_idle();
+    slice_min_lat = 2;
+    slice_max_lat = 12;
     end_case();
 
     $display("%0d passed, %0d failed", passed, failed);
