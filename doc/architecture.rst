@@ -251,6 +251,8 @@ At COMMIT the migration engine sends a rename notice with the old slice and the 
 The bridge answers it once every line request that was sent to that slice before the notice has its response, counting a request that waits in the output stage as sent.
 The notice also sends back for a new lookup every burst bound for that slice that has lines left to split, and every retried request for that slice that waits to be resent.
 Without this, a name looked up before the move began could reach S after S has let the page go.
+A burst whose new lookup meets an uncorrectable set stops splitting at that beat.
+Each read slot keeps the number of its burst, so the R side still returns and frees the slots of the lines such a burst sent, and answers its later beats with SLVERR.
 An I/O write invalidates all L1 copies, merges its strobed bytes and leaves the line dirty in the cache.
 A partial write that misses fetches the line first.
 

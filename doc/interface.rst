@@ -371,6 +371,11 @@ A write burst's B response is OKAY only if every beat succeeded, otherwise SLVER
 A read beat with any poisoned word has RRESP = SLVERR and its ``RUSER`` bits set.
 A denied beat (partition violation) returns SLVERR and, for a read, zero data.
 
+When a move out of a slice reaches COMMIT, every burst bound for that slice that has beats left to split takes a fresh lookup for them.
+If that lookup meets an uncorrectable set, the line requests already sent complete as usual and the remaining beats get no access.
+A read burst then returns its first beats as usual, one for each line request sent, and SLVERR with zero data on every later beat, and a write burst gets SLVERR.
+The bursts behind it are not affected.
+
 Translation table
 =================
 
