@@ -196,6 +196,16 @@ module tsp_io_rd_path
   tsp_io_slot_t                     retire_slot;
   logic                             slot_free;
 
+  assign alloc_slot   = alloc_q[IO_SLOT_W-1:0];
+  assign retire_slot  = retire_q[IO_SLOT_W-1:0];
+  assign slot_free    = (SLOT_PTR_W'(alloc_q - retire_q) < SLOTS_CNT);
+  assign slot_state_o = state_q;
+  assign slot_name_o  = name_q;
+
+  // ==========================================================================
+  // Burst numbers
+  // ==========================================================================
+
   // A burst can turn bad at a fresh lookup after some of its lines were
   // sent, so every slot keeps the number of its burst. The R side then
   // tells the slots of its head from those of the bursts behind it.
@@ -204,11 +214,19 @@ module tsp_io_rd_path
   tsp_io_burst_idx_t                   resp_num_q;
   logic              [IO_RD_SLOTS-1:0] resp_slots;
 
-  assign alloc_slot   = alloc_q[IO_SLOT_W-1:0];
-  assign retire_slot  = retire_q[IO_SLOT_W-1:0];
-  assign slot_free    = (SLOT_PTR_W'(alloc_q - retire_q) < SLOTS_CNT);
-  assign slot_state_o = state_q;
-  assign slot_name_o  = name_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_num_q <= '0;
+      resp_num_q  <= '0;
+    end else begin
+      if (split_pop) begin
+        split_num_q <= split_num_q + 1'b1;
+      end
+      if (resp_pop) begin
+        resp_num_q <= resp_num_q + 1'b1;
+      end
+    end
+  end
 
   for (genvar i = 0; i < IO_RD_SLOTS; i++) begin : g_resp_slots
     assign resp_slots[i] = (state_q[i] != SLOT_FREE) && (owner_q[i] == resp_num_q);
@@ -381,20 +399,6 @@ module tsp_io_rd_path
   // ==========================================================================
   // Slot state
   // ==========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_num_q <= '0;
-      resp_num_q  <= '0;
-    end else begin
-      if (split_pop) begin
-        split_num_q <= split_num_q + 1'b1;
-      end
-      if (resp_pop) begin
-        resp_num_q <= resp_num_q + 1'b1;
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
