@@ -194,7 +194,7 @@ module tsp_io_burst_q
     if (alloc_i) begin
       burst_q[tail_idx] <= alloc_burst_i;
     end
-    if (answer_valid_i && !answer_retry) begin
+    if (answer_valid_i && !answer_moving_i && !answer_err_i) begin
       color_q[answer_idx_i] <= answer_color_i;
     end
     if (answer_valid_i && answer_err_i) begin
@@ -216,6 +216,7 @@ module tsp_io_burst_q
   `TSP_ASSERT(NoTakeOfAnswered_A,
               (lookup_take_i && answer_valid_i) |-> (lookup_idx_o != answer_idx_i))
   `TSP_ASSERT(RelookNotPending_A, answer_valid_i |-> !relook[answer_idx_i])
+  `TSP_ASSERT(ErrMarksBad_A, (answer_valid_i && answer_err_i) |=> burst_q[$past(answer_idx_i)].bad)
   `TSP_ASSERT_KNOWN(AllocKnown_A, alloc_i)
   `TSP_ASSERT_KNOWN(AnswerKnown_A, answer_valid_i)
 

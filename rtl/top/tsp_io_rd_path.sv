@@ -256,6 +256,8 @@ module tsp_io_rd_path
   logic                            resend_any;
   tsp_io_slot_t                    resend_slot;
   tsp_pa_line_t                    answer_pa;
+  logic                            slot_named;
+  logic                            slot_failed;
 
   for (genvar i = 0; i < IO_RD_SLOTS; i++) begin : g_slot_view
     assign resend_mask[i] = (state_q[i] == SLOT_RESEND);
@@ -277,6 +279,7 @@ module tsp_io_rd_path
       .answer_valid_i (slot_answer_valid_i),
       .answer_slot_i  (slot_answer_slot_i),
       .answer_moving_i(answer_moving_i),
+      .answer_err_i   (answer_err_i),
       .retry_valid_i  (retry_valid),
       .retry_slot_i   (rsp_slot_i),
       .renamed_i      (renamed_i),
@@ -287,6 +290,11 @@ module tsp_io_rd_path
 
   assign slot_lookup_page_o = page_of(name_q[slot_lookup_slot_o]);
   assign answer_pa          = line_to_pa(name_q[slot_answer_slot_i]);
+
+  // An uncorrectable set gives no color, so the slot completes with an error
+  // and zero data and is never resent.
+  assign slot_named  = slot_answer_valid_i && !answer_moving_i && !answer_err_i;
+  assign slot_failed = slot_answer_valid_i && answer_err_i;
 
   // ==========================================================================
   // Output stage
@@ -422,12 +430,16 @@ module tsp_io_rd_path
         state_q[rsp_slot_i] <= rsp_retry_i ? SLOT_RESEND : SLOT_DONE;
         err_q[rsp_slot_i]   <= rsp_err_i && !rsp_retry_i;
       end
+      if (slot_failed) begin
+        state_q[slot_answer_slot_i] <= SLOT_DONE;
+        err_q[slot_answer_slot_i]   <= 1'b1;
+      end
     end
   end
 
   // denied or failed reads return zero data
   always_ff @(posedge clk_i) begin
-    if (slot_answer_valid_i && !answer_moving_i) begin
+    if (slot_named) begin
       name_q[slot_answer_slot_i] <= pa_to_line(answer_pa, answer_color_i);
     end
     if (load_new) begin
@@ -438,6 +450,10 @@ module tsp_io_rd_path
     if (rsp_valid_i && !rsp_retry_i) begin
       poison_q[rsp_slot_i] <= rsp_err_i ? '0 : rsp_poison_i;
       data_q[rsp_slot_i]   <= rsp_err_i ? '0 : rsp_data_i;
+    end
+    if (slot_failed) begin
+      poison_q[slot_answer_slot_i] <= '0;
+      data_q[slot_answer_slot_i]   <= '0;
     end
   end
 
@@ -465,6 +481,10 @@ module tsp_io_rd_path
               (resp_valid && !resp.bad && (state_q[retire_slot] != SLOT_FREE)) |->
               resp_slots[retire_slot])
   `TSP_ASSERT(SplitPopClean_A, split_pop |=> (beat_q == '0))
+  `TSP_ASSERT(RdFailedNotNamed_A,
+              slot_failed |=>
+              ((name_q[$past(slot_answer_slot_i)] == $past(name_q[slot_answer_slot_i])) &&
+               (state_q[$past(slot_answer_slot_i)] == SLOT_DONE)))
   `TSP_ASSERT(RespPopClean_A,
               resp_pop |->
               ((resp_slots & ~(IO_RD_SLOTS'(r_retire) << retire_slot)) == '0) ##1 (r_beat_q == '0))

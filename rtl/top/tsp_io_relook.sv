@@ -26,6 +26,7 @@ module tsp_io_relook
     input  logic         answer_valid_i,
     input  tsp_io_slot_t answer_slot_i,
     input  logic         answer_moving_i,
+    input  logic         answer_err_i,
 
     // Retry from a slice
     input logic         retry_valid_i,
@@ -54,6 +55,10 @@ module tsp_io_relook
   logic [NUM_SLOTS-1:0] relook_q;
   logic [NUM_SLOTS-1:0] relook_pend_q;
   logic [    GAP_W-1:0] relook_gap_q;
+  logic                 answer_retry;
+
+  // an uncorrectable set ends the slot's lookups, moving or not
+  assign answer_retry = answer_moving_i && !answer_err_i;
 
   always_comb begin
     lookup_want_o = 1'b0;
@@ -77,7 +82,7 @@ module tsp_io_relook
       end
       if (answer_valid_i) begin
         relook_pend_q[answer_slot_i] <= 1'b0;
-        relook_q[answer_slot_i]      <= answer_moving_i;
+        relook_q[answer_slot_i]      <= answer_retry;
       end
       if (retry_valid_i) begin
         relook_q[retry_slot_i] <= 1'b1;
@@ -88,7 +93,7 @@ module tsp_io_relook
           relook_q[i] <= 1'b1;
         end
       end
-      if (answer_valid_i && answer_moving_i) begin
+      if (answer_valid_i && answer_retry) begin
         relook_gap_q <= GAP_START;
       end else if (relook_gap_q != '0) begin
         relook_gap_q <= relook_gap_q - 1'b1;

@@ -205,6 +205,36 @@ module tsp_io_wr_path
   assign slot_name_o  = name_q;
 
   // ==========================================================================
+  // Burst numbers
+  // ==========================================================================
+
+  // A burst can turn bad at a fresh lookup after some of its lines were
+  // sent, so every slot keeps the number of its burst. The B side then
+  // retires the slots of its head and leaves those of the bursts behind it.
+  tsp_io_burst_idx_t [IO_WR_SLOTS-1:0] owner_q;
+  tsp_io_burst_idx_t                   split_num_q;
+  tsp_io_burst_idx_t                   resp_num_q;
+  logic              [IO_WR_SLOTS-1:0] resp_slots;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_num_q <= '0;
+      resp_num_q  <= '0;
+    end else begin
+      if (split_pop) begin
+        split_num_q <= split_num_q + 1'b1;
+      end
+      if (resp_pop) begin
+        resp_num_q <= resp_num_q + 1'b1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < IO_WR_SLOTS; i++) begin : g_resp_slots
+    assign resp_slots[i] = (state_q[i] != SLOT_FREE) && (owner_q[i] == resp_num_q);
+  end
+
+  // ==========================================================================
   // Line candidate
   // ==========================================================================
 
@@ -226,6 +256,8 @@ module tsp_io_wr_path
   logic                            resend_any;
   tsp_io_slot_t                    resend_slot;
   tsp_pa_line_t                    answer_pa;
+  logic                            slot_named;
+  logic                            slot_failed;
 
   for (genvar i = 0; i < IO_WR_SLOTS; i++) begin : g_slot_view
     assign resend_mask[i] = (state_q[i] == SLOT_RESEND);
@@ -247,6 +279,7 @@ module tsp_io_wr_path
       .answer_valid_i (slot_answer_valid_i),
       .answer_slot_i  (slot_answer_slot_i),
       .answer_moving_i(answer_moving_i),
+      .answer_err_i   (answer_err_i),
       .retry_valid_i  (retry_valid),
       .retry_slot_i   (rsp_slot_i),
       .renamed_i      (renamed_i),
@@ -257,6 +290,11 @@ module tsp_io_wr_path
 
   assign slot_lookup_page_o = page_of(name_q[slot_lookup_slot_o]);
   assign answer_pa          = line_to_pa(name_q[slot_answer_slot_i]);
+
+  // An uncorrectable set gives no color, so the slot completes with an error
+  // and is never resent.
+  assign slot_named  = slot_answer_valid_i && !answer_moving_i && !answer_err_i;
+  assign slot_failed = slot_answer_valid_i && answer_err_i;
 
   // ==========================================================================
   // Output stage
@@ -378,16 +416,22 @@ module tsp_io_wr_path
   logic                 b_last;
   logic                 b_out_free;
   logic                 b_retire;
+  logic                 b_cut_done;
   logic                 b_load;
   logic                 bvalid_q;
 
-  assign b_last = (b_beat_q == resp.len);
+  // A bad burst first retires the slots of the lines it sent before it
+  // turned bad, then answers SLVERR once its split has passed and none of
+  // its slots is left.
+  assign b_last = !resp.bad && (b_beat_q == resp.len);
   assign b_out_free = !bvalid_q || s_axi_bready_i;
-  assign b_retire = resp_valid && !resp.bad && (state_q[retire_slot] == SLOT_DONE) &&
+  assign b_retire = resp_valid && resp_slots[retire_slot] && (state_q[retire_slot] == SLOT_DONE) &&
                     (!b_last || b_out_free);
-  assign b_load = (b_retire && b_last) || (resp_valid && resp.bad && resp_split_done && b_out_free);
+  assign b_cut_done = resp_valid && resp.bad && resp_split_done && (resp_slots == '0) && b_out_free;
+  assign b_load = (b_retire && b_last) || b_cut_done;
   assign resp_pop = b_load;
 
+  // every pop clears the count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bvalid_q <= 1'b0;
@@ -399,9 +443,12 @@ module tsp_io_wr_path
       end else if (s_axi_bready_i) begin
         bvalid_q <= 1'b0;
       end
-      if (b_retire) begin
-        b_beat_q <= b_last ? '0 : b_beat_q + 1'b1;
-        b_err_q  <= b_last ? 1'b0 : (b_err_q || err_q[retire_slot]);
+      if (b_load) begin
+        b_beat_q <= '0;
+        b_err_q  <= 1'b0;
+      end else if (b_retire) begin
+        b_beat_q <= b_beat_q + 1'b1;
+        b_err_q  <= b_err_q || err_q[retire_slot];
       end
     end
   end
@@ -442,17 +489,22 @@ module tsp_io_wr_path
         state_q[rsp_slot_i] <= rsp_retry_i ? SLOT_RESEND : SLOT_DONE;
         err_q[rsp_slot_i]   <= rsp_err_i && !rsp_retry_i;
       end
+      if (slot_failed) begin
+        state_q[slot_answer_slot_i] <= SLOT_DONE;
+        err_q[slot_answer_slot_i]   <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (slot_answer_valid_i && !answer_moving_i) begin
+    if (slot_named) begin
       name_q[slot_answer_slot_i] <= pa_to_line(answer_pa, answer_color_i);
     end
     if (load_new) begin
-      name_q[alloc_slot] <= pa_to_line(cand_pa_q, head_color);
-      part_q[alloc_slot] <= head.part;
-      strb_q[alloc_slot] <= s_axi_wstrb_i;
+      name_q[alloc_slot]  <= pa_to_line(cand_pa_q, head_color);
+      part_q[alloc_slot]  <= head.part;
+      strb_q[alloc_slot]  <= s_axi_wstrb_i;
+      owner_q[alloc_slot] <= split_num_q;
     end
   end
 
@@ -479,6 +531,19 @@ module tsp_io_wr_path
   `TSP_ASSERT(WrRspWhileSent_A, rsp_valid_i |-> (state_q[rsp_slot_i] == SLOT_SENT))
   `TSP_ASSERT(WlastMatches_A, (w_fire && head_valid) |-> (s_axi_wlast_i == cand_last))
   `TSP_ASSERT(DataRamOnePort_A, !(load_new && load_resend))
+  `TSP_ASSERT(WrRetireOwn_A, b_retire |-> resp_slots[retire_slot])
+  `TSP_ASSERT(WrGoodFromSlot_A,
+              (resp_valid && !resp.bad && (state_q[retire_slot] != SLOT_FREE)) |->
+              resp_slots[retire_slot])
+  `TSP_ASSERT(WrSplitPopClean_A, split_pop |=> (beat_q == '0))
+  `TSP_ASSERT(WrRespPopClean_A,
+              resp_pop |->
+              ((resp_slots & ~(IO_WR_SLOTS'(b_retire) << retire_slot)) == '0) ##1
+              ((b_beat_q == '0) && !b_err_q))
+  `TSP_ASSERT(WrFailedNotNamed_A,
+              slot_failed |=>
+              ((name_q[$past(slot_answer_slot_i)] == $past(name_q[slot_answer_slot_i])) &&
+               (state_q[$past(slot_answer_slot_i)] == SLOT_DONE)))
   `TSP_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
 
 endmodule
