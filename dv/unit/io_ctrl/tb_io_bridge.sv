@@ -223,6 +223,9 @@ module tb;
   int move_moving_lookups = 2;
   // old color of a moved page, whose stale names a slice answers with Retry
   logic [7:0] stale_color[logic [35:0]];
+  // one line answered with Retry while its page's set turns uncorrectable
+  bit damage_armed = 0;
+  logic [41:0] damage_on_pa;
 
   // ==========================================================================
   // Translation table responder
@@ -359,7 +362,15 @@ module tb;
         p.rsp.poison = '0;
         p.rsp.data   = '0;
         pend_pa[s][pa] = 1;
-        if (stale || (move_armed && pa == move_on_pa)) begin
+        if (damage_armed && pa == damage_on_pa) begin
+          damage_armed = 0;
+          tt_damaged[page] = 1'b1;
+          p.rsp.status = IO_RSP_RETRY;
+          retries_given++;
+          retry_tag[pa]  = int'(req[s].tag);
+          retry_data[pa] = req[s].data;
+          retry_strb[pa] = req[s].strb;
+        end else if (stale || (move_armed && pa == move_on_pa)) begin
           if (!stale) begin
             stale_color[page] = color;
             moved_color[page] = move_to_color;
@@ -501,7 +512,19 @@ module tb;
     end
   end
 
+  // a watched write burst must have every line completed before its B
+  bit          b_watch = 0;
+  logic [7:0]  b_watch_id;
+  logic [47:0] b_watch_addr;
+  logic [7:0]  b_watch_len;
+
   always @(posedge clk) begin
+    if (bvalid && bready && b_watch && bid == b_watch_id) begin
+      check(lines_logged(b_watch_addr[47:12]) == int'(b_watch_len) + 1 &&
+            !page_open(b_watch_addr[47:12]),
+            $sformatf("B for id %h before its %0d lines completed", bid, int'(b_watch_len) + 1));
+      b_watch = 0;
+    end
     if (bvalid && bready) begin
       b_seen++;
       if (exp_b.size() == 0) begin
@@ -615,16 +638,17 @@ module tb;
     exp_b.push_back(b);
   endtask
 
-  // beats from cut_at on fail, as in a burst that turned bad after cut_at lines were sent
+  // beats from cut_at on fail, as in a burst that turned bad after cut_at lines were sent,
+  // and so does beat fail_beat
   task automatic expect_read(logic [7:0] id, logic [47:0] addr, logic [7:0] len, logic [3:0] part,
-                             bit bad, int cut_at = 256);
+                             bit bad, int cut_at = 256, int fail_beat = -1);
     for (int i = 0; i <= int'(len); i++) begin
       r_t r;
       logic [41:0] pa;
       pa = addr[47:6] + 42'(i);
       r.id = id;
       r.last = (i == int'(len));
-      if (bad || i >= cut_at || deny_part[part] || memerr_map.exists(pa)) begin
+      if (bad || i >= cut_at || i == fail_beat || deny_part[part] || memerr_map.exists(pa)) begin
         r.data = '0;
         r.user = '0;
         r.resp = RESP_SLVERR;
@@ -747,6 +771,206 @@ module tb;
           $sformatf("%0d lines of the next burst", lines_logged(next_addr[47:12])));
     check(acks_seen[ctx] == 1, $sformatf("%0d acks for the notice", acks_seen[ctx]));
     tt_damaged.delete(page);
+  endtask
+
+  function automatic bit page_open(logic [35:0] page);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      foreach (pend_pa[s][pa]) begin
+        if (pa[41:6] == page) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [511:0] random_line();
+    return {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+            $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  // A rename notice sends the write burst at addr back for a lookup after
+  // its first given beats were offered, and the lookup meets an
+  // uncorrectable set. The lines the slices got from it must be written and
+  // no other, the burst must get SLVERR, and the burst at next_addr behind
+  // it must be written in full and get OKAY only after all its lines
+  // completed. With stall_slices the slices take nothing until the lookup
+  // is answered.
+  task automatic cut_write(logic [47:0] addr, logic [7:0] len, int given, logic [47:0] next_addr,
+                           logic [7:0] next_len, logic [1:0] ctx, bit stall_slices);
+    ax_t          a;
+    b_t           b;
+    w_t           w;
+    logic [511:0] d[$];
+    logic [511:0] nd[$];
+    logic [35:0]  page;
+    logic [3:0]   slice;
+    int           sent;
+    int           still;
+    int           n;
+
+    page  = addr[47:12];
+    slice = page[7:4];
+    acks_seen[ctx] = 0;
+    lookups.delete();
+    name_log.delete();
+    for (int i = 0; i <= int'(len); i++) d.push_back(random_line());
+    for (int i = 0; i <= int'(next_len); i++) nd.push_back(random_line());
+    if (stall_slices) slice_ready_pct = 0;
+    b = '{8'h90, RESP_SLVERR};
+    exp_b.push_back(b);
+    b = '{8'h91, RESP_OKAY};
+    exp_b.push_back(b);
+    b_watch_id   = 8'h91;
+    b_watch_addr = next_addr;
+    b_watch_len  = next_len;
+    b_watch      = 1;
+    a = '{8'h90, addr, len, 3'd6, 2'b01, 4'd0};
+    aw_q.push_back(a);
+    a = '{8'h91, next_addr, next_len, 3'd6, 2'b01, 4'd0};
+    aw_q.push_back(a);
+    for (int i = 0; i < given; i++) begin
+      w = '{d[i], '1, i == int'(len)};
+      w_q.push_back(w);
+    end
+
+    // split under way and stopped
+    n = 0;
+    still = 0;
+    while (n < 5000 && still < 50) begin
+      @(posedge clk);
+      n++;
+      if (stall_slices) begin
+        if (req_valid[slice]) still++;
+      end else if (w_q.size() == 0 && lines_logged(page) == given && !page_open(page)) begin
+        still++;
+      end else begin
+        still = 0;
+      end
+    end
+    check(still == 50, "the burst sent no line request");
+
+    tt_damaged[page] = 1'b1;
+    send_notice(slice, ctx);
+    n = 0;
+    while (n < 2000 && !(lookups.exists(page) && lookups[page] == 2 && tt_q.size() == 0)) begin
+      @(posedge clk);
+      n++;
+    end
+    repeat (10) @(posedge clk);
+    check(lookups.exists(page) && lookups[page] == 2, $sformatf(
+          "%0d lookups of the page, expected 2", lookups.exists(page) ? lookups[page] : 0));
+    slice_ready_pct = 80;
+
+    // every line sent before the lookup reaches its slice
+    repeat (100) @(posedge clk);
+    sent = lines_logged(page);
+    $display("  %0d of %0d lines sent before the failed lookup", sent, int'(len) + 1);
+    check(sent >= 1 && sent <= int'(len), $sformatf("%0d lines sent, expected a cut burst", sent));
+    check(lines_in_order(addr), "the cut burst's lines are not its first beats");
+
+    for (int i = 0; i < sent; i++) begin
+      ref_mem[addr[47:6] + 42'(i)] = merge(ref_line(addr[47:6] + 42'(i)), d[i], '1);
+    end
+    for (int i = 0; i <= int'(next_len); i++) begin
+      ref_mem[next_addr[47:6] + 42'(i)] = nd[i];
+    end
+    for (int i = given; i <= int'(len); i++) begin
+      w = '{d[i], '1, i == int'(len)};
+      w_q.push_back(w);
+    end
+    for (int i = 0; i <= int'(next_len); i++) begin
+      w = '{nd[i], '1, i == int'(next_len)};
+      w_q.push_back(w);
+    end
+    wait_idle();
+    check(!b_watch, "no B for the burst behind");
+    b_watch = 0;
+    check(lines_logged(page) == sent, "a line of the cut burst was sent after the failed lookup");
+    check(lines_in_order(next_addr), "the next burst does not start at its first beat");
+    check(lines_logged(next_addr[47:12]) == int'(next_len) + 1,
+          $sformatf("%0d lines of the next burst", lines_logged(next_addr[47:12])));
+    check(acks_seen[ctx] == 1, $sformatf("%0d acks for the notice", acks_seen[ctx]));
+    tt_damaged.delete(page);
+
+    // a slot left behind by either burst would answer this one early
+    b_watch_id   = 8'h92;
+    b_watch_addr = next_addr + 48'h1000;
+    b_watch_len  = 8'd0;
+    b_watch      = 1;
+    full_write(8'h92, next_addr + 48'h1000, 8'd0, 4'd0);
+    wait_idle();
+    check(!b_watch, "no B for the single-beat burst");
+    b_watch = 0;
+
+    // read back
+    read_burst(8'h93, addr, len, 4'd0);
+    read_burst(8'h94, next_addr, next_len, 4'd0);
+    read_burst(8'h95, next_addr + 48'h1000, 8'd0, 4'd0);
+    wait_idle();
+  endtask
+
+  // Line fail_beat of the burst at addr is answered with Retry and its
+  // page's set turns uncorrectable, so the fresh lookup of the retried line
+  // fails. That line must complete with SLVERR (zero data for a read)
+  // without a second request, the other lines as usual, and the burst at
+  // next_addr behind it in full.
+  task automatic failed_relook(bit write, logic [47:0] addr, logic [7:0] len, int fail_beat,
+                               logic [47:0] next_addr, logic [7:0] next_len);
+    ax_t          a;
+    b_t           b;
+    w_t           w;
+    logic [35:0]  page;
+    logic [41:0]  fail_pa;
+    int           n;
+
+    page    = addr[47:12];
+    fail_pa = addr[47:6] + 42'(fail_beat);
+    lookups.delete();
+    name_log.delete();
+    retries_given = 0;
+    damage_on_pa = fail_pa;
+    damage_armed = 1;
+    if (write) begin
+      a = '{8'h94, addr, len, 3'd6, 2'b01, 4'd0};
+      for (int i = 0; i <= int'(len); i++) begin
+        w = '{random_line(), '1, i == int'(len)};
+        w_q.push_back(w);
+        if (i != fail_beat) ref_mem[addr[47:6] + 42'(i)] = w.data;
+      end
+      aw_q.push_back(a);
+      b = '{8'h94, RESP_SLVERR};
+      exp_b.push_back(b);
+      b_watch_id   = 8'h95;
+      b_watch_addr = next_addr;
+      b_watch_len  = next_len;
+      b_watch      = 1;
+      full_write(8'h95, next_addr, next_len, 4'd0);
+    end else begin
+      expect_read(8'h94, addr, len, 4'd0, 1'b0, 256, fail_beat);
+      a = '{8'h94, addr, len, 3'd6, 2'b01, 4'd0};
+      ar_q.push_back(a);
+      read_burst(8'h95, next_addr, next_len, 4'd0);
+    end
+    wait_idle();
+    if (write) check(!b_watch, "no B for the burst behind");
+    b_watch = 0;
+    check(!damage_armed && retries_given == 1, $sformatf("%0d retries given", retries_given));
+    n = 0;
+    foreach (name_log[i]) begin
+      if (spec_pa(name_log[i]) == fail_pa) n++;
+    end
+    check(n == 1, $sformatf("%0d requests for the failed line, expected 1", n));
+    check(lookups.exists(page) && lookups[page] == 2, $sformatf(
+          "%0d lookups of the page, expected 2", lookups.exists(page) ? lookups[page] : 0));
+    check(lines_logged(page) == int'(len) + 1, $sformatf("%0d lines of the burst", lines_logged(page)));
+    check(lines_logged(next_addr[47:12]) == int'(next_len) + 1,
+          $sformatf("%0d lines of the next burst", lines_logged(next_addr[47:12])));
+    retry_tag.delete(fail_pa);
+    tt_damaged.delete(page);
+
+    // read back both pages
+    read_burst(8'h96, addr, len, 4'd0);
+    read_burst(8'h97, next_addr, next_len, 4'd0);
+    wait_idle();
   endtask
 
   task automatic full_write(logic [7:0] id, logic [47:0] addr, logic [7:0] len, logic [3:0] part);
@@ -1056,6 +1280,26 @@ module tb;
     wait_idle();
     slice_min_lat = 2;
     slice_max_lat = 12;
+    end_case();
+
+    begin_case("write burst cut by a failed lookup after a rename notice, slices stalled");
+    cut_write(48'h0000_0126_8000, 8'd7, 8, 48'h0000_0462_4000, 8'd3, 2'd3, 1'b1);
+    end_case();
+
+    begin_case("write burst cut by a failed lookup after a rename notice, W held");
+    slice_min_lat = 20;
+    slice_max_lat = 30;
+    cut_write(48'h0000_0127_b000, 8'd15, 5, 48'h0000_0463_5000, 8'd5, 2'd1, 1'b0);
+    slice_min_lat = 2;
+    slice_max_lat = 12;
+    end_case();
+
+    begin_case("retried write line whose fresh lookup meets an uncorrectable set");
+    failed_relook(1'b1, 48'h0000_0128_c000, 8'd3, 1, 48'h0000_0464_6000, 8'd2);
+    end_case();
+
+    begin_case("retried read line whose fresh lookup meets an uncorrectable set");
+    failed_relook(1'b0, 48'h0000_0129_d000, 8'd3, 2, 48'h0000_0465_7000, 8'd3);
     end_case();
 
     $display("%0d passed, %0d failed", passed, failed);
