@@ -245,6 +245,7 @@ The I/O bridge splits each AXI4 burst into line requests.
 One TT lookup per burst gives the page's current color, and so the names of its lines.
 Line requests enter the home slice's request class on an ordered path per slice, and responses are returned in acceptance order.
 A line request answered with Retry keeps its slot and is named again from a new TT lookup before it is resent, and the lookup is repeated every 16 cycles while the page is moving.
+If that lookup meets an uncorrectable set, the slot completes as a failed beat and is not resent.
 Retried requests, read bursts and write bursts take turns at the one lookup port.
 
 At COMMIT the migration engine sends a rename notice with the old slice and the context.
@@ -252,7 +253,8 @@ The bridge answers it once every line request that was sent to that slice before
 The notice also sends back for a new lookup every burst bound for that slice that has lines left to split, and every retried request for that slice that waits to be resent.
 Without this, a name looked up before the move began could reach S after S has let the page go.
 A burst whose new lookup meets an uncorrectable set stops splitting at that beat.
-Each read slot keeps the number of its burst, so the R side still returns and frees the slots of the lines such a burst sent, and answers its later beats with SLVERR.
+Each slot keeps the number of its burst, so the R side still returns and frees the slots of the lines such a burst sent and answers its later beats with SLVERR, and the B side frees them before it answers SLVERR.
+Both sides clear their beat counts whenever a burst leaves.
 An I/O write invalidates all L1 copies, merges its strobed bytes and leaves the line dirty in the cache.
 A partial write that misses fetches the line first.
 

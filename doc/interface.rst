@@ -371,7 +371,12 @@ A write burst's B response is OKAY only if every beat succeeded, otherwise SLVER
 A read beat with any poisoned word has RRESP = SLVERR and its ``RUSER`` bits set.
 A denied beat (partition violation) returns SLVERR and, for a read, zero data.
 
-When a move out of a slice reaches COMMIT, every burst bound for that slice that has beats left to split takes a fresh lookup for them.
+At COMMIT the migration engine tells the I/O port the old slice and context.
+The I/O port answers once every line request it sent to that slice before the notice has its response.
+A line request answered with Retry is formed again from a fresh translation-table lookup before it is resent, and the lookup is repeated while the entry is moving.
+If that lookup meets an uncorrectable set, the line request is not sent again and its beat fails with no access, so a read returns SLVERR with zero data on that beat and a write burst gets SLVERR.
+
+The notice also gives every burst bound for that slice that has beats left to split a fresh lookup for them.
 If that lookup meets an uncorrectable set, the line requests already sent complete as usual and the remaining beats get no access.
 A read burst then returns its first beats as usual, one for each line request sent, and SLVERR with zero data on every later beat, and a write burst gets SLVERR.
 The bursts behind it are not affected.
@@ -980,7 +985,3 @@ The advisor forms D(s) for every slice from the counts, then takes one slice per
 
 The tracker of each slice answers a lookup two cycles after ``lookup_valid_i`` with ``lookup_rsp_valid_o``, ``lookup_found_o`` and ``lookup_counts_o``.
 A lookup sees every counted request that reached the tracker at least one cycle before it.
-
-At COMMIT the engine tells the I/O port the old slice and context.
-The I/O port answers once every line request it sent to that slice before the notice has its response.
-An I/O line request answered with Retry is formed again from a fresh translation-table lookup before it is resent, and the lookup is repeated while the entry is moving.

@@ -140,8 +140,6 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The testbench's model keeps some `MIGRATE` outcomes open until the completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and the ports show the accept and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps the accept, the model allows each outcome that the specification gives for either order, and `mig_random` prints how many outcomes were left open. The specification does not say whether another `MIGRATE` accepted between the end of a victim's RELEASE and the start of its owner's HOLD may take the freed entry. The model assumes that the owner keeps it, and a design that gives it away would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught |
 | `make mig-2000` fails on this revision: 1,152,058 checks passed and 3,637 failed | the 2,000-move run of `mig_random` (seed 7, Verilator, the coverage build of `make test`) issued 2,000 `MIGRATE` commands, 102 of them in 51 swaps, and completed 1,879 moves, 198 of them victim moves. Its first failure, at cycle 23,421, is a SnpRename from slice 5 that the reference model does not owe to any move, followed by the 16 rename answers and RenameAcks of that SnpRename, and one move that completed `CPL_VICTIM_MOVED` where the model expected `OK`. The later listed failures are requests under colors that the model no longer expects for their pages. This fits the model's open victim-move window listed above, but it has not been traced, so a design fault is not ruled out. The 120-move runs of seeds 1 and 7 in `make test` pass |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
-| An I/O write burst that turns bad at a fresh lookup after some of its lines were sent is not unwound | a rename notice can send the split head back to lookup in the middle of its burst, and an answer with an uncorrectable set then marks the whole burst bad. The B channel then answers it with SLVERR once the split has passed it, without retiring the slots of the lines already sent and without clearing its beat count and error flag, so the next burst would count those slots as its own and could get its B response before its own last lines complete. This was found by reading `rtl/top/tsp_io_wr_path.sv`, and no test reaches it. The read path unwinds such a burst (`doc/interface.rst`, I/O slave port) |
-| A retried I/O line request whose fresh lookup meets an uncorrectable set is resent under a guessed name | the read and write paths take a slot's lookup answer whenever it is not moving, and an answer with an uncorrectable set carries color 0, so the line is named with color 0 and sent again, although a lookup of such a set must never guess a name. This was found by reading `rtl/top/tsp_io_rd_path.sv`, `rtl/top/tsp_io_wr_path.sv` and `rtl/top/tsp_io_relook.sv`, and no test reaches it |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
 | The fence rule of the page filter is proved only to depth 15 | the task `fence_bmc` of `make formal` checks, to depth 15, that every counted RenameAck finds its context's S entry with its SnpRename sent and that no fence is counted twice, so a retiring entry never ends early. Unbounded proofs of it (k-induction and PDR, on the full and on a reduced unit) had not ended after about 30 minutes, and depth 20 after 9. On this revision it passed in 1,640 s beside other jobs on a loaded machine (134 s when it ran alone). That a fence has no older old-name request of its core behind it follows from its place in the request class and is checked by the Murphi models and `mig_fence_order`, not by a proof of the RTL |
 | The demand share of use case 4 has not been measured at a saturating load | `mig_bandwidth` offers about 0.7 requests per cycle to S and D together, so its share (106%) does not test the bound. The reset token settings keep the move at 349 cycles, so its 64 slots in each of S and D are 18.3% of the slots of that time, which leaves demand 81.7% at a saturating load by the budget arithmetic of `doc/architecture.rst`, a margin of 1.7 points |
