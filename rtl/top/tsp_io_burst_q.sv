@@ -216,7 +216,13 @@ module tsp_io_burst_q
   `TSP_ASSERT(NoTakeOfAnswered_A,
               (lookup_take_i && answer_valid_i) |-> (lookup_idx_o != answer_idx_i))
   `TSP_ASSERT(RelookNotPending_A, answer_valid_i |-> !relook[answer_idx_i])
-  `TSP_ASSERT(ErrMarksBad_A, (answer_valid_i && answer_err_i) |=> burst_q[$past(answer_idx_i)].bad)
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_err_entry
+    `TSP_ASSERT(ErrMarksBad_A,
+                (answer_valid_i && answer_err_i && (answer_idx_i == tsp_io_burst_idx_t'(i))) |=>
+                burst_q[i].bad)
+  end
+
   `TSP_ASSERT_KNOWN(AllocKnown_A, alloc_i)
   `TSP_ASSERT_KNOWN(AnswerKnown_A, answer_valid_i)
 

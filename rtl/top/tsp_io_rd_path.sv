@@ -481,10 +481,13 @@ module tsp_io_rd_path
               (resp_valid && !resp.bad && (state_q[retire_slot] != SLOT_FREE)) |->
               resp_slots[retire_slot])
   `TSP_ASSERT(SplitPopClean_A, split_pop |=> (beat_q == '0))
-  `TSP_ASSERT(RdFailedNotNamed_A,
-              slot_failed |=>
-              ((name_q[$past(slot_answer_slot_i)] == $past(name_q[slot_answer_slot_i])) &&
-               (state_q[$past(slot_answer_slot_i)] == SLOT_DONE)))
+
+  for (genvar i = 0; i < IO_RD_SLOTS; i++) begin : g_failed_slot
+    `TSP_ASSERT(FailedNotNamed_A,
+                (slot_failed && (slot_answer_slot_i == tsp_io_slot_t'(i))) |=>
+                ($stable(name_q[i]) && (state_q[i] == SLOT_DONE)))
+  end
+
   `TSP_ASSERT(RespPopClean_A,
               resp_pop |->
               ((resp_slots & ~(IO_RD_SLOTS'(r_retire) << retire_slot)) == '0) ##1 (r_beat_q == '0))

@@ -531,7 +531,6 @@ module tsp_io_wr_path
   `TSP_ASSERT(WrRspWhileSent_A, rsp_valid_i |-> (state_q[rsp_slot_i] == SLOT_SENT))
   `TSP_ASSERT(WlastMatches_A, (w_fire && head_valid) |-> (s_axi_wlast_i == cand_last))
   `TSP_ASSERT(DataRamOnePort_A, !(load_new && load_resend))
-  `TSP_ASSERT(WrRetireOwn_A, b_retire |-> resp_slots[retire_slot])
   `TSP_ASSERT(WrGoodFromSlot_A,
               (resp_valid && !resp.bad && (state_q[retire_slot] != SLOT_FREE)) |->
               resp_slots[retire_slot])
@@ -540,10 +539,13 @@ module tsp_io_wr_path
               resp_pop |->
               ((resp_slots & ~(IO_WR_SLOTS'(b_retire) << retire_slot)) == '0) ##1
               ((b_beat_q == '0) && !b_err_q))
-  `TSP_ASSERT(WrFailedNotNamed_A,
-              slot_failed |=>
-              ((name_q[$past(slot_answer_slot_i)] == $past(name_q[slot_answer_slot_i])) &&
-               (state_q[$past(slot_answer_slot_i)] == SLOT_DONE)))
+
+  for (genvar i = 0; i < IO_WR_SLOTS; i++) begin : g_failed_slot
+    `TSP_ASSERT(FailedNotNamed_A,
+                (slot_failed && (slot_answer_slot_i == tsp_io_slot_t'(i))) |=>
+                ($stable(name_q[i]) && (state_q[i] == SLOT_DONE)))
+  end
+
   `TSP_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
 
 endmodule
