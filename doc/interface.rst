@@ -371,11 +371,11 @@ A write burst's B response is OKAY only if every beat succeeded, otherwise SLVER
 A read beat with any poisoned word has RRESP = SLVERR and its ``RUSER`` bits set.
 A denied beat (partition violation) returns SLVERR and, for a read, zero data.
 
-At COMMIT the migration engine tells the I/O port the old slice and context.
-The I/O port answers once every line request it sent to that slice before the notice has its response.
 A line request answered with Retry is formed again from a fresh translation-table lookup before it is resent, and the lookup is repeated while the entry is moving.
 If that lookup meets an uncorrectable set, the line request is not sent again and its beat fails with no access, so a read returns SLVERR with zero data on that beat and a write burst gets SLVERR.
 
+At COMMIT the migration engine sends the I/O port a rename notice with the old slice and context.
+The I/O port answers once every line request it sent to that slice before the notice has its response.
 The notice also gives every burst bound for that slice that has beats left to split a fresh lookup for them.
 If that lookup meets an uncorrectable set, the line requests already sent complete as usual and the remaining beats get no access.
 A read burst then returns its first beats as usual, one for each line request sent, and SLVERR with zero data on every later beat, and a write burst gets SLVERR.
