@@ -26,7 +26,7 @@ module tsp_io_burst_q
     input  logic              answer_valid_i,
     input  tsp_io_burst_idx_t answer_idx_i,
     input  logic              answer_moving_i,
-    // the page's set is uncorrectable: the burst is refused like a bad one
+    // an uncorrectable set marks the burst bad, also after some of its lines were split
     input  logic              answer_err_i,
     input  tsp_color_t        answer_color_i,
 
@@ -194,7 +194,7 @@ module tsp_io_burst_q
     if (alloc_i) begin
       burst_q[tail_idx] <= alloc_burst_i;
     end
-    if (answer_valid_i && !answer_retry) begin
+    if (answer_valid_i && !answer_moving_i && !answer_err_i) begin
       color_q[answer_idx_i] <= answer_color_i;
     end
     if (answer_valid_i && answer_err_i) begin
@@ -216,6 +216,13 @@ module tsp_io_burst_q
   `TSP_ASSERT(NoTakeOfAnswered_A,
               (lookup_take_i && answer_valid_i) |-> (lookup_idx_o != answer_idx_i))
   `TSP_ASSERT(RelookNotPending_A, answer_valid_i |-> !relook[answer_idx_i])
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_err_entry
+    `TSP_ASSERT(ErrMarksBad_A,
+                (answer_valid_i && answer_err_i && (answer_idx_i == tsp_io_burst_idx_t'(i))) |=>
+                burst_q[i].bad)
+  end
+
   `TSP_ASSERT_KNOWN(AllocKnown_A, alloc_i)
   `TSP_ASSERT_KNOWN(AnswerKnown_A, answer_valid_i)
 
