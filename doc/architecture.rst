@@ -266,14 +266,21 @@ The TT pipeline has the stages given below.
 =====  ======================================================================================
 Stage  Action
 =====  ======================================================================================
-A      round-robin arbitration among slices and then among the four requesters, set hazard,
-       answer credit and fault-record room
+I      request taken into the requester's input register, answer credit of a slice
+A      round-robin arbitration among slices and then among the four requesters, set hazard
+       and fault-record room
 R      row read
 D      SECDED correction of the 8 entries, registered
 C      tag compare, victim choice, new row, answers and fault record
 W      answers leave, a changed row is written with new check bits
 =====  ======================================================================================
 
+Each slice, the I/O bridge, the command port and the migration engine has its own input register, one entry deep and two for the I/O bridge, and its ready is driven from that register's count alone.
+Arbitration starts from these registers, so no requester's late valid or payload reaches the arbiter, and no requester sees a ready that depends on the arbitration.
+A slice's lookup is taken only while the slice has a credit, and a credit covers one entry of its answer FIFO from stage I until the answer leaves the FIFO.
+An answer leaves W five cycles after its request was taken in I when nothing waits at arbitration, one cycle later than without the input registers, and answers keep the order in which the table port read the rows.
+Each slice can have one lookup taken every other cycle, and the I/O bridge one in every cycle.
+The set hazard of every input register is compared beside the arbitration, and the winner's result only selects whether anything issues.
 A writer in C owns the port in the next cycle, and nothing issues in that cycle.
 An operation whose set has a writer in R or D waits at arbitration, so no row is read before an older write has reached the SRAM.
 The migration engine's ``SET_MOVING`` is answered with ``busy`` when the page is already moving and carries the page's current color in both cases.

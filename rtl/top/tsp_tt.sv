@@ -61,6 +61,12 @@ module tsp_tt
   localparam int unsigned STAGE_W     = $clog2(NUM_STAGES + 1);
   localparam int unsigned NUM_HAZARDS = 2;
 
+  typedef struct packed {
+    logic         permit;
+    tsp_pa_page_t page;
+    logic         permitted;
+  } tt_cmd_t;
+
   // ==========================================================================
   // Initialization sweep
   // ==========================================================================
@@ -83,6 +89,114 @@ module tsp_tt
   assign init_done_o = init_done_q;
 
   // ==========================================================================
+  // Input registers
+  // ==========================================================================
+
+  // Every requester is taken into a register first, so that each ready is
+  // driven from flops and the arbitration starts from flops. Nothing is taken
+  // before the sweep has ended, and a slice only while it has a credit, which
+  // covers its answer FIFO from here on.
+  logic                             io_room;
+  logic                             cmd_room;
+  logic                             upd_room;
+  logic            [NUM_SLICES-1:0] core_credit;
+  logic            [NUM_SLICES-1:0] core_held_valid;
+  logic            [NUM_SLICES-1:0] core_held_ready;
+  tsp_tt_lookup_t  [NUM_SLICES-1:0] core_held;
+  logic            [NUM_SLICES-1:0] core_room;
+  logic                             io_held_valid;
+  logic                             io_held_ready;
+  tsp_pa_page_t                     io_held_page;
+  logic                             cmd_held_valid;
+  logic                             cmd_held_ready;
+  tt_cmd_t                          cmd_in;
+  tt_cmd_t                          cmd_held;
+  logic                             upd_held_valid;
+  logic                             upd_held_ready;
+  tsp_tt_update_t                   upd_held;
+
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_core_in
+    assign core_ready_o[k] = init_done_q && core_room[k] && core_credit[k];
+
+    tsp_fifo #(
+        .T    (tsp_tt_lookup_t),
+        .DEPTH(1)
+    ) u_core_in (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (core_valid_i[k] && core_ready_o[k]),
+        .in_ready_o (core_room[k]),
+        .in_data_i  (core_lookup_i[k]),
+        .out_valid_o(core_held_valid[k]),
+        .out_ready_i(core_held_ready[k]),
+        .out_data_o (core_held[k]),
+        /* verilator lint_off PINCONNECTEMPTY */  // one entry, valid tells it
+        .count_o    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  assign io_req_ready_o = init_done_q && io_room;
+  assign cmd_ready_o    = init_done_q && cmd_room;
+  assign upd_ready_o    = init_done_q && upd_room;
+
+  // two entries, so that bursts can look up in every cycle
+  tsp_fifo #(
+      .T    (tsp_pa_page_t),
+      .DEPTH(2)
+  ) u_io_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (io_req_valid_i && io_req_ready_o),
+      .in_ready_o (io_room),
+      .in_data_i  (io_req_page_i),
+      .out_valid_o(io_held_valid),
+      .out_ready_i(io_held_ready),
+      .out_data_o (io_held_page),
+      /* verilator lint_off PINCONNECTEMPTY */  // valid and ready tell it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign cmd_in.permit    = cmd_permit_i;
+  assign cmd_in.page      = cmd_page_i;
+  assign cmd_in.permitted = cmd_permitted_i;
+
+  tsp_fifo #(
+      .T    (tt_cmd_t),
+      .DEPTH(1)
+  ) u_cmd_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cmd_valid_i && cmd_ready_o),
+      .in_ready_o (cmd_room),
+      .in_data_i  (cmd_in),
+      .out_valid_o(cmd_held_valid),
+      .out_ready_i(cmd_held_ready),
+      .out_data_o (cmd_held),
+      /* verilator lint_off PINCONNECTEMPTY */  // one entry, valid tells it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  tsp_fifo #(
+      .T    (tsp_tt_update_t),
+      .DEPTH(1)
+  ) u_upd_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (upd_valid_i && upd_ready_o),
+      .in_ready_o (upd_room),
+      .in_data_i  (upd_i),
+      .out_valid_o(upd_held_valid),
+      .out_ready_i(upd_held_ready),
+      .out_data_o (upd_held),
+      /* verilator lint_off PINCONNECTEMPTY */  // one entry, valid tells it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ==========================================================================
   // Arbitration
   // ==========================================================================
 
@@ -93,6 +207,7 @@ module tsp_tt
   logic                          d_valid_q;
   tsp_tt_op_t                    d_op_q;
   logic                          c_valid_q;
+  logic                          c_writes_q;
   tsp_tt_op_t                    c_op_q;
   logic                          w_write_q;
   tsp_tt_set_t                   w_set_q;
@@ -102,7 +217,6 @@ module tsp_tt
   logic                          request_any;
   logic                          issue_valid;
   tsp_tt_op_t                    issue_op;
-  logic        [ NUM_SLICES-1:0] core_credit;
   logic        [NUM_HAZARDS-1:0] hazard_valid;
   tsp_tt_set_t [NUM_HAZARDS-1:0] hazard_set;
   logic        [FAULT_CNT_W-1:0] fault_count;
@@ -125,9 +239,9 @@ module tsp_tt
   // A writer in C owns the port in the next cycle, so nothing is issued to
   // read then. Writers in R and D have not written yet, so their sets are
   // blocked.
-  assign arb_enable = init_done_q && fault_room && !(c_valid_q && op_writes(c_op_q));
+  assign arb_enable = init_done_q && fault_room && !c_writes_q;
 
-  assign request_any = (|core_valid_i) || io_req_valid_i || cmd_valid_i || upd_valid_i;
+  assign request_any = (|core_held_valid) || io_held_valid || cmd_held_valid || upd_held_valid;
 
   assign hazard_valid[0] = r_valid_q && op_writes(r_op_q);
   assign hazard_set[0] = page_tt_set(r_op_q.page);
@@ -142,21 +256,20 @@ module tsp_tt
       .enable_i       (arb_enable),
       .hazard_valid_i (hazard_valid),
       .hazard_set_i   (hazard_set),
-      .core_credit_i  (core_credit),
-      .core_valid_i   (core_valid_i),
-      .core_ready_o   (core_ready_o),
-      .core_lookup_i  (core_lookup_i),
-      .io_valid_i     (io_req_valid_i),
-      .io_ready_o     (io_req_ready_o),
-      .io_page_i      (io_req_page_i),
-      .cmd_valid_i    (cmd_valid_i),
-      .cmd_ready_o    (cmd_ready_o),
-      .cmd_permit_i   (cmd_permit_i),
-      .cmd_page_i     (cmd_page_i),
-      .cmd_permitted_i(cmd_permitted_i),
-      .upd_valid_i    (upd_valid_i),
-      .upd_ready_o    (upd_ready_o),
-      .upd_i          (upd_i),
+      .core_valid_i   (core_held_valid),
+      .core_ready_o   (core_held_ready),
+      .core_lookup_i  (core_held),
+      .io_valid_i     (io_held_valid),
+      .io_ready_o     (io_held_ready),
+      .io_page_i      (io_held_page),
+      .cmd_valid_i    (cmd_held_valid),
+      .cmd_ready_o    (cmd_held_ready),
+      .cmd_permit_i   (cmd_held.permit),
+      .cmd_page_i     (cmd_held.page),
+      .cmd_permitted_i(cmd_held.permitted),
+      .upd_valid_i    (upd_held_valid),
+      .upd_ready_o    (upd_held_ready),
+      .upd_i          (upd_held),
       .issue_valid_o  (issue_valid),
       .issue_op_o     (issue_op)
   );
@@ -243,13 +356,15 @@ module tsp_tt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      d_valid_q <= 1'b0;
-      c_valid_q <= 1'b0;
+      r_valid_q  <= 1'b0;
+      d_valid_q  <= 1'b0;
+      c_valid_q  <= 1'b0;
+      c_writes_q <= 1'b0;
     end else begin
-      r_valid_q <= issue_valid;
-      d_valid_q <= r_valid_q;
-      c_valid_q <= d_valid_q;
+      r_valid_q  <= issue_valid;
+      d_valid_q  <= r_valid_q;
+      c_valid_q  <= d_valid_q;
+      c_writes_q <= d_valid_q && op_writes(d_op_q);
     end
   end
 
@@ -511,8 +626,9 @@ module tsp_tt
   // Core answers
   // ==========================================================================
 
-  // A slice is only granted while its answer FIFO has room for every lookup
-  // it has in flight, so answers never stall the pipeline.
+  // A lookup is only taken while its slice's answer FIFO has room for every
+  // lookup of that slice from the input register on, so answers never stall
+  // the pipeline.
   tsp_tt_answer_t                                c_answer;
   logic           [NUM_SLICES-1:0]               answer_push;
   logic           [NUM_SLICES-1:0]               answer_pop;

@@ -18,7 +18,6 @@ module tsp_tt_arb
     input  logic           [NUM_HAZARDS-1:0] hazard_valid_i,
     input  tsp_tt_set_t    [NUM_HAZARDS-1:0] hazard_set_i,
     // core lookups, one port per slice
-    input  logic           [ NUM_SLICES-1:0] core_credit_i,
     input  logic           [ NUM_SLICES-1:0] core_valid_i,
     output logic           [ NUM_SLICES-1:0] core_ready_o,
     input  tsp_tt_lookup_t [ NUM_SLICES-1:0] core_lookup_i,
@@ -58,7 +57,7 @@ module tsp_tt_arb
   logic                  cmd_req;
   logic                  upd_req;
 
-  assign core_req = {NUM_SLICES{enable_i}} & core_valid_i & core_credit_i;
+  assign core_req = {NUM_SLICES{enable_i}} & core_valid_i;
   assign io_req   = enable_i && io_valid_i;
   assign cmd_req  = enable_i && cmd_valid_i;
   assign upd_req  = enable_i && upd_valid_i;
@@ -83,16 +82,33 @@ module tsp_tt_arb
 
   // A winner whose set is being rewritten holds its turn, and nothing issues
   // this cycle. Skipping to the next requester instead could starve a slice
-  // whose set is written often.
-  always_comb begin
-    blocked = 1'b0;
+  // whose set is written often. Each requester's set is compared beside the
+  // arbitration, and the grant only selects the result.
+  function automatic logic set_blocked(tsp_pa_page_t page, logic [NUM_HAZARDS-1:0] valid,
+                                       tsp_tt_set_t [NUM_HAZARDS-1:0] sets);
+    logic hit;
+    hit = 1'b0;
     for (int h = 0; h < NUM_HAZARDS; h++) begin
-      blocked |= hazard_valid_i[h] && (page_tt_set(issue_op_o.page) == hazard_set_i[h]);
+      hit |= valid[h] && (page_tt_set(page) == sets[h]);
     end
+    return hit;
+  endfunction
+
+  logic [ NUM_SLICES-1:0] core_blocked;
+  logic [NUM_CLASSES-1:0] class_blocked;
+
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_core_blocked
+    assign core_blocked[k] = set_blocked(core_lookup_i[k].page, hazard_valid_i, hazard_set_i);
   end
 
-  assign issue       = (|class_req) && !blocked;
-  assign core_accept = class_grant[CLASS_CORE] && !blocked;
+  assign class_blocked[CLASS_CORE]   = |(core_grant & core_blocked);
+  assign class_blocked[CLASS_IO]     = set_blocked(io_page_i, hazard_valid_i, hazard_set_i);
+  assign class_blocked[CLASS_CMD]    = set_blocked(cmd_page_i, hazard_valid_i, hazard_set_i);
+  assign class_blocked[CLASS_ENGINE] = set_blocked(upd_i.page, hazard_valid_i, hazard_set_i);
+
+  assign blocked                     = |(class_grant & class_blocked);
+  assign issue                       = (|class_req) && !blocked;
+  assign core_accept                 = class_grant[CLASS_CORE] && !blocked;
 
   tsp_rr_arb #(
       .N(NUM_SLICES)
@@ -177,7 +193,6 @@ module tsp_tt_arb
         NoIssueOnHazard_A,
         issue_valid_o && hazard_valid_i[h] |-> page_tt_set(issue_op_o.page) != hazard_set_i[h])
   end
-  `TSP_ASSERT(CoreCredit_A, (core_ready_o & ~core_credit_i) == '0)
   `TSP_ASSERT_KNOWN(CoreValidKnown_A, core_valid_i)
   `TSP_ASSERT_KNOWN(OtherValidKnown_A, {io_valid_i, cmd_valid_i, upd_valid_i})
 

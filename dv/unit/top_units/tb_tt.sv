@@ -297,8 +297,34 @@ module tb_tt;
   endfunction
 
   // ==========================================================================
-  // Monitor: apply accepted requests to the model, check answers in order
+  // Monitor: apply served requests to the model, check answers in order
   // ==========================================================================
+
+  // The input registers take several requests in one cycle, and the table
+  // serves them later in the order of its arbiter, so requests reach the model
+  // where the arbiter takes them from the input registers. Only that order is
+  // taken from the design, and every answer comes from the model.
+  logic           [NUM_SLICES-1:0] serve_core;
+  tsp_tt_lookup_t [NUM_SLICES-1:0] serve_lookup;
+  logic                            serve_io;
+  tsp_pa_page_t                    serve_io_page;
+  logic                            serve_cmd;
+  logic                            serve_cmd_permit;
+  tsp_pa_page_t                    serve_cmd_page;
+  logic                            serve_cmd_permitted;
+  logic                            serve_upd;
+  tsp_tt_update_t                  serve_upd_req;
+
+  assign serve_core          = u_dut.u_arb.core_valid_i & u_dut.u_arb.core_ready_o;
+  assign serve_lookup        = u_dut.u_arb.core_lookup_i;
+  assign serve_io            = u_dut.u_arb.io_valid_i && u_dut.u_arb.io_ready_o;
+  assign serve_io_page       = u_dut.u_arb.io_page_i;
+  assign serve_cmd           = u_dut.u_arb.cmd_valid_i && u_dut.u_arb.cmd_ready_o;
+  assign serve_cmd_permit    = u_dut.u_arb.cmd_permit_i;
+  assign serve_cmd_page      = u_dut.u_arb.cmd_page_i;
+  assign serve_cmd_permitted = u_dut.u_arb.cmd_permitted_i;
+  assign serve_upd           = u_dut.u_arb.upd_valid_i && u_dut.u_arb.upd_ready_o;
+  assign serve_upd_req       = u_dut.u_arb.upd_i;
 
   tsp_tt_answer_t     core_expect       [NUM_SLICES] [$];
   model_lookup_t      io_expect         [         $];
@@ -320,13 +346,13 @@ module tb_tt;
     if (rst_n) begin
       accepts_per_cycle = 0;
       for (int k = 0; k < NUM_SLICES; k++) begin
-        if (core_valid[k] && core_ready[k]) begin
+        if (serve_core[k]) begin
           model_lookup_t  result;
           tsp_tt_answer_t expect_answer;
-          expect_fault(core_lookup[k].page, TT_SRC_CORE, core_lookup[k].core);
-          result = model_lookup(core_lookup[k].page);
-          expect_answer.core = core_lookup[k].core;
-          expect_answer.txn_id = core_lookup[k].txn_id;
+          expect_fault(serve_lookup[k].page, TT_SRC_CORE, serve_lookup[k].core);
+          result = model_lookup(serve_lookup[k].page);
+          expect_answer.core = serve_lookup[k].core;
+          expect_answer.txn_id = serve_lookup[k].txn_id;
           expect_answer.retry = result.moving;
           expect_answer.err = result.err;
           expect_answer.color = result.color;
@@ -334,24 +360,27 @@ module tb_tt;
           accepts_per_cycle++;
         end
       end
-      if (io_valid && io_ready) begin
-        expect_fault(io_page, TT_SRC_IO, '0);
-        io_expect.push_back(model_lookup(io_page));
+      if (serve_io) begin
+        expect_fault(serve_io_page, TT_SRC_IO, '0);
+        io_expect.push_back(model_lookup(serve_io_page));
         accepts_per_cycle++;
       end
-      if (cmd_valid && cmd_ready) begin
-        expect_fault(cmd_page, TT_SRC_CTRL, '0);
-        if (cmd_permit) cmd_expect.push_back(model_permit(cmd_page, cmd_permitted));
-        else cmd_expect.push_back(model_lookup(cmd_page));
+      if (serve_cmd) begin
+        expect_fault(serve_cmd_page, TT_SRC_CTRL, '0);
+        if (serve_cmd_permit) cmd_expect.push_back(model_permit(serve_cmd_page, serve_cmd_permitted));
+        else cmd_expect.push_back(model_lookup(serve_cmd_page));
         accepts_per_cycle++;
       end
-      if (upd_valid && upd_ready) begin
-        expect_fault(upd.page, TT_SRC_ENGINE, '0);
-        upd_expect.push_back(model_update(upd));
-        upd_expect_op.push_back(upd.op);
+      if (serve_upd) begin
+        expect_fault(serve_upd_req.page, TT_SRC_ENGINE, '0);
+        upd_expect.push_back(model_update(serve_upd_req));
+        upd_expect_op.push_back(serve_upd_req.op);
         accepts_per_cycle++;
       end
       check(accepts_per_cycle <= 1, "more than one access in a cycle");
+      check(init_done || !((|(core_valid & core_ready)) || (io_valid && io_ready) ||
+                           (cmd_valid && cmd_ready) || (upd_valid && upd_ready)),
+            "request taken before init");
       check(init_done || accepts_per_cycle == 0, "access before init");
 
       for (int k = 0; k < NUM_SLICES; k++) begin
@@ -919,7 +948,7 @@ module tb_tt;
     accept_cycles = 0;
     for (int c = 0; c < 200; c++) begin
       @(posedge clk);
-      if (|(core_valid & core_ready)) accept_cycles++;
+      if (|serve_core) accept_cycles++;
     end
     check(accept_cycles == 200, $sformatf("%0d lookups in 200 cycles", accept_cycles));
     while (core_valid != '0) begin
