@@ -389,17 +389,19 @@ Line moves overlap, within a move and across contexts.
 A take claims one of 16 entries of a shared line buffer when it is issued, so that its answer always finds room.
 A taken line with valid state waits in its entry for the install and leaves when D answers ``done`` = 1, and an absent line frees its entry at once.
 An entry keeps the line's state and poison in flops and its 512 data bits in a register-file RAM of 16 words.
-A waiting entry is read from the RAM one cycle before its install leaves, and the op register is loaded from the RAM output.
+A waiting entry is read from the RAM one cycle before its install leaves, and the operation queue takes it from the RAM output.
 The entry read in the previous cycle is not read again, so a stalled install costs one more cycle but the slice's ready stays out of the read address.
 With take and install answers about 10 cycles after issue, 16 entries carry about 0.7 line moves per cycle, above a token rate of 0.5.
 
-One operation leaves the engine per cycle, from a register that drives all 16 ports with valid raised for the target slice only.
-The register is loaded with an install chosen round-robin among the waiting buffer entries, or else with an operation or take of a context, chosen round-robin among the contexts.
+One operation leaves the engine per cycle, from the head of a two-entry operation queue that drives all 16 ports with valid raised for the target slice only.
+The queue takes an install chosen round-robin among the waiting buffer entries, or else an operation or take of a context, chosen round-robin among the contexts.
 Installs go before takes because they free buffer entries.
-A slice that holds its ready low keeps the register, and delays the operations of other slices meanwhile.
+The choice is made whenever the queue has room, which its own count gives, so it never waits for the target slice's ready, which depends on the operation and reaches the engine late.
+An operation still leaves in the cycle after it was chosen when the queue was empty.
+A slice that holds its ready low keeps the head, and delays the operations of other slices meanwhile.
 Forwarded requests leave through a second register with its own valid and ready per slice, the forward channel, which is loaded from the three-entry forward buffer whenever it is free.
 The forward buffer, that register and the count of forwards per context form the engine's forward path (``tsp_mig_fwd``).
-A forward therefore never waits for the operation register.
+A forward therefore never waits for the operation queue.
 This breaks a loop that a shared register would close: an operation waiting for answer room in slice X, X's answer FIFO headed by a forward, and the forward buffer waiting for the register.
 Responses are taken round-robin from the 16 slices, one per cycle, into an answer register, and are acted on from that register in the next cycle.
 A forward is taken while the forward buffer has room for it beside a forward the answer register may hold, and every other response is always taken, so D's answers never wait behind a forward.

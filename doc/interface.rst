@@ -910,7 +910,7 @@ S's ``MIG_RELEASE`` response follows its last forward in S's response queue, so 
 Progress
 --------
 
-The operation register, the forward path and each slice's response queue wait on one another, and the rules below keep every such wait from closing into a loop.
+The operation queue, the forward path and each slice's response queue wait on one another, and the rules below keep every such wait from closing into a loop.
 
 ========================================================  ===================================================================
 Wait                                                      Rule that ends it
@@ -919,7 +919,7 @@ an operation waits for answer room in its slice           the engine takes every
                                                           condition, and takes ``MIG_FORWARD`` whenever its forward buffer has
                                                           room beside the forward its answer register may hold
 the forward buffer waits for the forward register         the register is loaded whenever it is empty or its forward is
-                                                          taken, and never waits for the operation register
+                                                          taken, and never waits for the operation queue
 the forward register waits for room in D's forward queue  the queue drains into D's pipeline and never waits for the engine
 ``MIG_RELEASE`` to D waits for D's forward queue to       the engine holds no forward of the context by then, and the queue
 empty                                                     drains as above

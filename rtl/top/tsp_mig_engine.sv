@@ -355,10 +355,17 @@ module tsp_mig_engine
 
   // One operation leaves per cycle on a bus shared by the 16 ports. Installs
   // go first, because they free line buffer entries, then the contexts in
-  // turn.
-  logic                            op_valid_q;
-  tsp_mig_op_t                     op_q;
-  tsp_slice_id_t                   op_slice_q;
+  // turn. The chosen op waits in a two-entry queue whose room comes from its
+  // own count, so the choice never waits for the target slice's ready, which
+  // depends on the op and arrives late.
+  typedef struct packed {
+    tsp_slice_id_t slice;
+    tsp_mig_op_t   op;
+  } op_entry_t;
+
+  logic                            op_valid;
+  op_entry_t                       op_head;
+  op_entry_t                       op_in;
   logic                            op_free;
   logic                            op_load;
   tsp_mig_op_t                     op_d;
@@ -369,7 +376,6 @@ module tsp_mig_engine
   logic                            ctx_fire;
   logic                            take_ok;
 
-  assign op_free = !op_valid_q || mig_ready_i[op_slice_q];
   assign take_ok = token && lb_free_any;
   assign ctx_req = ctl_want | (take_want & {NUM_MIG_CTX{take_ok}});
 
@@ -428,27 +434,29 @@ module tsp_mig_engine
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_valid_q <= 1'b0;
-      op_slice_q <= '0;
-    end else if (op_free) begin
-      op_valid_q <= op_load;
-      if (op_load) begin
-        op_slice_q <= op_slice_d;
-      end
-    end
-  end
+  assign op_in.slice = op_slice_d;
+  assign op_in.op    = op_d;
 
-  always_ff @(posedge clk_i) begin
-    if (op_load) begin
-      op_q <= op_d;
-    end
-  end
+  tsp_fifo #(
+      .T    (op_entry_t),
+      .DEPTH(2)
+  ) u_op_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (op_load),
+      .in_ready_o (op_free),
+      .in_data_i  (op_in),
+      .out_valid_o(op_valid),
+      .out_ready_i(mig_ready_i[op_head.slice]),
+      .out_data_o (op_head),
+      /* verilator lint_off PINCONNECTEMPTY */  // room is taken from its ready
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_op_port
-    assign mig_valid_o[s] = op_valid_q && (op_slice_q == tsp_slice_id_t'(s));
-    assign mig_o[s]       = op_q;
+    assign mig_valid_o[s] = op_valid && (op_head.slice == tsp_slice_id_t'(s));
+    assign mig_o[s]       = op_head.op;
   end
 
   // ==========================================================================
@@ -706,7 +714,7 @@ module tsp_mig_engine
   `TSP_ASSERT(StartOne_A, $onehot0(ctx_start))
   `TSP_ASSERT(StartAccepted_A, (|ctx_start) |-> (cmd_valid_i && cmd_ready_o))
   `TSP_ASSERT(OneOpSource_A, $onehot0({install_fire, ctx_fire}))
-  `TSP_ASSERT(NoForwardOp_A, op_valid_q |-> (op_q.op != MIG_FORWARD))
+  `TSP_ASSERT(NoForwardOp_A, op_valid |-> (op_head.op.op != MIG_FORWARD))
   `TSP_ASSERT(TakeHasEntry_A, take_fire |-> (lb_free_any && token))
   `TSP_ASSERT(InstallDataRead_A, install_fire |-> (lb_read_q && lb_wait[lb_install_idx]))
   `TSP_ASSERT(LineRspMatches_A, (rsp_take && rsp_is_line) |-> $onehot(lb_rsp_hit))
@@ -717,7 +725,8 @@ module tsp_mig_engine
   for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_fwd_assert
     `TSP_ASSERT(FwdForMoving_A, fwd_busy[k] |-> (phase[k] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
   end
-  `TSP_ASSERT(OpKnown_A, op_valid_q |-> !$isunknown({op_q.op, op_q.ctx, op_q.page}))
+  `TSP_ASSERT(OpKnown_A, op_valid |-> !$isunknown({op_head.slice, op_head.op.op, op_head.op.ctx,
+                                                    op_head.op.page}))
   `TSP_ASSERT_KNOWN(ValidKnown_A, {mig_valid_o, mig_fwd_valid_o, mig_rsp_ready_o, tt_upd_valid_o,
                                    cpl_valid_o, rename_valid_o, cmd_ready_o})
 
