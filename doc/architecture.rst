@@ -300,6 +300,27 @@ Control
 The APB block holds identification, status, interrupt status, mask and clear, error counters, the fault log, the epoch timer, the advisor and token-bucket settings, the partition masks, the command and completion queues and the monitor read window.
 Correctable-error records are dropped once the fault log is half full, and are still counted, so a stuck bit cannot crowd out a later uncorrectable or partition fault.
 
+Placement advisor
+-----------------
+
+The advisor (``tsp_advisor``) reads the page's counts from the tracker of the home slice, unless the command is a core query, and forms the distance term D(s) of every slice in three setup cycles.
+It then scans one slice per cycle, with all 16 colors of the slice at once, through the stages given below.
+
+=====  ======================================================================================
+Stage  Work
+=====  ======================================================================================
+S      the slice's candidate bits, D(s) and usage row selected
+Q      16 x 4 quarter products of alpha_A x D(s) and of alpha_B x U(c) for each color
+H      quarters added in pairs into 16 x 8 halves
+P      the two halves of each term added
+C      the two terms added into the cost of each color, each half of the sum for either carry
+M      least cost among the slice's candidate colors, the lowest color among equals
+B      running best, replaced only by a strictly smaller cost
+=====  ======================================================================================
+
+Each multiply is split into quarters, because a 16 x 8 multiply in one stage missed the clock at the slow corner in synthesis of the full top, and the halves and terms are added in stages of their own, because a sum of all four halves in one stage missed the clock.
+The result of a core query is valid 27 cycles after the command is taken, and a page query adds the tracker lookup.
+
 Page migration
 ==============
 

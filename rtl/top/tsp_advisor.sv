@@ -51,6 +51,9 @@ module tsp_advisor
   localparam int unsigned AXIS_DIST_W = ADV_DIST_W - 1;
   localparam int unsigned HALF_W = 8;
   localparam int unsigned HALF_PROD_W = ADV_WEIGHT_W + HALF_W;
+  localparam int unsigned QUARTER_W = HALF_W / 2;
+  localparam int unsigned QUARTER_PROD_W = ADV_WEIGHT_W + QUARTER_W;
+  localparam int unsigned QUARTERS = 4;
   localparam int unsigned SETUP_STEPS = 3;
   localparam int unsigned COST_LOW_W = ADV_COST_W / 2;
   localparam int unsigned COST_HIGH_W = ADV_COST_W - COST_LOW_W;
@@ -71,6 +74,23 @@ module tsp_advisor
   typedef logic [AXIS_DIST_W-1:0] axis_dist_t;
   typedef logic [LOCAL_COLOR_W-1:0] local_color_t;
   typedef logic [COLORS_PER_SLICE-1:0] slice_mask_t;
+  typedef logic [QUARTERS-1:0][QUARTER_PROD_W-1:0] quarter_prods_t;
+
+  // the four 16 x 4 products of a weight and a 16-bit factor
+  function automatic quarter_prods_t quarter_prods(tsp_adv_weight_t weight,
+                                                   logic [QUARTERS*QUARTER_W-1:0] factor);
+    quarter_prods_t prods;
+    for (int unsigned q = 0; q < QUARTERS; q++) begin
+      prods[q] = QUARTER_PROD_W'(weight) * QUARTER_PROD_W'(factor[q*QUARTER_W+:QUARTER_W]);
+    end
+    return prods;
+  endfunction
+
+  // a 16 x 8 product from two adjacent quarters
+  function automatic logic [HALF_PROD_W-1:0] half_prod(logic [QUARTER_PROD_W-1:0] low,
+                                                       logic [QUARTER_PROD_W-1:0] high);
+    return HALF_PROD_W'(low) + (HALF_PROD_W'(high) << QUARTER_W);
+  endfunction
 
   typedef enum logic [2:0] {
     ADV_IDLE   = 3'd0,
@@ -242,14 +262,19 @@ module tsp_advisor
   // Color scan
   // ==========================================================================
 
-  // One slice enters per cycle: select, multiply, add, least of the slice's
-  // 16 colors, then the running best. Slices enter in ascending order, so a
+  // One slice enters per cycle: select, quarter products, halves, terms, add,
+  // least of the slice's 16 colors, then the running best. Slices enter in ascending order, so a
   // later slice replaces the best only with a strictly smaller cost.
   logic                                                   sel_valid_q;
   tsp_slice_id_t                                          sel_slice_q;
   slice_mask_t                                            sel_mask_q;
   tsp_adv_dist_t                                          sel_dist_q;
   tsp_usage_row_t                                         sel_usage_q;
+  logic                                                   quarter_valid_q;
+  tsp_slice_id_t                                          quarter_slice_q;
+  slice_mask_t                                            quarter_mask_q;
+  quarter_prods_t                                         quarter_a_q;
+  quarter_prods_t [COLORS_PER_SLICE-1:0]                  quarter_b_q;
   logic                                                   mul_valid_q;
   tsp_slice_id_t                                          mul_slice_q;
   slice_mask_t                                            mul_mask_q;
@@ -298,54 +323,69 @@ module tsp_advisor
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sel_valid_q   <= 1'b0;
-      sel_slice_q   <= '0;
-      sel_mask_q    <= '0;
-      sel_dist_q    <= '0;
-      sel_usage_q   <= '0;
-      mul_valid_q   <= 1'b0;
-      mul_slice_q   <= '0;
-      mul_mask_q    <= '0;
-      prod_a_low_q  <= '0;
-      prod_a_high_q <= '0;
-      prod_b_low_q  <= '0;
-      prod_b_high_q <= '0;
-      part_valid_q  <= 1'b0;
-      part_slice_q  <= '0;
-      part_mask_q   <= '0;
-      part_a_q      <= '0;
-      part_b_q      <= '0;
-      sum_valid_q   <= 1'b0;
-      sum_slice_q   <= '0;
-      sum_mask_q    <= '0;
-      cost_q        <= '0;
-      min_valid_q   <= 1'b0;
-      min_any_q     <= 1'b0;
-      min_color_q   <= '0;
-      min_cost_q    <= '0;
-      best_valid_q  <= 1'b0;
-      best_color_q  <= '0;
-      best_cost_q   <= '0;
+      sel_valid_q     <= 1'b0;
+      sel_slice_q     <= '0;
+      sel_mask_q      <= '0;
+      sel_dist_q      <= '0;
+      sel_usage_q     <= '0;
+      quarter_valid_q <= 1'b0;
+      quarter_slice_q <= '0;
+      quarter_mask_q  <= '0;
+      quarter_a_q     <= '0;
+      quarter_b_q     <= '0;
+      mul_valid_q     <= 1'b0;
+      mul_slice_q     <= '0;
+      mul_mask_q      <= '0;
+      prod_a_low_q    <= '0;
+      prod_a_high_q   <= '0;
+      prod_b_low_q    <= '0;
+      prod_b_high_q   <= '0;
+      part_valid_q    <= 1'b0;
+      part_slice_q    <= '0;
+      part_mask_q     <= '0;
+      part_a_q        <= '0;
+      part_b_q        <= '0;
+      sum_valid_q     <= 1'b0;
+      sum_slice_q     <= '0;
+      sum_mask_q      <= '0;
+      cost_q          <= '0;
+      min_valid_q     <= 1'b0;
+      min_any_q       <= 1'b0;
+      min_color_q     <= '0;
+      min_cost_q      <= '0;
+      best_valid_q    <= 1'b0;
+      best_color_q    <= '0;
+      best_cost_q     <= '0;
     end else begin
       // select
-      sel_valid_q <= (state_q == ADV_SCAN);
-      sel_slice_q <= step_q;
-      sel_mask_q <= mask_q[step_q*COLORS_PER_SLICE+:COLORS_PER_SLICE];
-      sel_dist_q <= dist_q[step_q];
-      sel_usage_q <= usage_i[step_q];
+      sel_valid_q     <= (state_q == ADV_SCAN);
+      sel_slice_q     <= step_q;
+      sel_mask_q      <= mask_q[step_q*COLORS_PER_SLICE+:COLORS_PER_SLICE];
+      sel_dist_q      <= dist_q[step_q];
+      sel_usage_q     <= usage_i[step_q];
 
-      // Each product is formed from two 16 x 8 halves, because a whole 16 x 16
-      // multiply misses the clock at the slow corner. The halves of each term are
-      // summed first and the two terms in the next stage, because a sum of all four
-      // halves in one stage misses it too.
-      mul_valid_q <= sel_valid_q;
-      mul_slice_q <= sel_slice_q;
-      mul_mask_q <= sel_mask_q;
-      prod_a_low_q <= HALF_PROD_W'(alpha_a_q) * HALF_PROD_W'(sel_dist_q[HALF_W-1:0]);
-      prod_a_high_q <= HALF_PROD_W'(alpha_a_q) * HALF_PROD_W'(sel_dist_q[ADV_DIST_W-1:HALF_W]);
+      // Each product is formed from four 16 x 4 quarters, added in pairs to
+      // 16 x 8 halves in the next stage, because a 16 x 8 multiply in one
+      // stage misses the clock at the slow corner. The halves of each
+      // term are summed in the stage after, and the two terms in the next,
+      // because a sum of all four halves in one stage misses the clock.
+      quarter_valid_q <= sel_valid_q;
+      quarter_slice_q <= sel_slice_q;
+      quarter_mask_q  <= sel_mask_q;
+      quarter_a_q     <= quarter_prods(alpha_a_q, (QUARTERS * QUARTER_W)'(sel_dist_q));
       for (int unsigned i = 0; i < COLORS_PER_SLICE; i++) begin
-        prod_b_low_q[i] <= HALF_PROD_W'(alpha_b_q) * HALF_PROD_W'(sel_usage_q[i][HALF_W-1:0]);
-        prod_b_high_q[i] <= HALF_PROD_W'(alpha_b_q) * HALF_PROD_W'(sel_usage_q[i][USAGE_W-1:HALF_W]);
+        quarter_b_q[i] <= quarter_prods(alpha_b_q, sel_usage_q[i]);
+      end
+
+      // halves
+      mul_valid_q   <= quarter_valid_q;
+      mul_slice_q   <= quarter_slice_q;
+      mul_mask_q    <= quarter_mask_q;
+      prod_a_low_q  <= half_prod(quarter_a_q[0], quarter_a_q[1]);
+      prod_a_high_q <= half_prod(quarter_a_q[2], quarter_a_q[3]);
+      for (int unsigned i = 0; i < COLORS_PER_SLICE; i++) begin
+        prod_b_low_q[i]  <= half_prod(quarter_b_q[i][0], quarter_b_q[i][1]);
+        prod_b_high_q[i] <= half_prod(quarter_b_q[i][2], quarter_b_q[i][3]);
       end
 
       // products
@@ -384,7 +424,7 @@ module tsp_advisor
     end
   end
 
-  assign pipe_busy = sel_valid_q || mul_valid_q || part_valid_q || sum_valid_q || min_valid_q;
+  assign pipe_busy = sel_valid_q || quarter_valid_q || mul_valid_q || part_valid_q || sum_valid_q || min_valid_q;
 
   // ==========================================================================
   // Result
