@@ -470,10 +470,12 @@ RELEASE    one cycle per forwarded request through the engine, and one migration
 =========  =================================================================================  =================
 
 The fences do not count against the budget.
-They queue behind demand on REQ to S, and the completion follows them: in ``mig_bandwidth`` the last RenameAck was counted 587 cycles after the push and the completion left at 625 cycles, while RELEASE in D had ended at 347.
+They queue behind demand on REQ to S, and the completion follows them: in ``mig_bandwidth`` the last RenameAck was counted 587 cycles after the push and the completion left at 626 cycles, while RELEASE in D had ended at 348.
 
 Every term but MOVE is fixed by the protocol and the mesh, and together they came to 105 or 106 cycles in every run of ``mig_bandwidth``, whatever the token settings.
 A move of length T therefore ends RELEASE at T = 105 + (64 - ``TOKEN_DEPTH``) x 256 / ``TOKEN_RATE`` cycles, which the runs below confirm (team simulator, the test's own demand).
+These runs were made while the translation table answered one cycle sooner than its input registers now allow, and ``SET_MOVING`` in HOLD waits for that answer.
+At the reset settings the fixed terms now come to 107 cycles, and the move ends RELEASE after 348 cycles (``mig_bandwidth`` seed 1, team simulator).
 
 ==============  ===============  =========  ===========  ==========
 ``TOKEN_RATE``  ``TOKEN_DEPTH``  MOVE term  T predicted  T measured
@@ -490,9 +492,9 @@ T may be at most 400 cycles, the move time of use case 4.
 The move takes 64 issue slots in each of S and D, so demand that alone would fill every slot keeps 80% of its unloaded rate only if T is at least 320 cycles (64 / 320 = 20%).
 The MOVE term must therefore lie between 215 and 295 cycles; a rate of 64 with a depth of 16 ends the move in 298 cycles, too fast for a saturating load.
 The budget test of the engine's unit bench adds a second upper bound: its slice models answer every operation after 10 cycles, so its other terms come to about 144 cycles, and it stays within 400 cycles only for a MOVE term of 256 cycles or less.
-``TOKEN_RATE`` 0x33 with ``TOKEN_DEPTH`` 16 gives 241 cycles, near the middle of the 215 to 256 cycles that meet all three: the move ends RELEASE after 347 cycles, 53 under the bound, and its slots are 18.4% of that time, which leaves demand 81.6% at a saturating load.
+``TOKEN_RATE`` 0x33 with ``TOKEN_DEPTH`` 16 gives 241 cycles, near the middle of the 215 to 256 cycles that meet all three: the move ends RELEASE after 348 cycles, 52 under the bound, and its slots are 18.4% of that time, which leaves demand 81.6% at a saturating load.
 A depth of 16 lets the first 16 takes leave back to back once HOLD has ended; a smaller depth spreads them but needs a higher rate for the same MOVE term, and 56 with a depth of 8 measured the same 361 cycles as 48 with 16.
-The demand of ``mig_bandwidth`` (0.71 to 0.77 requests per cycle to S and D together) does not saturate the slices, so its share, 94% and 108% at the reset settings, is above the bound that the arithmetic gives for a saturating load.
+The demand of ``mig_bandwidth`` (0.71 to 0.77 requests per cycle to S and D together) does not saturate the slices, so its share, 109% at the reset settings, is above the bound that the arithmetic gives for a saturating load.
 
 The budget test of ``make test-mig_engine-team`` moves a page with 64 resident lines, 16 of them dirty, at the reset rate and depth.
 Its slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, and the bridge model answers the notice within 10 cycles.
