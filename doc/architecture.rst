@@ -474,8 +474,8 @@ They queue behind demand on REQ to S, and the completion follows them: in ``mig_
 
 Every term but MOVE is fixed by the protocol and the mesh, and together they came to 105 or 106 cycles in every run of ``mig_bandwidth``, whatever the token settings.
 A move of length T therefore ends RELEASE at T = 105 + (64 - ``TOKEN_DEPTH``) x 256 / ``TOKEN_RATE`` cycles, which the runs below confirm (team simulator, the test's own demand).
-These runs were made while the translation table answered one cycle sooner than its input registers now allow, and ``SET_MOVING`` in HOLD waits for that answer.
-At the reset settings the fixed terms now come to 107 cycles, and the move ends RELEASE after 348 cycles (``mig_bandwidth`` seed 1, team simulator).
+The runs of the table were made on an earlier design.
+On this design the fixed terms come to 107 cycles at the reset settings, and the move ends RELEASE after 348 cycles (``mig_bandwidth`` seed 1, team simulator).
 
 ==============  ===============  =========  ===========  ==========
 ``TOKEN_RATE``  ``TOKEN_DEPTH``  MOVE term  T predicted  T measured
