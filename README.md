@@ -139,6 +139,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The slice's handling of I/O requests to a moving page (Retry instead of holding) and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | The testbench's model keeps some `MIGRATE` outcomes open until the completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and the ports show the accept and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps the accept, the model allows each outcome that the specification gives for either order, and `mig_random` prints how many outcomes were left open. The specification does not say whether another `MIGRATE` accepted between the end of a victim's RELEASE and the start of its owner's HOLD may take the freed entry. The model assumes that the owner keeps it, and a design that gives it away would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught |
 | `make mig-2000` fails on this revision: 1,152,058 checks passed and 3,637 failed | the 2,000-move run of `mig_random` (seed 7, Verilator, the coverage build of `make test`) issued 2,000 `MIGRATE` commands, 102 of them in 51 swaps, and completed 1,879 moves, 198 of them victim moves. Its first failure, at cycle 23,421, is a SnpRename from slice 5 that the reference model does not owe to any move, followed by the 16 rename answers and RenameAcks of that SnpRename, and one move that completed `CPL_VICTIM_MOVED` where the model expected `OK`. The later listed failures are requests under colors that the model no longer expects for their pages. This fits the model's open victim-move window listed above, but it has not been traced, so a design fault is not ruled out. The 120-move runs of seeds 1 and 7 in `make test` pass |
+| Top test `mig_random` fails on seed 7 under the team simulator: the reference model gives a victim move to the wrong `MIGRATE` | two `MIGRATE` commands (tags 5b and 5c, pages 1919a and 1959a of translation-table set 19a) were open at once, each with an optional victim move among the same three candidates. The engine gave tag 5b the entry that the end of tag 57's RELEASE had freed 16 cycles before, and tag 5c's `PICK_VICTIM` chose page 19d9a, as the table then allowed. The scoreboard assigns the SnpRename of page 19d9a to the first open move that may rename it, tag 5b's victim move, marks that move certain, and then finds page 19d9a no candidate of tag 5c (cycle 4,605), and every later failure follows from that. The translation table's trace of that run shows both outcomes as above. The timing changes to the translation table, the engine, the MSHRs and the advisor moved the run onto this case, and seed 7 passed on the design before them (team simulator, 69,528 checks) |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | An I/O read burst that turns bad at a fresh lookup after some of its lines were sent is not unwound | a rename notice can send the split head back to lookup in the middle of its burst, and an answer with an uncorrectable set then marks the whole burst bad. The read path pops it without clearing its beat count, so the next burst would start at a later line, and the R channel answers it with SLVERR without retiring the slots of the lines already sent, so later bursts would read those slots. This was found by reading `rtl/top/tsp_io_rd_path.sv` and `rtl/top/tsp_io_burst_q.sv`, and no test reaches it |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
