@@ -176,6 +176,8 @@ Each slice has 32 MSHRs, which track misses and also hits that need snoops.
 The line buffers of the MSHRs, the writeback buffer and the replay queue are register-file RAMs.
 The MSHRs and the writeback buffer keep memory or victim data and snoop data in separate RAMs, because both can arrive in one cycle.
 A line is read from them one cycle before it is offered to the arbiter or to the memory master.
+The MSHR whose completion goes next is chosen round-robin among the done entries into a pick register, and its line is read from there, so the choice among 32 entries never reaches the RAM address in the same cycle.
+A fill or snoop completion is therefore offered to the arbiter three cycles after its data has arrived.
 The writeback buffer registers the entry it chooses for a memory write before it reads its line, so a slice starts at most one memory write every three cycles.
 A miss chooses its victim in T3, writes the new tag with busy set, and reads the victim's data in its own D1 slot when the victim is dirty.
 A victim that is dirty or has sharers moves to the 32-entry writeback buffer.
@@ -270,14 +272,21 @@ The TT pipeline has the stages given below.
 =====  ======================================================================================
 Stage  Action
 =====  ======================================================================================
-A      round-robin arbitration among slices and then among the four requesters, set hazard,
-       answer credit and fault-record room
+I      request taken into the requester's input register, answer credit of a slice
+A      round-robin arbitration among slices and then among the four requesters, set hazard
+       and fault-record room
 R      row read
 D      SECDED correction of the 8 entries, registered
 C      tag compare, victim choice, new row, answers and fault record
 W      answers leave, a changed row is written with new check bits
 =====  ======================================================================================
 
+Each slice, the I/O bridge, the command port and the migration engine has its own input register, one entry deep and two for the I/O bridge, and its ready is driven from that register's count alone.
+Arbitration starts from these registers, so no requester's late valid or payload reaches the arbiter, and no requester sees a ready that depends on the arbitration.
+A slice's lookup is taken only while the slice has a credit, and a credit covers one entry of its answer FIFO from stage I until the answer leaves the FIFO.
+An answer leaves W five cycles after its request was taken in I when nothing waits at arbitration, one cycle later than without the input registers, and answers keep the order in which the table port read the rows.
+Each slice can have one lookup taken every other cycle, and the I/O bridge one in every cycle.
+The set hazard of every input register is compared beside the arbitration, and the winner's result only selects whether anything issues.
 A writer in C owns the port in the next cycle, and nothing issues in that cycle.
 An operation whose set has a writer in R or D waits at arbitration, so no row is read before an older write has reached the SRAM.
 The migration engine's ``SET_MOVING`` is answered with ``busy`` when the page is already moving and carries the page's current color in both cases.
@@ -294,6 +303,27 @@ Control
 
 The APB block holds identification, status, interrupt status, mask and clear, error counters, the fault log, the epoch timer, the advisor and token-bucket settings, the partition masks, the command and completion queues and the monitor read window.
 Correctable-error records are dropped once the fault log is half full, and are still counted, so a stuck bit cannot crowd out a later uncorrectable or partition fault.
+
+Placement advisor
+-----------------
+
+The advisor (``tsp_advisor``) reads the page's counts from the tracker of the home slice, unless the command is a core query, and forms the distance term D(s) of every slice in three setup cycles.
+It then scans one slice per cycle, with all 16 colors of the slice at once, through the stages given below.
+
+=====  ======================================================================================
+Stage  Work
+=====  ======================================================================================
+S      the slice's candidate bits, D(s) and usage row selected
+Q      16 x 4 quarter products of alpha_A x D(s) and of alpha_B x U(c) for each color
+H      quarters added in pairs into 16 x 8 halves
+P      the two halves of each term added
+C      the two terms added into the cost of each color, each half of the sum for either carry
+M      least cost among the slice's candidate colors, the lowest color among equals
+B      running best, replaced only by a strictly smaller cost
+=====  ======================================================================================
+
+Each multiply is split into quarters, because a 16 x 8 multiply in one stage missed the clock at the slow corner in synthesis of the full top, and the halves and terms are added in stages of their own, because a sum of all four halves in one stage missed the clock.
+The result of a core query is valid 27 cycles after the command is taken, and a page query adds the tracker lookup.
 
 Page migration
 ==============
@@ -386,17 +416,19 @@ Line moves overlap, within a move and across contexts.
 A take claims one of 16 entries of a shared line buffer when it is issued, so that its answer always finds room.
 A taken line with valid state waits in its entry for the install and leaves when D answers ``done`` = 1, and an absent line frees its entry at once.
 An entry keeps the line's state and poison in flops and its 512 data bits in a register-file RAM of 16 words.
-A waiting entry is read from the RAM one cycle before its install leaves, and the op register is loaded from the RAM output.
+A waiting entry is read from the RAM one cycle before its install leaves, and the operation queue takes it from the RAM output.
 The entry read in the previous cycle is not read again, so a stalled install costs one more cycle but the slice's ready stays out of the read address.
 With take and install answers about 10 cycles after issue, 16 entries carry about 0.7 line moves per cycle, above a token rate of 0.5.
 
-One operation leaves the engine per cycle, from a register that drives all 16 ports with valid raised for the target slice only.
-The register is loaded with an install chosen round-robin among the waiting buffer entries, or else with an operation or take of a context, chosen round-robin among the contexts.
+One operation leaves the engine per cycle, from the head of a two-entry operation queue that drives all 16 ports with valid raised for the target slice only.
+The queue takes an install chosen round-robin among the waiting buffer entries, or else an operation or take of a context, chosen round-robin among the contexts.
 Installs go before takes because they free buffer entries.
-A slice that holds its ready low keeps the register, and delays the operations of other slices meanwhile.
+The choice is made whenever the queue has room, which its own count gives, so it never waits for the target slice's ready, which depends on the operation and reaches the engine late.
+An operation still leaves in the cycle after it was chosen when the queue was empty.
+A slice that holds its ready low keeps the head, and delays the operations of other slices meanwhile.
 Forwarded requests leave through a second register with its own valid and ready per slice, the forward channel, which is loaded from the three-entry forward buffer whenever it is free.
 The forward buffer, that register and the count of forwards per context form the engine's forward path (``tsp_mig_fwd``).
-A forward therefore never waits for the operation register.
+A forward therefore never waits for the operation queue.
 This breaks a loop that a shared register would close: an operation waiting for answer room in slice X, X's answer FIFO headed by a forward, and the forward buffer waiting for the register.
 Responses are taken round-robin from the 16 slices, one per cycle, into an answer register, and are acted on from that register in the next cycle.
 A forward is taken while the forward buffer has room for it beside a forward the answer register may hold, and every other response is always taken, so D's answers never wait behind a forward.
@@ -442,10 +474,12 @@ RELEASE    one cycle per forwarded request through the engine, and one migration
 =========  =================================================================================  =================
 
 The fences do not count against the budget.
-They queue behind demand on REQ to S, and the completion follows them: in ``mig_bandwidth`` the last RenameAck was counted 587 cycles after the push and the completion left at 625 cycles, while RELEASE in D had ended at 347.
+They queue behind demand on REQ to S, and the completion follows them: in ``mig_bandwidth`` the last RenameAck was counted 587 cycles after the push and the completion left at 626 cycles, while RELEASE in D had ended at 348.
 
 Every term but MOVE is fixed by the protocol and the mesh, and together they came to 105 or 106 cycles in every run of ``mig_bandwidth``, whatever the token settings.
 A move of length T therefore ends RELEASE at T = 105 + (64 - ``TOKEN_DEPTH``) x 256 / ``TOKEN_RATE`` cycles, which the runs below confirm (team simulator, the test's own demand).
+The runs of the table were made on an earlier design.
+On this design the fixed terms come to 107 cycles at the reset settings, and the move ends RELEASE after 348 cycles (``mig_bandwidth`` seed 1, team simulator).
 
 ==============  ===============  =========  ===========  ==========
 ``TOKEN_RATE``  ``TOKEN_DEPTH``  MOVE term  T predicted  T measured
@@ -462,9 +496,9 @@ T may be at most 400 cycles, the move time of use case 4.
 The move takes 64 issue slots in each of S and D, so demand that alone would fill every slot keeps 80% of its unloaded rate only if T is at least 320 cycles (64 / 320 = 20%).
 The MOVE term must therefore lie between 215 and 295 cycles; a rate of 64 with a depth of 16 ends the move in 298 cycles, too fast for a saturating load.
 The budget test of the engine's unit bench adds a second upper bound: its slice models answer every operation after 10 cycles, so its other terms come to about 144 cycles, and it stays within 400 cycles only for a MOVE term of 256 cycles or less.
-``TOKEN_RATE`` 0x33 with ``TOKEN_DEPTH`` 16 gives 241 cycles, near the middle of the 215 to 256 cycles that meet all three: the move ends RELEASE after 347 cycles, 53 under the bound, and its slots are 18.4% of that time, which leaves demand 81.6% at a saturating load.
+``TOKEN_RATE`` 0x33 with ``TOKEN_DEPTH`` 16 gives 241 cycles, near the middle of the 215 to 256 cycles that meet all three: the move ends RELEASE after 348 cycles, 52 under the bound, and its slots are 18.4% of that time, which leaves demand 81.6% at a saturating load.
 A depth of 16 lets the first 16 takes leave back to back once HOLD has ended; a smaller depth spreads them but needs a higher rate for the same MOVE term, and 56 with a depth of 8 measured the same 361 cycles as 48 with 16.
-The demand of ``mig_bandwidth`` (0.71 to 0.77 requests per cycle to S and D together) does not saturate the slices, so its share, 94% and 108% at the reset settings, is above the bound that the arithmetic gives for a saturating load.
+The demand of ``mig_bandwidth`` (0.71 to 0.77 requests per cycle to S and D together) does not saturate the slices, so its share, 109% at the reset settings, is above the bound that the arithmetic gives for a saturating load.
 
 The budget test of ``make test-mig_engine-team`` moves a page with 64 resident lines, 16 of them dirty, at the reset rate and depth.
 Its slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, and the bridge model answers the notice within 10 cycles.
