@@ -451,7 +451,7 @@ Offset      Name                 Access  Reset        Description
 0x0020      ``VIOL_COUNT``       RO      0            partition violations, saturating
 0x0024      ``FAULT_LOST``       RO      0            fault records not logged (log full, or dropped), saturating
 0x0030      ``EPOCH_LEN``        RW      0            cycles per monitor epoch, 0 = no automatic snapshot
-0x0034      ``TOKEN_RATE``       RW      0x33         [8:0] migration line moves per 256 cycles
+0x0034      ``TOKEN_RATE``       RW      0x2D         [8:0] migration line moves per 256 cycles
 0x0038      ``TOKEN_DEPTH``      RW      0x10         [6:0] migration token bucket depth in line moves
 0x003C      ``ADV_WEIGHTS``      RW      0x10001000   placement advisor weights, [31:16] alpha_A, [15:0] alpha_B,
                                                       unsigned with 12 fraction bits

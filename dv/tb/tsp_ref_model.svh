@@ -1285,7 +1285,7 @@ class tsp_ref_model;
       end
       16'h0034: begin
         writable = 1'b1;
-        return 32'h33;
+        return 32'h2d;
       end
       16'h0038: begin
         writable = 1'b1;

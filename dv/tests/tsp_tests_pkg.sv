@@ -312,7 +312,7 @@ package tsp_tests_pkg;
       bit slverr;
       check_reg(16'h0000, 32'h5453_5001, "ID");
       check_reg(16'h0004, 32'h0000_0001, "STATUS");
-      check_reg(16'h0034, 32'h33, "TOKEN_RATE");
+      check_reg(16'h0034, 32'h2d, "TOKEN_RATE");
       check_reg(16'h0038, 32'h10, "TOKEN_DEPTH");
       check_reg(16'h003C, 32'h1000_1000, "ADV_WEIGHTS");
       check_reg(16'h0018, 0, "CE_COUNT");

@@ -48,7 +48,7 @@ package tsp_ctrl_pkg;
   localparam tsp_reg_addr_t REG_PART_MASK_END = 16'h03FC;
 
   localparam tsp_reg_data_t ID_VALUE = 32'h5453_5001;
-  localparam tsp_reg_data_t TOKEN_RATE_RESET = 32'h0000_0033;
+  localparam tsp_reg_data_t TOKEN_RATE_RESET = 32'h0000_002d;
   localparam tsp_reg_data_t TOKEN_DEPTH_RESET = 32'h0000_0010;
   localparam tsp_reg_data_t ADV_WEIGHTS_RESET = 32'h1000_1000;
   localparam tsp_reg_data_t MON_SEL_MASK = 32'h000F_017F;

@@ -211,7 +211,7 @@ module tb;
     regs.push_back('{VIOL_COUNT, ACC_RO, 32'h0, 0, "VIOL_COUNT"});
     regs.push_back('{FAULT_LOST, ACC_RO, 32'h0, 0, "FAULT_LOST"});
     regs.push_back('{EPOCH_LEN, ACC_RW, 32'h0, 32'hffff_ffff, "EPOCH_LEN"});
-    regs.push_back('{TOKEN_RATE, ACC_RW, 32'h33, 32'hffff_ffff, "TOKEN_RATE"});
+    regs.push_back('{TOKEN_RATE, ACC_RW, 32'h2d, 32'hffff_ffff, "TOKEN_RATE"});
     regs.push_back('{TOKEN_DEPTH, ACC_RW, 32'h10, 32'hffff_ffff, "TOKEN_DEPTH"});
     regs.push_back('{ADV_WEIGHTS, ACC_RW, 32'h1000_1000, 32'hffff_ffff, "ADV_WEIGHTS"});
     regs.push_back('{FAULT_REC0, ACC_RO, 32'h0, 0, "FAULT_REC0"});
@@ -529,7 +529,7 @@ module tb;
     for (int a = 0; a < 128; a++) rd_check(PART_MASK + 16'(4 * a), 32'hffff_ffff, "PART_MASK");
     check(part_mask == '1, "part_mask_o after reset");
     check(!irq && !snapshot, "irq or snapshot after reset");
-    check(token_rate == 32'h33 && token_depth == 32'h10 && adv_weights == 32'h1000_1000,
+    check(token_rate == 32'h2d && token_depth == 32'h10 && adv_weights == 32'h1000_1000,
           "configuration outputs after reset");
     end_case();
 
