@@ -176,8 +176,6 @@ Each slice has 32 MSHRs, which track misses and also hits that need snoops.
 The line buffers of the MSHRs, the writeback buffer and the replay queue are register-file RAMs.
 The MSHRs and the writeback buffer keep memory or victim data and snoop data in separate RAMs, because both can arrive in one cycle.
 A line is read from them one cycle before it is offered to the arbiter or to the memory master.
-The MSHR whose completion goes next is chosen round-robin among the done entries into a pick register, and its line is read from there, so the choice among 32 entries never reaches the RAM address in the same cycle.
-A fill or snoop completion is therefore offered to the arbiter three cycles after its data has arrived.
 The writeback buffer registers the entry it chooses for a memory write before it reads its line, so a slice starts at most one memory write every three cycles.
 A miss chooses its victim in T3, writes the new tag with busy set, and reads the victim's data in its own D1 slot when the victim is dirty.
 A victim that is dirty or has sharers moves to the 32-entry writeback buffer.

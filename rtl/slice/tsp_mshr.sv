@@ -171,16 +171,11 @@ module tsp_mshr
   // ==========================================================================
 
   // The fill buffer is read a cycle ahead, so the candidate is held in a
-  // register and its entry is read again in every cycle it waits. The round
-  // robin over all entries ends in a pick register, so that the RAM address and
-  // the candidate are loaded from flops. An entry counts as in the pipeline
-  // from the cycle it is picked.
+  // register and its entry is read again in every cycle it waits. An entry
+  // counts as in the pipeline from the cycle it is picked.
   logic           [NUM_MSHR-1:0] cmp_ready_vec;
   logic           [NUM_MSHR-1:0] cmp_grant;
   tsp_mshr_id_t                  cmp_pick;
-  logic                          pick_load;
-  logic                          pick_valid_q;
-  tsp_mshr_id_t                  pick_id_q;
   logic                          cmp_load;
   logic                          cmp_valid_q;
   tsp_mshr_id_t                  cmp_id_q;
@@ -191,8 +186,7 @@ module tsp_mshr
   tsp_fill_word_t                cmp_word;
 
   assign cmp_ready_vec = valid_q & done_q & ~in_pipe_q;
-  assign cmp_load      = pick_valid_q && (!cmp_valid_q || cmp_ready_i);
-  assign pick_load     = (|cmp_grant) && (!pick_valid_q || cmp_load);
+  assign cmp_load      = (|cmp_grant) && (!cmp_valid_q || cmp_ready_i);
 
   tsp_rr_arb #(
       .N(NUM_MSHR)
@@ -200,22 +194,10 @@ module tsp_mshr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (cmp_ready_vec),
-      .accept_i   (pick_load),
+      .accept_i   (cmp_load),
       .grant_o    (cmp_grant),
       .grant_idx_o(cmp_pick)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
-      pick_id_q    <= '0;
-    end else if (pick_load) begin
-      pick_valid_q <= 1'b1;
-      pick_id_q    <= cmp_pick;
-    end else if (cmp_load) begin
-      pick_valid_q <= 1'b0;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,14 +205,14 @@ module tsp_mshr
       cmp_id_q    <= '0;
     end else if (cmp_load) begin
       cmp_valid_q <= 1'b1;
-      cmp_id_q    <= pick_id_q;
+      cmp_id_q    <= cmp_pick;
     end else if (cmp_ready_i) begin
       cmp_valid_q <= 1'b0;
     end
   end
 
   assign fill_re     = cmp_load || (cmp_valid_q && !cmp_ready_i);
-  assign fill_raddr  = cmp_load ? pick_id_q : cmp_id_q;
+  assign fill_raddr  = cmp_load ? cmp_pick : cmp_id_q;
   assign cmp_valid_o = cmp_valid_q;
   assign cmp_word    = entry_q[cmp_id_q].snoop ? snoop_rdata : fill_rdata;
 
@@ -312,7 +294,7 @@ module tsp_mshr
         done_q[snp_done_i.id]     <= 1'b1;
         has_data_q[snp_done_i.id] <= snp_done_i.has_data;
       end
-      if (pick_load) begin
+      if (cmp_load) begin
         in_pipe_q[cmp_pick] <= 1'b1;
       end
       if (retire_valid_i) begin
@@ -407,7 +389,6 @@ module tsp_mshr
               alloc_valid_i && retire_valid_i |-> free_id_o != retire_id_i)
   `TSP_ASSERT(CmpReadyWithValid_A, cmp_ready_i |-> cmp_valid_o)
   `TSP_ASSERT(CandidatePicked_A, cmp_valid_o |-> valid_q[cmp_id_q] && in_pipe_q[cmp_id_q])
-  `TSP_ASSERT(PickHeld_A, pick_valid_q |-> valid_q[pick_id_q] && in_pipe_q[pick_id_q])
   `TSP_ASSERT_HANDSHAKE(Cmp_A, cmp_valid_o, cmp_ready_i, cmp_op_o)
   `TSP_ASSERT(FillWriteNotPicked_A, fill_we |-> !in_pipe_q[mem_rd_rsp_i.id])
   `TSP_ASSERT(SnoopWriteNotPicked_A, snoop_we |-> !in_pipe_q[snp_done_i.id])
