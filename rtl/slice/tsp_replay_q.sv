@@ -77,7 +77,10 @@ module tsp_replay_q
   logic           pop;
   tsp_replay_id_t pick;
 
+  tsp_set_t       enq_set;
+
   assign enq_new   = enq_valid_i && !enq_op_i.replay;
+  assign enq_set   = line_set(enq_op_i.line);
   assign enq_again = enq_valid_i && enq_op_i.replay;
   assign enq_slot  = enq_op_i.replay ? enq_op_i.replay_id : free_id_o;
   assign pop       = out_valid_o && out_ready_i;
@@ -242,19 +245,23 @@ module tsp_replay_q
         met_q[enq_slot]      <= enq_met;
         dep_kind_q[enq_slot] <= enq_dep_i.kind;
         dep_id_q[enq_slot]   <= enq_dep_i.id;
-        set_q[enq_slot]      <= line_set(enq_op_i.line);
+        set_q[enq_slot]      <= enq_set;
       end
 
       if (enq_new) begin
         err_q[enq_slot] <= 1'b0;
+      end
+
+      // The free slot's row and column are written in every cycle, whether
+      // or not a request enters it, so that the order matrices stay off the
+      // T3 decision. Rows and columns of free slots are never read.
+      if (free_count_q != '0) begin
         for (int j = 0; j < NUM_REPLAY; j++) begin
-          older_q[j][enq_slot] <= 1'b0;
-          older_same_q[j][enq_slot] <= 1'b0;
-          older_q[enq_slot][j] <= valid_q[j] && (tsp_replay_id_t'(j) != enq_slot);
-          older_same_q[enq_slot][j] <= valid_q[j] && (tsp_replay_id_t'(j) != enq_slot) &&
-                                       (set_q[j] == line_set(
-              enq_op_i.line
-          ));
+          older_q[j][free_id_o] <= 1'b0;
+          older_same_q[j][free_id_o] <= 1'b0;
+          older_q[free_id_o][j] <= valid_q[j] && (tsp_replay_id_t'(j) != free_id_o);
+          older_same_q[free_id_o][j] <= valid_q[j] && (tsp_replay_id_t'(j) != free_id_o) &&
+              (set_q[j] == enq_set);
         end
       end
 
