@@ -262,6 +262,7 @@ module tsp_slice_tag_decide
       .reserved_i         (reserved_i),
       .victim_valid_i     (victim_valid_i),
       .victim_i           (victim_i),
+      .victim_onehot_i    (victim_onehot_i),
       .victim_entry_i     (victim_entry_i),
       .victim_owned_i     (victim_owned_i),
       .rrpv_aged_i        (rrpv_aged_i),

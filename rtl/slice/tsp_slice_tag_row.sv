@@ -29,6 +29,7 @@ module tsp_slice_tag_row
     // victim
     input  logic                           victim_valid_i,
     input  tsp_way_t                       victim_i,
+    input  logic            [NUM_WAYS-1:0] victim_onehot_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the victim's tag, owner, RRPV and touched are not needed
     input  tsp_tag_entry_t                 victim_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -138,6 +139,8 @@ module tsp_slice_tag_row
 
   tsp_tag_row_t   row_d;
   logic           row_wr;
+  logic           hit_write;
+  tsp_tag_entry_t hit_next;
   tsp_dstage_t    ds;
   logic           evt_hit;
   logic           evt_miss;
@@ -203,6 +206,8 @@ module tsp_slice_tag_row
   always_comb begin
     row_d                 = clean_row_i;
     row_wr                = t3_valid_i && (ce_any || ue_any);
+    hit_write             = 1'b0;
+    hit_next              = hit_entry_i;
     ds                    = '0;
     ds.op                 = op_i;
     mshr_alloc_valid_o    = 1'b0;
@@ -256,9 +261,10 @@ module tsp_slice_tag_row
 
       ACT_SNOOP: begin
         row_wr                   = 1'b1;
-        row_d[hit_way_i].busy    = 1'b1;
-        row_d[hit_way_i].rrpv    = RRPV_HIT;
-        row_d[hit_way_i].touched = 1'b1;
+        hit_write                = 1'b1;
+        hit_next.busy            = 1'b1;
+        hit_next.rrpv            = RRPV_HIT;
+        hit_next.touched         = 1'b1;
         mshr_alloc_valid_o       = 1'b1;
         mshr_alloc_o.snoop       = 1'b1;
         mshr_alloc_o.way         = hit_way_i;
@@ -276,53 +282,58 @@ module tsp_slice_tag_row
         ds.rsp_valid    = 1'b1;
         ds.way          = hit_way_i;
         if (lookup_kind_i) begin
-          row_wr                   = 1'b1;
-          row_d[hit_way_i].rrpv    = RRPV_HIT;
-          row_d[hit_way_i].touched = 1'b1;
+          row_wr           = 1'b1;
+          hit_write        = 1'b1;
+          hit_next.rrpv    = RRPV_HIT;
+          hit_next.touched = 1'b1;
         end
         unique case (op_i.kind)
           OPK_CORE: begin
             unique case (op_i.req_op)
               REQ_RD_SHARED: begin
                 row_wr     = 1'b1;
+                hit_write  = 1'b1;
                 ds.data_rd = 1'b1;
                 ds.rsp_op  = DN_DATA;
                 ds.rsp_src = DSRC_READ;
                 if (others == '0) begin
-                  ds.grant                     = GRANT_E;
-                  row_d[hit_way_i].owner_valid = 1'b1;
-                  row_d[hit_way_i].owner       = op_i.src;
-                  row_d[hit_way_i].sharers     = src_bit;
+                  ds.grant             = GRANT_E;
+                  hit_next.owner_valid = 1'b1;
+                  hit_next.owner       = op_i.src;
+                  hit_next.sharers     = src_bit;
                 end else begin
-                  ds.grant                     = GRANT_S;
-                  row_d[hit_way_i].owner_valid = 1'b0;
-                  row_d[hit_way_i].sharers     = hit_entry_i.sharers | src_bit;
+                  ds.grant             = GRANT_S;
+                  hit_next.owner_valid = 1'b0;
+                  hit_next.sharers     = hit_entry_i.sharers | src_bit;
                 end
               end
               REQ_WRITEBACK: begin
                 ds.rsp_op = DN_ACK;
                 if (hit && hit_entry_i.owner_valid && hit_entry_i.owner == op_i.src) begin
-                  row_wr                       = 1'b1;
-                  row_d[hit_way_i].dirty       = 1'b1;
-                  row_d[hit_way_i].owner_valid = 1'b0;
-                  row_d[hit_way_i].sharers     = hit_entry_i.sharers & ~src_bit;
-                  ds.data_wr                   = 1'b1;
-                  ds.wr_src                    = DSRC_OP;
+                  row_wr               = 1'b1;
+                  hit_write            = 1'b1;
+                  hit_next.dirty       = 1'b1;
+                  hit_next.owner_valid = 1'b0;
+                  hit_next.sharers     = hit_entry_i.sharers & ~src_bit;
+                  ds.data_wr           = 1'b1;
+                  ds.wr_src            = DSRC_OP;
                 end
               end
               REQ_EVICT: begin
                 ds.rsp_op = DN_ACK;
                 if (hit && hit_entry_i.owner_valid && hit_entry_i.owner == op_i.src) begin
-                  row_wr                       = 1'b1;
-                  row_d[hit_way_i].owner_valid = 1'b0;
-                  row_d[hit_way_i].sharers     = hit_entry_i.sharers & ~src_bit;
+                  row_wr               = 1'b1;
+                  hit_write            = 1'b1;
+                  hit_next.owner_valid = 1'b0;
+                  hit_next.sharers     = hit_entry_i.sharers & ~src_bit;
                 end
               end
               default: begin
-                row_wr                       = 1'b1;
-                row_d[hit_way_i].owner_valid = 1'b1;
-                row_d[hit_way_i].owner       = op_i.src;
-                row_d[hit_way_i].sharers     = src_bit;
+                row_wr               = 1'b1;
+                hit_write            = 1'b1;
+                hit_next.owner_valid = 1'b1;
+                hit_next.owner       = op_i.src;
+                hit_next.sharers     = src_bit;
                 if (op_i.req_op == REQ_UPGRADE && is_sharer) begin
                   ds.rsp_op = DN_ACK;
                 end else begin
@@ -339,10 +350,11 @@ module tsp_slice_tag_row
             ds.rsp_src = DSRC_READ;
           end
           default: begin
-            row_d[hit_way_i].dirty = 1'b1;
-            ds.data_rd             = 1'b1;
-            ds.data_wr             = 1'b1;
-            ds.wr_src              = DSRC_MERGE;
+            hit_write      = 1'b1;
+            hit_next.dirty = 1'b1;
+            ds.data_rd     = 1'b1;
+            ds.data_wr     = 1'b1;
+            ds.wr_src      = DSRC_MERGE;
           end
         endcase
       end
@@ -385,8 +397,12 @@ module tsp_slice_tag_row
       for (int w = 0; w < NUM_WAYS; w++) begin
         row_d[w].rrpv = rrpv_aged_i[w];
       end
-      row_d[victim_i] = replace_entry;
-      ds.way = victim_i;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (victim_onehot_i[w]) begin
+          row_d[w] = replace_entry;
+        end
+      end
+      ds.way   = victim_i;
       wbb_take = victim_entry_i.valid && (victim_entry_i.dirty || victim_entry_i.sharers != '0);
       if (victim_entry_i.valid && victim_entry_i.dirty) begin
         ds.data_rd   = 1'b1;
@@ -448,13 +464,14 @@ module tsp_slice_tag_row
       ds.mig.state     = hit_state;
       ds.way           = hit_way_i;
       if (hit) begin
-        row_wr                = 1'b1;
-        row_d[hit_way_i]      = '0;
-        row_d[hit_way_i].rrpv = RRPV_EVICT;
-        ds.data_rd            = 1'b1;
-        ds.rsp_src            = DSRC_READ;
-        evt_evict             = 1'b1;
-        evict_part            = hit_entry_i.part;
+        row_wr        = 1'b1;
+        hit_write     = 1'b1;
+        hit_next      = '0;
+        hit_next.rrpv = RRPV_EVICT;
+        ds.data_rd    = 1'b1;
+        ds.rsp_src    = DSRC_READ;
+        evt_evict     = 1'b1;
+        evict_part    = hit_entry_i.part;
       end
     end
 
@@ -464,6 +481,14 @@ module tsp_slice_tag_row
       if (install_ok) begin
         ds.data_wr = 1'b1;
         ds.wr_src  = DSRC_OP;
+      end
+    end
+
+    // The hit way is written through its one-hot match, which keeps the way
+    // encoder and a decoder off the row update.
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (hit_write && match_i[w]) begin
+        row_d[w] = hit_next;
       end
     end
 
