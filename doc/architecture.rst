@@ -445,7 +445,7 @@ A take needs a level of at least 256, a nonzero rate and a nonzero depth.
 Every take uses a token, of a resident or an absent line, because each uses a pipeline pass in S.
 An install sent again after ``done`` = 0 uses none.
 
-``TOKEN_RATE`` resets to 0x33, which is 0.199 line moves per cycle, and ``TOKEN_DEPTH`` to 16; the move budget below gives the reasons.
+``TOKEN_RATE`` resets to 0x2D, which is 0.176 line moves per cycle, and ``TOKEN_DEPTH`` to 16; the move budget below gives the reasons.
 A line move uses one issue slot in S for the take and one in D for the install.
 A move between two colors of one slice uses two slots per line move there and leaves demand 60% of that slice, and software lowers ``TOKEN_RATE`` during such moves where that matters.
 
@@ -460,7 +460,7 @@ Term       Cost                                                                 
 =========  =================================================================================  =================
 HOLD       ``TT_UPD_SET_MOVING``, ``MIG_FILTER_SET`` to S and D, one drain poll, and 8 to 16  about 30 cycles
            cycles more for each poll refused because S still holds the page
-MOVE       (64 - ``TOKEN_DEPTH``) x 256 / ``TOKEN_RATE`` cycles once the full bucket is       241 cycles
+MOVE       (64 - ``TOKEN_DEPTH``) x 256 / ``TOKEN_RATE`` cycles once the full bucket is       273 cycles
            spent, each line one slot in S (take) and one in D (install), and the answer of
            the last install
 COMMIT     ``TT_UPD_COMMIT``, one DN trip for SnpRename and one SRSP trip back for the        about 20 cycles
@@ -472,19 +472,19 @@ RELEASE    one cycle per forwarded request through the engine, and one migration
 =========  =================================================================================  =================
 
 The fences do not count against the budget.
-They queue behind demand on REQ to S, and the completion follows them: in ``mig_bandwidth`` the last RenameAck was counted 587 cycles after the push and the completion left at 626 cycles, while RELEASE in D had ended at 348.
+They queue behind demand on REQ to S, and the completion follows them: in ``mig_bandwidth`` at the reset settings the last RenameAck was counted 539 cycles after the push and the completion left at 575 cycles, while RELEASE in D had ended at 381.
 
-Every term but MOVE is fixed by the protocol and the mesh, and together they came to 105 or 106 cycles in every run of ``mig_bandwidth``, whatever the token settings.
+Every term but MOVE is fixed by the protocol and the mesh, and together they came to 105 or 106 cycles in every run of ``mig_bandwidth`` on an earlier design, whatever the token settings.
 A move of length T therefore ends RELEASE at T = 105 + (64 - ``TOKEN_DEPTH``) x 256 / ``TOKEN_RATE`` cycles, which the runs below confirm (team simulator, the test's own demand).
-The runs of the table were made on an earlier design.
-On this design the fixed terms come to 107 cycles at the reset settings, and the move ends RELEASE after 348 cycles (``mig_bandwidth`` seed 1, team simulator).
+On this design, with the translation table's input registers, the fixed terms come to 108 cycles at the reset settings.
 
 ==============  ===============  =========  ===========  ==========
 ``TOKEN_RATE``  ``TOKEN_DEPTH``  MOVE term  T predicted  T measured
 ==============  ===============  =========  ===========  ==========
 44              16               279        384          384
+45 (0x2D)       16               273        378          381
 48              16               256        361          361
-51 (0x33)       16               241        346          347, 346
+51              16               241        346          347, 346
 56              8                256        361          361
 64              16               192        297          298
 ==============  ===============  =========  ===========  ==========
@@ -493,15 +493,15 @@ The reset settings must meet two bounds at once.
 T may be at most 400 cycles, the move time of use case 4.
 The move takes 64 issue slots in each of S and D, so demand that alone would fill every slot keeps 80% of its unloaded rate only if T is at least 320 cycles (64 / 320 = 20%).
 The MOVE term must therefore lie between 215 and 295 cycles; a rate of 64 with a depth of 16 ends the move in 298 cycles, too fast for a saturating load.
-The budget test of the engine's unit bench adds a second upper bound: its slice models answer every operation after 10 cycles, so its other terms come to about 144 cycles, and it stays within 400 cycles only for a MOVE term of 256 cycles or less.
-``TOKEN_RATE`` 0x33 with ``TOKEN_DEPTH`` 16 gives 241 cycles, near the middle of the 215 to 256 cycles that meet all three: the move ends RELEASE after 348 cycles, 52 under the bound, and its slots are 18.4% of that time, which leaves demand 81.6% at a saturating load.
-A depth of 16 lets the first 16 takes leave back to back once HOLD has ended; a smaller depth spreads them but needs a higher rate for the same MOVE term, and 56 with a depth of 8 measured the same 361 cycles as 48 with 16.
-The demand of ``mig_bandwidth`` (0.71 to 0.77 requests per cycle to S and D together) does not saturate the slices, so its share, 109% at the reset settings, is above the bound that the arithmetic gives for a saturating load.
+The slots are not the whole cost, however.
+``mig_bandwidth_sat`` offers S and D a request in every cycle. On the design before the translation table's input registers, at rates of 48 and 51 its demand kept only 79.6% and 79.9% of its unloaded rate on seed 1, below the 81.6% that the slots alone leave, and a rate of 56 with a depth of 8, which spreads the first takes, gave 79.8%, so the burst of 16 takes after HOLD is not the cause of the loss.
+A rate of 45 lengthens the move to 381 cycles, 19 under the bound, and the same test then keeps 85.6% (seed 1) and 86.7% (seed 2) on this design.
+The demand of ``mig_bandwidth`` (0.67 requests per cycle to S and D together) does not saturate the slices, so its share, 101.5% at the reset settings, is above the bound that a saturating load gives.
 
 The budget test of ``make test-mig_engine-team`` moves a page with 64 resident lines, 16 of them dirty, at the reset rate and depth.
 Its slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, and the bridge model answers the notice within 10 cycles.
-It measures 385 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, and migration operations in 17.7% of the cycles of S and 17.1% of D.
-These figures come from the testbench's slice models, not from the slices, and depend on their answer latencies.
+At the reset rate of 45 it measures 415 cycles from ``MIGRATE`` accepted to the end of RELEASE in D, over the 400-cycle bound, because its slice models answer later than the slices do, and migration operations in 16.4% of the cycles of S and 15.9% of D.
+These figures come from the testbench's slice models, not from the slices, and depend on their answer latencies, so the bound of use case 4 is measured by ``mig_bandwidth`` and ``mig_bandwidth_sat`` at the top level.
 
 Page filter
 -----------
