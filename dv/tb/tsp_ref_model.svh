@@ -767,6 +767,10 @@ class tsp_ref_model;
       tsp_ref_move m;
       m = moves[i];
       if (m.done >= 0 || m.renamed >= 0 || !m.has_page(page)) continue;
+      // a later victim move runs in the context of its owner's first one
+      if (m.victim && m.owner_move != null && m.owner_move.done_victim != null &&
+          int'(msg.snp_tag) != m.owner_move.done_victim.rename_tag)
+        continue;
       if (m.victim && m.candidates.size() > 1) begin
         if (line_color(msg.line) != color_after(page)) continue;
         resolve_victim(m, page);
