@@ -14,15 +14,14 @@ module tsp_filter_dn
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
     input  logic                 rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // room for a Retry taken now, and for a SnpRename pushed now
-    output logic                 retry_room_o,
-    output logic                 rename_room_o,
+    output logic                 room_o,
     // Retry of a request at the filter check
     input  logic                 check_retry_i,
     input  tsp_core_id_t         check_src_i,
     input  tsp_txn_id_t          check_txn_id_i,
     input  tsp_line_t            check_line_i,
-    // SnpRename of a context
+    // SnpRename of a context, wanted and pushed
+    input  logic                 rename_want_i,
     input  logic                 rename_i,
     input  logic [MIG_CTX_W-1:0] rename_ctx_i,
     input  tsp_line_t            rename_line_i,
@@ -33,53 +32,26 @@ module tsp_filter_dn
     output tsp_dn_msg_t          dn_o
 );
 
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
 
   // ==========================================================================
-  // Retry register
+  // Message
   // ==========================================================================
 
-  // A Retry enters the queue one cycle after its filter check, from this
-  // register, because the check is taken late in the cycle by the slice
-  // arbiter's grant. The message is captured in every cycle, so the grant
-  // drives only the valid flop.
-  logic        retry_valid_q;
-  tsp_dn_msg_t retry_q;
-  tsp_dn_msg_t retry_msg;
+  // A Retry is taken only while no SnpRename is wanted, so the message is
+  // chosen by the wish, from flops, and not by the late grant of the Retry.
+  tsp_dn_msg_t dn_in;
 
   always_comb begin
-    retry_msg        = '0;
-    retry_msg.op     = DN_RETRY;
-    retry_msg.target = core_onehot(check_src_i);
-    retry_msg.txn_id = check_txn_id_i;
-    retry_msg.line   = check_line_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retry_valid_q <= 1'b0;
+    dn_in = '0;
+    if (!rename_want_i) begin
+      dn_in.op     = DN_RETRY;
+      dn_in.target = core_onehot(check_src_i);
+      dn_in.txn_id = check_txn_id_i;
+      dn_in.line   = check_line_i;
     end else begin
-      retry_valid_q <= check_retry_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    retry_q <= retry_msg;
-  end
-
-  // ==========================================================================
-  // Queue
-  // ==========================================================================
-
-  tsp_dn_msg_t        dn_in;
-  logic               fifo_ready;
-  logic [COUNT_W-1:0] fifo_count;
-
-  always_comb begin
-    if (retry_valid_q) begin
-      dn_in = retry_q;
-    end else begin
-      dn_in               = '0;
       dn_in.op            = DN_SNP_RENAME;
       dn_in.target        = '1;
       dn_in.snp_tag.owner = SNP_OWNER_RENAME;
@@ -89,33 +61,62 @@ module tsp_filter_dn
     end
   end
 
-  // the registered Retry holds its place from the check on
-  assign retry_room_o  = 32'(fifo_count) + 32'(retry_valid_q) < DEPTH;
-  assign rename_room_o = fifo_ready && !retry_valid_q;
+  // ==========================================================================
+  // Queue
+  // ==========================================================================
 
-  tsp_fifo #(
-      .T    (tsp_dn_msg_t),
-      .DEPTH(DEPTH)
-  ) u_dn_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (retry_valid_q || rename_i),
-      .in_ready_o (fifo_ready),
-      .in_data_i  (dn_in),
-      .out_valid_o(dn_valid_o),
-      .out_ready_i(dn_ready_i),
-      .out_data_o (dn_o),
-      .count_o    (fifo_count)
-  );
+  // The message is written into the free entry at the write pointer in every
+  // cycle with room, so the grant of a Retry moves only the pointer and the
+  // count. The free entry is not offered, so writing it changes no output.
+  tsp_dn_msg_t [  DEPTH-1:0] entry_q;
+  logic        [  PTR_W-1:0] wr_ptr_q;
+  logic        [  PTR_W-1:0] rd_ptr_q;
+  logic        [COUNT_W-1:0] count_q;
+  logic                      push;
+  logic                      pop;
+
+  assign room_o     = count_q != COUNT_W'(DEPTH);
+  assign dn_valid_o = count_q != '0;
+  assign push       = check_retry_i || rename_i;
+  assign pop        = dn_valid_o && dn_ready_i;
+  assign dn_o       = entry_q[rd_ptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= (wr_ptr_q == LAST_PTR) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_q <= (rd_ptr_q == LAST_PTR) ? '0 : rd_ptr_q + 1'b1;
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (room_o) begin
+      entry_q[wr_ptr_q] <= dn_in;
+    end
+  end
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
   `TSP_ASSERT_HANDSHAKE(Dn_A, dn_valid_o, dn_ready_i, dn_o)
-  `TSP_ASSERT(RetryWithRoom_A, check_retry_i |-> retry_room_o)
-  `TSP_ASSERT(RetryLands_A, retry_valid_q |-> fifo_ready)
-  `TSP_ASSERT(RenameWithRoom_A, rename_i |-> rename_room_o)
+  `TSP_ASSERT(PushWithRoom_A, push |-> room_o)
   `TSP_ASSERT(OnePush_A, !(check_retry_i && rename_i))
+  `TSP_ASSERT(RetryNotWanted_A, check_retry_i |-> !rename_want_i)
+  `TSP_ASSERT(RenameWanted_A, rename_i |-> rename_want_i)
+  `TSP_ASSERT(CountInRange_A, 32'(count_q) <= DEPTH)
+  `TSP_ASSERT(PointersAgree_A, (count_q == '0 || count_q == COUNT_W'(DEPTH)) == (wr_ptr_q == rd_ptr_q))
 
 endmodule

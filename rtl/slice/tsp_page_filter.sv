@@ -141,7 +141,7 @@ module tsp_page_filter
   logic                             hold_buf_free;
   logic                             hold_room;
   logic                             hold_offer;
-  logic                             retry_room;
+  logic                             dn_room;
   logic                             snp_want;
   logic                             io_slot_q;
   tsp_io_tag_t                      io_tag_q;
@@ -184,15 +184,15 @@ module tsp_page_filter
   assign hold_room = hold_entry_free && (!cand_wb || hold_buf_free) && !cand_closed;
   // A pending SnpRename takes the DN queue ahead of Retry, because requests
   // retried every cycle would otherwise keep it out and COMMIT would never end.
-  assign cand_ok_o = cand_fence || (cand_io ? !io_slot_q : (hold_room || (retry_room && !snp_want)));
+  assign cand_ok_o = cand_fence || (cand_io ? !io_slot_q : (hold_room || (dn_room && !snp_want)));
 
   assign hold_offer = cand_hit_o && cand_core && hold_room;
   assign take_hold = cand_take_i && cand_core && hold_room;
   assign take_retry = cand_take_i && cand_core && !hold_room;
 
   // A fence is counted here, behind every earlier request of the slice, and
-  // takes no pipeline pass. Like a held request or a Retry, it is registered
-  // and lands in the next cycle, so the grant drives only a valid flop.
+  // takes no pipeline pass. Like a held request, it is registered and lands in
+  // the next cycle, so the grant drives only a valid flop.
   assign take_fence = cand_take_i && cand_fence;
   assign fence_ctx = cand_op_i.mig.ctx;
 
@@ -599,7 +599,6 @@ module tsp_page_filter
 
   logic        [MIG_CTX_W-1:0] snp_ctx;
   logic                        snp_push;
-  logic                        rename_room;
 
   always_comb begin
     snp_ctx  = '0;
@@ -612,19 +611,19 @@ module tsp_page_filter
     end
   end
 
-  assign snp_push = snp_want && rename_room;
+  assign snp_push = snp_want && dn_room;
 
   tsp_filter_dn #(
       .DEPTH(DN_DEPTH)
   ) u_dn (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .retry_room_o  (retry_room),
-      .rename_room_o (rename_room),
+      .room_o        (dn_room),
       .check_retry_i (take_retry),
       .check_src_i   (cand_op_i.src),
       .check_txn_id_i(cand_op_i.txn_id),
       .check_line_i  (cand_op_i.line),
+      .rename_want_i (snp_want),
       .rename_i      (snp_push),
       .rename_ctx_i  (snp_ctx),
       .rename_line_i (page_line(ent_page_q[filter_id(snp_ctx, 1'b0)], '0)),
