@@ -483,9 +483,9 @@ The filter is checked at stage A on the request-class candidate, whether it is a
 A RdShared, RdUnique, Upgrade, WriteBack or Evict for a page with an entry takes the issue slot without a pipeline pass, whatever the set hazards and credits.
 It enters the hold buffer, or is answered with Retry when the buffer has no free entry, or no free line buffer for a WriteBack, or the entry is a retiring S entry or a releasing D entry.
 A RenameAck takes the slot in the same way and sets its core's bit in the fence vector of the context named by its tag.
-The grant of the slice arbiter comes late in the cycle, so the filter registers what it takes.
-A held request is linked into its list, a Retry enters the Retry and SnpRename queue and a fence sets its bit one cycle after the check.
-A registered request counts against the free entries, line buffers and queue places from the check on, and a SnpRename waits for the cycle in which no registered Retry enters the queue.
+The grant of the slice arbiter comes late in the cycle, so the filter keeps it off its wide state.
+A held request is linked into its list and a fence sets its bit one cycle after the check, from registers, and the registered request counts against the free entries and line buffers from the check on.
+A Retry enters the Retry and SnpRename queue in the cycle of the check, but its message is written into the free queue entry in every cycle with room, so the grant moves only the queue pointers.
 A release ends only when its list is empty and no candidate may join it in that cycle, because the grant that takes such a candidate comes too late.
 The rename answers come from SRSP through one register and set the answer vector.
 A replay taken this way leaves the replay queue.
