@@ -77,7 +77,7 @@ module tsp_filter_dn
 
   assign room_o     = count_q != COUNT_W'(DEPTH);
   assign dn_valid_o = count_q != '0;
-  assign push       = check_retry_i || rename_i;
+  assign push       = (check_retry_i || rename_i) && room_o;
   assign pop        = dn_valid_o && dn_ready_i;
   assign dn_o       = entry_q[rd_ptr_q];
 
