@@ -49,3 +49,11 @@ export MACRO_PLACE_HALO   = 4 4
 export HOLD_SLACK_MARGIN  = 40
 export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)hold_repair.tcl
 export TNS_END_PERCENT    = 100
+
+# ============================================================================
+# Reset
+# ============================================================================
+
+# The reset net is buffered in placement, so recovery and removal are timed
+# from clock tree synthesis on.
+export PRE_CTS_TCL = $(LAYOUT_DIR)reset_timing.tcl

@@ -1,14 +1,12 @@
 # ============================================================================
-# hold_repair.tcl : hold repair on global routes past the buffer cap
+# hold_repair.tcl : hold and setup repair on global routes
 # ============================================================================
 
-# The flow's hold repair stops at its cap of 20% more buffers, which left the
-# paths from input ports and from pin flops into the macro write pins short of
-# hold. Repair hold again on the global routes with a wider cap, then legalize
-# and reroute what moved. The margin is 100 ps because the fast corner's hold
-# slack after detailed routing came out up to 54 ps below this estimate.
+# Repair hold again on the global routes, then legalize and reroute what
+# moved. The margin is 100 ps because the fast corner's hold slack after
+# detailed routing came out up to 54 ps below this estimate.
 estimate_parasitics -global_routing
-repair_timing -hold -hold_margin 100 -max_buffer_percent 60 -verbose
+repair_timing -hold -hold_margin 100 -verbose
 
 # setup that the hold buffers took, with room for detailed routing
 repair_timing -setup -setup_margin 40 -verbose
