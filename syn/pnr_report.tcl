@@ -15,6 +15,7 @@ read_spef $spef
 
 set block [ord::get_db_block]
 set out   [open $::env(REPORTS_DIR)/pnr_summary.rpt w]
+puts $out [format "%-22s %s" corners $::env(CORNERS)]
 
 # ============================================================================
 # Cells
@@ -38,6 +39,15 @@ foreach inst [$block getInsts] {
 }
 puts $out [format "%-22s %d" cells $cells]
 puts $out [format "%-22s %d" macros $macros]
+
+# buffers that hold repair inserted, by the name the repair gives them
+set hold_buffers 0
+foreach inst [$block getInsts] {
+  if {[regexp {^hold\d+$} [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+puts $out [format "%-22s %d" hold_buffers $hold_buffers]
 
 set die [$block getDieArea]
 puts $out [format "%-22s %.1f x %.1f" die_um \
@@ -66,14 +76,22 @@ puts $out [format "%-22s %d" unrouted_nets $unrouted]
 set wiring_faults [check_wiring]
 puts $out [format "%-22s %d" wiring_faults $wiring_faults]
 
-# the router's own rule check of the final wires
+# the router's own rule check of the final wires; a line of the report that
+# is not part of a violation entry stops the report
 set drc_file $::env(REPORTS_DIR)/final_drc.rpt
+file delete -force $drc_file
 drt::check_drc -output_file $drc_file
+if {![file exists $drc_file]} {
+  error "pnr_report.tcl: the rule check wrote no report"
+}
 set drc 0
 set channel [open $drc_file r]
 foreach line [split [read $channel] "\n"] {
-  if {[regexp {^\s*violation type:} $line]} {
+  if {[regexp {^violation type:} $line]} {
     incr drc
+  } elseif {![regexp {^(\s*|\s+(srcs|bbox|congestion)\M.*)$} $line]} {
+    close $channel
+    error "pnr_report.tcl: unparsed line of $drc_file: $line"
   }
 }
 close $channel
@@ -87,6 +105,11 @@ foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold  [worst_slack -min -corner $corner]
   set tns   [total_negative_slack -max -corner $corner]
+  foreach slack [list $setup $hold $tns] {
+    if {![string is double -strict $slack] || abs($slack) > 1e6} {
+      error "pnr_report.tcl: no timed path at corner $corner ($slack)"
+    }
+  }
   puts $out [format "%-22s %.1f" "setup_wns_$corner" $setup]
   puts $out [format "%-22s %.1f" "setup_tns_$corner" $tns]
   puts $out [format "%-22s %.1f" "hold_wns_$corner" $hold]
