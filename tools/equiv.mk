@@ -8,7 +8,8 @@ EQUIV_TOP     ?= $(PNR_TOP)
 EQUIV_NETLIST ?= $(PNR_WORK)/results/asap7/$(EQUIV_TOP)/base/6_final.v
 EQUIV_DIR      = $(BUILD)/eq/$(EQUIV_TOP)
 EQUIV_STAGES   = $(SYNTH_DIR)/$(EQUIV_TOP)/stages
-EQUIV_DEFINES := SYNTHESIS TSP_LAYOUT_SLICE TSP_ASAP7_MACROS
+EQUIV_DEFINES  = SYNTHESIS $(call unit_defines,$(EQUIV_TOP))
+EQUIV_FILES    = $(call unit_files,$(EQUIV_TOP))
 EQUIV_WALL_S  ?= 1800
 EQUIV_THREADS ?= $(SYNTH_THREADS)
 
@@ -40,7 +41,7 @@ equiv:
 	@test -d $(EQUIV_STAGES) || { echo "$(EQUIV_STAGES) is missing: run synthesis first"; exit 1; }
 	rm -rf $(EQUIV_DIR)
 	mkdir -p $(EQUIV_DIR)/in
-	$(TEAM_SYNTH) ref --top $(EQUIV_TOP) $(foreach d,$(EQUIV_DEFINES),-D $(d)) -f rtl/tsp_slice.f \
+	$(TEAM_SYNTH) ref --top $(EQUIV_TOP) $(foreach d,$(EQUIV_DEFINES),-D $(d)) -f $(EQUIV_FILES) \
 	  $(foreach l,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS),--lib $(l)) \
 	  --findings $(EQUIV_DIR)/in/findings.txt -o $(EQUIV_DIR)/in/ref.v > $(EQUIV_DIR)/ref.log 2>&1 \
 	  || { tail -n 20 $(EQUIV_DIR)/ref.log; exit 1; }

@@ -7,6 +7,7 @@
 PNR_TOP      ?= tsp_slice
 PNR_CONFIG   := syn/config.mk
 PNR_REPORT   := syn/pnr_report.tcl
+PNR_RESULTS_CHECK := syn/layout_results.py
 PNR_NETLIST   = $(SYNTH_DIR)/$(PNR_TOP)/$(PNR_TOP).v
 PNR_WORK     := $(abspath $(BUILD)/pnr)
 PNR_RESULTS   = $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
@@ -23,7 +24,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr pnr-report pnr-clean
+.PHONY: pnr pnr-report pnr-report-test pnr-clean
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set: the stock flow is not found"; exit 1; }
@@ -40,14 +41,24 @@ pnr:
 	$(MAKE) --no-print-directory pnr-report PNR_TOP=$(PNR_TOP)
 
 # routing, DRC and the slack of each corner, read from the final layout; the
-# flow's run target pipes the log, so the summary's presence tells success
+# flow's run target pipes the log, so the summary's presence and a log without
+# an error tell success. The results check then reads every report of the
+# layout and fails on a missing section, an unparsed line or a missed target.
 pnr-report:
 	rm -f $(PNR_REPORTS)/pnr_summary.rpt
 	$(PNR_FLOW) run RUN_SCRIPT=$(abspath $(PNR_REPORT)) RUN_LOG_NAME_STEM=pnr_report \
 	  > $(PNR_LOGS)/pnr_report.log 2>&1
-	@test -s $(PNR_REPORTS)/pnr_summary.rpt || { tail -n 20 $(PNR_LOGS)/pnr_report.log; \
+	@test -s $(PNR_REPORTS)/pnr_summary.rpt && ! grep -q '^\[ERROR\|^Error' $(PNR_LOGS)/pnr_report.log \
+	  || { tail -n 20 $(PNR_LOGS)/pnr_report.log; \
 	  echo "the layout report failed, see $(PNR_LOGS)/pnr_report.log"; exit 1; }
 	@cat $(PNR_REPORTS)/pnr_summary.rpt $(PNR_REPORTS)/flow_time.rpt
+	python3 $(PNR_RESULTS_CHECK) --top $(PNR_TOP) --synth $(SYNTH_DIR)/$(PNR_TOP)/summary.rpt \
+	  --layout $(PNR_REPORTS)/pnr_summary.rpt --time $(PNR_REPORTS)/flow_time.rpt
+
+# the results check on report cases with a missing section, an unparsed line
+# and a missed target
+pnr-report-test:
+	python3 syn/layout_results_test.py
 
 pnr-clean:
 	rm -rf $(PNR_WORK)

@@ -55,8 +55,12 @@ synth:
 synth-slice:
 	$(call synth_run,tsp_slice,rtl/tsp_slice.f,TSP_LAYOUT_SLICE TSP_ASAP7_MACROS,$(SYNTH_DIR)/tsp_slice,,$(SYNTH_DIR)/tsp_slice/tsp_slice.v,$(SYNTH_DIR)/tsp_slice/stages)
 
-# one unit of the layout slice, for layout and proof unit by unit
+# one unit of the layout slice, or of the top level outside the slices, for
+# layout and proof unit by unit; a unit of rtl/top is built at full size
 SYNTH_UNIT ?= tsp_data_array
 
+unit_files   = $(if $(wildcard rtl/top/$(1).sv),rtl/tsp_llc.f,rtl/tsp_slice.f)
+unit_defines = $(if $(wildcard rtl/top/$(1).sv),,TSP_LAYOUT_SLICE) TSP_ASAP7_MACROS
+
 synth-unit:
-	$(call synth_run,$(SYNTH_UNIT),rtl/tsp_slice.f,TSP_LAYOUT_SLICE TSP_ASAP7_MACROS,$(SYNTH_DIR)/$(SYNTH_UNIT),,$(SYNTH_DIR)/$(SYNTH_UNIT)/$(SYNTH_UNIT).v,$(SYNTH_DIR)/$(SYNTH_UNIT)/stages)
+	$(call synth_run,$(SYNTH_UNIT),$(call unit_files,$(SYNTH_UNIT)),$(call unit_defines,$(SYNTH_UNIT)),$(SYNTH_DIR)/$(SYNTH_UNIT),,$(SYNTH_DIR)/$(SYNTH_UNIT)/$(SYNTH_UNIT).v,$(SYNTH_DIR)/$(SYNTH_UNIT)/stages)
