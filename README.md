@@ -77,7 +77,8 @@ A unit bench is built under Verilator only for the copies of `make mutants` and 
 `make equiv` proves a routed or synthesized netlist equal to its RTL, and `make gl-slice` runs the slice smoke bench without its backdoor error injection (`dv/gl/tb_slice_gl.f`) on the netlist of the layout slice from unknown values.
 These three also run outside CI.
 The layout slice has 412,333 cells after synthesis, past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
-A unit keeps the slice's clock and port delays at its own ports, and so far only `tsp_data_array` and `tsp_mshr` have been taken through layout and proof.
+A unit keeps the slice's clock and port delays at its own ports, timed from the clock at one of its own flops, which stands in for the register of the neighbouring unit on the same clock tree (`syn/constraints.sdc`).
+A module of `rtl/top` such as `tsp_tt` is built the same way at full size.
 The tools behind each step are listed in `tools/README.rst`.
 
 ## Measured results
@@ -107,15 +108,38 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -180.5 ps after synthesis, 315 failing endpoints (+11.6 ps by the synthesis estimate of the layout), on the revision before the rename protocol change and the twelve-entry tag write queues | `make synth-slice` |
 | Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -277.6 ps after synthesis, 18,050 failing endpoints (-27.7 ps by the layout estimate, which leaves out paths between modules), on the revision before the rename protocol change and the twelve-entry tag write queues | `make synth` |
 | Layout of unit `tsp_data_array` (31,977 cells and 48 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 113,613 cells after repair, setup +145.2 ps (WC) and +1,045.2 ps (BC), hold +73.6 ps (WC) and +25.0 ps (BC), die 593.0 um square, 1,006 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_data_array`, then `make pnr PNR_TOP=tsp_data_array` |
-| Layout of unit `tsp_mshr` (18,924 cells and 18 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | routed, 0 unrouted nets, 0 DRC violations, 57,477 cells after repair, setup +103.7 ps (WC) and +566.7 ps (BC), hold +149.8 ps (WC) and +93.5 ps (BC), die 137.8 um square, 401 s for the whole flow on the first run | `make synth-unit SYNTH_UNIT=tsp_mshr`, then `make pnr PNR_TOP=tsp_mshr` |
-| Routed netlists of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 33 s and 46 s | `make equiv EQUIV_TOP=<unit>` |
+| Layout of unit `tsp_mshr` (18,897 cells and 18 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met: setup -187.7 ps after synthesis (+12.3 ps by its layout estimate), and after layout 0 unrouted nets, 0 DRC violations, 35,468 cells after repair (9,437 of them hold buffers), setup +311.7 ps (WC) and +665.1 ps (BC), hold +81.7 ps (WC) and +41.1 ps (BC), recovery and removal timed, die 137.8 um square, 2,816 s for the whole flow on a loaded machine, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_mshr`, then `make pnr PNR_TOP=tsp_mshr` |
+| Routed netlist of `tsp_mshr` equal to its RTL | proved, exit status 0 | proved equivalent, 5,279 compare points, 121 s, on the layout above | `make equiv EQUIV_TOP=tsp_mshr` |
+| Routed netlist of `tsp_data_array` equal to its RTL | proved, exit status 0 | proved equivalent, 13,426 compare points, 33 s, on the layout above | `make equiv EQUIV_TOP=tsp_data_array` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Gate-level test, netlist of synthesis of the layout slice, four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,715 checks passed and 0 failed, no cycle with an unknown control output (seed 1) | `make synth-slice`, then `make gl-slice` |
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 40 rows: 36 killed, M38 and M73 proved, M12 and M13 waived (M33 and M71 left the table with their lines) | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 154 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,224,469 in 106 s, safety and deadlock only | `make model` |
 
-The two unit layouts were run again from clock tree synthesis or global routing on after the hold and setup repair settings of `syn/config.mk` and `syn/hold_repair.tcl` were changed, because the earlier steps do not read them.
+The layout of `tsp_data_array` in the table is from the revision before the port model of `syn/constraints.sdc` was changed, and was run again from clock tree synthesis or global routing on after the hold and setup repair settings were changed at that time.
+The units of the layout slice and the two units of the top level that were built by `make synth-unit` on RTL revision 7d61858 are listed below, smallest first, with their setup slack after synthesis (ideal clock, wires by fan-out).
+
+| Unit | Cells | Macros | Setup slack after synthesis |
+| --- | --- | --- | --- |
+| `tsp_fault_merge` | 3,642 | 0 | +562.1 ps |
+| `tsp_slice_pipe_data` | 7,682 | 0 | +738.6 ps |
+| `tsp_snoop_eng` | 8,404 | 3 | +368.8 ps |
+| `tsp_replay_q` | 11,818 | 10 | +175.0 ps |
+| `tsp_slice_arb` | 14,397 | 0 | +88.4 ps |
+| `tsp_slice_pipe_tag` | 17,789 | 0 | +20.0 ps |
+| `tsp_mshr` | 18,897 | 18 | -187.7 ps |
+| `tsp_color_mon` | 19,450 | 0 | +443.0 ps |
+| `tsp_wbb` | 20,964 | 18 | +59.1 ps |
+| `tsp_slice_ingress` | 25,156 | 0 | +601.9 ps |
+| `tsp_data_array` | 28,736 | 48 | +393.4 ps |
+| `tsp_slice_egress` | 35,849 | 0 | +353.6 ps |
+| `tsp_hot_tracker` | 47,691 | 0 | +272.0 ps |
+| `tsp_tag_array` | 57,323 | 20 | +628.1 ps |
+| `tsp_page_filter` | 64,120 | 0 | +197.3 ps |
+| `tsp_tt` (top level, full size) | 14,277 | 8 | -3.3 ps |
+| `tsp_mig_engine` (top level, full size) | 35,248 | 8 | -203.0 ps |
+
 The move figures were measured by the team simulator, seed 1, at the reset settings, `TOKEN_RATE` 0x33 and `TOKEN_DEPTH` 16, which `doc/architecture.rst` (move budget) derives from the budget and from runs of `mig_bandwidth` at other settings.
 The Murphi figures are from the models of the rename protocol on this revision, run single-threaded on a machine shared with other jobs.
 
@@ -129,8 +153,8 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 3 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle |
 | Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked |
 | Full-size timing is not closed | `make synth` misses 2.60 ns by 277.6 ps with 18,050 failing endpoints and `make synth-slice` by 180.5 ps with 315. The worst paths of the top run, in every slice, from the slice arbiter's in-flight counts into the page filter's hold buffer (-277.6 ps, 287 endpoints in each slice, 40 cells deep), from the tag array's uncorrectable-error flags through the tag pipe into the replay queue's order matrix (-251.4 ps, 579 endpoints in each slice) and from the page filter's entry tags into the writeback buffer's snoop FIFO (-57.4 ps, 252 endpoints in each slice), and from the translation table's compare stage into the migration engine's contexts, its own credits and arbiter, the I/O bridge's lookup order and the slices' ingress (-176.8 ps, 85 endpoints). Smaller misses are inside the advisor's product stage (-105.5 ps, 29 endpoints), inside each slice's MSHRs (-50.2 ps) and inside the slice arbiter (-16.5 ps). In the layout slice the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (-180.5 ps, 180 endpoints, 35 cells deep) and down FIFO (-151.5 ps, 129 endpoints), and from the tag array's uncorrectable-error flags through the tag pipe into the writeback buffer's snoop wait flags (-69.3 ps, 6 endpoints). The run of `make synth` on the revision before the changes to the hot tracker's update, the I/O candidate line, the translation table's record room and the advisor's cost add missed by 242.8 ps with 2,774 failing endpoints, and the paths inside the I/O read path (-205.3 ps) and the advisor's cost add (-93.7 ps) that it reported no longer fail. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the worst path into the page filter's hold buffer, whose logic did not change, gave -154.4 ps in one run of `make synth-slice` and -180.5 ps in the next), so a single run ranks the paths only roughly. Both runs were made before the rename protocol change and the twelve-entry tag write queues were merged, and neither has been repeated on this revision |
-| The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved, and the other units of the slice have not been run |
-| Hold at the units' input ports is met only by long chains of hold buffers | the input ports carry a minimum delay of 50 ps from the ideal clock, while the registers behind them are clocked about 300 ps later through the clock tree, so hold repair pads every path from a port (74,196 timing repair buffers in `tsp_data_array`). The stock flow's own hold repair stops at its cap of 20% more buffers and left hold at BC 13.8 ps short at the fakeram write data pins of `tsp_data_array`, and padding to a 100 ps margin without a later setup repair left setup at WC 39.6 ps short. `syn/hold_repair.tcl` now repairs hold after global routing with a 100 ps margin and a 60% cap, then setup with a 40 ps margin, which meets both corners on both units. The port model has not been changed |
+| The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array` and `tsp_mshr` were laid out and proved. The other units were built by `make synth-unit` (listed under the results) but not laid out, because the layouts of this revision waited for memory on a shared machine, where `tsp_mshr` took 2,816 s |
+| The hook of `syn/hold_repair.tcl` pads paths that already meet hold | the ports are timed from the clock at one of the unit's flops, so a port path sees the tree's insertion delay at each corner, and in `tsp_mshr` the worst hold slack before any hold repair was -2.1 ps (2,748 endpoints under the 40 ps margin of clock tree synthesis, against 74,196 timing repair buffers in `tsp_data_array` under the earlier model, which timed the ports from the ideal clock). The hook repairs hold again after global routing to a 100 ps margin, set under the earlier model because hold slack after detailed routing came out up to 54 ps below the estimate from global routing. In `tsp_mshr` it inserted 6,784 of the 9,437 hold buffers and stopped at the flow's cap of 20% more buffers, while the worst hold slack rose only from +40.1 ps to +45.1 ps and then fell to +41.1 ps (BC) after detailed routing. The margin has not been lowered, because the layouts of this revision were run with it. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
 | The RRPV that a snoop completion writes into a way rebuilt after an uncorrectable tag error is not checked | the replay of the snoop's own request follows in the next pass of the set and promotes the line to 0 whatever the completion wrote, so `tag_ue_snoop` passes with either value (seed 1 also passed on the revision that wrote 3). The RRPV of a rebuilt fill is checked by `tag_ue_fill` and by the slice bench's `ecc_tag_busy` |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
 | The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
