@@ -110,7 +110,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Layout of unit `tsp_data_array` (28,736 cells and 48 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | missed: hold at BC -1.8 ps at two fakeram write data pins (a known issue), otherwise 0 unrouted nets, 0 DRC violations, 71,704 cells after repair (32,611 of them hold buffers), setup +751.7 ps (WC) and +1,232.6 ps (BC), hold +62.8 ps (WC), recovery and removal timed, die 592.5 um square, 1,441 s for the whole flow on a loaded machine, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_data_array`, then `make pnr PNR_TOP=tsp_data_array` (fails on the hold miss) |
 | Layout of unit `tsp_mshr` (18,897 cells and 18 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met: setup -187.7 ps after synthesis (+12.3 ps by its layout estimate), and after layout 0 unrouted nets, 0 DRC violations, 35,468 cells after repair (9,437 of them hold buffers), setup +311.7 ps (WC) and +665.1 ps (BC), hold +81.7 ps (WC) and +41.1 ps (BC), recovery and removal timed, die 137.8 um square, 2,816 s for the whole flow on a loaded machine, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_mshr`, then `make pnr PNR_TOP=tsp_mshr` |
 | Routed netlist of `tsp_mshr` equal to its RTL | proved, exit status 0 | proved equivalent, 5,279 compare points, 121 s, on the layout above | `make equiv EQUIV_TOP=tsp_mshr` |
-| Routed netlist of `tsp_data_array` equal to its RTL | proved, exit status 0 | proved equivalent, 13,426 compare points, 33 s, on the layout above | `make equiv EQUIV_TOP=tsp_data_array` |
+| Routed netlist of `tsp_data_array` equal to its RTL | proved, exit status 0 | proved equivalent, 13,426 compare points, 63 s, on the layout above (which misses hold) | `make equiv EQUIV_TOP=tsp_data_array` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Gate-level test, netlist of synthesis of the layout slice, four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,715 checks passed and 0 failed, no cycle with an unknown control output (seed 1) | `make synth-slice`, then `make gl-slice` |
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 40 rows: 36 killed, M38 and M73 proved, M12 and M13 waived (M33 and M71 left the table with their lines) | `make formal`, then `make mutants` |
