@@ -112,12 +112,14 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Layout of unit `tsp_fault_merge` (3,642 cells, no macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met: 0 unrouted nets, 0 DRC violations, 5,853 cells after repair (1,569 of them hold buffers), setup +780.2 ps (WC) and +1,297.6 ps (BC), hold +74.8 ps (WC) and +41.1 ps (BC), recovery and removal timed, die 39.3 um square, 125 s for the whole flow, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_fault_merge`, then `make pnr PNR_TOP=tsp_fault_merge` |
 | Layout of unit `tsp_snoop_eng` (8,404 cells and 3 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met: 0 unrouted nets, 0 DRC violations, 16,787 cells after repair (6,490 of them hold buffers), setup +677.9 ps (WC) and +840.6 ps (BC), hold +89.5 ps (WC) and +33.3 ps (BC), recovery and removal timed, die 124.1 um square, 98 s for the whole flow, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_snoop_eng`, then `make pnr PNR_TOP=tsp_snoop_eng` |
 | Layout of unit `tsp_replay_q` (11,818 cells and 10 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met: 0 unrouted nets, 0 DRC violations, 24,288 cells after repair (8,728 of them hold buffers), setup +553.5 ps (WC) and +783.5 ps (BC), hold +73.2 ps (WC) and +40.8 ps (BC), recovery and removal timed, die 105.3 um square, 108 s for the whole flow, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_replay_q`, then `make pnr PNR_TOP=tsp_replay_q` |
+| Layout of unit `tsp_tt` of the top level (14,277 cells and 8 macros after synthesis, at full size), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met: setup -3.3 ps after synthesis (+6.7 ps by its layout estimate), and after layout 0 unrouted nets, 0 DRC violations, 25,793 cells after repair (8,504 of them hold buffers), setup +20.9 ps (WC) and +505.1 ps (BC), hold +72.0 ps (WC) and +38.5 ps (BC), recovery and removal timed, die 250.8 um square, 169 s for the whole flow, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make pnr PNR_TOP=tsp_tt` |
 | Layout of unit `tsp_slice_pipe_data` (7,682 cells, no macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | failed in pin placement: its 4,892 ports need a die perimeter of 469.6 um, and the die of 40% core utilization has 222.2 um (a known issue), RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_slice_pipe_data`, then `make pnr PNR_TOP=tsp_slice_pipe_data` (fails) |
 | Routed netlist of `tsp_mshr` equal to its RTL | proved, exit status 0 | proved equivalent, 5,279 compare points, 121 s, on the layout above | `make equiv EQUIV_TOP=tsp_mshr` |
 | Routed netlist of `tsp_data_array` equal to its RTL | proved, exit status 0 | proved equivalent, 13,426 compare points, 63 s, on the layout above (which misses hold) | `make equiv EQUIV_TOP=tsp_data_array` |
 | Routed netlist of `tsp_fault_merge` equal to its RTL | proved, exit status 0 | proved equivalent, 73 compare points, 5 s | `make equiv EQUIV_TOP=tsp_fault_merge` |
 | Routed netlist of `tsp_snoop_eng` equal to its RTL | proved, exit status 0 | proved equivalent, 2,468 compare points, 4 s | `make equiv EQUIV_TOP=tsp_snoop_eng` |
 | Routed netlist of `tsp_replay_q` equal to its RTL | proved, exit status 0 | proved equivalent, 3,000 compare points, 19 s | `make equiv EQUIV_TOP=tsp_replay_q` |
+| Routed netlist of `tsp_tt` equal to its RTL | proved, exit status 0 | proved equivalent, 2,673 compare points, 13 s | `make equiv EQUIV_TOP=tsp_tt` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s, on an older revision of the RTL (not run again on this one) | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Gate-level test, netlist of synthesis of the layout slice, four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,715 checks passed and 0 failed, no cycle with an unknown control output (seed 1) | `make synth-slice`, then `make gl-slice` |
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 40 rows: 36 killed, M38 and M73 proved, M12 and M13 waived (M33 and M71 left the table with their lines) | `make formal`, then `make mutants` |
