@@ -113,6 +113,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Layout of unit `tsp_snoop_eng` (8,404 cells and 3 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met: 0 unrouted nets, 0 DRC violations, 16,787 cells after repair (6,490 of them hold buffers), setup +677.9 ps (WC) and +840.6 ps (BC), hold +89.5 ps (WC) and +33.3 ps (BC), recovery and removal timed, die 124.1 um square, 98 s for the whole flow, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_snoop_eng`, then `make pnr PNR_TOP=tsp_snoop_eng` |
 | Layout of unit `tsp_replay_q` (11,818 cells and 10 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met: 0 unrouted nets, 0 DRC violations, 24,288 cells after repair (8,728 of them hold buffers), setup +553.5 ps (WC) and +783.5 ps (BC), hold +73.2 ps (WC) and +40.8 ps (BC), recovery and removal timed, die 105.3 um square, 108 s for the whole flow, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_replay_q`, then `make pnr PNR_TOP=tsp_replay_q` |
 | Layout of unit `tsp_tt` of the top level (14,277 cells and 8 macros after synthesis, at full size), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met: setup -3.3 ps after synthesis (+6.7 ps by its layout estimate), and after layout 0 unrouted nets, 0 DRC violations, 25,793 cells after repair (8,504 of them hold buffers), setup +20.9 ps (WC) and +505.1 ps (BC), hold +72.0 ps (WC) and +38.5 ps (BC), recovery and removal timed, die 250.8 um square, 169 s for the whole flow, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make pnr PNR_TOP=tsp_tt` |
+| Layout of unit `tsp_color_mon` (19,450 cells, no macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met: 0 unrouted nets, 0 DRC violations, 28,686 cells after repair (7,736 of them hold buffers), setup +416.7 ps (WC) and +709.3 ps (BC), hold +78.1 ps (WC) and +40.3 ps (BC), recovery and removal timed, die 92.6 um square, 121 s for the whole flow, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_color_mon`, then `make pnr PNR_TOP=tsp_color_mon` |
 | Layout of unit `tsp_slice_pipe_data` (7,682 cells, no macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | failed in pin placement: its 4,892 ports need a die perimeter of 469.6 um, and the die of 40% core utilization has 222.2 um (a known issue), RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_slice_pipe_data`, then `make pnr PNR_TOP=tsp_slice_pipe_data` (fails) |
 | Layout of unit `tsp_slice_arb` (14,397 cells, no macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | failed in pin placement: its 5,013 ports need a die perimeter of 481.3 um, and the die of 40% core utilization has 301.3 um (a known issue), RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_slice_arb`, then `make pnr PNR_TOP=tsp_slice_arb` (fails) |
 | Layout of unit `tsp_mig_engine` of the top level (35,248 cells and 8 macros after synthesis, at full size), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | failed in pin placement: its 20,226 ports need a die perimeter of 1,941.7 um, and the die of 40% core utilization has 514.3 um (a known issue); setup -203.0 ps after synthesis (+14.5 ps by its layout estimate), RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make pnr PNR_TOP=tsp_mig_engine` (fails) |
@@ -121,6 +122,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Routed netlist of `tsp_fault_merge` equal to its RTL | proved, exit status 0 | proved equivalent, 73 compare points, 5 s | `make equiv EQUIV_TOP=tsp_fault_merge` |
 | Routed netlist of `tsp_snoop_eng` equal to its RTL | proved, exit status 0 | proved equivalent, 2,468 compare points, 4 s | `make equiv EQUIV_TOP=tsp_snoop_eng` |
 | Routed netlist of `tsp_replay_q` equal to its RTL | proved, exit status 0 | proved equivalent, 3,000 compare points, 19 s | `make equiv EQUIV_TOP=tsp_replay_q` |
+| Routed netlist of `tsp_color_mon` equal to its RTL | proved, exit status 0 | proved equivalent, 289 compare points, 15 s | `make equiv EQUIV_TOP=tsp_color_mon` |
 | Routed netlist of `tsp_tt` equal to its RTL | proved, exit status 0 | proved equivalent, 2,673 compare points, 13 s | `make equiv EQUIV_TOP=tsp_tt` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s, on an older revision of the RTL (not run again on this one) | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Gate-level test, netlist of synthesis of the layout slice, four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,715 checks passed and 0 failed, no cycle with an unknown control output (seed 1) | `make synth-slice`, then `make gl-slice` |
@@ -164,7 +166,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 3 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle |
 | Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked |
 | Full-size timing is not closed | `make synth` misses 2.60 ns by 277.6 ps with 18,050 failing endpoints and `make synth-slice` by 180.5 ps with 315. The worst paths of the top run, in every slice, from the slice arbiter's in-flight counts into the page filter's hold buffer (-277.6 ps, 287 endpoints in each slice, 40 cells deep), from the tag array's uncorrectable-error flags through the tag pipe into the replay queue's order matrix (-251.4 ps, 579 endpoints in each slice) and from the page filter's entry tags into the writeback buffer's snoop FIFO (-57.4 ps, 252 endpoints in each slice), and from the translation table's compare stage into the migration engine's contexts, its own credits and arbiter, the I/O bridge's lookup order and the slices' ingress (-176.8 ps, 85 endpoints). Smaller misses are inside the advisor's product stage (-105.5 ps, 29 endpoints), inside each slice's MSHRs (-50.2 ps) and inside the slice arbiter (-16.5 ps). In the layout slice the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (-180.5 ps, 180 endpoints, 35 cells deep) and down FIFO (-151.5 ps, 129 endpoints), and from the tag array's uncorrectable-error flags through the tag pipe into the writeback buffer's snoop wait flags (-69.3 ps, 6 endpoints). The run of `make synth` on the revision before the changes to the hot tracker's update, the I/O candidate line, the translation table's record room and the advisor's cost add missed by 242.8 ps with 2,774 failing endpoints, and the paths inside the I/O read path (-205.3 ps) and the advisor's cost add (-93.7 ps) that it reported no longer fail. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere (the worst path into the page filter's hold buffer, whose logic did not change, gave -154.4 ps in one run of `make synth-slice` and -180.5 ps in the next), so a single run ranks the paths only roughly. Both runs were made before the rename protocol change and the twelve-entry tag write queues were merged, and neither has been repeated on this revision |
-| The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array`, `tsp_mshr`, `tsp_fault_merge`, `tsp_snoop_eng` and `tsp_replay_q` were laid out and proved, and `tsp_slice_pipe_data` and `tsp_slice_arb` were tried. The other units were built by `make synth-unit` (listed under the results) but not laid out, because the layouts of this revision waited for memory on a shared machine, where `tsp_mshr` took 2,816 s |
+| The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array`, `tsp_mshr`, `tsp_fault_merge`, `tsp_snoop_eng`, `tsp_replay_q` and `tsp_color_mon` were laid out and proved, and `tsp_slice_pipe_data` and `tsp_slice_arb` were tried. The other units were built by `make synth-unit` (listed under the results) but not laid out, because the layouts of this revision waited for memory on a shared machine, where `tsp_mshr` took 2,816 s |
 | Units with many ports and few cells cannot be laid out alone under `syn/config.mk` | the die follows from the core utilization of 40%, which leaves `tsp_slice_pipe_data` (7,682 cells, 4,892 ports) a perimeter of 222.2 um where its pins need 469.6 um, `tsp_slice_arb` (14,397 cells, 5,013 ports) 301.3 um where they need 481.3 um, and `tsp_mig_engine` (35,248 cells, 20,226 ports) 514.3 um where its pins need 1,941.7 um, so pin placement stops. Such a unit would go into one layout with its neighbours, or get a die set by its pins, and neither was done |
 | The hook of `syn/hold_repair.tcl` pads paths that already meet hold, and `tsp_data_array` misses hold at BC by 1.8 ps | the ports are timed from the clock at one of the unit's flops, so a port path sees the tree's insertion delay at each corner. Before any hold repair the worst hold slack was -2.1 ps in `tsp_mshr` (2,748 endpoints under the 40 ps margin of clock tree synthesis) and -20.0 ps in `tsp_data_array` (8,044 endpoints, the worst at the fakeram write data pins behind the RAM wrapper's pin registers, not at a port), where the earlier model, which timed the ports from the ideal clock, took 74,196 timing repair buffers. The hook repairs hold again after global routing to a 100 ps margin, set under the earlier model because hold slack after detailed routing came out up to 54 ps below the estimate from global routing. It now spends the flow's cap of 20% more buffers on endpoints that already meet hold: 6,784 buffers in `tsp_mshr` raised the worst hold slack from +40.1 ps to +45.1 ps, and 19,005 in `tsp_data_array` from +40.0 ps to +46.9 ps. After the hook's setup repair the worst hold estimate of `tsp_data_array` was +0.1 ps at a fakeram write data pin, and after detailed routing two paths from the pin registers to those pins came out at -1.8 ps and -0.6 ps at BC (the macro's 50 ps hold time against a clock 24 ps later than the register's), so `make pnr PNR_TOP=tsp_data_array` fails. The estimate fell by 4.0 ps in `tsp_mshr` and by 1.9 ps here, far less than under the earlier model. A lower margin for the hook, which would leave the cap to such paths, was not tried. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
 | The RRPV that a snoop completion writes into a way rebuilt after an uncorrectable tag error is not checked | the replay of the snoop's own request follows in the next pass of the set and promotes the line to 0 whatever the completion wrote, so `tag_ue_snoop` passes with either value (seed 1 also passed on the revision that wrote 3). The RRPV of a rebuilt fill is checked by `tag_ue_fill` and by the slice bench's `ecc_tag_busy` |
