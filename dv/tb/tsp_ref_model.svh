@@ -118,11 +118,6 @@ class tsp_ref_move;
   bit [4:0]      allowed;
   bit            optional;
   tsp_ref_move   victim_move;
-  // After a victim move the engine takes the TT set again for its owner, at
-  // some cycle after the victim's last RenameAck. A MIGRATE accepted in between
-  // can take the freed entry, and the owner then needs another victim.
-  longint        retry_lo = -1;
-  tsp_ref_move   done_victim;
 
   // victim move whose page is not known yet, or that may not take place
   function bit unsure();
@@ -165,7 +160,6 @@ typedef struct {
 typedef struct {
   int unsigned seq;
   bit          value;
-  longint      cycle;
 } tsp_permit_rec_t;
 
 // ============================================================================
@@ -426,23 +420,13 @@ class tsp_ref_model;
     hi = m.done >= 0 ? m.done : NEVER_CYCLE;
   endfunction
 
-  // the owner's new take of the TT set after its victim move: after the
-  // victim's last RenameAck, before any sign of the owner in a slice
-  function void retry_window(tsp_ref_move owner, tsp_ref_move v, longint now, output longint lo, output longint hi);
-    lo = v.fenced >= 0 ? v.fenced : now;
-    hi = owner.done >= 0 ? owner.done : NEVER_CYCLE;
-    if (owner.held_from >= 0 && owner.held_from < hi) hi = owner.held_from;
-    if (owner.renamed >= 0 && owner.renamed < hi) hi = owner.renamed;
-    if (lo > hi) lo = hi;
-  endfunction
-
   // the accept of a move and of its victim move: after the push, before any sign in a slice
   function void accept_window(tsp_ref_move m, longint now, bit completed, output longint lo, output longint hi);
-    lo = m.retry_lo >= 0 ? m.retry_lo : m.pushed;
+    lo = m.pushed;
     hi = completed ? now : NEVER_CYCLE;
     if (m.held_from >= 0 && m.held_from < hi) hi = m.held_from;
     if (m.renamed >= 0 && m.renamed < hi) hi = m.renamed;
-    if (m.victim_move != null && m.victim_move.done < 0) begin
+    if (m.victim_move != null) begin
       if (m.victim_move.held_from >= 0 && m.victim_move.held_from < hi) hi = m.victim_move.held_from;
       if (m.victim_move.renamed >= 0 && m.victim_move.renamed < hi) hi = m.victim_move.renamed;
     end
@@ -467,11 +451,8 @@ class tsp_ref_model;
   // color, or, when that move needs a victim, at the end of the victim's
   // RELEASE, whose freed entry it takes. It is freed at the end of RELEASE of
   // a move back to the page's own color. The moving mark ends with RELEASE.
-  // For the retry of an owner, skip holds the owner and its open victim move,
-  // and the moves from index late on may have been accepted after the retry.
   function bit [3:0] tt_page_states(u64_t page, int k, longint accept_lo, longint accept_hi, longint now,
-                                    output int unsigned created_seq, input tsp_ref_move skip = null,
-                                    input int late = -1);
+                                    output int unsigned created_seq);
     bit [3:0]   states;
     tsp_color_t home;
     home = tsp_color_t'(page);
@@ -483,23 +464,15 @@ class tsp_ref_model;
       longint      hi;
       int          released;
       int          taken;
-      int          accepted;
       bit [3:0]    next;
       m = moves[i];
       if (!m.has_page(page)) continue;
-      if (skip != null && (m == skip || m == skip.victim_move && m.done < 0)) continue;
-      accepted = 1;
-      if (late >= 0 && i >= late) begin
-        accept_window(m.victim ? m.owner_move : m, now, 1'b0, lo, hi);
-        accepted = came_before(lo, hi, accept_lo, accept_hi);
-        if (accepted == 0) continue;
-      end
       release_window(m, now, lo, hi);
       released = came_before(lo, hi, accept_lo, accept_hi);
       taken = 1;
       if (!m.victim && m.to != home && m.from == home) begin
         if (m.victim_move != null) begin
-          retry_window(m, m.victim_move, now, lo, hi);
+          release_window(m.victim_move, now, lo, hi);
           taken = came_before(lo, hi, accept_lo, accept_hi);
           if (m.victim_move.optional) taken = merge3(1, taken);
         end
@@ -517,7 +490,7 @@ class tsp_ref_model;
           else present = (t == 1);
           next[2 * present + (r == 0)] = 1'b1;
         end
-      states = sure_move(m, page) && accepted == 1 ? next : states | next;
+      states = sure_move(m, page) ? next : states | next;
     end
     return states;
   endfunction
@@ -531,30 +504,24 @@ class tsp_ref_model;
   // present, not moving and return-permitted
   function int spare3(bit [3:0] states, int permit);
     if (permit == 0 || !states[2]) return 0;
-    if (states == 4'b0100 && permit == 1) return 1;
+    if (states == 4'b0100) return 1;
     return MAYBE;
   endfunction
 
   // return-permitted bit of an entry created after command created_seq, before command seq
-  // For a retry, a TT_PERMIT command after seq also counts when its completion
-  // was read before sure_before, and may count when it was read later.
-  function int permitted(u64_t page, int unsigned created_seq, int unsigned seq, longint sure_before = -1);
+  function int permitted(u64_t page, int unsigned created_seq, int unsigned seq);
     int value;
     value = 0;
     if (permits.exists(page))
-      foreach (permits[page][i]) begin
-        if (permits[page][i].seq <= created_seq) continue;
-        if (permits[page][i].seq < seq || permits[page][i].cycle < sure_before) value = permits[page][i].value;
-        else if (sure_before >= 0 && value != int'(permits[page][i].value)) value = MAYBE;
-      end
+      foreach (permits[page][i])
+        if (permits[page][i].seq > created_seq && permits[page][i].seq < seq) value = permits[page][i].value;
     return value;
   endfunction
 
   // Outcomes of a MIGRATE of page to dest, accepted in [accept_lo, accept_hi]
   // behind the first k moves, with the pages that may serve as its victim.
   function bit [4:0] migrate_outcomes(u64_t page, tsp_color_t dest, int k, int unsigned seq, longint accept_lo,
-                                      longint accept_hi, longint now, output u64_t candidates[$],
-                                      input tsp_ref_move skip = null, input int late = -1);
+                                      longint accept_hi, longint now, output u64_t candidates[$]);
     bit [4:0]    out;
     int          busy;
     int          own_exists;
@@ -580,7 +547,6 @@ class tsp_ref_model;
       longint hi;
       int     busy_now;
       if (!moves[i].has_page(page)) continue;
-      if (skip != null && (moves[i] == skip || moves[i] == skip.victim_move && moves[i].done < 0)) continue;
       handover_window(moves[i], now, lo, hi);
       busy_now = not3(came_before(lo, hi, accept_lo, accept_hi));
       if (sure_move(moves[i], page)) begin
@@ -600,10 +566,9 @@ class tsp_ref_model;
     if (bad_maybe) out[MIG_OUT_BAD_ARG] = 1'b1;
 
     // the set: full, and which entries may return
-    own_exists = present3(tt_page_states(page, k, accept_lo, accept_hi, now, created_seq, skip, late));
+    own_exists = present3(tt_page_states(page, k, accept_lo, accept_hi, now, created_seq));
     for (int i = 0; i < k; i++) begin
       u64_t pages[$];
-      if (skip != null && (moves[i] == skip || moves[i] == skip.victim_move && moves[i].done < 0)) continue;
       pages = moves[i].candidates;
       pages.push_back(moves[i].page);
       foreach (pages[j]) begin
@@ -612,16 +577,14 @@ class tsp_ref_model;
         int       spare;
         if (pages[j] == page || tt_set_of(pages[j]) != tt_set_of(page) || seen.exists(pages[j])) continue;
         seen[pages[j]] = 1'b1;
-        states = tt_page_states(pages[j], k, accept_lo, accept_hi, now, created_seq, skip, late);
+        states = tt_page_states(pages[j], k, accept_lo, accept_hi, now, created_seq);
         exists = present3(states);
-        spare = spare3(states, permitted(pages[j], created_seq, seq, skip != null ? accept_lo : -1));
+        spare = spare3(states, permitted(pages[j], created_seq, seq));
         if (exists == 1) full_sure++;
         if (exists == MAYBE) full_maybe++;
         if (spare == 1) free_sure++;
         if (spare == MAYBE) free_maybe++;
         if (spare != 0) candidates.push_back(pages[j]);
-        if (tsp_log::trace_moves)
-          tsp_log::trace($sformatf("  set page %h states %b exists %0d spare %0d", pages[j], states, exists, spare));
       end
     end
     fill = full_sure >= 8 ? 1 : full_sure + full_maybe >= 8 ? MAYBE : 0;
@@ -632,56 +595,6 @@ class tsp_ref_model;
       if (free_sure == 0) out[MIG_OUT_NO_VICTIM] = 1'b1;
     end
     return out;
-  endfunction
-
-  // Outcomes of an owner's new take of the TT set after its victim move. The
-  // moves pushed after the owner may have been accepted before it.
-  function bit [4:0] retry_outcomes(tsp_ref_move owner, longint lo, longint hi, longint now, output u64_t candidates[$]);
-    int late;
-    bit [4:0] out;
-    late = -1;
-    foreach (moves[i]) if (moves[i] == owner) late = i + 1;
-    out = migrate_outcomes(owner.page, owner.to, moves.size(), owner.seq, lo, hi, now, candidates, owner, late);
-    out &= (5'b1 << MIG_OUT_OK) | (5'b1 << MIG_OUT_VICTIM) | (5'b1 << MIG_OUT_NO_VICTIM);
-    if (out == '0) out = 5'b1 << MIG_OUT_OK;
-    return out;
-  endfunction
-
-  // A victim move has completed: its owner takes the set again, and may need
-  // another victim move or complete NO_VICTIM.
-  function void owner_retry(tsp_ref_move owner, tsp_ref_move v, longint cycle);
-    bit [4:0]    out;
-    u64_t        candidates[$];
-    longint      lo;
-    longint      hi;
-    tsp_ref_move v2;
-    owner.retry_lo = v.fenced;
-    owner.done_victim = v;
-    accept_window(owner, cycle, 1'b0, lo, hi);
-    out = retry_outcomes(owner, lo, hi, cycle, candidates);
-    owner.allowed = out;
-    if (tsp_log::trace_moves)
-      tsp_log::trace($sformatf("retry tag %h from %0d outcomes %b candidates %p", owner.tag, lo, out, candidates));
-    if ($countones(out) > 1) open_outcomes++;
-    if (!out[MIG_OUT_VICTIM]) return;
-    v2 = new();
-    v2.tag = owner.tag;
-    v2.victim = 1'b1;
-    v2.optional = (out & ~(5'b1 << MIG_OUT_VICTIM)) != '0;
-    v2.candidates = candidates;
-    v2.owner_move = owner;
-    v2.pushed = owner.retry_lo;
-    v2.seq = owner.seq;
-    if (candidates.size() == 1) resolve_victim(v2, candidates[0]);
-    foreach (candidates[i]) page_inexact(candidates[i], color_after(candidates[i]));
-    foreach (candidates[i]) page_inexact(candidates[i], tsp_color_t'(candidates[i]));
-    owner.victim_move = v2;
-    // ahead of its owner, so that the victim's completion finds it first
-    foreach (moves[i])
-      if (moves[i] == owner) begin
-        moves.insert(i, v2);
-        break;
-      end
   endfunction
 
   function tsp_cpl_status_e refusal_status(bit [4:0] out);
@@ -698,10 +611,7 @@ class tsp_ref_model;
     u64_t        candidates[$];
     tsp_ref_move m;
     cmd_seq++;
-    if (tsp_log::trace_moves) tsp_log::trace($sformatf("push tag %h page %h to %h", tag, page, dest));
     out = migrate_outcomes(page, dest, moves.size(), cmd_seq, cycle, NEVER_CYCLE, cycle, candidates);
-    if (tsp_log::trace_moves)
-      tsp_log::trace($sformatf("push tag %h outcomes %b candidates %p", tag, out, candidates));
     if ((out & ~MIG_REFUSALS) == '0 && $countones(out) == 1) return refusal_status(out);
     if ($countones(out) > 1) open_outcomes++;
     m = new();
@@ -767,18 +677,10 @@ class tsp_ref_model;
       tsp_ref_move m;
       m = moves[i];
       if (m.done >= 0 || m.renamed >= 0 || !m.has_page(page)) continue;
-      // a later victim move runs in the context of its owner's first one
-      if (m.victim && m.owner_move != null && m.owner_move.done_victim != null &&
-          int'(msg.snp_tag) != m.owner_move.done_victim.rename_tag)
-        continue;
-      if (m.victim && m.candidates.size() > 1) begin
-        if (line_color(msg.line) != color_after(page)) continue;
-        resolve_victim(m, page);
-      end
+      if (m.victim && m.candidates.size() > 1) resolve_victim(m, page);
       if (line_color(msg.line) != m.from || s != m.src_slice()) continue;
       if (m.victim) victim_certain(m);
       m.renamed = cycle;
-      if (tsp_log::trace_moves) tsp_log::trace($sformatf("SnpRename tag %h for the %s", msg.snp_tag, m.describe()));
       m.rename_tag = int'(msg.snp_tag);
       return m;
     end
@@ -807,10 +709,7 @@ class tsp_ref_model;
     if (msg.has_data || msg.poison != '0 || msg.data != '0)
       return $sformatf("rename answer from core %0d for the %s carries data", msg.src, m.describe());
     m.answers[msg.src] = 1'b1;
-    if (m.answers == '1) begin
-      m.answered = cycle;
-      if (tsp_log::trace_moves) tsp_log::trace($sformatf("answered: %s", m.describe()));
-    end
+    if (m.answers == '1) m.answered = cycle;
     return "";
   endfunction
 
@@ -823,10 +722,7 @@ class tsp_ref_model;
     if (line_page(req.line) != line_page(pa_to_line(page_line(m.page, 0), m.from)))
       return $sformatf("RenameAck from core %0d names line %h, not the old name of the %s", req.src, req.line, m.describe());
     m.fences[req.src] = 1'b1;
-    if (m.fences == '1) begin
-      m.fenced = cycle;
-      if (tsp_log::trace_moves) tsp_log::trace($sformatf("fenced: %s", m.describe()));
-    end
+    if (m.fences == '1) m.fenced = cycle;
     return "";
   endfunction
 
@@ -843,17 +739,10 @@ class tsp_ref_model;
     tsp_ref_move v;
     refused = 1'b0;
     v = owner.victim_move;
-    if (v != null && v.done >= 0) v = null;
+    k = -1;
+    foreach (moves[i]) if (k < 0 && (moves[i] == owner || moves[i] == v)) k = i;
     accept_window(owner, cycle, 1'b1, lo, hi);
-    if (owner.retry_lo >= 0) out = retry_outcomes(owner, lo, hi, cycle, candidates);
-    else begin
-      k = -1;
-      foreach (moves[i]) if (k < 0 && (moves[i] == owner || moves[i] == v)) k = i;
-      out = migrate_outcomes(owner.page, owner.to, k, owner.seq, lo, hi, cycle, candidates);
-    end
-    if (tsp_log::trace_moves)
-      tsp_log::trace($sformatf("settle tag %h %s accept [%0d, %0d] outcomes %b candidates %p", owner.tag, status.name(),
-                               lo, hi, out, candidates));
+    out = migrate_outcomes(owner.page, owner.to, k, owner.seq, lo, hi, cycle, candidates);
     case (status)
       CPL_VICTIM_MOVED: begin
         u64_t vpage;
@@ -874,7 +763,7 @@ class tsp_ref_model;
         if (v != null) begin
           if (v.renamed >= 0) return $sformatf("%s completed OK before its victim move", owner.describe());
           drop_move(v);
-          owner.victim_move = owner.done_victim;
+          owner.victim_move = null;
         end
         owner.allowed = 5'b1 << MIG_OUT_OK;
       end
@@ -898,8 +787,6 @@ class tsp_ref_model;
   function string migrate_done(int unsigned tag, tsp_cpl_status_e status, bit [31:0] result, bit [31:0] result2,
                                longint cycle, output tsp_ref_move done_move);
     done_move = null;
-    if (tsp_log::trace_moves)
-      tsp_log::trace($sformatf("completion tag %h %s result %h %h", tag, status.name(), result, result2));
     foreach (moves[i])
       if (moves[i].done < 0 && moves[i].tag == tag) begin
         tsp_ref_move owner;
@@ -931,7 +818,7 @@ class tsp_ref_model;
         drop_page_snoops(vpage);
         tt_color.delete(vpage);
         tt_permit.delete(vpage);
-        owner_retry(m.owner_move, m, cycle);
+        m.owner_move.allowed = 5'b1 << MIG_OUT_OK;
         return "";
       end
       if (status != CPL_OK) return $sformatf("%s completed %s, expected OK", m.describe(), status.name());
@@ -971,11 +858,10 @@ class tsp_ref_model;
   endfunction
 
   function void permit(u64_t page, bit value);
-    if (tsp_log::trace_moves) tsp_log::trace($sformatf("TT_PERMIT page %h %b, entry %b", page, value, tt_color.exists(page)));
     if (!tt_color.exists(page)) return;
     tt_permit[page] = value;
     cmd_seq++;
-    permits[page].push_back('{seq: cmd_seq, value: value, cycle: tsp_log::cycle});
+    permits[page].push_back('{seq: cmd_seq, value: value});
   endfunction
 
   // --------------------------------------------------------------------------
