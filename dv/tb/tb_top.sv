@@ -125,6 +125,7 @@ module tb_top;
     env = new(tb_if);
     env.drive_idle();
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    tsp_log::trace_moves = $test$plusargs("MIG_TRACE");
     test = tsp_tests_pkg::create_test(name, env);
     if (test == null) begin
       $display("unknown test %s", name);

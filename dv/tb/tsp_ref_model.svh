@@ -585,6 +585,8 @@ class tsp_ref_model;
         if (spare == 1) free_sure++;
         if (spare == MAYBE) free_maybe++;
         if (spare != 0) candidates.push_back(pages[j]);
+        if (tsp_log::trace_moves)
+          tsp_log::trace($sformatf("  set page %h states %b exists %0d spare %0d", pages[j], states, exists, spare));
       end
     end
     fill = full_sure >= 8 ? 1 : full_sure + full_maybe >= 8 ? MAYBE : 0;
@@ -611,7 +613,10 @@ class tsp_ref_model;
     u64_t        candidates[$];
     tsp_ref_move m;
     cmd_seq++;
+    if (tsp_log::trace_moves) tsp_log::trace($sformatf("push tag %h page %h to %h", tag, page, dest));
     out = migrate_outcomes(page, dest, moves.size(), cmd_seq, cycle, NEVER_CYCLE, cycle, candidates);
+    if (tsp_log::trace_moves)
+      tsp_log::trace($sformatf("push tag %h outcomes %b candidates %p", tag, out, candidates));
     if ((out & ~MIG_REFUSALS) == '0 && $countones(out) == 1) return refusal_status(out);
     if ($countones(out) > 1) open_outcomes++;
     m = new();
@@ -681,6 +686,7 @@ class tsp_ref_model;
       if (line_color(msg.line) != m.from || s != m.src_slice()) continue;
       if (m.victim) victim_certain(m);
       m.renamed = cycle;
+      if (tsp_log::trace_moves) tsp_log::trace($sformatf("SnpRename tag %h for the %s", msg.snp_tag, m.describe()));
       m.rename_tag = int'(msg.snp_tag);
       return m;
     end
@@ -709,7 +715,10 @@ class tsp_ref_model;
     if (msg.has_data || msg.poison != '0 || msg.data != '0)
       return $sformatf("rename answer from core %0d for the %s carries data", msg.src, m.describe());
     m.answers[msg.src] = 1'b1;
-    if (m.answers == '1) m.answered = cycle;
+    if (m.answers == '1) begin
+      m.answered = cycle;
+      if (tsp_log::trace_moves) tsp_log::trace($sformatf("answered: %s", m.describe()));
+    end
     return "";
   endfunction
 
@@ -722,7 +731,10 @@ class tsp_ref_model;
     if (line_page(req.line) != line_page(pa_to_line(page_line(m.page, 0), m.from)))
       return $sformatf("RenameAck from core %0d names line %h, not the old name of the %s", req.src, req.line, m.describe());
     m.fences[req.src] = 1'b1;
-    if (m.fences == '1) m.fenced = cycle;
+    if (m.fences == '1) begin
+      m.fenced = cycle;
+      if (tsp_log::trace_moves) tsp_log::trace($sformatf("fenced: %s", m.describe()));
+    end
     return "";
   endfunction
 
@@ -743,6 +755,9 @@ class tsp_ref_model;
     foreach (moves[i]) if (k < 0 && (moves[i] == owner || moves[i] == v)) k = i;
     accept_window(owner, cycle, 1'b1, lo, hi);
     out = migrate_outcomes(owner.page, owner.to, k, owner.seq, lo, hi, cycle, candidates);
+    if (tsp_log::trace_moves)
+      tsp_log::trace($sformatf("settle tag %h %s accept [%0d, %0d] outcomes %b candidates %p", owner.tag, status.name(),
+                               lo, hi, out, candidates));
     case (status)
       CPL_VICTIM_MOVED: begin
         u64_t vpage;
@@ -787,6 +802,8 @@ class tsp_ref_model;
   function string migrate_done(int unsigned tag, tsp_cpl_status_e status, bit [31:0] result, bit [31:0] result2,
                                longint cycle, output tsp_ref_move done_move);
     done_move = null;
+    if (tsp_log::trace_moves)
+      tsp_log::trace($sformatf("completion tag %h %s result %h %h", tag, status.name(), result, result2));
     foreach (moves[i])
       if (moves[i].done < 0 && moves[i].tag == tag) begin
         tsp_ref_move owner;
@@ -858,6 +875,7 @@ class tsp_ref_model;
   endfunction
 
   function void permit(u64_t page, bit value);
+    if (tsp_log::trace_moves) tsp_log::trace($sformatf("TT_PERMIT page %h %b, entry %b", page, value, tt_color.exists(page)));
     if (!tt_color.exists(page)) return;
     tt_permit[page] = value;
     cmd_seq++;

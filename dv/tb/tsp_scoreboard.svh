@@ -138,6 +138,7 @@ class tsp_scoreboard;
   function void hold_seen(tsp_ref_move m, longint cycle);
     if (m.unsure()) return;
     if (m.held_from < 0 || cycle < m.held_from) begin
+      if (tsp_log::trace_moves) tsp_log::trace($sformatf("held: %s", m.describe()));
       m.held_from = cycle;
       holds_seen++;
     end
@@ -511,13 +512,18 @@ class tsp_scoreboard;
     end
 
     if (e.op == REQ_TT_LOOKUP) begin
+      if (tsp_log::trace_moves)
+        tsp_log::trace($sformatf("slice %0d %s color %h to core %0d TtLookup of %h (accepted %0d) in the %s", s, msg.op.name(),
+                                 msg.color, core, e.pa, e.accept_cycle, m.describe()));
       cg_mig_req.sample(phase, int'(e.op), 3);
       phase_outcomes[phase][3]++;
       if (msg.op == DN_TT_RESP && m.to != m.from && msg.color == m.to && m.answered < 0)
         tsp_log::fail({what, ": the new color was given before S held every rename answer"});
       if (msg.op == DN_TT_RESP && m.to != m.from && msg.color == m.to && m.renamed >= 0 &&
-          e.accept_cycle > m.renamed && (m.release_by < 0 || tsp_log::cycle < m.release_by))
+          e.accept_cycle > m.renamed && (m.release_by < 0 || tsp_log::cycle < m.release_by)) begin
+        if (tsp_log::trace_moves) tsp_log::trace($sformatf("released by now: %s", m.describe()));
         m.release_by = tsp_log::cycle;
+      end
       if (msg.op == DN_TT_RESP && msg.color == m.from && m.renamed >= 0 && e.accept_cycle > m.renamed)
         tsp_log::fail({what, ": the old color was given for a lookup sent after COMMIT began"});
       return 1'b1;

@@ -15,6 +15,7 @@ class tsp_log;
   static int unsigned shown;
   static longint      cycle;
   static string       first_fail;
+  static bit          trace_moves;
 
   static function void check(bit ok, string what);
     if (ok) passed++;
@@ -33,6 +34,11 @@ class tsp_log;
 
   static function void info(string what);
     $display("[%0d] %s", cycle, what);
+  endfunction
+
+  // page move events, printed with +MIG_TRACE
+  static function void trace(string what);
+    if (trace_moves) $display("[%0d] trace: %s", cycle, what);
   endfunction
 endclass
 

@@ -125,6 +125,7 @@
       tag = int'(w0[7:0]);
       status = tsp_cpl_status_e'(w0[19:16]);
       if (w0[11:8] != 4'd1) begin
+        if (tsp_log::trace_moves) tsp_log::trace($sformatf("command completion %h %h %h", w0, w1, w2));
         cmd_cpl[tag] = {w2, w1, w0};
         return;
       end
