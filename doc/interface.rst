@@ -623,6 +623,8 @@ The engine sees the end of RETIRE at its next poll of S, which follows the previ
 The context stays busy until the completion has been handed over.
 It completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
 When a set is full and a victim qualifies, the victim page is first moved back to its original color in the same context, which frees its entry, and that move completes with ``VICTIM_MOVED``.
+The freed entry is not reserved for that ``MIGRATE``, whose context takes the set again only after the victim move has completed.
+A ``MIGRATE`` accepted in between may take the entry, and the first ``MIGRATE`` then needs another victim move, which also completes with ``VICTIM_MOVED``, or completes with ``NO_VICTIM`` when no entry qualifies.
 A victim can be a page whose own previous move has ended RELEASE but not yet RETIRE, because its moving mark is cleared at the end of RELEASE; its victim move starts HOLD only once that previous move has completed.
 The engine does not check partition masks.
 Software must only move a page to a color that every partition using it may access.

@@ -176,8 +176,8 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | `cover_data_grant_m` is not hit and is listed in `dv/coverage/cover_waivers.tsv` | `doc/interface.rst` grants only S or E with Data, because a core makes an E line M by writing it, so no grant of M exists to be covered. `ecc_snoop` hits `cover_srsp_poison`, and `mig_tt_full_victim` hits `cover_victim_l1_data`, now written for a line held in M that the victim move renames and that its core later writes back under the new name |
 | The Murphi models run cut-down configurations without their liveness properties | rumur's liveness pass cannot end within five minutes on this machine, so both models check safety and deadlock only, and a move that stays open while agents keep retrying is not found. The message model leaves out I/O reads, a two-line page, TLB refills, a second or victim move and the replay queue, and the pipeline model leaves out SRRIP state, I/O requests, more than one core, TT lookups, partition checks, ECC and queue pressure (`doc/protocol_models.rst`). Two deliberate model bugs, an I/O request held instead of retried and a drain that ignores the writeback buffer, are not caught by `make model-mutants` within its time limit |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding) and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
-| The testbench's model keeps some `MIGRATE` outcomes open until the completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and the ports show the accept and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps the accept, the model allows each outcome that the specification gives for either order, and `mig_random` prints how many outcomes were left open. The specification does not say whether another `MIGRATE` accepted between the end of a victim's RELEASE and the start of its owner's HOLD may take the freed entry. The model assumes that the owner keeps it, and a design that gives it away would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught |
-| `make mig-2000` fails on this revision: 1,152,058 checks passed and 3,637 failed | the 2,000-move run of `mig_random` (seed 7, Verilator, the coverage build of `make test`) issued 2,000 `MIGRATE` commands, 102 of them in 51 swaps, and completed 1,879 moves, 198 of them victim moves. Its first failure, at cycle 23,421, is a SnpRename from slice 5 that the reference model does not owe to any move, followed by the 16 rename answers and RenameAcks of that SnpRename, and one move that completed `CPL_VICTIM_MOVED` where the model expected `OK`. The later listed failures are requests under colors that the model no longer expects for their pages. This fits the model's open victim-move window listed above, but it has not been traced, so a design fault is not ruled out. The 120-move runs of seeds 1 and 7 in `make test` pass |
+| The testbench's model keeps some `MIGRATE` outcomes open until the completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and the ports show the accept and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps the accept, the model allows each outcome that the specification gives for either order, and `mig_random` prints how many outcomes were left open. `doc/interface.rst` now states that the freed entry of a victim move is not reserved for its owner, which may then need a second victim move, but the model still allows one victim move per `MIGRATE` and assumes that the owner keeps the entry, so a design that gives it away is reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught |
+| `make mig-2000` fails: the reference model allows one victim move per `MIGRATE`, and the design may make a second | in the 2,000-move run of `mig_random` (seed 7, Verilator), traced with the model's `+MIG_TRACE` print, the `MIGRATE` of page 1b59a needed a victim move, whose only candidate, page 1959a, was moved and freed its entry. A `MIGRATE` of page 1a19a, accepted before the first one took the set again, took the freed entry, so when the first took the set again after the victim's completion it found it full and moved a second victim, page 1b19a, which software had marked return-permitted in between. That is the engine's sequence in `doc/architecture.rst`, and `doc/interface.rst` now gives it as the rule. The model flags the second SnpRename (cycle 23,421), its answers and fences, the second `VICTIM_MOVED` and the requests under the renamed color that follow, 3,637 failures in all on the revision before this one. A model that reopens the owner's outcomes after each victim completion was written, but it failed `mig_random` seeds 1 and 7 (a possible second victim move matched to requests of a page it does not hold), so it stays out, and the 2,000-move run was not repeated on this revision |
 | Top test `mig_random` fails on seed 7 under the team simulator: the reference model gives a victim move to the wrong `MIGRATE` | two `MIGRATE` commands (tags 5b and 5c, pages 1919a and 1959a of translation-table set 19a) were open at once, each with an optional victim move among the same three candidates. The engine gave tag 5b the entry that the end of tag 57's RELEASE had freed 16 cycles before, and tag 5c's `PICK_VICTIM` chose page 19d9a, as the table then allowed. The scoreboard assigns the SnpRename of page 19d9a to the first open move that may rename it, tag 5b's victim move, marks that move certain, and then finds page 19d9a no candidate of tag 5c (cycle 4,605), and every later failure follows from that. The translation table's trace of that run shows both outcomes as above. The timing changes to the translation table, the engine, the MSHRs and the advisor moved the run onto this case, and seed 7 passed on the design before them (team simulator, 69,528 checks) |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
