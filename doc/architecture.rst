@@ -85,14 +85,12 @@ D2     row and bank select, data SECDED correction
 E      merge, response to DN or to the I/O bridge, data write of a read-modify-write
 =====  ======================================================================================
 
-A hit that needs no snoop reaches DN eleven cycles after it is accepted on REQ, inside the 12-cycle budget.
-The cycle beyond the stages of the table is spent in the arbiter's stage for new requests, described below.
+A hit that needs no snoop reaches DN ten cycles after it is accepted on REQ, inside the 12-cycle budget.
 The stages TP and DP are set by ``RAM_PIN_STAGES`` in ``tsp_slice_pkg``, from which the package derives the read latencies ``TAG_RD_LATENCY`` and ``DATA_RD_LATENCY`` (three cycles each, from the request to the corrected row).
 I/O requests are registered once more at ingress, before the partition-mask lookup, and fault records are registered before the slice's fault FIFO.
 
 The three arbitration classes take turns round-robin, so no class waits more than two grants.
-The candidates of the completion and request classes pass through two-entry stages, so that the issue decision and the page filter check start from flops.
-Completions and replays enter their stages from their pickers, and new requests from the ingress FIFOs after the choice between REQ and I/O.
+The candidates of the completion and request classes pass through two-entry stages, so that the issue decision starts from flops.
 The completion class carries memory fills and MSHR snoop completions.
 These need no new resource, so they always progress and free MSHRs.
 The request class carries replays of waiting requests ahead of new mesh and I/O requests.
@@ -182,8 +180,6 @@ The writeback buffer registers the entry it chooses for a memory write before it
 A miss chooses its victim in T3, writes the new tag with busy set, and reads the victim's data in its own D1 slot when the victim is dirty.
 A victim that is dirty or has sharers moves to the 32-entry writeback buffer.
 The writeback buffer back-invalidates the victim's L1 copies through the snoop engine, takes the newest dirty data, writes memory and frees the entry on the write response, all without another pipeline pass.
-The victim reaches the writeback buffer late in T3, so the buffer registers it and writes its entry and its snoop into the snoop FIFO one cycle later.
-The entry is counted as taken from T3 on, and the T2 lookup and the drain check also compare the line in that register.
 A fill writes tag and data in one pass and answers the requester from the fill buffer.
 
 A hit that must snoop, and an I/O request that must snoop or fetch, takes an MSHR that marks the way busy and waits in the replay queue.
@@ -519,10 +515,6 @@ The filter is checked at stage A on the request-class candidate, whether it is a
 A RdShared, RdUnique, Upgrade, WriteBack or Evict for a page with an entry takes the issue slot without a pipeline pass, whatever the set hazards and credits.
 It enters the hold buffer, or is answered with Retry when the buffer has no free entry, or no free line buffer for a WriteBack, or the entry is a retiring S entry or a releasing D entry.
 A RenameAck takes the slot in the same way and sets its core's bit in the fence vector of the context named by its tag.
-The grant of the slice arbiter comes late in the cycle, so the filter keeps it off its wide state.
-A held request is linked into its list and a fence sets its bit one cycle after the check, from registers, and the registered request counts against the free entries and line buffers from the check on.
-A Retry enters the Retry and SnpRename queue in the cycle of the check, but its message is written into the free queue entry in every cycle with room, so the grant moves only the queue pointers.
-A release ends only when its list is empty and no candidate may join it in that cycle, because the grant that takes such a candidate comes too late.
 The rename answers come from SRSP through one register and set the answer vector.
 A replay taken this way leaves the replay queue.
 An I/O request for such a page is answered with the I/O status Retry.
@@ -536,14 +528,12 @@ Resource            Count  Use
 Entries             32     request, source core, transaction ID, partition, line in the page
 Line buffers        8      data and poison of a held WriteBack
 Lists               8      one per filter entry, in arrival order
-Release registers   2      D's next two held requests, the first offered to the arbiter
+Release register    1      D's next held request, taken from its list as the one before issues
 ==================  =====  ==================================================================
 
-A request in a release register keeps its entry and line buffer until it issues, so the buffer holds 32 requests in all.
-The next request of D's list is staged while the second release register is free, so staging does not wait for the arbiter's grant and D still issues one held request per cycle.
-Only a WriteBack owns a line buffer.
-The hold buffer reads zero data and poison for an entry of another kind, because the buffer number left in that entry may name a buffer that a later WriteBack takes, which would change the migration-class offer while it waits.
-The migration class therefore offers a held request from flops, and the arbiter's grant only moves the release registers.
+A request in the release register keeps its entry and line buffer until it issues, so the buffer holds 32 requests in all.
+Only a WriteBack owns a line buffer. A held or forwarded request of another kind carries zero data and poison, because the buffer number left in its entry may name a buffer that a later WriteBack takes, which would change the migration-class offer while it waits.
+The migration class therefore offers a held request from flops, and the arbiter's grant only moves the list pointers.
 
 The slice carries out the engine's operations as listed below.
 
@@ -590,6 +580,7 @@ At issue, the entries whose page has lines in the op's set are marked, by compar
 In T3, the tag of every valid way is compared with the tag of each marked entry, and matching ways are excluded from SRRIP.
 A retiring entry is never marked.
 The filter check at A compares the candidate's page with the eight entries from flops, beside the set-busy check.
+Neither path has been through synthesis yet.
 
 The slice keeps two groups of signals for the hot-page tracker: ``first_lookup_valid`` and ``first_lookup_op`` for the first lookup of a core RdShared, RdUnique or Upgrade, and ``filter_set_s_valid`` and ``filter_set_s_page`` for a ``MIG_FILTER_SET`` in the S role.
 
@@ -603,7 +594,7 @@ The hit targets are defined on read hits that need no snoop.
 Target                                Mechanism
 ====================================  ========================================================================
 0.9 lookups per cycle per slice       one issue per cycle, writes absorbed by twelve-entry tag queues, rare set conflicts
-First data within 12 cycles           the ten stages above, the arbiter's stage for new requests and one egress cycle
+First data within 12 cycles           the ten stages above plus one egress cycle
 58 reads in flight per AXI port       four slices of 32 MSHRs, 32 writeback entries per slice, three-entry data queues
 384 MHz in ASAP7                      macro pins driven from flops, SRAM read, SECDED and compare in separate stages
 ====================================  ========================================================================

@@ -186,7 +186,6 @@ allocations of one line never come in adjacent cycles, which the set busy rule e
 An entry that waits for its retire slot already has its write response and is not reported by the lookup,
 so its line can be allocated again before it retires.
 Victim data, snoop completions and write responses come once each, for an entry that waits for them.
-The buffer registers a victim before it writes the entry, and victim data never comes in the cycle after its allocation, because it leaves the pipeline at E, four cycles after T3.
 The properties are listed below.
 
 ===============  ======================================================================================
@@ -207,7 +206,7 @@ The task is given below.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-lines_n4        4 entries                        prove, k-induction, depth 3               15 s
+lines_n4        4 entries                        prove, k-induction, depth 3               613 s
 ==============  ===============================  ========================================  ========
 
 Left out: the written data and poison, the write error record and progress.

@@ -286,14 +286,12 @@ module tsp_page_filter_props
       u.u_hold_buf.tail_q, u.u_hold_buf.size_q, u.u_hold_buf.buf_valid_q, \
       u.u_hold_buf.buf_data_q, u.u_hold_buf.buf_poison_q, u.u_hold_buf.count_q, \
       u.u_hold_buf.rel_valid_q, u.u_hold_buf.rel_id_q, u.u_hold_buf.rel_list_q, u.u_hold_buf.rel_q, \
-      u.u_hold_buf.link_q, u.u_hold_buf.link_buf_q, u.u_hold_buf.link_id_q, \
-      u.u_hold_buf.link_buf_id_q, u.u_hold_buf.link_list_q, \
-      u.fence_valid_q, u.fence_ctx_q, u.fence_src_q, \
       u.u_issue.u_move_fifo.entry_q, u.u_issue.u_move_fifo.wr_ptr_q, \
       u.u_issue.u_move_fifo.rd_ptr_q, u.u_issue.u_move_fifo.count_q, \
       u.u_issue.u_fwd_fifo.entry_q, u.u_issue.u_fwd_fifo.wr_ptr_q, \
       u.u_issue.u_fwd_fifo.rd_ptr_q, u.u_issue.u_fwd_fifo.count_q, \
-      u.u_dn.entry_q, u.u_dn.wr_ptr_q, u.u_dn.rd_ptr_q, u.u_dn.count_q, \
+      u.u_dn.u_dn_fifo.entry_q, u.u_dn.u_dn_fifo.wr_ptr_q, u.u_dn.u_dn_fifo.rd_ptr_q, \
+      u.u_dn.u_dn_fifo.count_q, \
       u.u_answers.u_rsp_fifo.entry_q, u.u_answers.u_rsp_fifo.wr_ptr_q, \
       u.u_answers.u_rsp_fifo.rd_ptr_q, u.u_answers.u_rsp_fifo.count_q, \
       u.u_issue.u_src_arb.mask_q, u.u_issue.lock_q, u.u_issue.lock_grant_q}

@@ -285,38 +285,9 @@ module tsp_wbb_props
     end
   end
 
-  // A registered allocation is held in the model, while its entry is still free.
-  logic              pending;
-  tsp_wbb_id_t       pending_id;
-  tsp_core_vec_t     pending_targets;
-
-  assign pending = u_dut.alloc_valid_q;
-  assign pending_id = u_dut.alloc_id_q;
-  assign pending_targets = u_dut.alloc_targets;
-
-  // Victim data comes at E, at least four cycles after the allocation in T3.
-  AsmDataAfterRegister:
-  assume property (@(posedge clk_i) !rst_ni || !data_valid_i || !pending ||
-                   data_id_i != pending_id);
-
-  HelpFreeCount:
-  assert property (@(posedge clk_i) !rst_ni ||
-                   32'(u_dut.free_count_q) + 32'(pending) == 32'(free_seen));
+  HelpFreeCount: assert property (@(posedge clk_i) !rst_ni || u_dut.free_count_q == free_seen);
   HelpSnoopCount:
-  assert property (@(posedge clk_i) !rst_ni ||
-                   32'(u_dut.snp_fifo_count) + 32'(pending && pending_targets != '0) ==
-                   32'(snoops_queued));
-  HelpPending:
-  assert property (@(posedge clk_i) !rst_ni || !pending ||
-                   (u_dut.state_q[pending_id] == ST_FREE && held_q[pending_id] &&
-                    !(retire_valid_o && retire_id_o == pending_id) &&
-                    u_dut.alloc_q.line == line_q[pending_id] &&
-                    pending_targets == targets_q[pending_id] &&
-                    u_dut.alloc_q.dirty == dirty_q[pending_id] &&
-                    snp_wait_q[pending_id] == (pending_targets != '0) &&
-                    data_wait_q[pending_id] == u_dut.alloc_q.dirty &&
-                    !snp_sent_q[pending_id] && !write_sent_q[pending_id] &&
-                    !write_done_q[pending_id]));
+  assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.snp_fifo_count) == 32'(snoops_queued));
   HelpFifoPointers:
   assert property (@(posedge clk_i) !rst_ni ||
                    32'(u_dut.u_snp_fifo.wr_ptr_q) ==
@@ -346,8 +317,7 @@ module tsp_wbb_props
     assign announced = retire_valid_o && retire_id_o == tsp_wbb_id_t'(e);
 
     HelpHeld:
-    assert property (@(posedge clk_i) !rst_ni || (state == ST_FREE) ==
-                     (!held_q[e] || announced || (pending && pending_id == tsp_wbb_id_t'(e))));
+    assert property (@(posedge clk_i) !rst_ni || (state == ST_FREE) == (!held_q[e] || announced));
     HelpState: assert property (@(posedge clk_i) !rst_ni || state <= ST_RETIRE);
     HelpLine:
     assert property (@(posedge clk_i) !rst_ni || state == ST_FREE ||
@@ -397,7 +367,6 @@ module tsp_wbb_props
     HelpQueued:
     assert property (@(posedge clk_i) !rst_ni || !queued_valid ||
                      (held_q[queued_id] && !snp_sent_q[queued_id] && snp_wait_q[queued_id] &&
-                      !(pending && pending_id == queued_id) &&
                       queued.tag.owner == SNP_OWNER_WBB && queued.line == line_q[queued_id] &&
                       queued.targets == targets_q[queued_id]));
     for (genvar m = k + 1; m < N; m++) begin : g_other

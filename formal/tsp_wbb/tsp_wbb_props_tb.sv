@@ -85,10 +85,6 @@ module tsp_wbb_props_tb;
   logic      looked_hit;
   tsp_line_t looked_line;
 
-  // Victim data leaves the pipeline at E, so it never comes in the cycle
-  // after its allocation in T3.
-  int alloc_cycle[NUM_WBB];
-
   always @(posedge clk) begin
     looked_hit  <= lookup_hit;
     looked_line <= lookup_line;
@@ -117,13 +113,10 @@ module tsp_wbb_props_tb;
     alloc.owner_valid = $urandom % 2;
     alloc.owner = tsp_core_id_t'($urandom);
     alloc.part  = tsp_part_t'($urandom);
-    if (alloc_valid) alloc_cycle[free_id] = cycle;
     lookup_line = tsp_line_t'(100 + $urandom % NUM_TEST_LINES);
 
     // victim data
-    for (int i = 0; i < NUM_WBB; i++) begin
-      candidates[i] = u_props.held_q[i] && u_props.data_wait_q[i] && cycle - alloc_cycle[i] >= 2;
-    end
+    for (int i = 0; i < NUM_WBB; i++) candidates[i] = u_props.held_q[i] && u_props.data_wait_q[i];
     e          = pick_entry(candidates);
     data_valid = rst_n && e != NUM_WBB && ($urandom % 100) < 50;
     data_id    = tsp_wbb_id_t'(e);

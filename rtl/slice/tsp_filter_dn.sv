@@ -20,8 +20,7 @@ module tsp_filter_dn
     input  tsp_core_id_t         check_src_i,
     input  tsp_txn_id_t          check_txn_id_i,
     input  tsp_line_t            check_line_i,
-    // SnpRename of a context, wanted and pushed
-    input  logic                 rename_want_i,
+    // SnpRename of a context
     input  logic                 rename_i,
     input  logic [MIG_CTX_W-1:0] rename_ctx_i,
     input  tsp_line_t            rename_line_i,
@@ -32,21 +31,11 @@ module tsp_filter_dn
     output tsp_dn_msg_t          dn_o
 );
 
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
-
-  // ==========================================================================
-  // Message
-  // ==========================================================================
-
-  // A Retry is taken only while no SnpRename is wanted, so the message is
-  // chosen by the wish, from flops, and not by the late grant of the Retry.
   tsp_dn_msg_t dn_in;
 
   always_comb begin
     dn_in = '0;
-    if (!rename_want_i) begin
+    if (check_retry_i) begin
       dn_in.op     = DN_RETRY;
       dn_in.target = core_onehot(check_src_i);
       dn_in.txn_id = check_txn_id_i;
@@ -61,62 +50,25 @@ module tsp_filter_dn
     end
   end
 
-  // ==========================================================================
-  // Queue
-  // ==========================================================================
-
-  // The message is written into the free entry at the write pointer in every
-  // cycle with room, so the grant of a Retry moves only the pointer and the
-  // count. The free entry is not offered, so writing it changes no output.
-  tsp_dn_msg_t [  DEPTH-1:0] entry_q;
-  logic        [  PTR_W-1:0] wr_ptr_q;
-  logic        [  PTR_W-1:0] rd_ptr_q;
-  logic        [COUNT_W-1:0] count_q;
-  logic                      push;
-  logic                      pop;
-
-  assign room_o     = count_q != COUNT_W'(DEPTH);
-  assign dn_valid_o = count_q != '0;
-  assign push       = (check_retry_i || rename_i) && room_o;
-  assign pop        = dn_valid_o && dn_ready_i;
-  assign dn_o       = entry_q[rd_ptr_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-    end else begin
-      if (push) begin
-        wr_ptr_q <= (wr_ptr_q == LAST_PTR) ? '0 : wr_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        rd_ptr_q <= (rd_ptr_q == LAST_PTR) ? '0 : rd_ptr_q + 1'b1;
-      end
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (room_o) begin
-      entry_q[wr_ptr_q] <= dn_in;
-    end
-  end
-
-  // ==========================================================================
-  // Assertions
-  // ==========================================================================
+  tsp_fifo #(
+      .T    (tsp_dn_msg_t),
+      .DEPTH(DEPTH)
+  ) u_dn_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (check_retry_i || rename_i),
+      .in_ready_o (room_o),
+      .in_data_i  (dn_in),
+      .out_valid_o(dn_valid_o),
+      .out_ready_i(dn_ready_i),
+      .out_data_o (dn_o),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   `TSP_ASSERT_HANDSHAKE(Dn_A, dn_valid_o, dn_ready_i, dn_o)
-  `TSP_ASSERT(PushWithRoom_A, push |-> room_o)
+  `TSP_ASSERT(PushWithRoom_A, (check_retry_i || rename_i) |-> room_o)
   `TSP_ASSERT(OnePush_A, !(check_retry_i && rename_i))
-  `TSP_ASSERT(RetryNotWanted_A, check_retry_i |-> !rename_want_i)
-  `TSP_ASSERT(RenameWanted_A, rename_i |-> rename_want_i)
-  `TSP_ASSERT(CountInRange_A, 32'(count_q) <= DEPTH)
-  `TSP_ASSERT(PointersAgree_A, (count_q == '0 || count_q == COUNT_W'(DEPTH)) == (wr_ptr_q == rd_ptr_q))
 
 endmodule

@@ -12,7 +12,7 @@ module tsp_hold_buf
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
     input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // push onto the tail of one list, linked in the next cycle
+    // push onto the tail of one list
     input  logic                            push_early_i,
     input  logic                            push_valid_i,
     input  tsp_filter_id_t                  push_list_i,
@@ -29,8 +29,7 @@ module tsp_hold_buf
     output tsp_line_data_t                  head_data_o,
     input  logic                            pop_i,
     input  logic                            stage_i,
-    // release registers, the first one offered
-    output logic                            stage_room_o,
+    // release register
     output logic                            rel_valid_o,
     output tsp_filter_id_t                  rel_list_o,
     output tsp_held_t                       rel_o,
@@ -47,8 +46,6 @@ module tsp_hold_buf
   // Entries and lists
   // ==========================================================================
 
-  localparam int unsigned NUM_REL = 2;
-
   logic             [    NUM_HOLD-1:0]              valid_q;
   tsp_held_t        [    NUM_HOLD-1:0]              entry_q;
   tsp_hold_id_t     [    NUM_HOLD-1:0]              next_q;
@@ -59,83 +56,54 @@ module tsp_hold_buf
   tsp_line_data_t   [NUM_HOLD_BUF-1:0]              buf_data_q;
   tsp_poison_t      [NUM_HOLD_BUF-1:0]              buf_poison_q;
   logic             [     HOLD_ID_W:0]              count_q;
-  logic             [ NUM_REL-1:0]                  rel_valid_q;
-  tsp_hold_id_t     [ NUM_REL-1:0]                  rel_id_q;
-  tsp_filter_id_t   [ NUM_REL-1:0]                  rel_list_q;
-  tsp_held_t        [ NUM_REL-1:0]                  rel_q;
-  logic                                             link_q;
-  logic                                             link_buf_q;
-  tsp_hold_id_t                                     link_id_q;
-  tsp_hold_buf_id_t                                 link_buf_id_q;
-  tsp_filter_id_t                                   link_list_q;
+  logic                                             rel_valid_q;
+  tsp_hold_id_t                                     rel_id_q;
+  tsp_filter_id_t                                   rel_list_q;
+  tsp_held_t                                        rel_q;
 
-  logic             [    NUM_HOLD-1:0]              taken;
-  logic             [NUM_HOLD_BUF-1:0]              buf_taken;
   tsp_hold_id_t                                     free_id;
   tsp_hold_buf_id_t                                 free_buf;
   tsp_hold_id_t                                     pop_id;
+  logic                                             push_buf;
   logic                                             unlink;
-
-  // A push is taken late in its cycle by the slice arbiter's grant, so it is
-  // registered and linked in the next cycle. Its entry and line buffer count
-  // as taken from the grant on.
-  always_comb begin
-    taken = valid_q;
-    if (link_q) begin
-      taken[link_id_q] = 1'b1;
-    end
-    buf_taken = buf_valid_q;
-    if (link_buf_q) begin
-      buf_taken[link_buf_id_q] = 1'b1;
-    end
-  end
 
   always_comb begin
     free_id = '0;
     for (int i = NUM_HOLD - 1; i >= 0; i--) begin
-      if (!taken[i]) begin
+      if (!valid_q[i]) begin
         free_id = tsp_hold_id_t'(i);
       end
     end
     free_buf = '0;
     for (int i = NUM_HOLD_BUF - 1; i >= 0; i--) begin
-      if (!buf_taken[i]) begin
+      if (!buf_valid_q[i]) begin
         free_buf = tsp_hold_buf_id_t'(i);
       end
     end
   end
 
-  assign entry_free_o  = !(&taken);
-  assign buf_free_o    = !(&buf_taken);
+  assign entry_free_o  = !(&valid_q);
+  assign buf_free_o    = !(&buf_valid_q);
+  assign push_buf      = push_valid_i && push_i.has_buf;
   assign unlink        = pop_i || stage_i;
 
-  // Only a WriteBack owns a line buffer. The buffer number of another request
-  // is left over and may name a buffer that a later WriteBack takes, so such a
-  // request reads zero data and poison instead.
   assign pop_id        = head_q[pop_list_i];
   assign head_valid_o  = size_q[pop_list_i] != '0;
   assign head_o        = entry_q[pop_id];
-  assign head_data_o   = entry_q[pop_id].has_buf ? buf_data_q[entry_q[pop_id].buf_id] : '0;
-  assign head_poison_o = entry_q[pop_id].has_buf ? buf_poison_q[entry_q[pop_id].buf_id] : '0;
+  assign head_data_o   = buf_data_q[entry_q[pop_id].buf_id];
+  assign head_poison_o = buf_poison_q[entry_q[pop_id].buf_id];
 
   // A staged request keeps its entry and line buffer until it issues, so the
   // buffer still holds 32 requests and the data is read from its own slot.
-  // The second register lets a request be staged while the first waits for
-  // the grant, so staging never depends on the grant.
-  assign stage_room_o = !rel_valid_q[1];
-  assign rel_valid_o  = rel_valid_q[0];
-  assign rel_list_o   = rel_list_q[0];
-  assign rel_o        = rel_q[0];
-  assign rel_data_o   = rel_q[0].has_buf ? buf_data_q[rel_q[0].buf_id] : '0;
-  assign rel_poison_o = rel_q[0].has_buf ? buf_poison_q[rel_q[0].buf_id] : '0;
+  assign rel_valid_o  = rel_valid_q;
+  assign rel_list_o   = rel_list_q;
+  assign rel_o        = rel_q;
+  assign rel_data_o   = buf_data_q[rel_q.buf_id];
+  assign rel_poison_o = buf_poison_q[rel_q.buf_id];
 
-  // a list that a registered push joins is busy but has no head yet
   for (genvar l = 0; l < NUM_FILTER; l++) begin : g_busy
     assign list_queued_o[l] = size_q[l] != '0;
-    assign list_busy_o[l]   = list_queued_o[l] ||
-        (rel_valid_q[0] && rel_list_q[0] == tsp_filter_id_t'(l)) ||
-        (rel_valid_q[1] && rel_list_q[1] == tsp_filter_id_t'(l)) ||
-        (link_q && link_list_q == tsp_filter_id_t'(l));
+    assign list_busy_o[l]   = list_queued_o[l] || (rel_valid_q && rel_list_q == tsp_filter_id_t'(l));
   end
 
   assign count_o = count_q;
@@ -153,15 +121,10 @@ module tsp_hold_buf
       tail_q      <= '0;
       size_q      <= '0;
       count_q     <= '0;
-      rel_valid_q <= '0;
+      rel_valid_q <= 1'b0;
       rel_id_q    <= '0;
       rel_list_q  <= '0;
-      link_q      <= 1'b0;
-      link_buf_q  <= 1'b0;
     end else begin
-      link_q     <= push_valid_i;
-      link_buf_q <= push_valid_i && push_i.has_buf;
-
       if (unlink) begin
         head_q[pop_list_i] <= next_q[pop_id];
       end
@@ -174,46 +137,38 @@ module tsp_hold_buf
       end
 
       // release register
-      // release registers: a take moves the second into the first
       if (rel_take_i) begin
-        valid_q[rel_id_q[0]] <= 1'b0;
-        if (rel_q[0].has_buf) begin
-          buf_valid_q[rel_q[0].buf_id] <= 1'b0;
+        valid_q[rel_id_q] <= 1'b0;
+        if (rel_q.has_buf) begin
+          buf_valid_q[rel_q.buf_id] <= 1'b0;
         end
-        rel_valid_q[0] <= rel_valid_q[1] || stage_i;
-        rel_valid_q[1] <= rel_valid_q[1] && stage_i;
-        rel_id_q[0]    <= rel_valid_q[1] ? rel_id_q[1] : pop_id;
-        rel_list_q[0]  <= rel_valid_q[1] ? rel_list_q[1] : pop_list_i;
-        rel_id_q[1]    <= pop_id;
-        rel_list_q[1]  <= pop_list_i;
-      end else if (stage_i && !rel_valid_q[0]) begin
-        rel_valid_q[0] <= 1'b1;
-        rel_id_q[0]    <= pop_id;
-        rel_list_q[0]  <= pop_list_i;
-      end else if (stage_i) begin
-        rel_valid_q[1] <= 1'b1;
-        rel_id_q[1]    <= pop_id;
-        rel_list_q[1]  <= pop_list_i;
+      end
+      if (stage_i) begin
+        rel_valid_q <= 1'b1;
+        rel_id_q    <= pop_id;
+        rel_list_q  <= pop_list_i;
+      end else if (rel_take_i) begin
+        rel_valid_q <= 1'b0;
       end
 
-      if (link_q) begin
-        valid_q[link_id_q]  <= 1'b1;
-        tail_q[link_list_q] <= link_id_q;
-        if (link_buf_q) begin
-          buf_valid_q[link_buf_id_q] <= 1'b1;
+      if (push_valid_i) begin
+        valid_q[free_id]    <= 1'b1;
+        tail_q[push_list_i] <= free_id;
+        if (push_buf) begin
+          buf_valid_q[free_buf] <= 1'b1;
         end
         // an empty list, or one whose last entry leaves now, starts at the new entry
-        if (size_q[link_list_q] == '0 ||
-            (unlink && pop_list_i == link_list_q && size_q[link_list_q] == (HOLD_ID_W + 1)'(1))) begin
-          head_q[link_list_q] <= link_id_q;
+        if (size_q[push_list_i] == '0 ||
+            (unlink && pop_list_i == push_list_i && size_q[push_list_i] == (HOLD_ID_W + 1)'(1))) begin
+          head_q[push_list_i] <= free_id;
         end else begin
-          next_q[tail_q[link_list_q]] <= link_id_q;
+          next_q[tail_q[push_list_i]] <= free_id;
         end
       end
 
       for (int l = 0; l < NUM_FILTER; l++) begin
         case ({
-          link_q && link_list_q == tsp_filter_id_t'(l),
+          push_valid_i && push_list_i == tsp_filter_id_t'(l),
           unlink && pop_list_i == tsp_filter_id_t'(l)
         })
           2'b10:   size_q[l] <= size_q[l] + 1'b1;
@@ -222,26 +177,18 @@ module tsp_hold_buf
         endcase
       end
 
-      count_q <= count_q + (HOLD_ID_W + 1)'(link_q) - (HOLD_ID_W + 1)'(pop_i) -
+      count_q <= count_q + (HOLD_ID_W + 1)'(push_valid_i) - (HOLD_ID_W + 1)'(pop_i) -
           (HOLD_ID_W + 1)'(rel_take_i);
     end
   end
 
   // Payloads are not reset. They are written into the free entry and line
   // buffer whenever a push may come and there is room, before the push itself
-  // is granted, so the grant drives only the link register. A free slot
-  // written without a push stays free.
+  // is granted, so the grant drives only the valid bits and list pointers. A
+  // free slot written without a push stays free.
   always_ff @(posedge clk_i) begin
-    link_id_q     <= free_id;
-    link_buf_id_q <= free_buf;
-    link_list_q   <= push_list_i;
-    if (rel_take_i) begin
-      rel_q[0] <= rel_valid_q[1] ? rel_q[1] : entry_q[pop_id];
-      rel_q[1] <= entry_q[pop_id];
-    end else if (stage_i && !rel_valid_q[0]) begin
-      rel_q[0] <= entry_q[pop_id];
-    end else if (stage_i) begin
-      rel_q[1] <= entry_q[pop_id];
+    if (stage_i) begin
+      rel_q <= entry_q[pop_id];
     end
     if (push_early_i) begin
       entry_q[free_id]        <= push_i;
@@ -270,7 +217,7 @@ module tsp_hold_buf
     for (int l = 0; l < NUM_FILTER; l++) begin
       size_sum = size_sum + size_q[l];
     end
-    size_sum = size_sum + (HOLD_ID_W + 1)'(rel_valid_q[0]) + (HOLD_ID_W + 1)'(rel_valid_q[1]);
+    size_sum = size_sum + (HOLD_ID_W + 1)'(rel_valid_q);
     for (int i = 0; i < NUM_HOLD; i++) begin
       valid_sum = valid_sum + (HOLD_ID_W + 1)'(valid_q[i]);
       buf_used  = buf_used + (HOLD_ID_W + 1)'(valid_q[i] && entry_q[i].has_buf);
@@ -286,13 +233,11 @@ module tsp_hold_buf
   `TSP_ASSERT(PushHasEntry_A, push_valid_i |-> entry_free_o)
   `TSP_ASSERT(PushWritten_A, push_valid_i |-> push_early_i)
   `TSP_ASSERT(EarlyHasRoom_A, push_early_i |-> entry_free_o && (!push_i.has_buf || buf_free_o))
-  `TSP_ASSERT(PushHasBuf_A, push_valid_i && push_i.has_buf |-> buf_free_o)
-  `TSP_ASSERT(LinkToFree_A, link_q |-> !valid_q[link_id_q] && !(link_buf_q && buf_valid_q[link_buf_id_q]))
+  `TSP_ASSERT(PushHasBuf_A, push_buf |-> buf_free_o)
   `TSP_ASSERT(PopHasHead_A, unlink |-> head_valid_o && valid_q[pop_id])
   `TSP_ASSERT(PopOrStage_A, !(pop_i && stage_i))
-  `TSP_ASSERT(StageHasRoom_A, stage_i |-> !rel_valid_q[1])
-  `TSP_ASSERT(SecondBehindFirst_A, rel_valid_q[1] |-> rel_valid_q[0])
-  `TSP_ASSERT(TakeHasRelease_A, rel_take_i |-> rel_valid_q[0] && valid_q[rel_id_q[0]])
+  `TSP_ASSERT(StageHasRoom_A, stage_i |-> !rel_valid_q || rel_take_i)
+  `TSP_ASSERT(TakeHasRelease_A, rel_take_i |-> rel_valid_q && valid_q[rel_id_q])
   `TSP_ASSERT(BufOnlyWriteBack_A,
               push_valid_i |-> push_i.has_buf == (push_i.req_op == REQ_WRITEBACK))
 

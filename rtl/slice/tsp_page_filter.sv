@@ -140,7 +140,6 @@ module tsp_page_filter
   logic                             hold_entry_free;
   logic                             hold_buf_free;
   logic                             hold_room;
-  logic                             hold_offer;
   logic                             dn_room;
   logic                             snp_want;
   logic                             io_slot_q;
@@ -149,9 +148,6 @@ module tsp_page_filter
   logic                             take_retry;
   logic                             take_fence;
   logic           [  MIG_CTX_W-1:0] fence_ctx;
-  logic                             fence_valid_q;
-  logic           [  MIG_CTX_W-1:0] fence_ctx_q;
-  tsp_core_id_t                     fence_src_q;
 
   always_comb begin
     cand_list = '0;
@@ -186,20 +182,13 @@ module tsp_page_filter
   // retried every cycle would otherwise keep it out and COMMIT would never end.
   assign cand_ok_o = cand_fence || (cand_io ? !io_slot_q : (hold_room || (dn_room && !snp_want)));
 
-  assign hold_offer = cand_hit_o && cand_core && hold_room;
   assign take_hold = cand_take_i && cand_core && hold_room;
   assign take_retry = cand_take_i && cand_core && !hold_room;
 
   // A fence is counted here, behind every earlier request of the slice, and
-  // takes no pipeline pass. Like a held request, it is registered and lands in
-  // the next cycle, so the grant drives only a valid flop.
+  // takes no pipeline pass.
   assign take_fence = cand_take_i && cand_fence;
   assign fence_ctx = cand_op_i.mig.ctx;
-
-  always_ff @(posedge clk_i) begin
-    fence_ctx_q <= fence_ctx;
-    fence_src_q <= cand_op_i.src;
-  end
 
   // I/O requests are answered with Retry; the bridge looks the page up again
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -237,7 +226,6 @@ module tsp_page_filter
   tsp_line_data_t                  head_data;
   logic                            pop;
   logic                            stage;
-  logic                            stage_room;
   logic                            held_pop;
   logic                            rel_valid;
   tsp_filter_id_t                  rel_list;
@@ -265,7 +253,7 @@ module tsp_page_filter
   tsp_hold_buf u_hold_buf (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_early_i (hold_offer),
+      .push_early_i (cand_hit_o && cand_core && hold_room),
       .push_valid_i (take_hold),
       .push_list_i  (cand_list),
       .push_i       (push_held),
@@ -280,7 +268,6 @@ module tsp_page_filter
       .head_data_o  (head_data),
       .pop_i        (pop),
       .stage_i      (stage),
-      .stage_room_o (stage_room),
       .rel_valid_o  (rel_valid),
       .rel_list_o   (rel_list),
       .rel_o        (rel),
@@ -407,16 +394,19 @@ module tsp_page_filter
     held_op.line         = page_line(ent_page_q[rel_list], rel.line_index);
     held_op.mig.released = 1'b1;
     held_op.strb         = '1;
-    held_op.poison       = rel_poison;
-    held_op.data         = rel_data;
+    // Only a WriteBack owns a line buffer. The buffer number of another
+    // request is left over and may name a buffer that a later WriteBack takes,
+    // so its data would change while the op waits for the arbiter.
+    held_op.poison       = rel.has_buf ? rel_poison : '0;
+    held_op.data         = rel.has_buf ? rel_data : '0;
   end
 
-  // D's held requests issue from the hold buffer's first release register.
-  // The next head is staged while the second one is free, so the slice
-  // arbiter checks a request that starts at flops and its grant reaches
-  // neither the list pointers nor the staging.
+  // D's held requests issue from the hold buffer's release register, which
+  // takes the next head as the current one issues. The slice arbiter then
+  // checks a request that starts at flops, and its grant only enables the
+  // list updates.
   assign held_valid = rel_valid;
-  assign stage      = pop_any && pop_is_d && head_valid && stage_room;
+  assign stage      = pop_any && pop_is_d && head_valid && (!rel_valid || held_pop);
 
   // ==========================================================================
   // Migration-class candidate
@@ -482,8 +472,8 @@ module tsp_page_filter
     fwd_rsp.req.src    = head.src;
     fwd_rsp.req.txn_id = head.txn_id;
     fwd_rsp.state.part = head.part;
-    fwd_rsp.poison     = head_poison;
-    fwd_rsp.data       = head_data;
+    fwd_rsp.poison     = head.has_buf ? head_poison : '0;
+    fwd_rsp.data       = head.has_buf ? head_data : '0;
   end
 
   tsp_filter_answers #(
@@ -599,6 +589,7 @@ module tsp_page_filter
 
   logic        [MIG_CTX_W-1:0] snp_ctx;
   logic                        snp_push;
+  logic                        dn_fifo_room;
 
   always_comb begin
     snp_ctx  = '0;
@@ -611,19 +602,19 @@ module tsp_page_filter
     end
   end
 
-  assign snp_push = snp_want && dn_room;
+  assign dn_room = dn_fifo_room;
+  assign snp_push = snp_want && dn_fifo_room;
 
   tsp_filter_dn #(
       .DEPTH(DN_DEPTH)
   ) u_dn (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .room_o        (dn_room),
+      .room_o        (dn_fifo_room),
       .check_retry_i (take_retry),
       .check_src_i   (cand_op_i.src),
       .check_txn_id_i(cand_op_i.txn_id),
       .check_line_i  (cand_op_i.line),
-      .rename_want_i (snp_want),
       .rename_i      (snp_push),
       .rename_ctx_i  (snp_ctx),
       .rename_line_i (page_line(ent_page_q[filter_id(snp_ctx, 1'b0)], '0)),
@@ -652,14 +643,11 @@ module tsp_page_filter
   assign ack_ctx_ok = ack_tag_i.owner == SNP_OWNER_RENAME && renaming_q[ack_ctx] &&
       rename_sent_q[ack_ctx];
 
-  // A release ends once its list is empty and no candidate may join it in
-  // this cycle. The offer is used instead of the take, which comes late from
-  // the grant; a candidate that is offered but not taken only delays the end
-  // by a cycle.
+  // A release ends once its list is empty and nothing joins it in this cycle.
   always_comb begin
     for (int e = 0; e < NUM_FILTER; e++) begin
       release_end[e] = ent_release_q[e] && !list_busy[e] &&
-          !(hold_offer && cand_list == tsp_filter_id_t'(e));
+          !(take_hold && cand_list == tsp_filter_id_t'(e));
     end
   end
 
@@ -696,7 +684,6 @@ module tsp_page_filter
       rename_sent_q <= '0;
       drained_q     <= '0;
       ctx_busy_q    <= '0;
-      fence_valid_q <= 1'b0;
       pend_q        <= '0;
       pend_done_q   <= '0;
       for (int c = 0; c < NUM_MIG_CTX; c++) begin
@@ -760,9 +747,8 @@ module tsp_page_filter
       if (ack_valid_i && ack_ctx_ok) begin
         ack_q[ack_ctx][ack_src_i] <= 1'b1;
       end
-      fence_valid_q <= take_fence;
-      if (fence_valid_q) begin
-        fence_q[fence_ctx_q][fence_src_q] <= 1'b1;
+      if (take_fence) begin
+        fence_q[fence_ctx][cand_op_i.src] <= 1'b1;
       end
 
       if (mig_take) begin
@@ -842,9 +828,7 @@ module tsp_page_filter
   // fences, retiring entries and the closed release list
   `TSP_ASSERT(FenceExpected_A, take_fence |-> rename_sent_q[fence_ctx] &&
                                ent_valid_q[filter_id(fence_ctx, 1'b0)])
-  `TSP_ASSERT(FenceOnce_A, take_fence |-> !fence_q[fence_ctx][cand_op_i.src] &&
-                           !(fence_valid_q && fence_ctx_q == fence_ctx &&
-                             fence_src_q == cand_op_i.src))
+  `TSP_ASSERT(FenceOnce_A, take_fence |-> !fence_q[fence_ctx][cand_op_i.src])
   `TSP_ASSERT(FenceNeverHeld_A, take_fence |-> !take_hold && !take_retry)
   `TSP_ASSERT(NoHoldWhenClosed_A, take_hold |-> !cand_closed)
 

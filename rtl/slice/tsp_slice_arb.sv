@@ -75,24 +75,18 @@ module tsp_slice_arb
   // Candidate stages
   // ==========================================================================
 
-  // Completions and replays are picked from 32 and 16 entries, and new
-  // requests leave the ingress FIFOs through its REQ or I/O choice. Each enters
-  // a two-entry stage first, so that the issue choice and the page filter
-  // check start from flops and the stage takes one op per cycle. The completion
-  // pick may change while it waits, so a pick is offered to a stage only when
-  // it has room.
+  // Completions and replays are picked from 32 and 16 entries. Each pick
+  // enters a two-entry stage first, so that the issue choice starts from flops
+  // and the stage takes one pick per cycle. The completion pick may change
+  // while it waits, so a pick is offered to a stage only when it has room.
   logic          cmp_room;
   logic          rq_room;
-  logic          in_room;
   logic          cmp_valid;
   logic          cmp_ready;
   tsp_slice_op_t cmp_op;
   logic          rq_valid;
   logic          rq_ready;
   tsp_slice_op_t rq_op;
-  logic          in_valid;
-  logic          in_ready;
-  tsp_slice_op_t in_op;
 
   tsp_fifo #(
       .T    (tsp_slice_op_t),
@@ -128,26 +122,8 @@ module tsp_slice_arb
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  tsp_fifo #(
-      .T    (tsp_slice_op_t),
-      .DEPTH(CAND_STAGE_DEPTH)
-  ) u_in_stage (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (in_ready_o),
-      .in_ready_o (in_room),
-      .in_data_i  (in_op_i),
-      .out_valid_o(in_valid),
-      .out_ready_i(in_ready),
-      .out_data_o (in_op),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
   assign cmp_ready_o = cmp_valid_i && cmp_room;
   assign rq_ready_o  = rq_valid_i && rq_room;
-  assign in_ready_o  = in_valid_i && in_room;
 
   // ==========================================================================
   // In-flight ops, T1..E
@@ -435,7 +411,7 @@ module tsp_slice_arb
 
   // a waiting replay always goes ahead of new requests
   assign use_replay = rq_valid;
-  assign req_op = use_replay ? rq_op : in_op;
+  assign req_op = use_replay ? rq_op : in_op_i;
 
   // can_issue reads the flight and credit state directly, so its calls sit in
   // a process that is sensitive to those reads.
@@ -444,14 +420,14 @@ module tsp_slice_arb
   always_comb begin
     cmp_ok = init_done_i && cmp_valid &&
         can_issue(cmp_op.kind, cmp_op.dest, line_set(cmp_op.line), cmp_op.replay, cmp_op.mig.op);
-    req_ok = init_done_i && (rq_valid || in_valid) &&
+    req_ok = init_done_i && (rq_valid || in_valid_i) &&
         (hold_hit_i ? hold_ok_i :
          can_issue(req_op.kind, req_op.dest, line_set(req_op.line), req_op.replay, req_op.mig.op));
     mig_ok = init_done_i && mig_valid_i && can_issue(
         mig_op_i.kind, mig_op_i.dest, line_set(mig_op_i.line), mig_op_i.replay, mig_op_i.mig.op);
   end
 
-  assign req_cand_valid_o = rq_valid || in_valid;
+  assign req_cand_valid_o = rq_valid || in_valid_i;
   assign req_cand_op_o    = req_op;
 
   // ==========================================================================
@@ -459,6 +435,7 @@ module tsp_slice_arb
   // ==========================================================================
 
   logic [2:0] class_grant;
+  logic [1:0] class_idx;
 
   tsp_rr_arb #(
       .N(3)
@@ -468,9 +445,7 @@ module tsp_slice_arb
       .req_i      ({mig_ok, req_ok, cmp_ok}),
       .accept_i   (|class_grant),
       .grant_o    (class_grant),
-      /* verilator lint_off PINCONNECTEMPTY */  // the one-hot grant picks the op
-      .grant_idx_o()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_idx_o(class_idx)
   );
 
   assign hold_take_o     = class_grant[CLASS_REQ] && hold_hit_i;
@@ -479,7 +454,7 @@ module tsp_slice_arb
   assign issue_valid_o   = |class_grant && !hold_take_o;
   assign cmp_ready       = class_grant[CLASS_CMP];
   assign rq_ready        = class_grant[CLASS_REQ] && use_replay;
-  assign in_ready        = class_grant[CLASS_REQ] && !use_replay;
+  assign in_ready_o      = class_grant[CLASS_REQ] && !use_replay;
   assign mig_ready_o     = class_grant[CLASS_MIG];
 
   // The record of each candidate is built ahead of the grant and picked with
@@ -498,11 +473,12 @@ module tsp_slice_arb
         (mig_flight & {$bits(flight_t){class_grant[CLASS_MIG]}});
   end
 
-  // the op is picked the same way, without encoding the grant
   always_comb begin
-    issue_op_o = (cmp_op & {$bits(tsp_slice_op_t){class_grant[CLASS_CMP]}}) |
-        (req_op & {$bits(tsp_slice_op_t){class_grant[CLASS_REQ]}}) |
-        (mig_op_i & {$bits(tsp_slice_op_t){class_grant[CLASS_MIG]}});
+    case (class_e'(class_idx))
+      CLASS_CMP: issue_op_o = cmp_op;
+      CLASS_REQ: issue_op_o = req_op;
+      default:   issue_op_o = mig_op_i;
+    endcase
   end
 
   // ==========================================================================
@@ -548,7 +524,7 @@ module tsp_slice_arb
   `TSP_ASSERT(ReplayNeverOver_A, new_held <= replay_free_i)
   `TSP_ASSERT(CmpReadyWithValid_A, cmp_ready |-> cmp_valid)
   `TSP_ASSERT(ReplayReadyWithValid_A, rq_ready |-> rq_valid)
-  `TSP_ASSERT(InReadyWithValid_A, in_ready |-> in_valid)
+  `TSP_ASSERT(InReadyWithValid_A, in_ready_o |-> in_valid_i)
   `TSP_ASSERT(MigReadyWithValid_A, mig_ready_o |-> mig_valid_i)
   `TSP_ASSERT_ONEHOT0(OneClass_A, class_grant)
 

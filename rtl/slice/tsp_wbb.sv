@@ -76,12 +76,8 @@ module tsp_wbb
   logic          [NUM_WBB-1:0] is_write;
   logic          [NUM_WBB-1:0] is_retire;
   logic          [NUM_WBB-1:0] is_live;
-  logic          [NUM_WBB-1:0] is_open;
   tsp_core_vec_t               alloc_targets;
   logic                        alloc_take;
-  logic                        alloc_valid_q;
-  tsp_wbb_id_t                 alloc_id_q;
-  tsp_wbb_alloc_t              alloc_q;
   logic                        write_load;
   tsp_wbb_id_t                 write_id;
   logic          [NUM_WBB-1:0] write_grant;
@@ -90,29 +86,9 @@ module tsp_wbb
   logic          [NUM_WBB-1:0] retire_grant;
   logic                        rsp_err;
 
-  // ==========================================================================
-  // Allocation register
-  // ==========================================================================
-
-  // The victim comes late in T3, so it is registered and written into its
-  // entry in the next cycle. The entry counts as taken from T3 on, and the
-  // lookup and the drain outputs see it in the register.
   assign alloc_take    = alloc_valid_i && free_valid_o;
-  assign alloc_targets = alloc_q.sharers |
-      (alloc_q.owner_valid ? core_onehot(alloc_q.owner) : '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_valid_q <= 1'b0;
-    end else begin
-      alloc_valid_q <= alloc_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    alloc_id_q <= free_id_o;
-    alloc_q    <= alloc_i;
-  end
+  assign alloc_targets = alloc_i.sharers |
+      (alloc_i.owner_valid ? core_onehot(alloc_i.owner) : '0);
 
   for (genvar e = 0; e < NUM_WBB; e++) begin : g_entry
     logic alloc_here;
@@ -124,9 +100,8 @@ module tsp_wbb
     assign is_write[e] = (state_q[e] == WBB_WRITE);
     assign is_retire[e] = (state_q[e] == WBB_RETIRE);
     assign is_live[e] = !is_free[e] && !is_retire[e];
-    assign is_open[e] = is_free[e] && !(alloc_valid_q && alloc_id_q == tsp_wbb_id_t'(e));
 
-    assign alloc_here = alloc_valid_q && (alloc_id_q == tsp_wbb_id_t'(e));
+    assign alloc_here = alloc_take && (free_id_o == tsp_wbb_id_t'(e));
     assign data_here = data_valid_i && (data_id_i == tsp_wbb_id_t'(e));
     assign done_here = snp_done_valid_i && (snp_done_i.id == tsp_mshr_id_t'(e));
     assign rsp_here = mem_wr_rsp_valid_i && (mem_wr_rsp_i.id == tsp_wbb_id_t'(e));
@@ -144,8 +119,8 @@ module tsp_wbb
             if (alloc_here) begin
               state_q[e]     <= WBB_ACTIVE;
               snp_wait_q[e]  <= (alloc_targets != '0);
-              data_wait_q[e] <= alloc_q.dirty;
-              llc_dirty_q[e] <= alloc_q.dirty;
+              data_wait_q[e] <= alloc_i.dirty;
+              llc_dirty_q[e] <= alloc_i.dirty;
               snp_dirty_q[e] <= 1'b0;
             end
           end
@@ -187,8 +162,8 @@ module tsp_wbb
 
     always_ff @(posedge clk_i) begin
       if (alloc_here) begin
-        line_q[e] <= alloc_q.line;
-        part_q[e] <= alloc_q.part;
+        line_q[e] <= alloc_i.line;
+        part_q[e] <= alloc_i.part;
       end
     end
   end
@@ -244,14 +219,8 @@ module tsp_wbb
       .rdata_o(snoop_rdata)
   );
 
-  // the registered victim is in use and names its line from the register
-  always_comb begin
-    busy_o = ~is_open;
-    line_o = line_q;
-    if (alloc_valid_q) begin
-      line_o[alloc_id_q] = alloc_q.line;
-    end
-  end
+  assign busy_o = ~is_free;
+  assign line_o = line_q;
 
   // ==========================================================================
   // Free entry and count
@@ -262,7 +231,7 @@ module tsp_wbb
   always_comb begin
     free_id_o = '0;
     for (int i = NUM_WBB - 1; i >= 0; i--) begin
-      if (is_open[i]) begin
+      if (is_free[i]) begin
         free_id_o = tsp_wbb_id_t'(i);
       end
     end
@@ -288,8 +257,7 @@ module tsp_wbb
   logic [NUM_WBB-1:0] lookup_match;
 
   for (genvar e = 0; e < NUM_WBB; e++) begin : g_cam
-    assign lookup_match[e] = (is_live[e] && (line_q[e] == lookup_line_i)) ||
-        (alloc_valid_q && alloc_id_q == tsp_wbb_id_t'(e) && alloc_q.line == lookup_line_i);
+    assign lookup_match[e] = is_live[e] && (line_q[e] == lookup_line_i);
   end
 
   always_comb begin
@@ -316,10 +284,10 @@ module tsp_wbb
   always_comb begin
     alloc_snp           = '0;
     alloc_snp.tag.owner = SNP_OWNER_WBB;
-    alloc_snp.tag.entry = alloc_id_q;
+    alloc_snp.tag.entry = free_id_o;
     alloc_snp.op        = DN_SNP_INV;
     alloc_snp.targets   = alloc_targets;
-    alloc_snp.line      = alloc_q.line;
+    alloc_snp.line      = alloc_i.line;
   end
 
   tsp_fifo #(
@@ -328,7 +296,7 @@ module tsp_wbb
   ) u_snp_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (alloc_valid_q && (alloc_targets != '0)),
+      .in_valid_i (alloc_take && (alloc_targets != '0)),
       .in_ready_o (snp_fifo_in_ready),
       .in_data_i  (alloc_snp),
       .out_valid_o(snp_valid_o),
@@ -479,7 +447,7 @@ module tsp_wbb
   always_comb begin
     free_popcount = '0;
     for (int i = 0; i < NUM_WBB; i++) begin
-      free_popcount = free_popcount + COUNT_W'(is_open[i]);
+      free_popcount = free_popcount + COUNT_W'(is_free[i]);
     end
   end
 
@@ -488,8 +456,7 @@ module tsp_wbb
   logic [NUM_WBB-1:0] alloc_match;
 
   for (genvar e = 0; e < NUM_WBB; e++) begin : g_alloc_match
-    assign alloc_match[e] = (is_live[e] && (line_q[e] == alloc_i.line)) ||
-        (alloc_valid_q && alloc_id_q == tsp_wbb_id_t'(e) && alloc_q.line == alloc_i.line);
+    assign alloc_match[e] = is_live[e] && (line_q[e] == alloc_i.line);
   end
 
   `TSP_ASSERT(AllocHasEntry_A, alloc_valid_i |-> free_valid_o)
@@ -502,9 +469,7 @@ module tsp_wbb
       DoneForWaitingEntry_A,
       snp_done_valid_i |-> (state_q[snp_done_i.id] == WBB_ACTIVE) && snp_wait_q[snp_done_i.id])
   `TSP_ASSERT(RspForWrite_A, mem_wr_rsp_valid_i |-> (state_q[mem_wr_rsp_i.id] == WBB_WAIT))
-  `TSP_ASSERT(SnoopQueueNeverFull_A, alloc_valid_q |-> snp_fifo_in_ready)
-  `TSP_ASSERT(AllocToFree_A, alloc_valid_q |-> is_free[alloc_id_q])
-  `TSP_ASSERT(DataAfterAlloc_A, data_valid_i && alloc_valid_q |-> data_id_i != alloc_id_q)
+  `TSP_ASSERT(SnoopQueueNeverFull_A, alloc_take |-> snp_fifo_in_ready)
   `TSP_ASSERT(SnoopQueueBounded_A, 32'(snp_fifo_count) <= NUM_WBB)
   `TSP_ASSERT(SnoopIsInvalidate_A, snp_valid_o |-> (snp_o.targets != '0))
   `TSP_ASSERT(WriteOnlyDirty_A,

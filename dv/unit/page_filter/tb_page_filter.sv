@@ -458,8 +458,6 @@ module tb_page_filter;
     @(negedge clk);
     cand_take  = 1'b0;
     cand_valid = 1'b0;
-    // the fence is registered and lands one cycle after its take
-    @(negedge clk);
     check_counts(ctx, $sformatf("fence of core %0d", core));
   endtask
 
