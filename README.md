@@ -98,14 +98,14 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves, on the revision before the timing changes of the memory masters, I/O bridge, engine, hold buffer and arbiter | `make mig-2000` (its command, run under Verilator on a build without coverage counters) |
-| Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 349 cycles (348 under Verilator); the completion, which waits for every RenameAck fence, 592 cycles after the push (724) | `make test` (top bench, `mig_bandwidth`) |
-| Demand to S and D during that move, share of unloaded | at least 80% | 99.0% at 0.68 requests per cycle unloaded, counted from the push (the earlier count, which began before the command's register writes, gave 106%, and 104% under Verilator) | `make test` (top bench, `mig_bandwidth`) |
-| The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 352 cycles after the push, share 79.9% (1.114 of 1.395 requests per cycle), completion after 756 cycles; seed 2: 352 cycles, share 91.6% (1.298 of 1.417), completion after 882 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
-| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 350 cycles (351 under Verilator), completion 740 cycles after the push (727), demand share 96% (88%) at 0.47 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
+| Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 381 cycles; the completion, which waits for every RenameAck fence, 624 cycles after the push | `make test` (top bench, `mig_bandwidth`) |
+| Demand to S and D during that move, share of unloaded | at least 80% | 109.9% at 0.69 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
+| The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 385 cycles after the push, share 83.5% (1.223 of 1.465 requests per cycle), completion after 950 cycles; seed 2: 382 cycles, share 90.0% (1.230 of 1.367), completion after 800 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
+| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 383 cycles, completion 710 cycles after the push, demand share 93.1% at 0.46 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 95.7% of line points (963 of 1,006), 96.8% of branch points (1,505 of 1,554), 68 runs | `make coverage` |
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
-| Token bucket rate, engine bench | 51/256 moves per cycle | 0.199239 | `make test` (unit bench `mig_engine`, `rate_reset`) |
+| Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -180.5 ps after synthesis, 315 failing endpoints (+11.6 ps by the synthesis estimate of the layout), on the revision before the rename protocol change and the twelve-entry tag write queues | `make synth-slice` |
 | Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -199.5 ps after synthesis, 9,888 failing endpoints (-37.4 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
 | Layout of unit `tsp_data_array` (28,736 cells and 48 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | missed: hold at BC -1.8 ps at two fakeram write data pins (a known issue), otherwise 0 unrouted nets, 0 DRC violations, 71,704 cells after repair (32,611 of them hold buffers), setup +751.7 ps (WC) and +1,232.6 ps (BC), hold +62.8 ps (WC), recovery and removal timed, die 592.5 um square, 1,441 s for the whole flow on a loaded machine, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_data_array`, then `make pnr PNR_TOP=tsp_data_array` (fails on the hold miss) |
@@ -164,7 +164,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
 | A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 350 cycles |
-| Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 3 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle |
+| Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 14 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle. Handing the newest queued row of a set to a read of that set (a forward from the tag write queue) brought seed 2 to 12 cycles under the team simulator, but under Verilator it tripped its own check that a forwarded queue slot stays in place for a cycle, which was not traced, so it is not in this revision |
 | Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked |
 | Full-size timing is not closed | `make synth` misses 2.60 ns by 199.5 ps with 9,888 failing endpoints, all inside the slices. In each slice the worst paths run from the page filter's move FIFO count into the hold buffer's link registers (-199.5 ps, 160 endpoints), and from the slice arbiter's issue choice into the tag pipe's T1 request register (388 endpoints), the hold buffer's size count, the arbiter's held request and the page filter's drain and pending stages. The translation table, the migration engine, the I/O bridge, the advisor and the MSHRs have no failing endpoint: the table now takes every request into an input register, the engine queues its operations in two entries, and the advisor forms its products in a stage of its own. The tag pipe no longer reaches the replay queue's order matrices from its T3 decision. Registering the slice arbiter's new requests and what the page filter takes at its check met 2.60 ns in `make synth-slice` (+17.1 ps), but it adds a cycle to every request, `make synth` still missed by 232.1 ps with it, and `mig_one_slice` then fell to a demand share of 77%, so it is not in this revision. A register in front of the MSHRs' completion choice was taken out again for the same reason (`mig_one_slice` 75% with it), because the full top showed no failing MSHR path without it. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere, so a single run ranks the paths only roughly |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array`, `tsp_mshr`, `tsp_fault_merge`, `tsp_snoop_eng`, `tsp_replay_q` and `tsp_color_mon` were laid out and proved, and `tsp_slice_pipe_data` and `tsp_slice_arb` were tried. The other units were built by `make synth-unit` (listed under the results) but not laid out, because the layouts of this revision waited for memory on a shared machine, where `tsp_mshr` took 2,816 s |
