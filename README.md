@@ -106,7 +106,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -180.5 ps after synthesis, 315 failing endpoints (+11.6 ps by the synthesis estimate of the layout), on the revision before the rename protocol change and the twelve-entry tag write queues | `make synth-slice` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -210.4 ps after synthesis, 249 failing endpoints (+14.2 ps by the synthesis estimate of the layout) | `make synth-slice` |
 | Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -199.5 ps after synthesis, 9,888 failing endpoints (-37.4 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
 | Layout of unit `tsp_data_array` (28,736 cells and 48 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | missed: hold at BC -1.8 ps at two fakeram write data pins (a known issue), otherwise 0 unrouted nets, 0 DRC violations, 71,704 cells after repair (32,611 of them hold buffers), setup +751.7 ps (WC) and +1,232.6 ps (BC), hold +62.8 ps (WC), recovery and removal timed, die 592.5 um square, 1,441 s for the whole flow on a loaded machine, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_data_array`, then `make pnr PNR_TOP=tsp_data_array` (fails on the hold miss) |
 | Layout of unit `tsp_mshr` (18,897 cells and 18 macros after synthesis), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met: setup -187.7 ps after synthesis (+12.3 ps by its layout estimate), and after layout 0 unrouted nets, 0 DRC violations, 35,468 cells after repair (9,437 of them hold buffers), setup +311.7 ps (WC) and +665.1 ps (BC), hold +81.7 ps (WC) and +41.1 ps (BC), recovery and removal timed, die 137.8 um square, 2,816 s for the whole flow on a loaded machine, RTL of revision 7d61858 | `make synth-unit SYNTH_UNIT=tsp_mshr`, then `make pnr PNR_TOP=tsp_mshr` |
@@ -166,7 +166,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 350 cycles |
 | Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 14 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle. Handing the newest queued row of a set to a read of that set (a forward from the tag write queue) brought seed 2 to 12 cycles under the team simulator, but under Verilator it tripped its own check that a forwarded queue slot stays in place for a cycle, which was not traced, so it is not in this revision |
 | Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked |
-| Full-size timing is not closed | `make synth` misses 2.60 ns by 199.5 ps with 9,888 failing endpoints, all inside the slices. In each slice the worst paths run from the page filter's move FIFO count into the hold buffer's link registers (-199.5 ps, 160 endpoints), and from the slice arbiter's issue choice into the tag pipe's T1 request register (388 endpoints), the hold buffer's size count, the arbiter's held request and the page filter's drain and pending stages. The translation table, the migration engine, the I/O bridge, the advisor and the MSHRs have no failing endpoint: the table now takes every request into an input register, the engine queues its operations in two entries, and the advisor forms its products in a stage of its own. The tag pipe no longer reaches the replay queue's order matrices from its T3 decision. Registering the slice arbiter's new requests and what the page filter takes at its check met 2.60 ns in `make synth-slice` (+17.1 ps), but it adds a cycle to every request, `make synth` still missed by 232.1 ps with it, and `mig_one_slice` then fell to a demand share of 77%, so it is not in this revision. A register in front of the MSHRs' completion choice was taken out again for the same reason (`mig_one_slice` 75% with it), because the full top showed no failing MSHR path without it. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere, so a single run ranks the paths only roughly |
+| Full-size timing is not closed | `make synth` misses 2.60 ns by 199.5 ps with 9,888 failing endpoints, all inside the slices. In each slice the worst paths run from the page filter's move FIFO count into the hold buffer's link registers (-199.5 ps, 160 endpoints), and from the slice arbiter's issue choice into the tag pipe's T1 request register (388 endpoints), the hold buffer's size count, the arbiter's held request and the page filter's drain and pending stages. In the layout slice (`make synth-slice`, -210.4 ps, 249 failing endpoints) the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (head, link, release and size registers, 238 endpoints) and from the arbiter into the tag pipe's T1 request register (11 endpoints). The translation table, the migration engine, the I/O bridge, the advisor and the MSHRs have no failing endpoint: the table now takes every request into an input register, the engine queues its operations in two entries, and the advisor forms its products in a stage of its own. The tag pipe no longer reaches the replay queue's order matrices from its T3 decision. Registering the slice arbiter's new requests and what the page filter takes at its check met 2.60 ns in `make synth-slice` (+17.1 ps), but it adds a cycle to every request, `make synth` still missed by 232.1 ps with it, and `mig_one_slice` then fell to a demand share of 77%, so it is not in this revision. A register in front of the MSHRs' completion choice was taken out again for the same reason (`mig_one_slice` 75% with it), because the full top showed no failing MSHR path without it. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere, so a single run ranks the paths only roughly |
 | The whole layout slice is neither laid out nor proved equal to its RTL, so `make pnr` and `make equiv` fail on it | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB, more than the shared machine could spare, before an answer. Only the units `tsp_data_array`, `tsp_mshr`, `tsp_fault_merge`, `tsp_snoop_eng`, `tsp_replay_q` and `tsp_color_mon` were laid out and proved, and `tsp_slice_pipe_data` and `tsp_slice_arb` were tried. The other units were built by `make synth-unit` (listed under the results) but not laid out, because the layouts of this revision waited for memory on a shared machine, where `tsp_mshr` took 2,816 s |
 | Units with many ports and few cells cannot be laid out alone under `syn/config.mk` | the die follows from the core utilization of 40%, which leaves `tsp_slice_pipe_data` (7,682 cells, 4,892 ports) a perimeter of 222.2 um where its pins need 469.6 um, `tsp_slice_arb` (14,397 cells, 5,013 ports) 301.3 um where they need 481.3 um, and `tsp_mig_engine` (35,248 cells, 20,226 ports) 514.3 um where its pins need 1,941.7 um, so pin placement stops. Such a unit would go into one layout with its neighbours, or get a die set by its pins, and neither was done |
 | The hook of `syn/hold_repair.tcl` pads paths that already meet hold, and `tsp_data_array` misses hold at BC by 1.8 ps | the ports are timed from the clock at one of the unit's flops, so a port path sees the tree's insertion delay at each corner. Before any hold repair the worst hold slack was -2.1 ps in `tsp_mshr` (2,748 endpoints under the 40 ps margin of clock tree synthesis) and -20.0 ps in `tsp_data_array` (8,044 endpoints, the worst at the fakeram write data pins behind the RAM wrapper's pin registers, not at a port), where the earlier model, which timed the ports from the ideal clock, took 74,196 timing repair buffers. The hook repairs hold again after global routing to a 100 ps margin, set under the earlier model because hold slack after detailed routing came out up to 54 ps below the estimate from global routing. It now spends the flow's cap of 20% more buffers on endpoints that already meet hold: 6,784 buffers in `tsp_mshr` raised the worst hold slack from +40.1 ps to +45.1 ps, and 19,005 in `tsp_data_array` from +40.0 ps to +46.9 ps. After the hook's setup repair the worst hold estimate of `tsp_data_array` was +0.1 ps at a fakeram write data pin, and after detailed routing two paths from the pin registers to those pins came out at -1.8 ps and -0.6 ps at BC (the macro's 50 ps hold time against a clock 24 ps later than the register's), so `make pnr PNR_TOP=tsp_data_array` fails. The estimate fell by 4.0 ps in `tsp_mshr` and by 1.9 ps here, far less than under the earlier model. A lower margin for the hook, which would leave the cap to such paths, was not tried. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
