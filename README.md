@@ -92,7 +92,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Read hits per cycle per slice, every slice fed each cycle | at least 0.9 | 1.000 | `make test` (slice bench, `measure`) |
 | Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 on seeds 1 and 2 (0.998 and 1.000 under Verilator) | `make test` (top bench, `hit_rate`) |
 | First data after REQ acceptance, read hit, slice bench | at most 12 cycles | 10 cycles | `make test` (slice bench, `measure`) |
-| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | seed 1: 10.00 average and 10 most in every slice; seed 2: 10 in 15 slices, 13 most in slice 3 (4 of 31,997 reads over 12); under Verilator, built without coverage counters, seed 1 gives 16 most in slice 0, with slices 0, 2 and 3 over 12 (12 of 31,983 reads), and seed 2 gives 12 most | `make test` (top bench, `hit_rate`) |
+| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | seed 1: 10.00 average and 10 most in every slice; seed 2: 10 in 15 slices, 13 most in slice 14 (4 of 31,997 reads over 12); under Verilator, seed 1 gives 16 most in slice 0 (12 of 31,983 reads over 12) | `make test` (top bench, `hit_rate`) |
 | Snooping read hit, first data, slice bench | reported only | 31 cycles | `make test` (slice bench, `measure`) |
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle on every port | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
