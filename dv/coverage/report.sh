@@ -45,7 +45,7 @@ done
 
 # cover points
 here=$(dirname "$0")
-"$here/cover_check.py" "$dir/merged.dat" "$here/cover_points.tsv" "$here/cover_waivers.tsv" \
+"$here/cover_check.py" "$dir/merged.dat" "$here/cover_points.tsv" "$here/cover_waivers.tsv" "$here/cover_known_issues.tsv" \
   > "$dir/cover_points.log" 2>&1 || status=1
 grep -v '^PASS' "$dir/cover_points.log"
 exit $status
