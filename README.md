@@ -163,7 +163,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | --- | --- |
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
-| A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 350 cycles |
+| A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 383 cycles with a demand share of 93.1% |
 | Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 14 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle. Handing the newest queued row of a set to a read of that set (a forward from the tag write queue) brought seed 2 to 12 cycles under the team simulator, but under Verilator it tripped its own check that a forwarded queue slot stays in place for a cycle, which was not traced, so it is not in this revision |
 | Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked |
 | Full-size timing is not closed | `make synth` misses 2.60 ns by 199.5 ps with 9,888 failing endpoints, all inside the slices. In each slice the worst paths run from the page filter's move FIFO count into the hold buffer's link registers (-199.5 ps, 160 endpoints), and from the slice arbiter's issue choice into the tag pipe's T1 request register (388 endpoints), the hold buffer's size count, the arbiter's held request and the page filter's drain and pending stages. In the layout slice (`make synth-slice`, -210.4 ps, 249 failing endpoints) the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (head, link, release and size registers, 238 endpoints) and from the arbiter into the tag pipe's T1 request register (11 endpoints). The translation table, the migration engine, the I/O bridge, the advisor and the MSHRs have no failing endpoint: the table now takes every request into an input register, the engine queues its operations in two entries, and the advisor forms its products in a stage of its own. The tag pipe no longer reaches the replay queue's order matrices from its T3 decision. Registering the slice arbiter's new requests and what the page filter takes at its check met 2.60 ns in `make synth-slice` (+17.1 ps), but it adds a cycle to every request, `make synth` still missed by 232.1 ps with it, and `mig_one_slice` then fell to a demand share of 77%, so it is not in this revision. A register in front of the MSHRs' completion choice was taken out again for the same reason (`mig_one_slice` 75% with it), because the full top showed no failing MSHR path without it. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere, so a single run ranks the paths only roughly |
@@ -186,6 +186,5 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
 | The fence rule of the page filter is proved only to depth 15 | the task `fence_bmc` of `make formal` checks, to depth 15, that every counted RenameAck finds its context's S entry with its SnpRename sent and that no fence is counted twice, so a retiring entry never ends early. Unbounded proofs of it (k-induction and PDR, on the full and on a reduced unit) had not ended after about 30 minutes, and depth 20 after 9. On this revision it passed in 1,640 s beside other jobs on a loaded machine (134 s when it ran alone). That a fence has no older old-name request of its core behind it follows from its place in the request class and is checked by the Murphi models and `mig_fence_order`, not by a proof of the RTL |
-| Top test `mig_bandwidth_sat` fails on seed 1: the demand share of use case 4 at a saturating load is 79.9% (target 80%) | every core but the probe loads one line in each of 240 sets of S and of D, so each slice is offered a request in every cycle, and S and D accept 1.395 requests per cycle together unloaded. From the push to the end of RELEASE in D (352 cycles) they accept 1.114 per cycle. Seed 2 gives 91.6% with the same unloaded rate and the same move time, so the share varies more between seeds than the margin of the budget arithmetic in `doc/architecture.rst` (81.7% at 349 cycles). The cause of the difference has not been traced. `mig_bandwidth` also offers a request in every cycle, but its lines lie in one bank of each slice, which accept only 0.68 requests per cycle together, so its share (99.0%) does not test the bound |
 | The array unit bench builds the tag and data arrays with two-entry write queues only | the twelve-entry tag and three-entry data write queues of the product are exercised by the slice and top-level benches only |
 | The replay queue's proof leaves its payload out | the payload is in a register-file RAM that the prover does not read; the simulation run of the same properties checks it |
