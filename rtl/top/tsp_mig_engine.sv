@@ -437,6 +437,8 @@ module tsp_mig_engine
   assign op_in.slice = op_slice_d;
   assign op_in.op    = op_d;
 
+  // The head's slice field has no reset, so the ready is gated by the head's
+  // valid to stay known before the first operation is queued.
   tsp_fifo #(
       .T    (op_entry_t),
       .DEPTH(2)
@@ -447,7 +449,7 @@ module tsp_mig_engine
       .in_ready_o (op_free),
       .in_data_i  (op_in),
       .out_valid_o(op_valid),
-      .out_ready_i(mig_ready_i[op_head.slice]),
+      .out_ready_i(op_valid && mig_ready_i[op_head.slice]),
       .out_data_o (op_head),
       /* verilator lint_off PINCONNECTEMPTY */  // room is taken from its ready
       .count_o    ()
