@@ -33,7 +33,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ============================================================================
 
+# A unit whose ports need more edge than a 40% core leaves gets a square die
+# set by its pins instead, about 5% above the perimeter that pin placement
+# asks for (PPL-0024) with pins on every second track.
+DIE_SIDE_tsp_slice_pipe_data = 124
+DIE_SIDE_tsp_slice_arb       = 127
+DIE_SIDE_tsp_mig_engine      = 510
+
+DIE_SIDE := $(DIE_SIDE_$(DESIGN_NAME))
+ifneq ($(DIE_SIDE),)
+export DIE_AREA           = 0 0 $(DIE_SIDE) $(DIE_SIDE)
+export CORE_AREA          = 2 2 $(shell echo $$(( $(DIE_SIDE) - 2 ))) $(shell echo $$(( $(DIE_SIDE) - 2 )))
+else
 export CORE_UTILIZATION   = 40
+endif
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.60
@@ -43,9 +56,9 @@ export MACRO_PLACE_HALO   = 4 4
 # Repair
 # ============================================================================
 
-# Hold repair aims at 40 ps in the flow's own steps and at 100 ps in the hook
+# Hold repair aims at 40 ps in the flow's own steps and at 60 ps in the hook
 # after global routing, because the fast corner's hold slack after detailed
-# routing came out up to 54 ps below the estimate from global routing.
+# routing has come out up to 54 ps below the estimate from global routing.
 export HOLD_SLACK_MARGIN  = 40
 export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)hold_repair.tcl
 export TNS_END_PERCENT    = 100

@@ -1,15 +1,14 @@
 # ============================================================================
-# hold_repair.tcl : hold and setup repair on global routes
+# hold_repair.tcl : setup and hold repair on global routes
 # ============================================================================
 
-# Repair hold again on the global routes, then legalize and reroute what
-# moved. The margin is 100 ps because the fast corner's hold slack after
-# detailed routing came out up to 54 ps below this estimate.
+# Setup first, with room for detailed routing, then hold, so that no setup
+# buffer lowers the hold slack after it was repaired. Hold repair keeps the
+# setup margin. The hold margin is 60 ps because the fast corner's hold slack
+# after detailed routing has come out up to 54 ps below this estimate.
 estimate_parasitics -global_routing
-repair_timing -hold -hold_margin 100 -verbose
-
-# setup that the hold buffers took, with room for detailed routing
 repair_timing -setup -setup_margin 40 -verbose
+repair_timing -hold -hold_margin 60 -setup_margin 20 -verbose
 
 global_route -start_incremental
 detailed_placement
