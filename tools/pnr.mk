@@ -26,10 +26,13 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 .PHONY: pnr pnr-report pnr-report-test pnr-clean
 
+# Every run starts from an empty folder, because the flow's steps do not
+# depend on the config or the hooks and would keep an older layout.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set: the stock flow is not found"; exit 1; }
 	@test -n "$(PNR_EXE)" || { echo "missing tool: $(TEAM_PNR)"; exit 1; }
 	@test -f $(PNR_NETLIST) || { echo "$(PNR_NETLIST) is missing: run synthesis first"; exit 1; }
+	rm -rf $(PNR_RESULTS) $(PNR_LOGS) $(PNR_REPORTS)
 	@mkdir -p $(PNR_RESULTS) $(PNR_LOGS) $(PNR_REPORTS)
 	cp -p $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp -p $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
