@@ -49,8 +49,12 @@ endef
 
 .PHONY: synth synth-slice synth-unit
 
+# SYNTH_NETLIST=1 also writes the top netlist, for the gate-level test
+SYNTH_NETLIST ?=
+SYNTH_TOP_NETLIST := $(SYNTH_DIR)/tsp_llc_top/tsp_llc_top.v
+
 synth:
-	$(call synth_run,tsp_llc_top,rtl/tsp_llc.f,TSP_ASAP7_MACROS,$(SYNTH_DIR)/tsp_llc_top,tsp_slice)
+	$(call synth_run,tsp_llc_top,rtl/tsp_llc.f,TSP_ASAP7_MACROS,$(SYNTH_DIR)/tsp_llc_top,tsp_slice,$(if $(SYNTH_NETLIST),$(SYNTH_TOP_NETLIST)))
 
 synth-slice:
 	$(call synth_run,tsp_slice,rtl/tsp_slice.f,TSP_LAYOUT_SLICE TSP_ASAP7_MACROS,$(SYNTH_DIR)/tsp_slice,,$(SYNTH_DIR)/tsp_slice/tsp_slice.v,$(SYNTH_DIR)/tsp_slice/stages)
