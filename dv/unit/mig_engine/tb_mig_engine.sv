@@ -133,6 +133,37 @@ module tb_mig_engine;
   int unsigned max_retire_polls = 2;
 
   // ==========================================================================
+  // Unknown values on the outputs
+  // ==========================================================================
+
+  logic [3*NUM_SLICES+3:0] controls;
+  int                      checked_cycles = 0;
+  int                      unknown_cycles = 0;
+
+  assign controls = {cmd_ready, cpl_valid, op_valid, rsp_ready, fwd_valid, upd_valid, ren_valid};
+
+  // A netlist starts from unknown values, so every control output must be
+  // known from the first edge after reset, and a message whenever its valid is.
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      bit unknown;
+      checked_cycles++;
+      unknown = $isunknown(controls);
+      if (cpl_valid === 1'b1 && $isunknown(cpl)) unknown = 1'b1;
+      if (upd_valid === 1'b1 && $isunknown(upd)) unknown = 1'b1;
+      if (ren_valid === 1'b1 && $isunknown({ren_slice, ren_ctx})) unknown = 1'b1;
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        if (op_valid[k] === 1'b1 && $isunknown(op[k])) unknown = 1'b1;
+        if (fwd_valid[k] === 1'b1 && $isunknown(fwd[k])) unknown = 1'b1;
+      end
+      if (unknown) begin
+        unknown_cycles++;
+        if (unknown_cycles <= 5) check(0, $sformatf("control outputs or a message unknown: %b", controls));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Moves seen by the models
   // ==========================================================================
 
@@ -1049,6 +1080,9 @@ module tb_mig_engine;
 
     repeat (20) @(posedge clk);
     check(cpl_valid == 0, "completion left over");
+    check(checked_cycles > 0 && unknown_cycles == 0, $sformatf(
+          "%0d cycles with unknown outputs", unknown_cycles));
+    $display("control outputs checked on %0d cycles after reset", checked_cycles);
     if (errors == 0) passed = 1;
     else failed = 1;
     $display("%s: %0d passed, %0d failed", test, passed, failed);
@@ -1056,6 +1090,7 @@ module tb_mig_engine;
     $finish;
   end
 
+`ifndef TSP_GATE_LEVEL
   // phase trace of context 0 with +PHASES
   always @(posedge clk) begin
     if ($test$plusargs("PHASES") && u_dut.g_ctx[0].u_ctx.phase_q != u_dut.g_ctx[0].u_ctx.phase_d) begin
@@ -1063,13 +1098,16 @@ module tb_mig_engine;
                u_dut.g_ctx[0].u_ctx.phase_d.name());
     end
   end
+`endif
 
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $display("watchdog: %0d cycles", WATCHDOG_CYCLES);
-    $display("  phases %s %s %s %s, %0d moves open, %0d completions", u_dut.phase[0].name(),
-             u_dut.phase[1].name(), u_dut.phase[2].name(), u_dut.phase[3].name(), moves.size(),
-             cpls.size());
+`ifndef TSP_GATE_LEVEL
+    $display("  phases %s %s %s %s", u_dut.phase[0].name(), u_dut.phase[1].name(),
+             u_dut.phase[2].name(), u_dut.phase[3].name());
+`endif
+    $display("  %0d moves open, %0d completions", moves.size(), cpls.size());
     foreach (moves[p]) begin
       $display("  page %h ctx %0d lines %0d drained %0d", p, moves[p].ctx, moves[p].lines_done,
                moves[p].drained);

@@ -121,15 +121,20 @@
     // the victim move waits while P's first move retires
     held_cycles = 0;
     for (int n = 0; n < 2000 && victims_waited == 0 && moves.exists(p); n++) @(posedge clk);
+    // The netlist has no context phases to read, so the hold is counted in the RTL only.
     while (victim_wait.exists(p)) begin
+`ifndef TSP_GATE_LEVEL
       for (int k = 0; k < NUM_MIG_CTX; k++) begin
         if (u_dut.phase[k] == tsp_mig_pkg::MC_FILTER_S && u_dut.move_valid[k] && u_dut.move_page[k] == p) held_cycles++;
       end
+`endif
       @(posedge clk);
     end
-    $display("  victim move of a retiring page held for %0d cycles", held_cycles);
     check(victims_waited == 1, $sformatf("%0d victims picked while retiring", victims_waited));
+`ifndef TSP_GATE_LEVEL
+    $display("  victim move of a retiring page held for %0d cycles", held_cycles);
     check(held_cycles > 0, "the victim move never waited for the retiring move");
+`endif
     wait_cpls(3, 200000);
     expect_cpl(8'ha0, CPL_OK, 32'h3a);
     expect_cpl(8'ha1, CPL_VICTIM_MOVED, p[31:0]);

@@ -595,6 +595,7 @@ module tb_slice_smoke;
   // ==========================================================================
 
   logic [15:0] controls;
+  int          checked_cycles;
 
   assign controls = {init_done, req_ready, srsp_ready, dn_valid, io_req_ready, io_rsp_valid,
                      tt_lookup_valid, tt_answer_ready, mem_rd_valid, mem_wr_valid, mig_ready,
@@ -604,6 +605,7 @@ module tb_slice_smoke;
   // known from the first edge after reset, and a message whenever its valid is.
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
+      checked_cycles++;
       if ($isunknown(controls)) check(1'b0, $sformatf("control outputs unknown: %b", controls));
       if (dn_valid === 1'b1 && $isunknown(dn)) check(1'b0, "DN message unknown");
       if (mem_rd_valid === 1'b1 && $isunknown(mem_rd)) check(1'b0, "memory read unknown");
@@ -649,6 +651,7 @@ module tb_slice_smoke;
     cycle              = 0;
     counting           = 1'b0;
     accepted_in_window = 0;
+    checked_cycles     = 0;
 `ifndef TSP_GATE_LEVEL
     waits_on_mshr = 0;
     waits_on_set  = 0;
@@ -998,6 +1001,8 @@ module tb_slice_smoke;
              waits_on_set);
     check(waits_on_mshr > 0 && waits_on_set > 0, "replay paths reached");
 `endif
+    check(checked_cycles > 0, "control outputs sampled after reset");
+    $display("control outputs checked on %0d cycles after reset", checked_cycles);
     $display("slice_smoke: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("slice_smoke failed");
     $finish;

@@ -309,6 +309,47 @@ module tb_llc_top_smoke;
   endtask
 
   // ==========================================================================
+  // Unknown values on the outputs
+  // ==========================================================================
+
+  localparam int unsigned CONTROL_BITS = 3 * NUM_SLICES + 6 * NUM_MEM_PORTS + 7;
+
+  logic [CONTROL_BITS-1:0] controls;
+  int                      known_cycles;
+  int                      progress_cycles;
+
+  assign controls = {mesh_req_ready, mesh_srsp_ready, mesh_dn_valid, awvalid, wvalid, bready,
+                     arvalid, rready, s_awready, s_wready, s_bvalid, s_arready, s_rvalid, pready,
+                     irq};
+
+  // A netlist starts from unknown values, so every control output must be
+  // known from the first edge after reset, and a message whenever its valid is.
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      known_cycles++;
+      if ($isunknown(controls)) check(1'b0, $sformatf("control outputs unknown: %b", controls));
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        if (mesh_dn_valid[k] === 1'b1 && $isunknown(mesh_dn[k]))
+          check(1'b0, $sformatf("slice %0d DN message unknown", k));
+      end
+      for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+        if (arvalid[p] === 1'b1 && $isunknown({arid[p], araddr[p], arlen[p], arsize[p], arburst[p]}))
+          check(1'b0, $sformatf("port %0d AR unknown", p));
+        if (awvalid[p] === 1'b1 && $isunknown({awid[p], awaddr[p], awlen[p], awsize[p], awburst[p]}))
+          check(1'b0, $sformatf("port %0d AW unknown", p));
+        if (wvalid[p] === 1'b1 && $isunknown({wstrb[p], wlast[p]}))
+          check(1'b0, $sformatf("port %0d W unknown", p));
+      end
+      if (s_bvalid === 1'b1 && $isunknown({s_bid, s_bresp})) check(1'b0, "I/O B unknown");
+      if (s_rvalid === 1'b1 && $isunknown({s_rid, s_rresp, s_rlast})) check(1'b0, "I/O R unknown");
+      if (psel && penable && pready === 1'b1 && $isunknown({prdata, pslverr}))
+        check(1'b0, "APB answer unknown");
+    end
+    if (progress_cycles > 0 && cycle % progress_cycles == 0)
+      $display("%0t: cycle %0d, %0d passed, %0d failed", $time, cycle, passed, failed);
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -324,6 +365,8 @@ module tb_llc_top_smoke;
 
     passed = 0;
     failed = 0;
+    known_cycles = 0;
+    if (!$value$plusargs("PROGRESS=%d", progress_cycles)) progress_cycles = 0;
     rst_n = 1'b0;
     mesh_req_valid = '0;
     mesh_req = '0;
@@ -449,6 +492,8 @@ module tb_llc_top_smoke;
     check(data[8:0] == {1'b0, 8'hA7}, $sformatf("TT_LOOKUP result %h", data));
     apb_write(ADDR_CPL_POP, '0);
 
+    check(known_cycles > 0, "control outputs sampled after reset");
+    $display("%0t: control outputs checked on %0d cycles after reset", $time, known_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_llc_top_smoke failed");
     $finish;

@@ -315,6 +315,7 @@ module tb_tt;
   logic                            serve_upd;
   tsp_tt_update_t                  serve_upd_req;
 
+`ifndef TSP_GATE_LEVEL
   assign serve_core          = u_dut.u_arb.core_valid_i & u_dut.u_arb.core_ready_o;
   assign serve_lookup        = u_dut.u_arb.core_lookup_i;
   assign serve_io            = u_dut.u_arb.io_valid_i && u_dut.u_arb.io_ready_o;
@@ -325,6 +326,39 @@ module tb_tt;
   assign serve_cmd_permitted = u_dut.u_arb.cmd_permitted_i;
   assign serve_upd           = u_dut.u_arb.upd_valid_i && u_dut.u_arb.upd_ready_o;
   assign serve_upd_req       = u_dut.u_arb.upd_i;
+`else
+  // The netlist has no arbiter ports, so the order is read one cycle later
+  // from the flops of the R stage, which synthesis keeps by name.
+  logic                   issued_valid;
+  tsp_tt_pkg::tsp_tt_op_t issued;
+
+`ifdef TSP_NETLIST_TAPS
+  wire [$bits(tsp_tt_pkg::tsp_tt_op_t)-1:0] issued_bits;
+
+  `include "tb_tt_taps.svh"
+  assign issued = issued_bits;
+`else
+  assign issued_valid = u_dut.r_valid_q;
+  assign issued       = u_dut.r_op_q;
+`endif
+
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_serve
+    assign serve_core[k]          = issued_valid && issued.src == TT_SRC_CORE && issued.slice == k;
+    assign serve_lookup[k].page   = issued.page;
+    assign serve_lookup[k].core   = issued.core;
+    assign serve_lookup[k].txn_id = issued.txn_id;
+  end
+  assign serve_io            = issued_valid && issued.src == TT_SRC_IO;
+  assign serve_io_page       = issued.page;
+  assign serve_cmd           = issued_valid && issued.src == TT_SRC_CTRL;
+  assign serve_cmd_permit    = issued.permit;
+  assign serve_cmd_page      = issued.page;
+  assign serve_cmd_permitted = issued.permitted;
+  assign serve_upd           = issued_valid && issued.src == TT_SRC_ENGINE;
+  assign serve_upd_req.op    = issued.upd_op;
+  assign serve_upd_req.page  = issued.page;
+  assign serve_upd_req.color = issued.color;
+`endif
 
   tsp_tt_answer_t     core_expect       [NUM_SLICES] [$];
   model_lookup_t      io_expect         [         $];
@@ -477,6 +511,38 @@ module tb_tt;
     result = model_fault(page, src, core);
     if (result.valid) fault_expect.push_back(result.record);
   endfunction
+
+  // ==========================================================================
+  // Unknown values on the outputs
+  // ==========================================================================
+
+  localparam int unsigned CONTROL_BITS = 2 * NUM_SLICES + 8;
+
+  logic [CONTROL_BITS-1:0] controls;
+  int                      checked_cycles;
+
+  assign controls = {init_done, core_ready, answer_valid, io_ready, io_rsp_valid, cmd_ready,
+                     cmd_rsp_valid, upd_ready, upd_rsp_valid, fault_valid};
+
+  // A netlist starts from unknown values, so every control output must be
+  // known from the first edge after reset, and a message whenever its valid is.
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      checked_cycles++;
+      if ($isunknown(controls)) check(1'b0, $sformatf("control outputs unknown: %b", controls));
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        if (answer_valid[k] === 1'b1 && $isunknown(answer[k]))
+          check(1'b0, $sformatf("slice %0d answer unknown", k));
+      end
+      if (io_rsp_valid === 1'b1 && $isunknown({io_rsp_moving, io_rsp_err}))
+        check(1'b0, "I/O answer unknown");
+      if (cmd_rsp_valid === 1'b1 && $isunknown({cmd_rsp_present, cmd_rsp_moving, cmd_rsp_err}))
+        check(1'b0, "command answer unknown");
+      if (upd_rsp_valid === 1'b1 && $isunknown({upd_rsp.ok, upd_rsp.busy, upd_rsp.err}))
+        check(1'b0, "update answer unknown");
+      if (fault_valid === 1'b1 && $isunknown(fault)) check(1'b0, "fault record unknown");
+    end
+  end
 
   // ==========================================================================
   // Random drivers
@@ -663,6 +729,7 @@ module tb_tt;
     return {tag, set};
   endfunction
 
+`ifndef TSP_GATE_LEVEL
   // stored entry of way w at bits [w*CODE_BITS +: ENTRY_BITS] of the table RAM row
   function automatic logic [ENTRY_BITS-1:0] ram_entry(logic [9:0] set, int way);
     logic [ROW_BITS-1:0] row;
@@ -687,6 +754,7 @@ module tb_tt;
     end
     u_dut.u_ram.mem_q[set] = row;
   endtask
+`endif
 
   // stop the random drivers once every waiting request is taken
   task automatic drain();
@@ -731,6 +799,7 @@ module tb_tt;
     passed = 0;
     failed = 0;
     cycle = 0;
+    checked_cycles = 0;
     answers_checked = 0;
     max_core_wait = 0;
     retries_seen = 0;
@@ -766,11 +835,14 @@ module tb_tt;
     // ------------------------------------------------------------------------
     // init sweep: garbage rows before reset, every row clear afterwards
     // ------------------------------------------------------------------------
+    // A netlist starts with unknown rows instead.
+`ifndef TSP_GATE_LEVEL
     for (int s = 0; s < SETS; s++) begin
       logic [ROW_BITS-1:0] row;
       for (int k = 0; k < ROW_BITS / 32; k++) row[k*32+:32] = $urandom() | 32'h8000_0000;
       u_dut.u_ram.mem_q[s] = row;
     end
+`endif
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     core_valid[3] <= 1'b1;
@@ -784,11 +856,13 @@ module tb_tt;
       end
     end
     check(init_cycles == SETS, $sformatf("init took %0d cycles, %0d sets", init_cycles, SETS));
+`ifndef TSP_GATE_LEVEL
     nonzero_rows = 0;
     for (int s = 0; s < SETS; s++) begin
       if (u_dut.u_ram.mem_q[s] != '0) nonzero_rows++;
     end
     check(nonzero_rows == 0, $sformatf("%0d rows not cleared by init", nonzero_rows));
+`endif
     // the lookup that waited through init is answered with the original color (0)
     forever begin
       @(posedge clk);
@@ -811,9 +885,11 @@ module tb_tt;
 
     do_update(TT_UPD_SET_MOVING, page_a, '0, rsp);
     check(rsp.ok, "hold");
+`ifndef TSP_GATE_LEVEL
     repeat (2) @(posedge clk);
     check(ram_entry(10'h1C3, 0) == {1'b1, 1'b1, 1'b0, 26'h2A5_5A5A, 8'hC3},
           "new entry in way 0 of set PA[21:12]");
+`endif
     do_core(6, page_a, flag, color);
     check(flag, "moving page gets Retry");
     do_io(page_a, flag, color);
@@ -836,8 +912,10 @@ module tb_tt;
     check(!flag && color == 8'hC3, "same tag, other set");
     do_cmd(1'b0, page_c, 1'b0, flag, color);
     check(!flag, "no entry for the same tag in another set");
+`ifndef TSP_GATE_LEVEL
     repeat (2) @(posedge clk);
     check(ram_entry(10'h1C3, 0) == {1'b1, 1'b0, 1'b0, 26'h2A5_5A5A, 8'h47}, "entry after move");
+`endif
 
     // back to the original color frees the entry at release
     do_update(TT_UPD_SET_MOVING, page_a, '0, rsp);
@@ -847,8 +925,10 @@ module tb_tt;
     do_update(TT_UPD_CLEAR_MOVING, page_a, '0, rsp);
     do_cmd(1'b0, page_a, 1'b0, flag, color);
     check(!flag && color == 8'hC3, "entry freed on return");
+`ifndef TSP_GATE_LEVEL
     repeat (2) @(posedge clk);
     check(ram_entry(10'h1C3, 0) == '0, "way 0 free after return");
+`endif
     do_update(TT_UPD_COMMIT, page_a, 8'h11, rsp);
     check(!rsp.ok, "commit without an entry");
     do_cmd(1'b1, page_b, 1'b1, flag, color);
@@ -861,11 +941,13 @@ module tb_tt;
       fill[w] = make_page(26'h100 + 26'(w), 10'h077);
       move_page(fill[w], 8'h80 + 8'(w));
     end
+`ifndef TSP_GATE_LEVEL
     for (int w = 0; w < WAYS; w++) begin
       repeat (2) @(posedge clk);
       check(ram_entry(10'h077, w) == {3'b100, 26'h100 + 26'(w), 8'h80 + 8'(w)}, $sformatf(
             "fill way %0d", w));
     end
+`endif
     newcomer = make_page(26'h3FF, 10'h077);
     do_update(TT_UPD_PICK_VICTIM, newcomer, '0, rsp);
     check(!rsp.ok && !rsp.victim_valid, "no return-permitted entry gives NO_VICTIM");
@@ -902,8 +984,10 @@ module tb_tt;
     check(rsp.ok && !rsp.victim_valid, "a page with an entry needs no victim");
     do_update(TT_UPD_SET_MOVING, newcomer, '0, rsp);
     check(rsp.ok, "newcomer takes the freed way");
+`ifndef TSP_GATE_LEVEL
     repeat (2) @(posedge clk);
     check(ram_entry(10'h077, 5) == {3'b110, 26'h3FF, 8'h77}, "newcomer in way 5");
+`endif
 
     // ------------------------------------------------------------------------
     // SET_MOVING answers: ok, busy and the page's current color
@@ -959,6 +1043,8 @@ module tb_tt;
     end
     repeat (20) @(posedge clk);
 
+    // Errors are planted through the RAM backdoor, which a netlist does not have.
+`ifndef TSP_GATE_LEVEL
     // ------------------------------------------------------------------------
     // single-bit errors: every bit of a valid entry, and an empty entry
     // ------------------------------------------------------------------------
@@ -1058,6 +1144,8 @@ module tb_tt;
     check(!flag && !last_core_err && color == 8'hA6, "neighbouring set unaffected");
     wait_records();
 
+`endif
+
     // ------------------------------------------------------------------------
     // random traffic from every port against the model
     // ------------------------------------------------------------------------
@@ -1088,6 +1176,7 @@ module tb_tt;
     drain();
     check(records_seen == records_before, "no record without a flipped bit");
 
+`ifndef TSP_GATE_LEVEL
     // ------------------------------------------------------------------------
     // random traffic with flipped bits, injected while nothing is in flight
     // ------------------------------------------------------------------------
@@ -1116,6 +1205,7 @@ module tb_tt;
       fault_ready_percent = 100;
       starve_check = 1'b1;
     end
+`endif
     for (int k = 0; k < NUM_SLICES; k++) begin
       check(core_expect[k].size() == 0, $sformatf("slice %0d answers missing", k));
     end
@@ -1124,7 +1214,11 @@ module tb_tt;
     check(fault_expect.size() == 0, "fault records missing");
     check(retries_seen > 0 && victims_seen > 0 && no_victims_seen > 0,
           "Retry, victims and refusals exercised");
+`ifndef TSP_GATE_LEVEL
     check(ce_records_seen > 0 && ue_records_seen > 0, "TT_CE and TT_UE records exercised");
+`endif
+    check(checked_cycles > 0, "control outputs sampled after reset");
+    $display("control outputs checked on %0d cycles after reset", checked_cycles);
     $display("answers %0d, retries %0d, victims %0d, refused updates %0d, longest lookup wait %0d",
              answers_checked, retries_seen, victims_seen, no_victims_seen, max_core_wait);
     $display("records %0d: TT_CE %0d, TT_UE %0d", records_seen, ce_records_seen, ue_records_seen);
