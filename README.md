@@ -75,7 +75,9 @@ A unit bench is built under Verilator only for the copies of `make mutants` and 
 `make model` runs the Murphi models, and `make synth-slice` and `make synth` run synthesis; these three are outside CI.
 `make pnr` places and routes a netlist of synthesis under the stock OpenROAD flow at the slow (WC) and fast (BC) ASAP7 corners, with the settings of `syn/config.mk` and the constraints of `syn/constraints.sdc`, and reports routing, router DRC and the slack of each corner.
 `make equiv` proves a routed or synthesized netlist equal to its RTL, and `make gl-slice` runs the slice smoke bench without its backdoor error injection (`dv/gl/tb_slice_gl.f`) on the netlist of the layout slice from unknown values.
-These three also run outside CI.
+`make gl-top` runs the top smoke bench on the top netlist of `make synth SYNTH_NETLIST=1`, and `make gl-unit-tsp_mig_engine` and `make gl-unit-tsp_tt` run the engine and translation table benches on their netlists of `make synth-unit`, also from unknown values.
+Every gate-level bench fails on any cycle after reset with an unknown valid, ready or handshake output, and each has an RTL twin (`make gl-slice-rtl`, `make gl-top-rtl` and `make gl-rtl-unit-<module>`) that runs it on the RTL from unknown values.
+These also run outside CI.
 The layout slice has 412,333 cells after synthesis, past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
 A unit keeps the slice's clock and port delays at its own ports, timed from the clock at one of its own flops, which stands in for the register of the neighbouring unit on the same clock tree (`syn/constraints.sdc`).
 A module of `rtl/top` such as `tsp_tt` is built the same way at full size.
@@ -126,7 +128,10 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Routed netlist of `tsp_color_mon` equal to its RTL | proved, exit status 0 | proved equivalent, 289 compare points, 15 s | `make equiv EQUIV_TOP=tsp_color_mon` |
 | Routed netlist of `tsp_tt` equal to its RTL | proved, exit status 0 | proved equivalent, 2,673 compare points, 13 s | `make equiv EQUIV_TOP=tsp_tt` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s, on an older revision of the RTL (not run again on this one) | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
-| Gate-level test, netlist of synthesis of the layout slice, four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,715 checks passed and 0 failed, no cycle with an unknown control output (seed 1) | `make synth-slice`, then `make gl-slice` |
+| Gate-level test, netlist of synthesis of the layout slice (533,399 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,716 checks passed and 0 failed, control outputs known on all 4,953 cycles after reset (seed 1), 69 s, 1.2 GiB | `make synth-slice`, then `make gl-slice` |
+| Gate-level test, top netlist of synthesis (8,691,412 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | not run: the simulator ran out of memory while building the netlist, under the run's limit of 10 GiB, after 5 min 22 s and 7.9 GiB resident, with no cycle simulated (a known issue). The same bench on the RTL from unknown values passed its 1,047 checks with control outputs known on all 1,207 cycles after reset | `make synth SYNTH_NETLIST=1`, then `make gl-top` (fails) |
+| Gate-level test, netlist of `tsp_mig_engine` (37,820 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on all 75,445 checked cycles, 113 s for the list | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
+| Gate-level test, netlist of `tsp_tt` (17,550 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 869,170 checks passed and 0 failed, 24,600 answers checked against the model, control outputs known on all 41,960 cycles after reset, without the RAM backdoor's error injection (seed 1), 5 s | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 46 rows: 42 killed, M38 and M73 proved, M12 and M13 waived | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 154 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,224,469 in 106 s, safety and deadlock only | `make model` |
@@ -181,6 +186,10 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | Top test `mig_random` fails on seed 7 under the team simulator: the reference model gives a victim move to the wrong `MIGRATE` | two `MIGRATE` commands (tags 5b and 5c, pages 1919a and 1959a of translation-table set 19a) were open at once, each with an optional victim move among the same three candidates. The engine gave tag 5b the entry that the end of tag 57's RELEASE had freed 16 cycles before, and tag 5c's `PICK_VICTIM` chose page 19d9a, as the table then allowed. The scoreboard assigns the SnpRename of page 19d9a to the first open move that may rename it, tag 5b's victim move, marks that move certain, and then finds page 19d9a no candidate of tag 5c (cycle 4,605), and every later failure follows from that. The translation table's trace of that run shows both outcomes as above. The timing changes to the translation table, the engine, the MSHRs and the advisor moved the run onto this case, and seed 7 passed on the design before them (team simulator, 69,528 checks) |
 | Cover point `cover_dma_write_moving` is not hit | `mig_dma` (seeds 1 and 2 in `make test`, seeds 3 to 6 tried by hand under Verilator) no longer brings a DMA write into a slice for a page between its filter set and the end of RELEASE in D on this revision, which changed the translation table's answer timing and the I/O bridge's retries. It has not been traced, and a test that reaches the point is owed. `make coverage` reports it as a known issue (`dv/coverage/cover_known_issues.tsv`) |
 | Top test `mig_random` fails on seed 1 under Verilator | a move (page 1a99a, tag bc) completes `VICTIM_MOVED` where the model expects `OK`, and 186 checks fail. This fits the model's limit of one victim move per `MIGRATE` given for `make mig-2000` above, but the run was not traced. The same seed passes under the team simulator |
+| The top netlist cannot be simulated at gate level on this machine | `make gl-top` ran out of memory under its 10 GiB limit while the simulator built the netlist, three times (the simulator retried on one core and at a lower level), after 5 min 22 s and 7.9 GiB resident, so no cycle was simulated. The layout slice of 533,399 cells took 1.2 GiB in `make gl-slice`, which puts the 8,691,412 cells of the top at about 20 GiB, more than the shared machine leaves free. The slice, the engine and the translation table pass their gate-level runs |
+| The RTL twins of the engine's gate-level run and of the top's fail: the engine's operation queue asserts a known out ready, which is unknown after reset from unknown values | in `tsp_mig_engine`, the out ready of `u_op_q` is the slice's ready picked by the slice field of the queue's head entry, which holds unknown data until the queue is first written. From unknown values the queue's `OutReadyKnown_A` fails on every cycle after reset until the first move (every one of the 1,206 cycles of the top smoke bench, which moves no page). The pop is gated by the queue's valid, so no wrong operation follows, the benches' own checks pass, and the two-state runs of `make test` never show it. `make gl-rtl-unit-tsp_mig_engine` fails 25 of its 26 runs on this assertion alone, and `make gl-top-rtl` fails on it too |
+| A gate-level run from unknown values starts some register bits known | synthesis removes register bits that never change, 12,157 in the top, 11,600 in the layout slice, 127 in the engine and 130 in the translation table, and takes a bit that no reset sets at the one value that is ever written to it. Such a bit starts unknown in the RTL but is a constant in the netlist, so the gate-level runs cannot show an unknown value that comes from it |
+| The gate-level runs leave out what needs the inside of a block | the translation table bench plants no ECC errors at gate level, because that needs the RAM backdoor, and it reads the order of service from the flops of the R stage, so its check of one access per cycle cannot fail there. The engine bench does not count how long a victim move waits for a retiring move, which needs the context phases. The slice smoke bench leaves out its ECC error injection and its count of replay paths |
 | The engine bench's budget case takes 415 cycles at the reset rate (limit 400) | its slice models answer every operation after 10 cycles, later than the slices, which end the same move in 381 to 385 cycles in `mig_bandwidth` and `mig_bandwidth_sat`. The case is listed as a known issue in its test list |
 | `make check` takes about 37 minutes on 8 cores, against the half hour aimed at | a clean-clone run took 2,235 s (14,504 s of CPU time). The top bench's Verilator build with coverage counters took about 23 minutes beside the other steps and its 71 Verilator runs followed it, four at a time, while formal (1,303 s) and the mutant rows (1,463 s) ran beside them |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
