@@ -186,7 +186,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | Top test `mig_random` fails on seed 7 under the team simulator: the reference model gives a victim move to the wrong `MIGRATE` | two `MIGRATE` commands (tags 5b and 5c, pages 1919a and 1959a of translation-table set 19a) were open at once, each with an optional victim move among the same three candidates. The engine gave tag 5b the entry that the end of tag 57's RELEASE had freed 16 cycles before, and tag 5c's `PICK_VICTIM` chose page 19d9a, as the table then allowed. The scoreboard assigns the SnpRename of page 19d9a to the first open move that may rename it, tag 5b's victim move, marks that move certain, and then finds page 19d9a no candidate of tag 5c (cycle 4,605), and every later failure follows from that. The translation table's trace of that run shows both outcomes as above. The timing changes to the translation table, the engine, the MSHRs and the advisor moved the run onto this case, and seed 7 passed on the design before them (team simulator, 69,528 checks) |
 | Cover point `cover_dma_write_moving` is not hit | `mig_dma` (seeds 1 and 2 in `make test`, seeds 3 to 6 tried by hand under Verilator) no longer brings a DMA write into a slice for a page between its filter set and the end of RELEASE in D on this revision, which changed the translation table's answer timing and the I/O bridge's retries. It has not been traced, and a test that reaches the point is owed. `make coverage` reports it as a known issue (`dv/coverage/cover_known_issues.tsv`) |
 | Top test `mig_random` fails on seed 1 under Verilator | a move (page 1a99a, tag bc) completes `VICTIM_MOVED` where the model expects `OK`, and 186 checks fail. This fits the model's limit of one victim move per `MIGRATE` given for `make mig-2000` above, but the run was not traced. The same seed passes under the team simulator |
-| The top netlist cannot be simulated at gate level on this machine | `make gl-top` ran out of memory under its 10 GiB limit while the simulator built the netlist, three times (the simulator retried on one core and at a lower level), after 5 min 22 s and 7.9 GiB resident, so no cycle was simulated. The layout slice of 533,399 cells took 1.2 GiB in `make gl-slice`, which puts the 8,691,412 cells of the top at about 20 GiB, more than the shared machine leaves free. The slice, the engine and the translation table pass their gate-level runs |
+| The top netlist cannot be simulated at gate level on this machine | `make gl-top` ran out of memory under its 10 GiB limit while the simulator built the netlist, three times (the simulator retried on one core and at a lower level), after 5 min 22 s and 7.9 GiB resident, so no cycle was simulated. A second run with one build thread and one simulation thread ended the same way after 3 min 31 s at 8.0 GiB. The layout slice of 533,399 cells took 1.2 GiB in `make gl-slice`, which puts the 8,691,412 cells of the top at about 20 GiB, more than the shared machine leaves free. The slice, the engine and the translation table pass their gate-level runs |
 | The RTL twins of the engine's gate-level run and of the top's fail: the engine's operation queue asserts a known out ready, which is unknown after reset from unknown values | in `tsp_mig_engine`, the out ready of `u_op_q` is the slice's ready picked by the slice field of the queue's head entry, which holds unknown data until the queue is first written. From unknown values the queue's `OutReadyKnown_A` fails on every cycle after reset until the first move (every one of the 1,206 cycles of the top smoke bench, which moves no page). The pop is gated by the queue's valid, so no wrong operation follows, the benches' own checks pass, and the two-state runs of `make test` never show it. `make gl-rtl-unit-tsp_mig_engine` fails 25 of its 26 runs on this assertion alone, and `make gl-top-rtl` fails on it too |
 | A gate-level run from unknown values starts some register bits known | synthesis removes register bits that never change, 12,157 in the top, 11,600 in the layout slice, 127 in the engine and 130 in the translation table, and takes a bit that no reset sets at the one value that is ever written to it. Such a bit starts unknown in the RTL but is a constant in the netlist, so the gate-level runs cannot show an unknown value that comes from it |
 | The gate-level runs leave out what needs the inside of a block | the translation table bench plants no ECC errors at gate level, because that needs the RAM backdoor, and it reads the order of service from the flops of the R stage, so its check of one access per cycle cannot fail there. The engine bench does not count how long a victim move waits for a retiring move, which needs the context phases. The slice smoke bench leaves out its ECC error injection and its count of replay paths |
