@@ -312,10 +312,7 @@
       tsp_ref_way   m;
       int           way;
       int           txn;
-      if (!env.bd.ready()) begin
-        tsp_log::fail("array backdoor incomplete");
-        return;
-      end
+      if (!backdoor_complete()) return;
 
       // The fill's own completion finds its way in error: Data E as without
       // the error, and the line written again at its insertion RRPV, which
@@ -405,10 +402,7 @@
       longint       as_unique_before;
       int           way;
       int           txn;
-      if (!env.bd.ready()) begin
-        tsp_log::fail("array backdoor incomplete");
-        return;
-      end
+      if (!backdoor_complete()) return;
 
       // SnpShr in flight: the completion keeps the line dirty with the
       // snoop's target as sharer, and the RdShared gets Data S.

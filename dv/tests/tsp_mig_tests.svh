@@ -411,10 +411,7 @@
     // and every core structure names its page's current color.
     task mig_checks();
       tsp_pa_line_t lines[$];
-      if (!env.bd.ready()) begin
-        invariants();
-        return;
-      end
+      if (!backdoor_complete()) return;
       foreach (env.chk.history[k]) lines.push_back(key_pa(k));
       env.bd.check_invariants(env.cores, lines, 1'b1);
       env.check_names();

@@ -233,14 +233,18 @@ package tsp_tests_pkg;
                               env.sb.bounded_snoops));
     endtask
 
+    // every tag and data bank found by the RAM probes
+    function bit backdoor_complete();
+      if (env.bd.ready()) return 1'b1;
+      tsp_log::fail($sformatf("array backdoor incomplete: %0d tag and %0d data banks found",
+                              env.bd.found_tag, env.bd.found_data));
+      env.bd.describe();
+      return 1'b0;
+    endfunction
+
     virtual task invariants();
       tsp_pa_line_t lines[$];
-      if (!env.bd.ready()) begin
-        tsp_log::fail($sformatf("array backdoor incomplete: %0d tag and %0d data banks found",
-                                env.bd.found_tag, env.bd.found_data));
-        env.bd.describe();
-        return;
-      end
+      if (!backdoor_complete()) return;
       foreach (env.chk.history[k]) lines.push_back(key_pa(k));
       env.bd.check_invariants(env.cores, lines);
     endtask
@@ -425,11 +429,7 @@ package tsp_tests_pkg;
     virtual task invariants();
       tsp_pa_line_t lines[$];
       int unsigned n;
-      if (!env.bd.ready()) begin
-        tsp_log::fail($sformatf("array backdoor incomplete: %0d tag and %0d data banks found",
-                                env.bd.found_tag, env.bd.found_data));
-        return;
-      end
+      if (!backdoor_complete()) return;
       foreach (env.chk.history[k]) if (n++ % 16 == 0) lines.push_back(key_pa(k));
       env.bd.check_invariants(env.cores, lines);
     endtask
@@ -913,10 +913,7 @@ package tsp_tests_pkg;
       int row;
       int way;
 
-      if (!env.bd.ready()) begin
-        tsp_log::fail($sformatf("array backdoor incomplete: %0d tag and %0d data banks", env.bd.found_tag, env.bd.found_data));
-        return;
-      end
+      if (!backdoor_complete()) return;
 
       // corrected data error
       pa = line_at(S, 0, 20, 1);
@@ -1046,10 +1043,7 @@ package tsp_tests_pkg;
       longint         answers;
       int             row;
 
-      if (!env.bd.ready()) begin
-        tsp_log::fail($sformatf("array backdoor incomplete: %0d tag and %0d data banks", env.bd.found_tag, env.bd.found_data));
-        return;
-      end
+      if (!backdoor_complete()) return;
 
       // word 5 uncorrectable in the array, granted to core 3 and made M by a store to word 1
       pa = line_at(S, 1, 26, 4);
