@@ -88,6 +88,9 @@ mig_bandwidth_sat        1, 2   The same move and figures, with every core but t
                                 of 240 sets of S and of D, so that both slices are offered a request in every cycle
 mig_one_slice            1      Time of a move between two colors of one slice
 mig_dma                  1, 2   I/O reads and writes in every phase of a move
+mig_dma_write_moving     1, 2   Full-page I/O write bursts across the ``MIGRATE`` push, whose beats reach S after
+                                its filter entry is set, and writes queued through the move, in three moves. Every
+                                line is then read through a core and through the I/O port
 io_burst_bad_mid         1, 2   A 64-beat I/O read of a moving page whose lookup after RELEASE meets an
                                 uncorrectable translation-table entry: the beats returned before stand with their
                                 data, the rest answer SLVERR with no access, a read behind it gets its own data
@@ -205,7 +208,7 @@ cover_old_name_late        A request on the page's old name accepted from COMMIT
 cover_held_forwarded       A held request forwarded from S to D                            mig_hold_full
 cover_hold_full_retry      Retry of a request because the hold buffer is full              mig_hold_full
 cover_tt_lookup_retry      A TT answer with retry                                          mig_ttlookup_retry
-cover_dma_write_moving     An I/O write to a page from the filter set to the release of D  mig_dma
+cover_dma_write_moving     An I/O write to a page from the filter set to the release of D  mig_dma_write_moving
 cover_ce_on_moving_line    A corrected data error on a line of a page before COMMIT ends   mig_ecc
 =========================  ==============================================================  ====================
 

@@ -283,6 +283,11 @@ module tsp_tb_cover
 
   always_ff @(posedge clk_i) victim_l1_writebacks_seen <= tb_top.tb_if.victim_l1_writebacks;
 
+  // The team simulator reports no cover properties, so a test reads this count.
+  always_ff @(posedge clk_i) begin
+    if (rst_n && dma_write_moving) tb_top.tb_if.dma_write_moving_cycles <= tb_top.tb_if.dma_write_moving_cycles + 1;
+  end
+
   cover_move_two_slice    : cover property (@(posedge clk_i) disable iff (!rst_n) two_slice_move);
   cover_move_one_slice    : cover property (@(posedge clk_i) disable iff (!rst_n) one_slice_move);
   cover_move_victim       : cover property (@(posedge clk_i) disable iff (!rst_n) victim_move);

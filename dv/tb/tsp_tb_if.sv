@@ -109,4 +109,6 @@ interface tsp_tb_if
 
   // testbench events for cover points
   int unsigned victim_l1_writebacks = 0;
+  // cover point events counted for tests
+  int unsigned dma_write_moving_cycles = 0;
 endinterface

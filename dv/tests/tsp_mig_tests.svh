@@ -916,6 +916,74 @@
   endclass
 
   // ==========================================================================
+  // mig_dma_write_moving: I/O writes that reach S after its filter entry is
+  // set, from bursts looked up before the page was marked moving
+  // ==========================================================================
+  class test_mig_dma_write_moving extends tsp_mig_test;
+    localparam int unsigned WRITE_ID = 8'h70;
+    localparam int unsigned READ_ID  = 8'h71;
+
+    tsp_dma_burst all[$];
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    task write(u64_t page, int unsigned first, int unsigned beats, bit partial);
+      tsp_dma_burst b;
+      b = dma_burst(1'b1, WRITE_ID, pl(page, first), beats, partial);
+      env.dma.push(b);
+      all.push_back(b);
+    endtask
+
+    // One ID for every write, so that writes to one line land in issue order.
+    // The beats of a burst go out one a cycle after its single lookup, so a
+    // full-page burst looked up just before SET_MOVING still sends most of its
+    // beats to S after S's filter entry is set.
+    task move_round(u64_t page, tsp_color_t dest, int unsigned lead);
+      int          tag;
+      int unsigned seen;
+      tsp_dma_burst b;
+      seen = env.vif.dma_write_moving_cycles;
+      warm_page(page, 40, 10, lead % NUM_CORES);
+
+      // writes every cycle across the push
+      for (int i = 0; i < 4; i++) write(page, 0, LINES_PER_PAGE, i % 2 == 1);
+      env.wait_cycles(lead);
+      migrate_push(page, dest, tag);
+      settle();
+      if (stopped) return;
+
+      // writes queued in MOVE and COMMIT, held until the entry stops moving
+      for (int l = 0; l < 8; l++) write(page, (l * 9) % LINES_PER_PAGE, 1, l % 2 == 0);
+      write(page, 16, 16, 1'b0);
+      wait_until_renamed(page);
+      for (int l = 0; l < 8; l++) write(page, (l * 7 + 3) % LINES_PER_PAGE, 1, l % 2 == 1);
+      wait_tag(tag);
+      env.wait_dma(40000);
+      tsp_log::info($sformatf("page %h: %0d cycles with an I/O write entering a slice for the moving page",
+                              page, env.vif.dma_write_moving_cycles - seen));
+
+      // every line read back through a core and through the I/O port
+      for (int l = 0; l < LINES_PER_PAGE; l++) env.core_op((l * 5 + lead) % NUM_CORES, CORE_LOAD, pl(page, l));
+      env.wait_quiet();
+      b = dma_burst(1'b0, READ_ID, pl(page, 0), LINES_PER_PAGE, 1'b0);
+      env.dma.push(b);
+      all.push_back(b);
+      env.wait_dma(40000);
+    endtask
+
+    virtual task mig_body();
+      move_round(page_at(2 * COLORS_PER_SLICE + 3, 61), 11 * COLORS_PER_SLICE + 5, 20 + $urandom_range(0, 15));
+      if (!stopped) move_round(page_at(6 * COLORS_PER_SLICE + 9, 62), 14 * COLORS_PER_SLICE + 2, 60 + $urandom_range(0, 15));
+      if (!stopped) move_round(page_at(10 * COLORS_PER_SLICE + 1, 63), 3 * COLORS_PER_SLICE + 12, 100 + $urandom_range(0, 15));
+      check_bursts_okay(all, "to a page around its move");
+      tsp_log::check(env.vif.dma_write_moving_cycles > 0,
+                     "no I/O write entered a slice for a moving page between S's filter set and the end of RELEASE in D");
+    endtask
+  endclass
+
+  // ==========================================================================
   // mig_late_old_name: an old-name request reaches S after RELEASE, meets the
   // retiring entry and is sent again to D; its RenameAck keeps the move open
   // ==========================================================================
@@ -2098,6 +2166,7 @@
       "mig_bandwidth":          begin test_mig_bandwidth t = new(env);          return t; end
       "mig_one_slice":          begin test_mig_one_slice t = new(env);          return t; end
       "mig_dma":                begin test_mig_dma t = new(env);                return t; end
+      "mig_dma_write_moving":   begin test_mig_dma_write_moving t = new(env);   return t; end
       "mig_late_old_name":      begin test_mig_late_old_name t = new(env);      return t; end
       "mig_tt_full_victim":     begin test_mig_tt_full_victim t = new(env);     return t; end
       "mig_swap":               begin test_mig_swap t = new(env);               return t; end
