@@ -103,7 +103,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 385 cycles after the push, share 83.5% (1.223 of 1.465 requests per cycle), completion after 950 cycles; seed 2: 382 cycles, share 90.0% (1.230 of 1.367), completion after 800 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
 | Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 383 cycles, completion 710 cycles after the push, demand share 93.1% at 0.46 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 96.0% of line points (1,001 of 1,043), 97.1% of branch points (1,599 of 1,646), 71 runs | `make coverage` |
-| Cover points of the test plan, the same runs | every point hit, or listed with its reason | 46 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` and `cover_dma_write_moving` listed as a known issue in `dv/coverage/cover_known_issues.tsv` | `make coverage` |
+| Cover points of the test plan, the same runs | every point hit, or listed with its reason | 46 of 48 hit before `mig_dma_write_moving` was added, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv`. The other miss, `cover_dma_write_moving`, is reached by `mig_dma_write_moving` by the test's own count of the event under the team simulator, and `make coverage` has not been run with it | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -210.4 ps after synthesis, 249 failing endpoints (+14.2 ps by the synthesis estimate of the layout) | `make synth-slice` |
@@ -179,7 +179,6 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The testbench's model keeps some `MIGRATE` outcomes open until the completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and the ports show the accept and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps the accept, the model allows each outcome that the specification gives for either order, and `mig_random` prints how many outcomes were left open. `doc/interface.rst` now states that the freed entry of a victim move is not reserved for its owner, which may then need a second victim move, but the model still allows one victim move per `MIGRATE` and assumes that the owner keeps the entry, so a design that gives it away is reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught |
 | `make mig-2000` fails: the reference model allows one victim move per `MIGRATE`, and the design may make a second | in the 2,000-move run of `mig_random` (seed 7, Verilator), traced with the model's `+MIG_TRACE` print, the `MIGRATE` of page 1b59a needed a victim move, whose only candidate, page 1959a, was moved and freed its entry. A `MIGRATE` of page 1a19a, accepted before the first one took the set again, took the freed entry, so when the first took the set again after the victim's completion it found it full and moved a second victim, page 1b19a, which software had marked return-permitted in between. That is the engine's sequence in `doc/architecture.rst`, and `doc/interface.rst` now gives it as the rule. The model flags the second SnpRename (cycle 23,421), its answers and fences, the second `VICTIM_MOVED` and the requests under the renamed color that follow, 3,637 failures in all on the revision before this one. A model that reopens the owner's outcomes after each victim completion was written, but it failed `mig_random` seeds 1 and 7 (a possible second victim move matched to requests of a page it does not hold), so it stays out, and the 2,000-move run was not repeated on this revision |
 | Top test `mig_random` fails on seed 7 under the team simulator: the reference model gives a victim move to the wrong `MIGRATE` | two `MIGRATE` commands (tags 5b and 5c, pages 1919a and 1959a of translation-table set 19a) were open at once, each with an optional victim move among the same three candidates. The engine gave tag 5b the entry that the end of tag 57's RELEASE had freed 16 cycles before, and tag 5c's `PICK_VICTIM` chose page 19d9a, as the table then allowed. The scoreboard assigns the SnpRename of page 19d9a to the first open move that may rename it, tag 5b's victim move, marks that move certain, and then finds page 19d9a no candidate of tag 5c (cycle 4,605), and every later failure follows from that. The translation table's trace of that run shows both outcomes as above. The timing changes to the translation table, the engine, the MSHRs and the advisor moved the run onto this case, and seed 7 passed on the design before them (team simulator, 69,528 checks) |
-| Cover point `cover_dma_write_moving` is not hit | `mig_dma` (seeds 1 and 2 in `make test`, seeds 3 to 6 tried by hand under Verilator) no longer brings a DMA write into a slice for a page between its filter set and the end of RELEASE in D on this revision, which changed the translation table's answer timing and the I/O bridge's retries. It has not been traced, and a test that reaches the point is owed. `make coverage` reports it as a known issue (`dv/coverage/cover_known_issues.tsv`) |
 | Top test `mig_random` fails on seed 1 under Verilator | a move (page 1a99a, tag bc) completes `VICTIM_MOVED` where the model expects `OK`, and 186 checks fail. This fits the model's limit of one victim move per `MIGRATE` given for `make mig-2000` above, but the run was not traced. The same seed passes under the team simulator |
 | The engine bench's budget case takes 415 cycles at the reset rate (limit 400) | its slice models answer every operation after 10 cycles, later than the slices, which end the same move in 381 to 385 cycles in `mig_bandwidth` and `mig_bandwidth_sat`. The case is listed as a known issue in its test list |
 | `make check` takes about 37 minutes on 8 cores, against the half hour aimed at | a clean-clone run took 2,235 s (14,504 s of CPU time). The top bench's Verilator build with coverage counters took about 23 minutes beside the other steps and its 71 Verilator runs followed it, four at a time, while formal (1,303 s) and the mutant rows (1,463 s) ran beside them |
