@@ -937,15 +937,17 @@
     endtask
 
     // One ID for every write, so that writes to one line land in issue order.
-    // The beats of a burst go out one a cycle after its single lookup, so a
-    // full-page burst looked up just before SET_MOVING still sends most of its
-    // beats to S after S's filter entry is set.
-    task move_round(u64_t page, tsp_color_t dest, int unsigned lead);
-      int          tag;
-      int unsigned seen;
+    // A beat reaches S after S's filter entry is set only if its burst was
+    // looked up before SET_MOVING and the port still sends beats of it then,
+    // which needs writes that are answered fast. With every line dirty in the
+    // LLC and in no L1, the beats flow at about one a cycle.
+    task move_round(u64_t page, tsp_color_t dest, int unsigned lead, bit l1_copies);
+      int           tag;
+      int unsigned  seen;
       tsp_dma_burst b;
       seen = env.vif.dma_write_moving_cycles;
-      warm_page(page, 40, 10, lead % NUM_CORES);
+      if (l1_copies) warm_page(page, 40, 10, lead % NUM_CORES);
+      else warm_page(page, LINES_PER_PAGE, LINES_PER_PAGE, lead % NUM_CORES);
 
       // writes every cycle across the push
       for (int i = 0; i < 4; i++) write(page, 0, LINES_PER_PAGE, i % 2 == 1);
@@ -974,9 +976,11 @@
     endtask
 
     virtual task mig_body();
-      move_round(page_at(2 * COLORS_PER_SLICE + 3, 61), 11 * COLORS_PER_SLICE + 5, 20 + $urandom_range(0, 15));
-      if (!stopped) move_round(page_at(6 * COLORS_PER_SLICE + 9, 62), 14 * COLORS_PER_SLICE + 2, 60 + $urandom_range(0, 15));
-      if (!stopped) move_round(page_at(10 * COLORS_PER_SLICE + 1, 63), 3 * COLORS_PER_SLICE + 12, 100 + $urandom_range(0, 15));
+      move_round(page_at(2 * COLORS_PER_SLICE + 3, 61), 11 * COLORS_PER_SLICE + 5, 30 + $urandom_range(0, 15), 1'b0);
+      if (!stopped)
+        move_round(page_at(6 * COLORS_PER_SLICE + 9, 62), 14 * COLORS_PER_SLICE + 2, 90 + $urandom_range(0, 15), 1'b0);
+      if (!stopped)
+        move_round(page_at(10 * COLORS_PER_SLICE + 1, 63), 3 * COLORS_PER_SLICE + 12, 60 + $urandom_range(0, 15), 1'b1);
       check_bursts_okay(all, "to a page around its move");
       tsp_log::check(env.vif.dma_write_moving_cycles > 0,
                      "no I/O write entered a slice for a moving page between S's filter set and the end of RELEASE in D");
