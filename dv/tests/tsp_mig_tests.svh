@@ -411,10 +411,7 @@
     // and every core structure names its page's current color.
     task mig_checks();
       tsp_pa_line_t lines[$];
-      if (!env.bd.ready()) begin
-        invariants();
-        return;
-      end
+      if (!backdoor_complete()) return;
       foreach (env.chk.history[k]) lines.push_back(key_pa(k));
       env.bd.check_invariants(env.cores, lines, 1'b1);
       env.check_names();
@@ -915,6 +912,78 @@
       check_bursts_okay(all, "to a page in a move");
       for (int l = 0; l < 64; l += 3) env.core_op((l * 5) % NUM_CORES, CORE_LOAD, pl(page, l));
       env.wait_quiet();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // mig_dma_write_moving: I/O writes that reach S after its filter entry is
+  // set, from bursts looked up before the page was marked moving
+  // ==========================================================================
+  class test_mig_dma_write_moving extends tsp_mig_test;
+    localparam int unsigned WRITE_ID = 8'h70;
+    localparam int unsigned READ_ID  = 8'h71;
+
+    tsp_dma_burst all[$];
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    task write(u64_t page, int unsigned first, int unsigned beats, bit partial);
+      tsp_dma_burst b;
+      b = dma_burst(1'b1, WRITE_ID, pl(page, first), beats, partial);
+      env.dma.push(b);
+      all.push_back(b);
+    endtask
+
+    // One ID for every write, so that writes to one line land in issue order.
+    // A beat reaches S after S's filter entry is set only if its burst was
+    // looked up before SET_MOVING and the port still sends beats of it then,
+    // which needs writes that are answered fast. With every line dirty in the
+    // LLC and in no L1, the beats flow at about one a cycle.
+    task move_round(u64_t page, tsp_color_t dest, int unsigned lead, bit l1_copies);
+      int           tag;
+      int unsigned  seen;
+      tsp_dma_burst b;
+      seen = env.vif.dma_write_moving_cycles;
+      if (l1_copies) warm_page(page, 40, 10, lead % NUM_CORES);
+      else warm_page(page, LINES_PER_PAGE, LINES_PER_PAGE, lead % NUM_CORES);
+
+      // writes every cycle across the push
+      for (int i = 0; i < 4; i++) write(page, 0, LINES_PER_PAGE, i % 2 == 1);
+      env.wait_cycles(lead);
+      migrate_push(page, dest, tag);
+      settle();
+      if (stopped) return;
+
+      // writes queued in MOVE and COMMIT, held until the entry stops moving
+      for (int l = 0; l < 8; l++) write(page, (l * 9) % LINES_PER_PAGE, 1, l % 2 == 0);
+      write(page, 16, 16, 1'b0);
+      wait_until_renamed(page);
+      for (int l = 0; l < 8; l++) write(page, (l * 7 + 3) % LINES_PER_PAGE, 1, l % 2 == 1);
+      wait_tag(tag);
+      env.wait_dma(40000);
+      tsp_log::info($sformatf("page %h: %0d cycles with an I/O write entering a slice for the moving page",
+                              page, env.vif.dma_write_moving_cycles - seen));
+
+      // every line read back through a core and through the I/O port
+      for (int l = 0; l < LINES_PER_PAGE; l++) env.core_op((l * 5 + lead) % NUM_CORES, CORE_LOAD, pl(page, l));
+      env.wait_quiet();
+      b = dma_burst(1'b0, READ_ID, pl(page, 0), LINES_PER_PAGE, 1'b0);
+      env.dma.push(b);
+      all.push_back(b);
+      env.wait_dma(40000);
+    endtask
+
+    virtual task mig_body();
+      move_round(page_at(2 * COLORS_PER_SLICE + 3, 61), 11 * COLORS_PER_SLICE + 5, 30 + $urandom_range(0, 15), 1'b0);
+      if (!stopped)
+        move_round(page_at(6 * COLORS_PER_SLICE + 9, 62), 14 * COLORS_PER_SLICE + 2, 90 + $urandom_range(0, 15), 1'b0);
+      if (!stopped)
+        move_round(page_at(10 * COLORS_PER_SLICE + 1, 63), 3 * COLORS_PER_SLICE + 12, 60 + $urandom_range(0, 15), 1'b1);
+      check_bursts_okay(all, "to a page around its move");
+      tsp_log::check(env.vif.dma_write_moving_cycles > 0,
+                     "no I/O write entered a slice for a moving page between S's filter set and the end of RELEASE in D");
     endtask
   endclass
 
@@ -2101,6 +2170,7 @@
       "mig_bandwidth":          begin test_mig_bandwidth t = new(env);          return t; end
       "mig_one_slice":          begin test_mig_one_slice t = new(env);          return t; end
       "mig_dma":                begin test_mig_dma t = new(env);                return t; end
+      "mig_dma_write_moving":   begin test_mig_dma_write_moving t = new(env);   return t; end
       "mig_late_old_name":      begin test_mig_late_old_name t = new(env);      return t; end
       "mig_tt_full_victim":     begin test_mig_tt_full_victim t = new(env);     return t; end
       "mig_swap":               begin test_mig_swap t = new(env);               return t; end
