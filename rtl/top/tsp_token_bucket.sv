@@ -23,6 +23,26 @@ module tsp_token_bucket #(
   localparam logic [LEVEL_W-1:0] ONE_MOVE = LEVEL_W'(1) << FRAC_W;
 
   // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  // Rate and depth are registered here, so that the register block's wires do
+  // not lead into the level update. They reset to the registers' reset
+  // values, which keeps the bucket full after reset.
+  logic [ RATE_W-1:0] rate_q;
+  logic [DEPTH_W-1:0] depth_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_q  <= RATE_W'(tsp_ctrl_pkg::TOKEN_RATE_RESET);
+      depth_q <= DEPTH_W'(tsp_ctrl_pkg::TOKEN_DEPTH_RESET);
+    end else begin
+      rate_q  <= rate_i;
+      depth_q <= depth_i;
+    end
+  end
+
+  // ==========================================================================
   // Level
   // ==========================================================================
 
@@ -34,12 +54,12 @@ module tsp_token_bucket #(
   logic [  LEVEL_W:0] level_sum;
   logic [LEVEL_W-1:0] level_d;
 
-  assign level_cap = LEVEL_W'(depth_i) << FRAC_W;
+  assign level_cap = LEVEL_W'(depth_q) << FRAC_W;
   assign level_now = (level_q > level_cap) ? level_cap : level_q;
-  assign token_o   = (rate_i != '0) && (depth_i != '0) && (level_now >= ONE_MOVE);
+  assign token_o   = (rate_q != '0) && (depth_q != '0) && (level_now >= ONE_MOVE);
 
   always_comb begin
-    level_sum = (LEVEL_W + 1)'(level_now) + (LEVEL_W + 1)'(rate_i);
+    level_sum = (LEVEL_W + 1)'(level_now) + (LEVEL_W + 1)'(rate_q);
     if (take_i) begin
       level_sum = level_sum - (LEVEL_W + 1)'(ONE_MOVE);
     end
