@@ -205,36 +205,6 @@ module tsp_io_wr_path
   assign slot_name_o  = name_q;
 
   // ==========================================================================
-  // Burst numbers
-  // ==========================================================================
-
-  // A burst can turn bad at a fresh lookup after some of its lines were
-  // sent, so every slot keeps the number of its burst. The B side then
-  // retires the slots of its head and leaves those of the bursts behind it.
-  tsp_io_burst_idx_t [IO_WR_SLOTS-1:0] owner_q;
-  tsp_io_burst_idx_t                   split_num_q;
-  tsp_io_burst_idx_t                   resp_num_q;
-  logic              [IO_WR_SLOTS-1:0] resp_slots;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_num_q <= '0;
-      resp_num_q  <= '0;
-    end else begin
-      if (split_pop) begin
-        split_num_q <= split_num_q + 1'b1;
-      end
-      if (resp_pop) begin
-        resp_num_q <= resp_num_q + 1'b1;
-      end
-    end
-  end
-
-  for (genvar i = 0; i < IO_WR_SLOTS; i++) begin : g_resp_slots
-    assign resp_slots[i] = (state_q[i] != SLOT_FREE) && (owner_q[i] == resp_num_q);
-  end
-
-  // ==========================================================================
   // Line candidate
   // ==========================================================================
 
@@ -408,6 +378,25 @@ module tsp_io_wr_path
   assign out_data_o = out_resend_q ? ram_rdata : out_data_q;
 
   // ==========================================================================
+  // Burst numbers
+  // ==========================================================================
+
+  logic [IO_WR_SLOTS-1:0] resp_slots;
+
+  tsp_io_burst_num #(
+      .NUM_SLOTS(IO_WR_SLOTS)
+  ) u_burst_num (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .split_pop_i (split_pop),
+      .resp_pop_i  (resp_pop),
+      .alloc_i     (load_new),
+      .alloc_slot_i(alloc_slot),
+      .slot_state_i(state_q),
+      .resp_slots_o(resp_slots)
+  );
+
+  // ==========================================================================
   // B channel
   // ==========================================================================
 
@@ -501,10 +490,9 @@ module tsp_io_wr_path
       name_q[slot_answer_slot_i] <= pa_to_line(answer_pa, answer_color_i);
     end
     if (load_new) begin
-      name_q[alloc_slot]  <= pa_to_line(cand_pa_q, head_color);
-      part_q[alloc_slot]  <= head.part;
-      strb_q[alloc_slot]  <= s_axi_wstrb_i;
-      owner_q[alloc_slot] <= split_num_q;
+      name_q[alloc_slot] <= pa_to_line(cand_pa_q, head_color);
+      part_q[alloc_slot] <= head.part;
+      strb_q[alloc_slot] <= s_axi_wstrb_i;
     end
   end
 
