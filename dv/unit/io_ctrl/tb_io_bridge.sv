@@ -695,6 +695,38 @@ module tb;
     return 1;
   endfunction
 
+  // The page's set turns uncorrectable and a rename notice sends the burst
+  // at addr back for a lookup, which fails. The slices then take requests
+  // again, and sent gives the lines of the burst that reached them, which
+  // must be its first beats and not all of them.
+  task automatic fail_at_notice(logic [47:0] addr, logic [7:0] len, logic [1:0] ctx,
+                                output int sent);
+    logic [35:0] page;
+    logic [3:0]  slice;
+    int          n;
+
+    page  = addr[47:12];
+    slice = page[7:4];
+    tt_damaged[page] = 1'b1;
+    send_notice(slice, ctx);
+    n = 0;
+    while (n < 2000 && !(lookups.exists(page) && lookups[page] == 2 && tt_q.size() == 0)) begin
+      @(posedge clk);
+      n++;
+    end
+    repeat (10) @(posedge clk);
+    check(lookups.exists(page) && lookups[page] == 2, $sformatf(
+          "%0d lookups of the page, expected 2", lookups.exists(page) ? lookups[page] : 0));
+    slice_ready_pct = 80;
+
+    // every line sent before the lookup reaches its slice
+    repeat (100) @(posedge clk);
+    sent = lines_logged(page);
+    $display("  %0d of %0d lines sent before the failed lookup", sent, int'(len) + 1);
+    check(sent >= 1 && sent <= int'(len), $sformatf("%0d lines sent, expected a cut burst", sent));
+    check(lines_in_order(addr), "the cut burst's lines are not its first beats");
+  endtask
+
   // A rename notice sends the read burst at addr back for a lookup in the
   // middle of its split, and the lookup meets an uncorrectable set. The lines
   // the slices got from it must return as usual and every later beat SLVERR,
@@ -742,24 +774,7 @@ module tb;
     check(still == 50, "the burst sent no line request");
     check(lines_logged(page) <= int'(len), "the burst split in full before the notice");
 
-    tt_damaged[page] = 1'b1;
-    send_notice(slice, ctx);
-    n = 0;
-    while (n < 2000 && !(lookups.exists(page) && lookups[page] == 2 && tt_q.size() == 0)) begin
-      @(posedge clk);
-      n++;
-    end
-    repeat (10) @(posedge clk);
-    check(lookups.exists(page) && lookups[page] == 2, $sformatf(
-          "%0d lookups of the page, expected 2", lookups.exists(page) ? lookups[page] : 0));
-    slice_ready_pct = 80;
-
-    // every line sent before the lookup reaches its slice
-    repeat (100) @(posedge clk);
-    sent = lines_logged(page);
-    $display("  %0d of %0d lines sent before the failed lookup", sent, int'(len) + 1);
-    check(sent >= 1 && sent <= int'(len), $sformatf("%0d lines sent, expected a cut burst", sent));
-    check(lines_in_order(addr), "the cut burst's lines are not its first beats");
+    fail_at_notice(addr, len, ctx, sent);
 
     expect_read(8'h80, addr, len, 4'd0, 1'b0, sent);
     expect_read(8'h81, next_addr, next_len, 4'd0, 1'b0);
@@ -848,24 +863,7 @@ module tb;
     end
     check(still == 50, "the burst sent no line request");
 
-    tt_damaged[page] = 1'b1;
-    send_notice(slice, ctx);
-    n = 0;
-    while (n < 2000 && !(lookups.exists(page) && lookups[page] == 2 && tt_q.size() == 0)) begin
-      @(posedge clk);
-      n++;
-    end
-    repeat (10) @(posedge clk);
-    check(lookups.exists(page) && lookups[page] == 2, $sformatf(
-          "%0d lookups of the page, expected 2", lookups.exists(page) ? lookups[page] : 0));
-    slice_ready_pct = 80;
-
-    // every line sent before the lookup reaches its slice
-    repeat (100) @(posedge clk);
-    sent = lines_logged(page);
-    $display("  %0d of %0d lines sent before the failed lookup", sent, int'(len) + 1);
-    check(sent >= 1 && sent <= int'(len), $sformatf("%0d lines sent, expected a cut burst", sent));
-    check(lines_in_order(addr), "the cut burst's lines are not its first beats");
+    fail_at_notice(addr, len, ctx, sent);
 
     for (int i = 0; i < sent; i++) begin
       ref_mem[addr[47:6] + 42'(i)] = merge(ref_line(addr[47:6] + 42'(i)), d[i], '1);
