@@ -118,6 +118,11 @@ class tsp_ref_move;
   bit [4:0]      allowed;
   bit            optional;
   tsp_ref_move   victim_move;
+  // After a victim move the engine takes the TT set again for its owner, at
+  // some cycle after the victim's last RenameAck. A MIGRATE accepted in between
+  // can take the freed entry, and the owner then needs another victim.
+  longint        retry_lo = -1;
+  tsp_ref_move   done_victim;
 
   // victim move whose page is not known yet, or that may not take place
   function bit unsure();
@@ -160,6 +165,7 @@ typedef struct {
 typedef struct {
   int unsigned seq;
   bit          value;
+  longint      cycle;
 } tsp_permit_rec_t;
 
 // ============================================================================
@@ -420,13 +426,23 @@ class tsp_ref_model;
     hi = m.done >= 0 ? m.done : NEVER_CYCLE;
   endfunction
 
+  // the owner's new take of the TT set after its victim move: after the
+  // victim's last RenameAck, before any sign of the owner in a slice
+  function void retry_window(tsp_ref_move owner, tsp_ref_move v, longint now, output longint lo, output longint hi);
+    lo = v.fenced >= 0 ? v.fenced : now;
+    hi = owner.done >= 0 ? owner.done : NEVER_CYCLE;
+    if (owner.held_from >= 0 && owner.held_from < hi) hi = owner.held_from;
+    if (owner.renamed >= 0 && owner.renamed < hi) hi = owner.renamed;
+    if (lo > hi) lo = hi;
+  endfunction
+
   // the accept of a move and of its victim move: after the push, before any sign in a slice
   function void accept_window(tsp_ref_move m, longint now, bit completed, output longint lo, output longint hi);
-    lo = m.pushed;
+    lo = m.retry_lo >= 0 ? m.retry_lo : m.pushed;
     hi = completed ? now : NEVER_CYCLE;
     if (m.held_from >= 0 && m.held_from < hi) hi = m.held_from;
     if (m.renamed >= 0 && m.renamed < hi) hi = m.renamed;
-    if (m.victim_move != null) begin
+    if (m.victim_move != null && m.victim_move.done < 0) begin
       if (m.victim_move.held_from >= 0 && m.victim_move.held_from < hi) hi = m.victim_move.held_from;
       if (m.victim_move.renamed >= 0 && m.victim_move.renamed < hi) hi = m.victim_move.renamed;
     end
@@ -451,8 +467,11 @@ class tsp_ref_model;
   // color, or, when that move needs a victim, at the end of the victim's
   // RELEASE, whose freed entry it takes. It is freed at the end of RELEASE of
   // a move back to the page's own color. The moving mark ends with RELEASE.
+  // For the retry of an owner, skip holds the owner and its open victim move,
+  // and the moves from index late on may have been accepted after the retry.
   function bit [3:0] tt_page_states(u64_t page, int k, longint accept_lo, longint accept_hi, longint now,
-                                    output int unsigned created_seq);
+                                    output int unsigned created_seq, input tsp_ref_move skip = null,
+                                    input int late = -1);
     bit [3:0]   states;
     tsp_color_t home;
     home = tsp_color_t'(page);
@@ -464,15 +483,23 @@ class tsp_ref_model;
       longint      hi;
       int          released;
       int          taken;
+      int          accepted;
       bit [3:0]    next;
       m = moves[i];
       if (!m.has_page(page)) continue;
+      if (skip != null && (m == skip || m == skip.victim_move && m.done < 0)) continue;
+      accepted = 1;
+      if (late >= 0 && i >= late) begin
+        accept_window(m.victim ? m.owner_move : m, now, 1'b0, lo, hi);
+        accepted = came_before(lo, hi, accept_lo, accept_hi);
+        if (accepted == 0) continue;
+      end
       release_window(m, now, lo, hi);
       released = came_before(lo, hi, accept_lo, accept_hi);
       taken = 1;
       if (!m.victim && m.to != home && m.from == home) begin
         if (m.victim_move != null) begin
-          release_window(m.victim_move, now, lo, hi);
+          retry_window(m, m.victim_move, now, lo, hi);
           taken = came_before(lo, hi, accept_lo, accept_hi);
           if (m.victim_move.optional) taken = merge3(1, taken);
         end
@@ -490,7 +517,7 @@ class tsp_ref_model;
           else present = (t == 1);
           next[2 * present + (r == 0)] = 1'b1;
         end
-      states = sure_move(m, page) ? next : states | next;
+      states = sure_move(m, page) && accepted == 1 ? next : states | next;
     end
     return states;
   endfunction
@@ -504,24 +531,30 @@ class tsp_ref_model;
   // present, not moving and return-permitted
   function int spare3(bit [3:0] states, int permit);
     if (permit == 0 || !states[2]) return 0;
-    if (states == 4'b0100) return 1;
+    if (states == 4'b0100 && permit == 1) return 1;
     return MAYBE;
   endfunction
 
   // return-permitted bit of an entry created after command created_seq, before command seq
-  function int permitted(u64_t page, int unsigned created_seq, int unsigned seq);
+  // For a retry, a TT_PERMIT command after seq also counts when its completion
+  // was read before sure_before, and may count when it was read later.
+  function int permitted(u64_t page, int unsigned created_seq, int unsigned seq, longint sure_before = -1);
     int value;
     value = 0;
     if (permits.exists(page))
-      foreach (permits[page][i])
-        if (permits[page][i].seq > created_seq && permits[page][i].seq < seq) value = permits[page][i].value;
+      foreach (permits[page][i]) begin
+        if (permits[page][i].seq <= created_seq) continue;
+        if (permits[page][i].seq < seq || permits[page][i].cycle < sure_before) value = permits[page][i].value;
+        else if (sure_before >= 0 && value != int'(permits[page][i].value)) value = MAYBE;
+      end
     return value;
   endfunction
 
   // Outcomes of a MIGRATE of page to dest, accepted in [accept_lo, accept_hi]
   // behind the first k moves, with the pages that may serve as its victim.
   function bit [4:0] migrate_outcomes(u64_t page, tsp_color_t dest, int k, int unsigned seq, longint accept_lo,
-                                      longint accept_hi, longint now, output u64_t candidates[$]);
+                                      longint accept_hi, longint now, output u64_t candidates[$],
+                                      input tsp_ref_move skip = null, input int late = -1);
     bit [4:0]    out;
     int          busy;
     int          own_exists;
@@ -547,6 +580,7 @@ class tsp_ref_model;
       longint hi;
       int     busy_now;
       if (!moves[i].has_page(page)) continue;
+      if (skip != null && (moves[i] == skip || moves[i] == skip.victim_move && moves[i].done < 0)) continue;
       handover_window(moves[i], now, lo, hi);
       busy_now = not3(came_before(lo, hi, accept_lo, accept_hi));
       if (sure_move(moves[i], page)) begin
@@ -566,9 +600,10 @@ class tsp_ref_model;
     if (bad_maybe) out[MIG_OUT_BAD_ARG] = 1'b1;
 
     // the set: full, and which entries may return
-    own_exists = present3(tt_page_states(page, k, accept_lo, accept_hi, now, created_seq));
+    own_exists = present3(tt_page_states(page, k, accept_lo, accept_hi, now, created_seq, skip, late));
     for (int i = 0; i < k; i++) begin
       u64_t pages[$];
+      if (skip != null && (moves[i] == skip || moves[i] == skip.victim_move && moves[i].done < 0)) continue;
       pages = moves[i].candidates;
       pages.push_back(moves[i].page);
       foreach (pages[j]) begin
@@ -577,9 +612,9 @@ class tsp_ref_model;
         int       spare;
         if (pages[j] == page || tt_set_of(pages[j]) != tt_set_of(page) || seen.exists(pages[j])) continue;
         seen[pages[j]] = 1'b1;
-        states = tt_page_states(pages[j], k, accept_lo, accept_hi, now, created_seq);
+        states = tt_page_states(pages[j], k, accept_lo, accept_hi, now, created_seq, skip, late);
         exists = present3(states);
-        spare = spare3(states, permitted(pages[j], created_seq, seq));
+        spare = spare3(states, permitted(pages[j], created_seq, seq, skip != null ? accept_lo : -1));
         if (exists == 1) full_sure++;
         if (exists == MAYBE) full_maybe++;
         if (spare == 1) free_sure++;
@@ -597,6 +632,56 @@ class tsp_ref_model;
       if (free_sure == 0) out[MIG_OUT_NO_VICTIM] = 1'b1;
     end
     return out;
+  endfunction
+
+  // Outcomes of an owner's new take of the TT set after its victim move. The
+  // moves pushed after the owner may have been accepted before it.
+  function bit [4:0] retry_outcomes(tsp_ref_move owner, longint lo, longint hi, longint now, output u64_t candidates[$]);
+    int late;
+    bit [4:0] out;
+    late = -1;
+    foreach (moves[i]) if (moves[i] == owner) late = i + 1;
+    out = migrate_outcomes(owner.page, owner.to, moves.size(), owner.seq, lo, hi, now, candidates, owner, late);
+    out &= (5'b1 << MIG_OUT_OK) | (5'b1 << MIG_OUT_VICTIM) | (5'b1 << MIG_OUT_NO_VICTIM);
+    if (out == '0) out = 5'b1 << MIG_OUT_OK;
+    return out;
+  endfunction
+
+  // A victim move has completed: its owner takes the set again, and may need
+  // another victim move or complete NO_VICTIM.
+  function void owner_retry(tsp_ref_move owner, tsp_ref_move v, longint cycle);
+    bit [4:0]    out;
+    u64_t        candidates[$];
+    longint      lo;
+    longint      hi;
+    tsp_ref_move v2;
+    owner.retry_lo = v.fenced;
+    owner.done_victim = v;
+    accept_window(owner, cycle, 1'b0, lo, hi);
+    out = retry_outcomes(owner, lo, hi, cycle, candidates);
+    owner.allowed = out;
+    if (tsp_log::trace_moves)
+      tsp_log::trace($sformatf("retry tag %h from %0d outcomes %b candidates %p", owner.tag, lo, out, candidates));
+    if ($countones(out) > 1) open_outcomes++;
+    if (!out[MIG_OUT_VICTIM]) return;
+    v2 = new();
+    v2.tag = owner.tag;
+    v2.victim = 1'b1;
+    v2.optional = (out & ~(5'b1 << MIG_OUT_VICTIM)) != '0;
+    v2.candidates = candidates;
+    v2.owner_move = owner;
+    v2.pushed = owner.retry_lo;
+    v2.seq = owner.seq;
+    if (candidates.size() == 1) resolve_victim(v2, candidates[0]);
+    foreach (candidates[i]) page_inexact(candidates[i], color_after(candidates[i]));
+    foreach (candidates[i]) page_inexact(candidates[i], tsp_color_t'(candidates[i]));
+    owner.victim_move = v2;
+    // ahead of its owner, so that the victim's completion finds it first
+    foreach (moves[i])
+      if (moves[i] == owner) begin
+        moves.insert(i, v2);
+        break;
+      end
   endfunction
 
   function tsp_cpl_status_e refusal_status(bit [4:0] out);
@@ -682,7 +767,14 @@ class tsp_ref_model;
       tsp_ref_move m;
       m = moves[i];
       if (m.done >= 0 || m.renamed >= 0 || !m.has_page(page)) continue;
-      if (m.victim && m.candidates.size() > 1) resolve_victim(m, page);
+      // a later victim move runs in the context of its owner's first one
+      if (m.victim && m.owner_move != null && m.owner_move.done_victim != null &&
+          int'(msg.snp_tag) != m.owner_move.done_victim.rename_tag)
+        continue;
+      if (m.victim && m.candidates.size() > 1) begin
+        if (line_color(msg.line) != color_after(page)) continue;
+        resolve_victim(m, page);
+      end
       if (line_color(msg.line) != m.from || s != m.src_slice()) continue;
       if (m.victim) victim_certain(m);
       m.renamed = cycle;
@@ -751,10 +843,14 @@ class tsp_ref_model;
     tsp_ref_move v;
     refused = 1'b0;
     v = owner.victim_move;
-    k = -1;
-    foreach (moves[i]) if (k < 0 && (moves[i] == owner || moves[i] == v)) k = i;
+    if (v != null && v.done >= 0) v = null;
     accept_window(owner, cycle, 1'b1, lo, hi);
-    out = migrate_outcomes(owner.page, owner.to, k, owner.seq, lo, hi, cycle, candidates);
+    if (owner.retry_lo >= 0) out = retry_outcomes(owner, lo, hi, cycle, candidates);
+    else begin
+      k = -1;
+      foreach (moves[i]) if (k < 0 && (moves[i] == owner || moves[i] == v)) k = i;
+      out = migrate_outcomes(owner.page, owner.to, k, owner.seq, lo, hi, cycle, candidates);
+    end
     if (tsp_log::trace_moves)
       tsp_log::trace($sformatf("settle tag %h %s accept [%0d, %0d] outcomes %b candidates %p", owner.tag, status.name(),
                                lo, hi, out, candidates));
@@ -778,7 +874,7 @@ class tsp_ref_model;
         if (v != null) begin
           if (v.renamed >= 0) return $sformatf("%s completed OK before its victim move", owner.describe());
           drop_move(v);
-          owner.victim_move = null;
+          owner.victim_move = owner.done_victim;
         end
         owner.allowed = 5'b1 << MIG_OUT_OK;
       end
@@ -835,7 +931,7 @@ class tsp_ref_model;
         drop_page_snoops(vpage);
         tt_color.delete(vpage);
         tt_permit.delete(vpage);
-        m.owner_move.allowed = 5'b1 << MIG_OUT_OK;
+        owner_retry(m.owner_move, m, cycle);
         return "";
       end
       if (status != CPL_OK) return $sformatf("%s completed %s, expected OK", m.describe(), status.name());
@@ -879,7 +975,7 @@ class tsp_ref_model;
     if (!tt_color.exists(page)) return;
     tt_permit[page] = value;
     cmd_seq++;
-    permits[page].push_back('{seq: cmd_seq, value: value});
+    permits[page].push_back('{seq: cmd_seq, value: value, cycle: tsp_log::cycle});
   endfunction
 
   // --------------------------------------------------------------------------

@@ -176,8 +176,8 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | `cover_data_grant_m` is not hit and is listed in `dv/coverage/cover_waivers.tsv` | `doc/interface.rst` grants only S or E with Data, because a core makes an E line M by writing it, so no grant of M exists to be covered. `ecc_snoop` hits `cover_srsp_poison`, and `mig_tt_full_victim` hits `cover_victim_l1_data`, now written for a line held in M that the victim move renames and that its core later writes back under the new name |
 | The Murphi models run cut-down configurations without their liveness properties | rumur's liveness pass cannot end within five minutes on this machine, so both models check safety and deadlock only, and a move that stays open while agents keep retrying is not found. The message model leaves out I/O reads, a two-line page, TLB refills, a second or victim move and the replay queue, and the pipeline model leaves out SRRIP state, I/O requests, more than one core, TT lookups, partition checks, ECC and queue pressure (`doc/protocol_models.rst`). Two deliberate model bugs, an I/O request held instead of retried and a drain that ignores the writeback buffer, are not caught by `make model-mutants` within its time limit |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding) and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
-| The testbench's model keeps some `MIGRATE` outcomes open until the completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and the ports show the accept and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps the accept, the model allows each outcome that the specification gives for either order, and `mig_random` prints how many outcomes were left open. `doc/interface.rst` now states that the freed entry of a victim move is not reserved for its owner, which may then need a second victim move, but the model still allows one victim move per `MIGRATE` and assumes that the owner keeps the entry, so a design that gives it away is reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught |
-| `make mig-2000` fails: the reference model allows one victim move per `MIGRATE`, and the design may make a second | in the 2,000-move run of `mig_random` (seed 7, Verilator), traced with the model's `+MIG_TRACE` print, the `MIGRATE` of page 1b59a needed a victim move, whose only candidate, page 1959a, was moved and freed its entry. A `MIGRATE` of page 1a19a, accepted before the first one took the set again, took the freed entry, so when the first took the set again after the victim's completion it found it full and moved a second victim, page 1b19a, which software had marked return-permitted in between. That is the engine's sequence in `doc/architecture.rst`, and `doc/interface.rst` now gives it as the rule. The model flags the second SnpRename (cycle 23,421), its answers and fences, the second `VICTIM_MOVED` and the requests under the renamed color that follow, 3,637 failures in all on the revision before this one. A model that reopens the owner's outcomes after each victim completion was written, but it failed `mig_random` seeds 1 and 7 (a possible second victim move matched to requests of a page it does not hold), so it stays out, and the 2,000-move run was not repeated on this revision |
+| The testbench's model keeps some `MIGRATE` outcomes open until the completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and takes the set again for that command after each of its victim moves has completed, so a `MIGRATE` accepted in between can take the freed entry. The ports show these takes and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps a take, the model allows each outcome that the specification gives for either order, and `mig_random` prints how many outcomes were left open. The model opens a second victim move only when software reads the first one's completion, so a hold or Retry of the second victim's page between the hand-over and that read would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught |
+| `make mig-2000` has not passed on this revision | the 2,000-move run of `mig_random` (seed 7, Verilator) failed first at cycle 23,421 with 1,152,058 checks passed and 3,637 failed. The trace (`+MIG_TRACE`) shows a second victim move: the victim move of page 0x1959A for the `MIGRATE` of page 0x1B59A freed its entry, a `MIGRATE` of page 0x1A19A accepted before the owner took the set again used that entry, and the owner then moved page 0x1B19A back as another victim. `doc/interface.rst` now allows this, and the model takes the owner's outcomes again after each victim move. With that change alone the run failed at cycle 6,331, where the model gave a SnpRename from another context to the owner's open second victim move. The model now matches such a victim only to its owner's context, and the run has not been repeated to its end on that revision. The 120-move runs of seeds 1 and 7 have not been run again since these model changes |
 | Top test `mig_random` fails on seed 7 under the team simulator: the reference model gives a victim move to the wrong `MIGRATE` | two `MIGRATE` commands (tags 5b and 5c, pages 1919a and 1959a of translation-table set 19a) were open at once, each with an optional victim move among the same three candidates. The engine gave tag 5b the entry that the end of tag 57's RELEASE had freed 16 cycles before, and tag 5c's `PICK_VICTIM` chose page 19d9a, as the table then allowed. The scoreboard assigns the SnpRename of page 19d9a to the first open move that may rename it, tag 5b's victim move, marks that move certain, and then finds page 19d9a no candidate of tag 5c (cycle 4,605), and every later failure follows from that. The translation table's trace of that run shows both outcomes as above. The timing changes to the translation table, the engine, the MSHRs and the advisor moved the run onto this case, and seed 7 passed on the design before them (team simulator, 69,528 checks) |
 | Cover point `cover_dma_write_moving` is not hit | `mig_dma` (seeds 1 and 2 in `make test`, seeds 3 to 6 tried by hand under Verilator) no longer brings a DMA write into a slice for a page between its filter set and the end of RELEASE in D on this revision, which changed the translation table's answer timing and the I/O bridge's retries. It has not been traced, and a test that reaches the point is owed. `make coverage` reports it as a known issue (`dv/coverage/cover_known_issues.tsv`) |
 | Top test `mig_random` fails on seed 1 under Verilator | a move (page 1a99a, tag bc) completes `VICTIM_MOVED` where the model expects `OK`, and 186 checks fail. This fits the model's limit of one victim move per `MIGRATE` given for `make mig-2000` above, but the run was not traced. The same seed passes under the team simulator |
