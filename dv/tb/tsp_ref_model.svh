@@ -123,10 +123,24 @@ class tsp_ref_move;
   // can take the freed entry, and the owner then needs another victim.
   longint        retry_lo = -1;
   tsp_ref_move   done_victim;
+  // owner move: its engine context, once a SnpRename shows it
+  int            ctx = -1;
 
-  // victim move whose page is not known yet, or that may not take place
+  // Victim move: the pages its owner could pick, and whether the owner needed
+  // it after an earlier victim move. These go with the owner when a victim
+  // move changes hands.
+  u64_t          owner_cands[$];
+  bit            again;
+  // A victim move renamed or retried while another open MIGRATE could own it
+  // keeps owner_open until a completion or a context settles it.
+  bit            owner_open;
+  longint        resolved_at = -1;
+  int            rename_ctx = -1;
+
+  // victim move whose page is not known yet, or that may not take place (a
+  // rename or Retry of its page shows that it takes place, whoever owns it)
   function bit unsure();
-    return victim && (candidates.size() > 1 || optional);
+    return victim && (candidates.size() > 1 || optional && resolved_at < 0);
   endfunction
 
   function int unsigned src_slice();
@@ -215,6 +229,8 @@ class tsp_ref_model;
   int unsigned     cmd_seq;
   tsp_permit_rec_t permits[u64_t][$];
   int unsigned     open_outcomes;
+  int unsigned     owner_opens;
+  int unsigned     second_victims;
 
   // hit and miss sequence per (slice, partition), for isolation
   bit              hit_log[NUM_SLICES][NUM_PARTS][$];
@@ -323,16 +339,36 @@ class tsp_ref_model;
 
   // the move of the page whose window meets [first, last], newest first
   // (a move known to be of the page goes ahead of a victim move that may not be)
+  // (a move known to be of the page goes ahead of a victim move that may not
+  // be, and a victim move resolved to the page ahead of one that is not)
   function tsp_ref_move move_for(tsp_pa_line_t pa, longint first, longint last);
     u64_t        page;
     tsp_ref_move unsure_move;
+    tsp_ref_move resolved_move;
     page = pa_page(pa);
     for (int i = moves.size() - 1; i >= 0; i--)
-      if (moves[i].has_page(page) && moves[i].open_at(first, last)) begin
+      if (moves[i].has_page(page) && moves[i].open_at(first, last) && !victim_dead(moves[i])) begin
         if (!moves[i].unsure()) return moves[i];
+        if (resolved_move == null && moves[i].page == page && moves[i].candidates.size() == 1)
+          resolved_move = moves[i];
         if (unsure_move == null) unsure_move = moves[i];
       end
-    return unsure_move;
+    return resolved_move != null ? resolved_move : unsure_move;
+  endfunction
+
+  // every open move that may be moving the page
+  function void open_moves(u64_t page, output tsp_ref_move found[$]);
+    found.delete();
+    foreach (moves[i]) if (moves[i].done < 0 && moves[i].has_page(page) && !victim_dead(moves[i])) found.push_back(moves[i]);
+  endfunction
+
+  // old and new color of a move of the page, also for a victim move whose page is not known yet
+  function tsp_color_t move_from(tsp_ref_move m, u64_t page);
+    return m.victim && m.candidates.size() > 1 ? color_after(page) : m.from;
+  endfunction
+
+  function tsp_color_t move_to(tsp_ref_move m, u64_t page);
+    return m.victim && m.candidates.size() > 1 ? tsp_color_t'(page) : m.to;
   endfunction
 
   // an earlier move of the page, open when the request was accepted by its S,
@@ -348,8 +384,10 @@ class tsp_ref_model;
   endfunction
 
   function tsp_ref_move open_move(u64_t page);
-    foreach (moves[i]) if (moves[i].done < 0 && moves[i].has_page(page)) return moves[i];
-    return null;
+    tsp_ref_move found[$];
+    open_moves(page, found);
+    foreach (found[i]) if (found[i].page == page && !(found[i].victim && found[i].candidates.size() > 1)) return found[i];
+    return found.size() > 0 ? found[0] : null;
   endfunction
 
   function bit ever_moved(tsp_pa_line_t pa);
@@ -669,6 +707,8 @@ class tsp_ref_model;
     v2.victim = 1'b1;
     v2.optional = (out & ~(5'b1 << MIG_OUT_VICTIM)) != '0;
     v2.candidates = candidates;
+    v2.owner_cands = candidates;
+    v2.again = 1'b1;
     v2.owner_move = owner;
     v2.pushed = owner.retry_lo;
     v2.seq = owner.seq;
@@ -725,6 +765,7 @@ class tsp_ref_model;
       v.victim = 1'b1;
       v.optional = (out & ~(5'b1 << MIG_OUT_VICTIM)) != '0;
       v.candidates = candidates;
+      v.owner_cands = candidates;
       v.owner_move = m;
       v.pushed = cycle;
       v.seq = cmd_seq;
@@ -759,30 +800,216 @@ class tsp_ref_model;
     for (int i = moves.size() - 1; i >= 0; i--) if (moves[i] == m) moves.delete(i);
   endfunction
 
-  // SnpRename seen at slice s; returns the move it belongs to, or null
-  function tsp_ref_move rename_seen(int unsigned s, tsp_dn_msg_t msg, longint cycle);
-    u64_t page;
-    page = pa_page(line_to_pa(msg.line));
+  // ==========================================================================
+  // Owner of a victim move
+  // ==========================================================================
+  // Open MIGRATE commands of one TT set can have victim moves among the same
+  // pages. The ports name the owner of a victim move only by the completion
+  // tag and by the context in the SnpRename's snp_tag, so a rename or Retry of
+  // such a page stays with any MIGRATE that may own it until one of these
+  // settles it. A MIGRATE keeps one context from its accept to its completion.
+
+  // the owner has started its own move, so a victim move of it that no slice
+  // has shown yet will not take place
+  function bit victim_dead(tsp_ref_move m);
+    return m.victim && m.done < 0 && m.renamed < 0 && m.held_from < 0 && m.resolved_at < 0 &&
+           m.owner_move != null && (m.owner_move.held_from >= 0 || m.owner_move.renamed >= 0);
+  endfunction
+
+  function bit started_before(tsp_ref_move owner, longint cycle);
+    return owner.held_from >= 0 && owner.held_from < cycle || owner.renamed >= 0 && owner.renamed < cycle;
+  endfunction
+
+  function bit owner_may_take(tsp_ref_move owner, int ctx, longint cycle);
+    if (owner == null || owner.done >= 0) return 1'b0;
+    if (ctx >= 0 && owner.ctx >= 0 && owner.ctx != ctx) return 1'b0;
+    return !started_before(owner, cycle);
+  endfunction
+
+  // the open victim moves of other MIGRATE commands that may own x's page instead
+  function void other_owners(tsp_ref_move x, output tsp_ref_move others[$]);
+    others.delete();
     foreach (moves[i]) begin
-      tsp_ref_move m;
-      m = moves[i];
-      if (m.done >= 0 || m.renamed >= 0 || !m.has_page(page)) continue;
-      // a later victim move runs in the context of its owner's first one
-      if (m.victim && m.owner_move != null && m.owner_move.done_victim != null &&
-          int'(msg.snp_tag) != m.owner_move.done_victim.rename_tag)
-        continue;
-      if (m.victim && m.candidates.size() > 1) begin
-        if (line_color(msg.line) != color_after(page)) continue;
-        resolve_victim(m, page);
-      end
-      if (line_color(msg.line) != m.from || s != m.src_slice()) continue;
-      if (m.victim) victim_certain(m);
-      m.renamed = cycle;
-      if (tsp_log::trace_moves) tsp_log::trace($sformatf("SnpRename tag %h for the %s", msg.snp_tag, m.describe()));
-      m.rename_tag = int'(msg.snp_tag);
-      return m;
+      tsp_ref_move y;
+      bit          fits;
+      y = moves[i];
+      if (y == x || !y.victim || y.done >= 0 || y.renamed >= 0 || y.resolved_at >= 0 || y.tag == x.tag) continue;
+      if (y.pushed > x.resolved_at || !owner_may_take(y.owner_move, x.rename_ctx, x.resolved_at)) continue;
+      fits = 1'b0;
+      foreach (y.owner_cands[j]) if (y.owner_cands[j] == x.page) fits = 1'b1;
+      if (fits) others.push_back(y);
     end
-    return null;
+  endfunction
+
+  // Hand the page's move x over to the MIGRATE of y: each takes the other's
+  // owner and place in moves, and y again stands for any page of its new owner.
+  function void swap_owners(tsp_ref_move x, tsp_ref_move y);
+    int unsigned tag;
+    tsp_ref_move owner;
+    longint      pushed;
+    int unsigned seq;
+    bit          optional;
+    bit          again;
+    u64_t        cands[$];
+    int          ix;
+    int          iy;
+    if (tsp_log::trace_moves)
+      tsp_log::trace($sformatf("victim page %h passes from tag %h to tag %h", x.page, x.tag, y.tag));
+    tag = x.tag;         x.tag = y.tag;                 y.tag = tag;
+    owner = x.owner_move; x.owner_move = y.owner_move;   y.owner_move = owner;
+    pushed = x.pushed;   x.pushed = y.pushed;           y.pushed = pushed;
+    seq = x.seq;         x.seq = y.seq;                 y.seq = seq;
+    optional = x.optional; x.optional = y.optional;     y.optional = optional;
+    again = x.again;     x.again = y.again;             y.again = again;
+    cands = x.owner_cands; x.owner_cands = y.owner_cands; y.owner_cands = cands;
+    x.owner_move.victim_move = x;
+    y.owner_move.victim_move = y;
+    // x's page cannot serve y's new owner too, because it loses its entry
+    y.candidates.delete();
+    foreach (y.owner_cands[i]) if (y.owner_cands[i] != x.page) y.candidates.push_back(y.owner_cands[i]);
+    ix = -1;
+    iy = -1;
+    foreach (moves[i]) begin
+      if (moves[i] == x) ix = i;
+      if (moves[i] == y) iy = i;
+    end
+    moves[ix] = y;
+    moves[iy] = x;
+    if (y.candidates.size() == 0 && y.optional) begin
+      y.owner_move.victim_move = y.owner_move.done_victim;
+      if ((y.owner_move.allowed & ~(5'b1 << MIG_OUT_VICTIM)) != '0) y.owner_move.allowed[MIG_OUT_VICTIM] = 1'b0;
+      drop_move(y);
+      return;
+    end
+    if (y.candidates.size() == 0) y.candidates = y.owner_cands;
+    if (y.candidates.size() == 1) resolve_victim(y, y.candidates[0]);
+  endfunction
+
+  function void owner_settled(tsp_ref_move x);
+    x.owner_open = 1'b0;
+    if (x.rename_ctx >= 0 && x.owner_move.ctx < 0) x.owner_move.ctx = x.rename_ctx;
+    victim_certain(x);
+    if (tsp_log::trace_moves) tsp_log::trace($sformatf("owner settled: %s", x.describe()));
+  endfunction
+
+  // x's page was seen renamed or retried at cycle
+  function void victim_seen(tsp_ref_move x, u64_t page, longint cycle, int ctx);
+    tsp_ref_move others[$];
+    if (x.candidates.size() > 1) resolve_victim(x, page);
+    if (x.resolved_at < 0) x.resolved_at = cycle;
+    if (ctx >= 0) x.rename_ctx = ctx;
+    if (!x.owner_open) begin
+      other_owners(x, others);
+      if (others.size() > 0) begin
+        x.owner_open = 1'b1;
+        owner_opens++;
+        if (tsp_log::trace_moves)
+          tsp_log::trace($sformatf("victim page %h may belong to %0d more MIGRATE commands", page, others.size()));
+      end
+    end
+  endfunction
+
+  // Settle what the ports now decide: an owner that may not own its victim
+  // move hands it over, one that is left alone keeps it, and a victim move
+  // that can no longer take place is dropped.
+  function string review_victims();
+    for (int pass = 0; pass < 2; pass++)
+      foreach (moves[i]) begin
+        tsp_ref_move x;
+        tsp_ref_move others[$];
+        x = moves[i];
+        if (!x.owner_open || x.done >= 0) continue;
+        other_owners(x, others);
+        if (!owner_may_take(x.owner_move, x.rename_ctx, x.resolved_at)) begin
+          if (others.size() == 0) return $sformatf("no open MIGRATE may own the %s", x.describe());
+          swap_owners(x, others[0]);
+          other_owners(x, others);
+        end
+        if (others.size() == 0) owner_settled(x);
+      end
+    for (int i = moves.size() - 1; i >= 0; i--) begin
+      tsp_ref_move y;
+      bit          partner;
+      y = moves[i];
+      if (!victim_dead(y) || !y.optional) continue;
+      partner = 1'b0;
+      foreach (moves[j])
+        if (moves[j].owner_open && moves[j].done < 0) begin
+          tsp_ref_move others[$];
+          other_owners(moves[j], others);
+          foreach (others[k]) if (others[k] == y) partner = 1'b1;
+        end
+      if (partner) continue;
+      if (tsp_log::trace_moves) tsp_log::trace($sformatf("dropped, owner started: %s", y.describe()));
+      y.owner_move.victim_move = y.owner_move.done_victim;
+      if ((y.owner_move.allowed & ~(5'b1 << MIG_OUT_VICTIM)) != '0) y.owner_move.allowed[MIG_OUT_VICTIM] = 1'b0;
+      moves.delete(i);
+    end
+    return "";
+  endfunction
+
+  // A completion names the owner of an open victim move: VICTIM_MOVED of its
+  // page with the tag of its MIGRATE, or another status of the MIGRATE it was
+  // given to, which then never needed it.
+  function string claim_victim(int unsigned tag, tsp_cpl_status_e status, bit [31:0] result, bit [31:0] result2);
+    tsp_ref_move x;
+    tsp_ref_move others[$];
+    u64_t        vpage;
+    vpage = {u64_t'(result2[3:0]), result};
+    foreach (moves[i])
+      if (moves[i].victim && moves[i].done < 0 && moves[i].owner_open &&
+          (status == CPL_VICTIM_MOVED ? moves[i].page == vpage : moves[i].tag == tag))
+        x = moves[i];
+    if (x == null) return "";
+    other_owners(x, others);
+    if (status == CPL_VICTIM_MOVED) begin
+      if (x.tag != tag)
+        foreach (others[i])
+          if (others[i].tag == tag) begin
+            swap_owners(x, others[i]);
+            break;
+          end
+      if (x.tag == tag) owner_settled(x);
+      return "";
+    end
+    if (others.size() == 0) return "";
+    swap_owners(x, others[0]);
+    return review_victims();
+  endfunction
+
+  // SnpRename seen at slice s; returns the move it belongs to, or null. A move
+  // known to be of the page goes ahead of a victim move that only may be, and
+  // a MIGRATE whose context is known takes only renames of that context.
+  function tsp_ref_move rename_seen(int unsigned s, tsp_dn_msg_t msg, longint cycle);
+    u64_t        page;
+    int          ctx;
+    tsp_ref_move m;
+    page = pa_page(line_to_pa(msg.line));
+    ctx = int'(msg.snp_tag.entry[1:0]);
+    for (int pass = 0; pass < 2 && m == null; pass++)
+      foreach (moves[i]) begin
+        tsp_ref_move c;
+        tsp_ref_move owner;
+        tsp_color_t  from;
+        c = moves[i];
+        if (c.done >= 0 || c.renamed >= 0 || !c.has_page(page) || victim_dead(c)) continue;
+        if ((pass == 0) == (c.victim && c.candidates.size() > 1)) continue;
+        owner = c.victim ? c.owner_move : c;
+        if (owner != null && owner.ctx >= 0 && owner.ctx != ctx) continue;
+        from = move_from(c, page);
+        if (line_color(msg.line) != from || s != int'(from) / COLORS_PER_SLICE) continue;
+        m = c;
+        break;
+      end
+    if (m == null) return null;
+    if (m.victim) begin
+      victim_seen(m, page, cycle, ctx);
+      if (!m.owner_open) owner_settled(m);
+    end else if (m.ctx < 0) m.ctx = ctx;
+    m.renamed = cycle;
+    if (tsp_log::trace_moves) tsp_log::trace($sformatf("SnpRename tag %h for the %s", msg.snp_tag, m.describe()));
+    m.rename_tag = int'(msg.snp_tag);
+    return m;
   endfunction
 
   // the open rename of slice s with tag snp_tag that core src has not yet
@@ -897,13 +1124,15 @@ class tsp_ref_model;
   // A completion read by software. Returns an empty string if it was expected.
   function string migrate_done(int unsigned tag, tsp_cpl_status_e status, bit [31:0] result, bit [31:0] result2,
                                longint cycle, output tsp_ref_move done_move);
+    string why;
     done_move = null;
     if (tsp_log::trace_moves)
       tsp_log::trace($sformatf("completion tag %h %s result %h %h", tag, status.name(), result, result2));
+    why = claim_victim(tag, status, result, result2);
+    if (why != "") return why;
     foreach (moves[i])
       if (moves[i].done < 0 && moves[i].tag == tag) begin
         tsp_ref_move owner;
-        string       why;
         bit          refused;
         owner = moves[i].victim ? moves[i].owner_move : moves[i];
         if ($countones(owner.allowed) <= 1) break;
@@ -927,12 +1156,14 @@ class tsp_ref_model;
           return $sformatf("victim page %h left color %h, model %h", vpage, result2[15:8], m.from);
         if (m.renamed < 0 || m.answered < 0 || m.fenced < 0)
           return $sformatf("victim move of page %h completed without its rename answers and RenameAcks", vpage);
+        if (m.owner_open) return $sformatf("victim move of page %h completed with tag %h, which may not own it", vpage, tag);
         m.done = cycle;
+        if (m.again) second_victims++;
         drop_page_snoops(vpage);
         tt_color.delete(vpage);
         tt_permit.delete(vpage);
         owner_retry(m.owner_move, m, cycle);
-        return "";
+        return review_victims();
       end
       if (status != CPL_OK) return $sformatf("%s completed %s, expected OK", m.describe(), status.name());
       if (result[7:0] != m.from) return $sformatf("%s: result %h, expected the color it left", m.describe(), result);
@@ -949,7 +1180,7 @@ class tsp_ref_model;
         if (!tt_color.exists(m.page)) tt_permit[m.page] = 1'b0;
         tt_color[m.page] = m.to;
       end
-      return "";
+      return review_victims();
     end
     done_move = null;
     return $sformatf("completion tag %h status %s matches no move", tag, status.name());

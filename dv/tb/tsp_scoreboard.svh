@@ -182,17 +182,29 @@ class tsp_scoreboard;
   // A core forms a name only from TtResp or SnpRename, so a request names the
   // page's current color, or during a move its old color, or its new color
   // once the SnpRename has left S.
+  // Every open move that may be moving the page is taken into account.
   local function void check_name(int unsigned s, tsp_req_msg_t msg);
     tsp_pa_line_t pa;
     tsp_color_t   color;
-    tsp_ref_move  m;
+    u64_t         page;
+    tsp_ref_move  found[$];
+    string        moves_text;
     pa = line_to_pa(msg.line);
+    page = pa_page(pa);
     color = line_color(msg.line);
-    m = model.open_move(pa_page(pa));
-    if (color == model.current_color(pa) && (m == null || m.renamed < 0 || color == m.to || color == m.from)) return;
-    if (m != null && (color == m.from || (color == m.to && m.renamed >= 0))) return;
+    model.open_moves(page, found);
+    if (found.size() == 0 && color == model.current_color(pa)) return;
+    foreach (found[i]) begin
+      tsp_color_t from;
+      tsp_color_t to;
+      from = model.move_from(found[i], page);
+      to = model.move_to(found[i], page);
+      if (color == from || color == to && found[i].renamed >= 0) return;
+      if (color == model.current_color(pa) && (found[i].renamed < 0 || color == to)) return;
+      moves_text = {moves_text, " in a ", found[i].describe()};
+    end
     tsp_log::fail($sformatf("slice %0d: core %0d %s under color %h, page %h holds %h%s", s, msg.src, msg.op.name(),
-                            color, pa_page(pa), model.current_color(pa), m == null ? "" : {" in a ", m.describe()}));
+                            color, page, model.current_color(pa), moves_text));
   endfunction
 
 
@@ -257,6 +269,8 @@ class tsp_scoreboard;
         tsp_log::fail($sformatf("slice %0d: SnpRename for %h to color %h with no page move", s, msg.line, msg.color));
         return;
       end
+      why = model.review_victims();
+      if (why != "") tsp_log::fail($sformatf("slice %0d: SnpRename for %h: %s", s, msg.line, why));
       renames++;
       tsp_log::check(msg.color == m.to && msg.target == '1 && st.owner == SNP_OWNER_RENAME,
                      $sformatf("slice %0d: SnpRename color %h targets %h tag %h for the %s", s, msg.color, msg.target,
@@ -483,8 +497,8 @@ class tsp_scoreboard;
       if (msg.op != DN_RETRY ||
           s != int'(model.color_after(pa_page(e.pa))) / COLORS_PER_SLICE)
         return 1'b1;
-      model.resolve_victim(m, pa_page(e.pa));
-      model.victim_certain(m);
+      model.victim_seen(m, pa_page(e.pa), tsp_log::cycle, -1);
+      if (!m.owner_open) model.owner_settled(m);
     end
     phase = move_phase(m, e.accept_cycle);
     what = $sformatf("slice %0d: %s to core %0d %s of %h (accepted at %0d by slice %0d) in the %s", s, msg.op.name(),

@@ -634,6 +634,8 @@
                               swaps_pushed));
       tsp_log::info($sformatf("%0d MIGRATE outcomes left open at the push by the TT set's timing, %0d refusals among them",
                               env.model.open_outcomes, refusals));
+      tsp_log::info($sformatf("%0d second victim moves, %0d victim moves whose owner the rename left open",
+                              env.model.second_victims, env.model.owner_opens));
       tsp_log::check(migrations < 40 || (env.sb.victim_moves > 0 && env.sb.swap_moves > 0),
                      $sformatf("the mix had %0d victim moves and %0d swap moves", env.sb.victim_moves, env.sb.swap_moves));
     endtask
