@@ -826,18 +826,27 @@ class tsp_ref_model;
     return !started_before(owner, cycle);
   endfunction
 
-  // the open victim moves of other MIGRATE commands that may own x's page instead
+  function bit owner_may_pick(tsp_ref_move v, u64_t page);
+    foreach (v.owner_cands[i]) if (v.owner_cands[i] == page) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The open victim moves of other MIGRATE commands that may own x's page
+  // instead: one not shown in a slice yet, or one shown whose owner is open
+  // too and whose page x's owner may own in exchange.
   function void other_owners(tsp_ref_move x, output tsp_ref_move others[$]);
     others.delete();
     foreach (moves[i]) begin
       tsp_ref_move y;
-      bit          fits;
       y = moves[i];
-      if (y == x || !y.victim || y.done >= 0 || y.renamed >= 0 || y.resolved_at >= 0 || y.tag == x.tag) continue;
+      if (y == x || !y.victim || y.done >= 0 || y.tag == x.tag) continue;
       if (y.pushed > x.resolved_at || !owner_may_take(y.owner_move, x.rename_ctx, x.resolved_at)) continue;
-      fits = 1'b0;
-      foreach (y.owner_cands[j]) if (y.owner_cands[j] == x.page) fits = 1'b1;
-      if (fits) others.push_back(y);
+      if (!owner_may_pick(y, x.page)) continue;
+      if (y.renamed >= 0 || y.resolved_at >= 0) begin
+        if (!y.owner_open || !owner_may_pick(x, y.page) || x.pushed > y.resolved_at) continue;
+        if (!owner_may_take(x.owner_move, y.rename_ctx, y.resolved_at)) continue;
+      end
+      others.push_back(y);
     end
   endfunction
 
@@ -864,9 +873,6 @@ class tsp_ref_model;
     cands = x.owner_cands; x.owner_cands = y.owner_cands; y.owner_cands = cands;
     x.owner_move.victim_move = x;
     y.owner_move.victim_move = y;
-    // x's page cannot serve y's new owner too, because it loses its entry
-    y.candidates.delete();
-    foreach (y.owner_cands[i]) if (y.owner_cands[i] != x.page) y.candidates.push_back(y.owner_cands[i]);
     ix = -1;
     iy = -1;
     foreach (moves[i]) begin
@@ -875,6 +881,11 @@ class tsp_ref_model;
     end
     moves[ix] = y;
     moves[iy] = x;
+    if (y.renamed >= 0 || y.resolved_at >= 0) return;
+
+    // x's page cannot serve y's new owner too, because it loses its entry
+    y.candidates.delete();
+    foreach (y.owner_cands[i]) if (y.owner_cands[i] != x.page) y.candidates.push_back(y.owner_cands[i]);
     if (y.candidates.size() == 0 && y.optional) begin
       y.owner_move.victim_move = y.owner_move.done_victim;
       if ((y.owner_move.allowed & ~(5'b1 << MIG_OUT_VICTIM)) != '0) y.owner_move.allowed[MIG_OUT_VICTIM] = 1'b0;
