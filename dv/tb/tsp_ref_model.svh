@@ -338,7 +338,6 @@ class tsp_ref_model;
   endfunction
 
   // the move of the page whose window meets [first, last], newest first
-  // (a move known to be of the page goes ahead of a victim move that may not be)
   // (a move known to be of the page goes ahead of a victim move that may not
   // be, and a victim move resolved to the page ahead of one that is not)
   function tsp_ref_move move_for(tsp_pa_line_t pa, longint first, longint last);
