@@ -97,7 +97,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle on every port | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
-| Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none: 2,000 moves completed, 944,627 checks passed and 0 failed (324,893 load values, the final memory image, 183,763 snoops checked against their bounds), 473 of the moves within one slice, no victim or swap moves, on the revision before the timing changes of the memory masters, I/O bridge, engine, hold buffer and arbiter | `make mig-2000` (its command, run under Verilator on a build without coverage counters) |
+| Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none under Verilator (seed 7): 2,000 `MIGRATE` commands issued, 100 of them in 50 swaps, 1,928 moves and 212 victim moves completed, 7 of these a command's second victim move, 112 moves counted as swaps and 377 within one slice. The model left 356 outcomes open at the push (44 of them refusals) and the owner of 66 victim moves open at their rename. 1,180,970 checks passed and 0 failed (398,131 data checks, 219,573 snoops) in 267,204 cycles and 1,608 s of wall time. The same test under the team simulator (seed 7, `+MIGRATIONS=2000`) passed 1,231,203 checks and failed 0, with 1,897 moves, 234 victim moves and 4 second victim moves in 283,711 cycles | `make mig-2000` |
 | Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 381 cycles; the completion, which waits for every RenameAck fence, 624 cycles after the push | `make test` (top bench, `mig_bandwidth`) |
 | Demand to S and D during that move, share of unloaded | at least 80% | 109.9% at 0.69 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
 | The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 385 cycles after the push, share 83.5% (1.223 of 1.465 requests per cycle), completion after 950 cycles; seed 2: 382 cycles, share 90.0% (1.230 of 1.367), completion after 800 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
@@ -176,11 +176,8 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | `cover_data_grant_m` is not hit and is listed in `dv/coverage/cover_waivers.tsv` | `doc/interface.rst` grants only S or E with Data, because a core makes an E line M by writing it, so no grant of M exists to be covered. `ecc_snoop` hits `cover_srsp_poison`, and `mig_tt_full_victim` hits `cover_victim_l1_data`, now written for a line held in M that the victim move renames and that its core later writes back under the new name |
 | The Murphi models run cut-down configurations without their liveness properties | rumur's liveness pass cannot end within five minutes on this machine, so both models check safety and deadlock only, and a move that stays open while agents keep retrying is not found. The message model leaves out I/O reads, a two-line page, TLB refills, a second or victim move and the replay queue, and the pipeline model leaves out SRRIP state, I/O requests, more than one core, TT lookups, partition checks, ECC and queue pressure (`doc/protocol_models.rst`). Two deliberate model bugs, an I/O request held instead of retried and a drain that ignores the writeback buffer, are not caught by `make model-mutants` within its time limit |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding) and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
-| The testbench's model keeps some `MIGRATE` outcomes open until the completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and takes the set again for that command after each of its victim moves has completed, so a `MIGRATE` accepted in between can take the freed entry. The ports show these takes and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps a take, the model allows each outcome that the specification gives for either order, and `mig_random` prints how many outcomes were left open. The model opens a second victim move only when software reads the first one's completion, so a hold or Retry of the second victim's page between the hand-over and that read would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught |
-| `make mig-2000` has not passed on this revision | the 2,000-move run of `mig_random` (seed 7, Verilator) failed first at cycle 23,421 with 1,152,058 checks passed and 3,637 failed. The trace (`+MIG_TRACE`) shows a second victim move: the victim move of page 0x1959A for the `MIGRATE` of page 0x1B59A freed its entry, a `MIGRATE` of page 0x1A19A accepted before the owner took the set again used that entry, and the owner then moved page 0x1B19A back as another victim. `doc/interface.rst` now allows this, and the model takes the owner's outcomes again after each victim move. With that change alone the run failed at cycle 6,331, where the model gave a SnpRename from another context to the owner's open second victim move. The model now matches such a victim only to its owner's context, and the run has not been repeated to its end on that revision. The 120-move runs of seeds 1 and 7 have not been run again since these model changes |
-| Top test `mig_random` fails on seed 7 under the team simulator: the reference model gives a victim move to the wrong `MIGRATE` | two `MIGRATE` commands (tags 5b and 5c, pages 1919a and 1959a of translation-table set 19a) were open at once, each with an optional victim move among the same three candidates. The engine gave tag 5b the entry that the end of tag 57's RELEASE had freed 16 cycles before, and tag 5c's `PICK_VICTIM` chose page 19d9a, as the table then allowed. The scoreboard assigns the SnpRename of page 19d9a to the first open move that may rename it, tag 5b's victim move, marks that move certain, and then finds page 19d9a no candidate of tag 5c (cycle 4,605), and every later failure follows from that. The translation table's trace of that run shows both outcomes as above. The timing changes to the translation table, the engine, the MSHRs and the advisor moved the run onto this case, and seed 7 passed on the design before them (team simulator, 69,528 checks) |
+| The testbench's model keeps some `MIGRATE` outcomes, and the owner of some victim moves, open until a completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and takes the set again for that command after each of its victim moves has completed, so a `MIGRATE` accepted in between can take the freed entry and the first one then needs another victim move. The ports show these takes and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps a take, the model allows each outcome that the specification gives for either order. When the victim moves of two open `MIGRATE` commands may pick the same page, a SnpRename or Retry of that page is kept with both until a completion names the owner (`VICTIM_MOVED` with its tag, or another status of the other command) or the context in the SnpRename's `snp_tag` rules one out, and the owner's outcomes are not narrowed in that time. `mig_random` prints how many outcomes and victim owners were left open. A command's context is learned only from a SnpRename whose owner is settled, and a SnpRename whose page only a victim move of a command of another known context may move is reported as having no page move, even where an exchange with a victim move whose owner is still open would fit (not seen in any run). The model opens a second victim move only when software reads the first one's completion, so a hold or Retry of the second victim's page between the hand-over and that read would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught. The sequence that failed seed 7 under the team simulator before (tags 5b and 5c, whose victim moves could both take page 19d9a) is not reached by that seed on this model, whose state the test uses to pick its pages, so this handling was exercised only by the like cases of other runs (66 open owners in `make mig-2000`, up to 5 in the 120-move runs of seeds 1 to 9) |
 | Cover point `cover_dma_write_moving` is not hit | `mig_dma` (seeds 1 and 2 in `make test`, seeds 3 to 6 tried by hand under Verilator) no longer brings a DMA write into a slice for a page between its filter set and the end of RELEASE in D on this revision, which changed the translation table's answer timing and the I/O bridge's retries. It has not been traced, and a test that reaches the point is owed. `make coverage` reports it as a known issue (`dv/coverage/cover_known_issues.tsv`) |
-| Top test `mig_random` fails on seed 1 under Verilator | a move (page 1a99a, tag bc) completes `VICTIM_MOVED` where the model expects `OK`, and 186 checks fail. This fits the model's limit of one victim move per `MIGRATE` given for `make mig-2000` above, but the run was not traced. The same seed passes under the team simulator |
 | The engine bench's budget case takes 415 cycles at the reset rate (limit 400) | its slice models answer every operation after 10 cycles, later than the slices, which end the same move in 381 to 385 cycles in `mig_bandwidth` and `mig_bandwidth_sat`. The case is listed as a known issue in its test list |
 | `make check` takes about 37 minutes on 8 cores, against the half hour aimed at | a clean-clone run took 2,235 s (14,504 s of CPU time). The top bench's Verilator build with coverage counters took about 23 minutes beside the other steps and its 71 Verilator runs followed it, four at a time, while formal (1,303 s) and the mutant rows (1,463 s) ran beside them |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
