@@ -118,10 +118,29 @@ class tsp_ref_move;
   bit [4:0]      allowed;
   bit            optional;
   tsp_ref_move   victim_move;
+  // After a victim move the engine takes the TT set again for its owner, at
+  // some cycle after the victim's last RenameAck. A MIGRATE accepted in between
+  // can take the freed entry, and the owner then needs another victim.
+  longint        retry_lo = -1;
+  tsp_ref_move   done_victim;
+  // owner move: its engine context, once a SnpRename shows it
+  int            ctx = -1;
 
-  // victim move whose page is not known yet, or that may not take place
+  // Victim move: the pages its owner could pick, and whether the owner needed
+  // it after an earlier victim move. These go with the owner when a victim
+  // move changes hands.
+  u64_t          owner_cands[$];
+  bit            again;
+  // A victim move renamed or retried while another open MIGRATE could own it
+  // keeps owner_open until a completion or a context settles it.
+  bit            owner_open;
+  longint        resolved_at = -1;
+  int            rename_ctx = -1;
+
+  // victim move whose page is not known yet, or that may not take place (a
+  // rename or Retry of its page shows that it takes place, whoever owns it)
   function bit unsure();
-    return victim && (candidates.size() > 1 || optional);
+    return victim && (candidates.size() > 1 || optional && resolved_at < 0);
   endfunction
 
   function int unsigned src_slice();
@@ -160,6 +179,7 @@ typedef struct {
 typedef struct {
   int unsigned seq;
   bit          value;
+  longint      cycle;
 } tsp_permit_rec_t;
 
 // ============================================================================
@@ -209,6 +229,8 @@ class tsp_ref_model;
   int unsigned     cmd_seq;
   tsp_permit_rec_t permits[u64_t][$];
   int unsigned     open_outcomes;
+  int unsigned     owner_opens;
+  int unsigned     second_victims;
 
   // hit and miss sequence per (slice, partition), for isolation
   bit              hit_log[NUM_SLICES][NUM_PARTS][$];
@@ -316,17 +338,36 @@ class tsp_ref_model;
   endfunction
 
   // the move of the page whose window meets [first, last], newest first
-  // (a move known to be of the page goes ahead of a victim move that may not be)
+  // (a move known to be of the page goes ahead of a victim move that may not
+  // be, and a victim move resolved to the page ahead of one that is not)
   function tsp_ref_move move_for(tsp_pa_line_t pa, longint first, longint last);
     u64_t        page;
     tsp_ref_move unsure_move;
+    tsp_ref_move resolved_move;
     page = pa_page(pa);
     for (int i = moves.size() - 1; i >= 0; i--)
-      if (moves[i].has_page(page) && moves[i].open_at(first, last)) begin
+      if (moves[i].has_page(page) && moves[i].open_at(first, last) && !victim_dead(moves[i])) begin
         if (!moves[i].unsure()) return moves[i];
+        if (resolved_move == null && moves[i].page == page && moves[i].candidates.size() == 1)
+          resolved_move = moves[i];
         if (unsure_move == null) unsure_move = moves[i];
       end
-    return unsure_move;
+    return resolved_move != null ? resolved_move : unsure_move;
+  endfunction
+
+  // every open move that may be moving the page
+  function void open_moves(u64_t page, output tsp_ref_move found[$]);
+    found.delete();
+    foreach (moves[i]) if (moves[i].done < 0 && moves[i].has_page(page) && !victim_dead(moves[i])) found.push_back(moves[i]);
+  endfunction
+
+  // old and new color of a move of the page, also for a victim move whose page is not known yet
+  function tsp_color_t move_from(tsp_ref_move m, u64_t page);
+    return m.victim && m.candidates.size() > 1 ? color_after(page) : m.from;
+  endfunction
+
+  function tsp_color_t move_to(tsp_ref_move m, u64_t page);
+    return m.victim && m.candidates.size() > 1 ? tsp_color_t'(page) : m.to;
   endfunction
 
   // an earlier move of the page, open when the request was accepted by its S,
@@ -342,8 +383,10 @@ class tsp_ref_model;
   endfunction
 
   function tsp_ref_move open_move(u64_t page);
-    foreach (moves[i]) if (moves[i].done < 0 && moves[i].has_page(page)) return moves[i];
-    return null;
+    tsp_ref_move found[$];
+    open_moves(page, found);
+    foreach (found[i]) if (found[i].page == page && !(found[i].victim && found[i].candidates.size() > 1)) return found[i];
+    return found.size() > 0 ? found[0] : null;
   endfunction
 
   function bit ever_moved(tsp_pa_line_t pa);
@@ -420,13 +463,23 @@ class tsp_ref_model;
     hi = m.done >= 0 ? m.done : NEVER_CYCLE;
   endfunction
 
+  // the owner's new take of the TT set after its victim move: after the
+  // victim's last RenameAck, before any sign of the owner in a slice
+  function void retry_window(tsp_ref_move owner, tsp_ref_move v, longint now, output longint lo, output longint hi);
+    lo = v.fenced >= 0 ? v.fenced : now;
+    hi = owner.done >= 0 ? owner.done : NEVER_CYCLE;
+    if (owner.held_from >= 0 && owner.held_from < hi) hi = owner.held_from;
+    if (owner.renamed >= 0 && owner.renamed < hi) hi = owner.renamed;
+    if (lo > hi) lo = hi;
+  endfunction
+
   // the accept of a move and of its victim move: after the push, before any sign in a slice
   function void accept_window(tsp_ref_move m, longint now, bit completed, output longint lo, output longint hi);
-    lo = m.pushed;
+    lo = m.retry_lo >= 0 ? m.retry_lo : m.pushed;
     hi = completed ? now : NEVER_CYCLE;
     if (m.held_from >= 0 && m.held_from < hi) hi = m.held_from;
     if (m.renamed >= 0 && m.renamed < hi) hi = m.renamed;
-    if (m.victim_move != null) begin
+    if (m.victim_move != null && m.victim_move.done < 0) begin
       if (m.victim_move.held_from >= 0 && m.victim_move.held_from < hi) hi = m.victim_move.held_from;
       if (m.victim_move.renamed >= 0 && m.victim_move.renamed < hi) hi = m.victim_move.renamed;
     end
@@ -451,8 +504,11 @@ class tsp_ref_model;
   // color, or, when that move needs a victim, at the end of the victim's
   // RELEASE, whose freed entry it takes. It is freed at the end of RELEASE of
   // a move back to the page's own color. The moving mark ends with RELEASE.
+  // For the retry of an owner, skip holds the owner and its open victim move,
+  // and the moves from index late on may have been accepted after the retry.
   function bit [3:0] tt_page_states(u64_t page, int k, longint accept_lo, longint accept_hi, longint now,
-                                    output int unsigned created_seq);
+                                    output int unsigned created_seq, input tsp_ref_move skip = null,
+                                    input int late = -1);
     bit [3:0]   states;
     tsp_color_t home;
     home = tsp_color_t'(page);
@@ -464,15 +520,23 @@ class tsp_ref_model;
       longint      hi;
       int          released;
       int          taken;
+      int          accepted;
       bit [3:0]    next;
       m = moves[i];
       if (!m.has_page(page)) continue;
+      if (skip != null && (m == skip || m == skip.victim_move && m.done < 0)) continue;
+      accepted = 1;
+      if (late >= 0 && i >= late) begin
+        accept_window(m.victim ? m.owner_move : m, now, 1'b0, lo, hi);
+        accepted = came_before(lo, hi, accept_lo, accept_hi);
+        if (accepted == 0) continue;
+      end
       release_window(m, now, lo, hi);
       released = came_before(lo, hi, accept_lo, accept_hi);
       taken = 1;
       if (!m.victim && m.to != home && m.from == home) begin
         if (m.victim_move != null) begin
-          release_window(m.victim_move, now, lo, hi);
+          retry_window(m, m.victim_move, now, lo, hi);
           taken = came_before(lo, hi, accept_lo, accept_hi);
           if (m.victim_move.optional) taken = merge3(1, taken);
         end
@@ -490,7 +554,7 @@ class tsp_ref_model;
           else present = (t == 1);
           next[2 * present + (r == 0)] = 1'b1;
         end
-      states = sure_move(m, page) ? next : states | next;
+      states = sure_move(m, page) && accepted == 1 ? next : states | next;
     end
     return states;
   endfunction
@@ -504,24 +568,30 @@ class tsp_ref_model;
   // present, not moving and return-permitted
   function int spare3(bit [3:0] states, int permit);
     if (permit == 0 || !states[2]) return 0;
-    if (states == 4'b0100) return 1;
+    if (states == 4'b0100 && permit == 1) return 1;
     return MAYBE;
   endfunction
 
   // return-permitted bit of an entry created after command created_seq, before command seq
-  function int permitted(u64_t page, int unsigned created_seq, int unsigned seq);
+  // For a retry, a TT_PERMIT command after seq also counts when its completion
+  // was read before sure_before, and may count when it was read later.
+  function int permitted(u64_t page, int unsigned created_seq, int unsigned seq, longint sure_before = -1);
     int value;
     value = 0;
     if (permits.exists(page))
-      foreach (permits[page][i])
-        if (permits[page][i].seq > created_seq && permits[page][i].seq < seq) value = permits[page][i].value;
+      foreach (permits[page][i]) begin
+        if (permits[page][i].seq <= created_seq) continue;
+        if (permits[page][i].seq < seq || permits[page][i].cycle < sure_before) value = permits[page][i].value;
+        else if (sure_before >= 0 && value != int'(permits[page][i].value)) value = MAYBE;
+      end
     return value;
   endfunction
 
   // Outcomes of a MIGRATE of page to dest, accepted in [accept_lo, accept_hi]
   // behind the first k moves, with the pages that may serve as its victim.
   function bit [4:0] migrate_outcomes(u64_t page, tsp_color_t dest, int k, int unsigned seq, longint accept_lo,
-                                      longint accept_hi, longint now, output u64_t candidates[$]);
+                                      longint accept_hi, longint now, output u64_t candidates[$],
+                                      input tsp_ref_move skip = null, input int late = -1);
     bit [4:0]    out;
     int          busy;
     int          own_exists;
@@ -547,6 +617,7 @@ class tsp_ref_model;
       longint hi;
       int     busy_now;
       if (!moves[i].has_page(page)) continue;
+      if (skip != null && (moves[i] == skip || moves[i] == skip.victim_move && moves[i].done < 0)) continue;
       handover_window(moves[i], now, lo, hi);
       busy_now = not3(came_before(lo, hi, accept_lo, accept_hi));
       if (sure_move(moves[i], page)) begin
@@ -566,9 +637,10 @@ class tsp_ref_model;
     if (bad_maybe) out[MIG_OUT_BAD_ARG] = 1'b1;
 
     // the set: full, and which entries may return
-    own_exists = present3(tt_page_states(page, k, accept_lo, accept_hi, now, created_seq));
+    own_exists = present3(tt_page_states(page, k, accept_lo, accept_hi, now, created_seq, skip, late));
     for (int i = 0; i < k; i++) begin
       u64_t pages[$];
+      if (skip != null && (moves[i] == skip || moves[i] == skip.victim_move && moves[i].done < 0)) continue;
       pages = moves[i].candidates;
       pages.push_back(moves[i].page);
       foreach (pages[j]) begin
@@ -577,9 +649,9 @@ class tsp_ref_model;
         int       spare;
         if (pages[j] == page || tt_set_of(pages[j]) != tt_set_of(page) || seen.exists(pages[j])) continue;
         seen[pages[j]] = 1'b1;
-        states = tt_page_states(pages[j], k, accept_lo, accept_hi, now, created_seq);
+        states = tt_page_states(pages[j], k, accept_lo, accept_hi, now, created_seq, skip, late);
         exists = present3(states);
-        spare = spare3(states, permitted(pages[j], created_seq, seq));
+        spare = spare3(states, permitted(pages[j], created_seq, seq, skip != null ? accept_lo : -1));
         if (exists == 1) full_sure++;
         if (exists == MAYBE) full_maybe++;
         if (spare == 1) free_sure++;
@@ -597,6 +669,58 @@ class tsp_ref_model;
       if (free_sure == 0) out[MIG_OUT_NO_VICTIM] = 1'b1;
     end
     return out;
+  endfunction
+
+  // Outcomes of an owner's new take of the TT set after its victim move. The
+  // moves pushed after the owner may have been accepted before it.
+  function bit [4:0] retry_outcomes(tsp_ref_move owner, longint lo, longint hi, longint now, output u64_t candidates[$]);
+    int late;
+    bit [4:0] out;
+    late = -1;
+    foreach (moves[i]) if (moves[i] == owner) late = i + 1;
+    out = migrate_outcomes(owner.page, owner.to, moves.size(), owner.seq, lo, hi, now, candidates, owner, late);
+    out &= (5'b1 << MIG_OUT_OK) | (5'b1 << MIG_OUT_VICTIM) | (5'b1 << MIG_OUT_NO_VICTIM);
+    if (out == '0) out = 5'b1 << MIG_OUT_OK;
+    return out;
+  endfunction
+
+  // A victim move has completed: its owner takes the set again, and may need
+  // another victim move or complete NO_VICTIM.
+  function void owner_retry(tsp_ref_move owner, tsp_ref_move v, longint cycle);
+    bit [4:0]    out;
+    u64_t        candidates[$];
+    longint      lo;
+    longint      hi;
+    tsp_ref_move v2;
+    owner.retry_lo = v.fenced;
+    owner.done_victim = v;
+    accept_window(owner, cycle, 1'b0, lo, hi);
+    out = retry_outcomes(owner, lo, hi, cycle, candidates);
+    owner.allowed = out;
+    if (tsp_log::trace_moves)
+      tsp_log::trace($sformatf("retry tag %h from %0d outcomes %b candidates %p", owner.tag, lo, out, candidates));
+    if ($countones(out) > 1) open_outcomes++;
+    if (!out[MIG_OUT_VICTIM]) return;
+    v2 = new();
+    v2.tag = owner.tag;
+    v2.victim = 1'b1;
+    v2.optional = (out & ~(5'b1 << MIG_OUT_VICTIM)) != '0;
+    v2.candidates = candidates;
+    v2.owner_cands = candidates;
+    v2.again = 1'b1;
+    v2.owner_move = owner;
+    v2.pushed = owner.retry_lo;
+    v2.seq = owner.seq;
+    if (candidates.size() == 1) resolve_victim(v2, candidates[0]);
+    foreach (candidates[i]) page_inexact(candidates[i], color_after(candidates[i]));
+    foreach (candidates[i]) page_inexact(candidates[i], tsp_color_t'(candidates[i]));
+    owner.victim_move = v2;
+    // ahead of its owner, so that the victim's completion finds it first
+    foreach (moves[i])
+      if (moves[i] == owner) begin
+        moves.insert(i, v2);
+        break;
+      end
   endfunction
 
   function tsp_cpl_status_e refusal_status(bit [4:0] out);
@@ -640,6 +764,7 @@ class tsp_ref_model;
       v.victim = 1'b1;
       v.optional = (out & ~(5'b1 << MIG_OUT_VICTIM)) != '0;
       v.candidates = candidates;
+      v.owner_cands = candidates;
       v.owner_move = m;
       v.pushed = cycle;
       v.seq = cmd_seq;
@@ -674,23 +799,241 @@ class tsp_ref_model;
     for (int i = moves.size() - 1; i >= 0; i--) if (moves[i] == m) moves.delete(i);
   endfunction
 
-  // SnpRename seen at slice s; returns the move it belongs to, or null
-  function tsp_ref_move rename_seen(int unsigned s, tsp_dn_msg_t msg, longint cycle);
-    u64_t page;
-    page = pa_page(line_to_pa(msg.line));
+  // ==========================================================================
+  // Owner of a victim move
+  // ==========================================================================
+  // Open MIGRATE commands of one TT set can have victim moves among the same
+  // pages. The ports name the owner of a victim move only by the completion
+  // tag and by the context in the SnpRename's snp_tag, so a rename or Retry of
+  // such a page stays with any MIGRATE that may own it until one of these
+  // settles it. A MIGRATE keeps one context from its accept to its completion.
+
+  // the owner has started its own move, so a victim move of it that no slice
+  // has shown yet will not take place
+  function bit victim_dead(tsp_ref_move m);
+    return m.victim && m.done < 0 && m.renamed < 0 && m.held_from < 0 && m.resolved_at < 0 &&
+           m.owner_move != null && (m.owner_move.held_from >= 0 || m.owner_move.renamed >= 0);
+  endfunction
+
+  function bit started_before(tsp_ref_move owner, longint cycle);
+    return owner.held_from >= 0 && owner.held_from < cycle || owner.renamed >= 0 && owner.renamed < cycle;
+  endfunction
+
+  function bit owner_may_take(tsp_ref_move owner, int ctx, longint cycle);
+    if (owner == null || owner.done >= 0) return 1'b0;
+    if (ctx >= 0 && owner.ctx >= 0 && owner.ctx != ctx) return 1'b0;
+    return !started_before(owner, cycle);
+  endfunction
+
+  function bit owner_may_pick(tsp_ref_move v, u64_t page);
+    foreach (v.owner_cands[i]) if (v.owner_cands[i] == page) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The open victim moves of other MIGRATE commands that may own x's page
+  // instead: one not shown in a slice yet, or one shown whose owner is open
+  // too and whose page x's owner may own in exchange.
+  function void other_owners(tsp_ref_move x, output tsp_ref_move others[$]);
+    others.delete();
     foreach (moves[i]) begin
-      tsp_ref_move m;
-      m = moves[i];
-      if (m.done >= 0 || m.renamed >= 0 || !m.has_page(page)) continue;
-      if (m.victim && m.candidates.size() > 1) resolve_victim(m, page);
-      if (line_color(msg.line) != m.from || s != m.src_slice()) continue;
-      if (m.victim) victim_certain(m);
-      m.renamed = cycle;
-      if (tsp_log::trace_moves) tsp_log::trace($sformatf("SnpRename tag %h for the %s", msg.snp_tag, m.describe()));
-      m.rename_tag = int'(msg.snp_tag);
-      return m;
+      tsp_ref_move y;
+      y = moves[i];
+      if (y == x || !y.victim || y.done >= 0 || y.tag == x.tag) continue;
+      if (y.pushed > x.resolved_at || !owner_may_take(y.owner_move, x.rename_ctx, x.resolved_at)) continue;
+      if (!owner_may_pick(y, x.page)) continue;
+      if (y.renamed >= 0 || y.resolved_at >= 0) begin
+        if (!y.owner_open || !owner_may_pick(x, y.page) || x.pushed > y.resolved_at) continue;
+        if (!owner_may_take(x.owner_move, y.rename_ctx, y.resolved_at)) continue;
+      end
+      others.push_back(y);
     end
-    return null;
+  endfunction
+
+  // Hand the page's move x over to the MIGRATE of y: each takes the other's
+  // owner and place in moves, and y again stands for any page of its new owner.
+  function void swap_owners(tsp_ref_move x, tsp_ref_move y);
+    int unsigned tag;
+    tsp_ref_move owner;
+    longint      pushed;
+    int unsigned seq;
+    bit          optional;
+    bit          again;
+    u64_t        cands[$];
+    int          ix;
+    int          iy;
+    if (tsp_log::trace_moves)
+      tsp_log::trace($sformatf("victim page %h passes from tag %h to tag %h", x.page, x.tag, y.tag));
+    tag = x.tag;
+    owner = x.owner_move;
+    pushed = x.pushed;
+    seq = x.seq;
+    optional = x.optional;
+    again = x.again;
+    cands = x.owner_cands;
+    x.tag = y.tag;
+    x.owner_move = y.owner_move;
+    x.pushed = y.pushed;
+    x.seq = y.seq;
+    x.optional = y.optional;
+    x.again = y.again;
+    x.owner_cands = y.owner_cands;
+    y.tag = tag;
+    y.owner_move = owner;
+    y.pushed = pushed;
+    y.seq = seq;
+    y.optional = optional;
+    y.again = again;
+    y.owner_cands = cands;
+    x.owner_move.victim_move = x;
+    y.owner_move.victim_move = y;
+    ix = -1;
+    iy = -1;
+    foreach (moves[i]) begin
+      if (moves[i] == x) ix = i;
+      if (moves[i] == y) iy = i;
+    end
+    moves[ix] = y;
+    moves[iy] = x;
+    if (y.renamed >= 0 || y.resolved_at >= 0) return;
+
+    // x's page cannot serve y's new owner too, because it loses its entry
+    y.candidates.delete();
+    foreach (y.owner_cands[i]) if (y.owner_cands[i] != x.page) y.candidates.push_back(y.owner_cands[i]);
+    if (y.candidates.size() == 0 && y.optional) begin
+      y.owner_move.victim_move = y.owner_move.done_victim;
+      if ((y.owner_move.allowed & ~(5'b1 << MIG_OUT_VICTIM)) != '0) y.owner_move.allowed[MIG_OUT_VICTIM] = 1'b0;
+      drop_move(y);
+      return;
+    end
+    if (y.candidates.size() == 0) y.candidates = y.owner_cands;
+    if (y.candidates.size() == 1) resolve_victim(y, y.candidates[0]);
+  endfunction
+
+  function void owner_settled(tsp_ref_move x);
+    x.owner_open = 1'b0;
+    if (x.rename_ctx >= 0 && x.owner_move.ctx < 0) x.owner_move.ctx = x.rename_ctx;
+    victim_certain(x);
+    if (tsp_log::trace_moves) tsp_log::trace($sformatf("owner settled: %s", x.describe()));
+  endfunction
+
+  // x's page was seen renamed or retried at cycle
+  function void victim_seen(tsp_ref_move x, u64_t page, longint cycle, int ctx);
+    tsp_ref_move others[$];
+    if (x.candidates.size() > 1) resolve_victim(x, page);
+    if (x.resolved_at < 0) x.resolved_at = cycle;
+    if (ctx >= 0) x.rename_ctx = ctx;
+    if (!x.owner_open) begin
+      other_owners(x, others);
+      if (others.size() > 0) begin
+        x.owner_open = 1'b1;
+        owner_opens++;
+        if (tsp_log::trace_moves)
+          tsp_log::trace($sformatf("victim page %h may belong to %0d more MIGRATE commands", page, others.size()));
+      end
+    end
+  endfunction
+
+  // Settle what the ports now decide: an owner that may not own its victim
+  // move hands it over, one that is left alone keeps it, and a victim move
+  // that can no longer take place is dropped.
+  function string review_victims();
+    for (int pass = 0; pass < 2; pass++)
+      foreach (moves[i]) begin
+        tsp_ref_move x;
+        tsp_ref_move others[$];
+        x = moves[i];
+        if (!x.owner_open || x.done >= 0) continue;
+        other_owners(x, others);
+        if (!owner_may_take(x.owner_move, x.rename_ctx, x.resolved_at)) begin
+          if (others.size() == 0) return $sformatf("no open MIGRATE may own the %s", x.describe());
+          swap_owners(x, others[0]);
+          other_owners(x, others);
+        end
+        if (others.size() == 0) owner_settled(x);
+      end
+    for (int i = moves.size() - 1; i >= 0; i--) begin
+      tsp_ref_move y;
+      bit          partner;
+      y = moves[i];
+      if (!victim_dead(y) || !y.optional) continue;
+      partner = 1'b0;
+      foreach (moves[j])
+        if (moves[j].owner_open && moves[j].done < 0) begin
+          tsp_ref_move others[$];
+          other_owners(moves[j], others);
+          foreach (others[k]) if (others[k] == y) partner = 1'b1;
+        end
+      if (partner) continue;
+      if (tsp_log::trace_moves) tsp_log::trace($sformatf("dropped, owner started: %s", y.describe()));
+      y.owner_move.victim_move = y.owner_move.done_victim;
+      if ((y.owner_move.allowed & ~(5'b1 << MIG_OUT_VICTIM)) != '0) y.owner_move.allowed[MIG_OUT_VICTIM] = 1'b0;
+      moves.delete(i);
+    end
+    return "";
+  endfunction
+
+  // A completion names the owner of an open victim move: VICTIM_MOVED of its
+  // page with the tag of its MIGRATE, or another status of the MIGRATE it was
+  // given to, which then never needed it.
+  function string claim_victim(int unsigned tag, tsp_cpl_status_e status, bit [31:0] result, bit [31:0] result2);
+    tsp_ref_move x;
+    tsp_ref_move others[$];
+    u64_t        vpage;
+    vpage = {u64_t'(result2[3:0]), result};
+    foreach (moves[i])
+      if (moves[i].victim && moves[i].done < 0 && moves[i].owner_open &&
+          (status == CPL_VICTIM_MOVED ? moves[i].page == vpage : moves[i].tag == tag))
+        x = moves[i];
+    if (x == null) return "";
+    other_owners(x, others);
+    if (status == CPL_VICTIM_MOVED) begin
+      if (x.tag != tag)
+        foreach (others[i])
+          if (others[i].tag == tag) begin
+            swap_owners(x, others[i]);
+            break;
+          end
+      if (x.tag == tag) owner_settled(x);
+      return "";
+    end
+    if (others.size() == 0) return "";
+    swap_owners(x, others[0]);
+    return review_victims();
+  endfunction
+
+  // SnpRename seen at slice s; returns the move it belongs to, or null. A move
+  // known to be of the page goes ahead of a victim move that only may be, and
+  // a MIGRATE whose context is known takes only renames of that context.
+  function tsp_ref_move rename_seen(int unsigned s, tsp_dn_msg_t msg, longint cycle);
+    u64_t        page;
+    int          ctx;
+    tsp_ref_move m;
+    page = pa_page(line_to_pa(msg.line));
+    ctx = int'(msg.snp_tag.entry[1:0]);
+    for (int pass = 0; pass < 2 && m == null; pass++)
+      foreach (moves[i]) begin
+        tsp_ref_move c;
+        tsp_ref_move owner;
+        tsp_color_t  from;
+        c = moves[i];
+        if (c.done >= 0 || c.renamed >= 0 || !c.has_page(page) || victim_dead(c)) continue;
+        if ((pass == 0) == (c.victim && c.candidates.size() > 1)) continue;
+        owner = c.victim ? c.owner_move : c;
+        if (owner != null && owner.ctx >= 0 && owner.ctx != ctx) continue;
+        from = move_from(c, page);
+        if (line_color(msg.line) != from || s != int'(from) / COLORS_PER_SLICE) continue;
+        m = c;
+        break;
+      end
+    if (m == null) return null;
+    if (m.victim) begin
+      victim_seen(m, page, cycle, ctx);
+      if (!m.owner_open) owner_settled(m);
+    end else if (m.ctx < 0) m.ctx = ctx;
+    m.renamed = cycle;
+    if (tsp_log::trace_moves) tsp_log::trace($sformatf("SnpRename tag %h for the %s", msg.snp_tag, m.describe()));
+    m.rename_tag = int'(msg.snp_tag);
+    return m;
   endfunction
 
   // the open rename of slice s with tag snp_tag that core src has not yet
@@ -751,10 +1094,14 @@ class tsp_ref_model;
     tsp_ref_move v;
     refused = 1'b0;
     v = owner.victim_move;
-    k = -1;
-    foreach (moves[i]) if (k < 0 && (moves[i] == owner || moves[i] == v)) k = i;
+    if (v != null && v.done >= 0) v = null;
     accept_window(owner, cycle, 1'b1, lo, hi);
-    out = migrate_outcomes(owner.page, owner.to, k, owner.seq, lo, hi, cycle, candidates);
+    if (owner.retry_lo >= 0) out = retry_outcomes(owner, lo, hi, cycle, candidates);
+    else begin
+      k = -1;
+      foreach (moves[i]) if (k < 0 && (moves[i] == owner || moves[i] == v)) k = i;
+      out = migrate_outcomes(owner.page, owner.to, k, owner.seq, lo, hi, cycle, candidates);
+    end
     if (tsp_log::trace_moves)
       tsp_log::trace($sformatf("settle tag %h %s accept [%0d, %0d] outcomes %b candidates %p", owner.tag, status.name(),
                                lo, hi, out, candidates));
@@ -778,7 +1125,7 @@ class tsp_ref_model;
         if (v != null) begin
           if (v.renamed >= 0) return $sformatf("%s completed OK before its victim move", owner.describe());
           drop_move(v);
-          owner.victim_move = null;
+          owner.victim_move = owner.done_victim;
         end
         owner.allowed = 5'b1 << MIG_OUT_OK;
       end
@@ -801,13 +1148,15 @@ class tsp_ref_model;
   // A completion read by software. Returns an empty string if it was expected.
   function string migrate_done(int unsigned tag, tsp_cpl_status_e status, bit [31:0] result, bit [31:0] result2,
                                longint cycle, output tsp_ref_move done_move);
+    string why;
     done_move = null;
     if (tsp_log::trace_moves)
       tsp_log::trace($sformatf("completion tag %h %s result %h %h", tag, status.name(), result, result2));
+    why = claim_victim(tag, status, result, result2);
+    if (why != "") return why;
     foreach (moves[i])
       if (moves[i].done < 0 && moves[i].tag == tag) begin
         tsp_ref_move owner;
-        string       why;
         bit          refused;
         owner = moves[i].victim ? moves[i].owner_move : moves[i];
         if ($countones(owner.allowed) <= 1) break;
@@ -831,12 +1180,14 @@ class tsp_ref_model;
           return $sformatf("victim page %h left color %h, model %h", vpage, result2[15:8], m.from);
         if (m.renamed < 0 || m.answered < 0 || m.fenced < 0)
           return $sformatf("victim move of page %h completed without its rename answers and RenameAcks", vpage);
+        if (m.owner_open) return $sformatf("victim move of page %h completed with tag %h, which may not own it", vpage, tag);
         m.done = cycle;
+        if (m.again) second_victims++;
         drop_page_snoops(vpage);
         tt_color.delete(vpage);
         tt_permit.delete(vpage);
-        m.owner_move.allowed = 5'b1 << MIG_OUT_OK;
-        return "";
+        owner_retry(m.owner_move, m, cycle);
+        return review_victims();
       end
       if (status != CPL_OK) return $sformatf("%s completed %s, expected OK", m.describe(), status.name());
       if (result[7:0] != m.from) return $sformatf("%s: result %h, expected the color it left", m.describe(), result);
@@ -853,7 +1204,7 @@ class tsp_ref_model;
         if (!tt_color.exists(m.page)) tt_permit[m.page] = 1'b0;
         tt_color[m.page] = m.to;
       end
-      return "";
+      return review_victims();
     end
     done_move = null;
     return $sformatf("completion tag %h status %s matches no move", tag, status.name());
@@ -879,7 +1230,7 @@ class tsp_ref_model;
     if (!tt_color.exists(page)) return;
     tt_permit[page] = value;
     cmd_seq++;
-    permits[page].push_back('{seq: cmd_seq, value: value});
+    permits[page].push_back('{seq: cmd_seq, value: value, cycle: tsp_log::cycle});
   endfunction
 
   // --------------------------------------------------------------------------
