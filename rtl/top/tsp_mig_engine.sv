@@ -471,7 +471,6 @@ module tsp_mig_engine
   // D's answers.
   logic [NUM_SLICES-1:0] rsp_req;
   logic [NUM_SLICES-1:0] rsp_grant;
-  logic [   SLICE_W-1:0] rsp_grant_idx;
   logic                  rsp_is_line;
   logic                  rsp_valid_q;
   tsp_mig_rsp_t          rsp_q;
@@ -488,7 +487,9 @@ module tsp_mig_engine
       .req_i      (rsp_req),
       .accept_i   (|rsp_req),
       .grant_o    (rsp_grant),
-      .grant_idx_o(rsp_grant_idx)
+      /* verilator lint_off PINCONNECTEMPTY */  // the select uses the one-hot grant
+      .grant_idx_o()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign mig_rsp_ready_o = rsp_grant;
@@ -504,9 +505,20 @@ module tsp_mig_engine
     end
   end
 
+  // The select is an AND-OR of the one-hot grant, which keeps the grant's
+  // encoding off the path from the response ports.
+  tsp_mig_rsp_t rsp_pick;
+
+  always_comb begin
+    rsp_pick = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      rsp_pick |= rsp_grant[s] ? mig_rsp_i[s] : '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (|rsp_req) begin
-      rsp_q <= mig_rsp_i[rsp_grant_idx];
+      rsp_q <= rsp_pick;
     end
   end
 
