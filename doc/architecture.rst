@@ -444,6 +444,7 @@ Each cycle adds ``TOKEN_RATE`` to the level, and each take removes 256.
 A take needs a level of at least 256, a nonzero rate and a nonzero depth.
 Every take uses a token, of a resident or an absent line, because each uses a pipeline pass in S.
 An install sent again after ``done`` = 0 uses none.
+The bucket registers ``TOKEN_RATE`` and ``TOKEN_DEPTH`` before use, so a write takes effect one cycle later than the register.
 
 ``TOKEN_RATE`` resets to 0x2D, which is 0.176 line moves per cycle, and ``TOKEN_DEPTH`` to 16; the move budget below gives the reasons.
 A line move uses one issue slot in S for the take and one in D for the install.
