@@ -13,8 +13,9 @@ EQUIV_FILES    = $(call unit_files,$(EQUIV_TOP))
 EQUIV_WALL_S  ?= 1800
 EQUIV_THREADS ?= $(SYNTH_THREADS)
 
-# Where the findings of the reference name an x (the hot tracker reads past
-# the end of its counts, SV-276), an x of the reference may take any value.
+# Where the findings of the reference name an x, an x of the reference may
+# take any value. In tsp_fifo the x is the default of the select that the
+# reference builds for the count's if and else-if update, which is never taken.
 define equiv_job
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
