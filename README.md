@@ -110,13 +110,12 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -210.4 ps after synthesis, 249 failing endpoints (+14.2 ps by the synthesis estimate of the layout) | `make synth-slice` |
 | Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -199.5 ps after synthesis, 9,888 failing endpoints (-37.4 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
-| Layouts of the 15 units of the layout slice and of `tsp_tt`, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met by all 16, each in its own layout (table below) | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
-| Layout of `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | the same | missed: setup -133.4 ps at WC on 14 response register bits and one port path, otherwise met (table below, a known issue) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make pnr PNR_TOP=tsp_mig_engine` (fails) |
+| Layouts of the 15 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met by all 17, each in its own layout (table below) | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
 | Routed netlists of the 17 units above equal to their RTL | proved, exit status 0 | every one proved equivalent (table below) | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s, on an older revision of the RTL (not run again on this one) | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Gate-level test, netlist of synthesis of the layout slice (533,399 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,716 checks passed and 0 failed, control outputs known on all 4,953 cycles after reset (seed 1), 69 s, 1.2 GiB | `make synth-slice`, then `make gl-slice` |
 | Gate-level test, top netlist of synthesis (8,691,412 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | not run: the simulator ran out of memory while building the netlist, under the run's limit of 10 GiB, after 5 min 22 s and 7.9 GiB resident, with no cycle simulated (a known issue). The same bench on the RTL from unknown values passes its 1,047 checks with control outputs known on every cycle after reset (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top` (fails) |
-| Gate-level test, netlist of `tsp_mig_engine` (38,809 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 35 s of CPU time for the list. The same list on the RTL from unknown values also passes (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
+| Gate-level test, netlist of `tsp_mig_engine` (35,080 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 27 s of CPU time for the list. The same list on the RTL from unknown values also passes (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
 | Gate-level test, netlist of `tsp_tt` (17,550 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 869,170 checks passed and 0 failed, 24,600 answers checked against the model, control outputs known on all 41,960 cycles after reset, without the RAM backdoor's error injection (seed 1), 5 s | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 46 rows: 42 killed, M38 and M73 proved, M12 and M13 waived | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 154 s, safety and deadlock only | `make model` |
@@ -145,7 +144,7 @@ The flow time is the wall time of `make pnr` with two cores on a machine shared 
 | `tsp_tag_array` | 57,323 (20) | 109,753 (44,202) | +921.8 / +1,330.6 ps | +60.6 / +35.3 ps | 320.1 um | 744 s | met |
 | `tsp_page_filter` | 64,120 (0) | 119,533 (42,812) | +334.2 / +673.4 ps | +106.8 / +50.2 ps | 308.0 um, by its pins | 558 s | met |
 | `tsp_tt` (top level) | 17,550 (8) | 30,517 (9,625) | +1,022.3 / +1,447.9 ps | +116.7 / +48.4 ps | 253.1 um | 279 s | met |
-| `tsp_mig_engine` (top level) | 38,809 (8) | 85,677 (18,102) | -133.4 / +405.8 ps | +90.9 / +27.1 ps | 510.0 um, by its pins | 645 s | missed at WC (a known issue) |
+| `tsp_mig_engine` (top level) | 35,080 (8) | 77,014 (14,349) | +123.5 / +541.5 ps | +75.1 / +31.2 ps | 510.0 um, by its pins | 507 s | met |
 
 Each routed netlist above was proved equal to its RTL by `make equiv EQUIV_TOP=<unit>`, which exits 0 only on a proof.
 
@@ -167,7 +166,7 @@ Each routed netlist above was proved equal to its RTL by `make equiv EQUIV_TOP=<
 | `tsp_tag_array` | 6,518 | 65 s |
 | `tsp_page_filter` | 2,520 | 93 s |
 | `tsp_tt` | 2,673 | 24 s |
-| `tsp_mig_engine` | @ME | @ME |
+| `tsp_mig_engine` | 11,931 | 35 s |
 
 The move figures were measured by the team simulator, seed 1, at the reset settings, `TOKEN_RATE` 0x2D and `TOKEN_DEPTH` 16, which `doc/architecture.rst` (move budget) derives from the budget and from runs of `mig_bandwidth` at other settings.
 The Murphi figures are from the models of the rename protocol on this revision, run single-threaded on a machine shared with other jobs.
@@ -183,10 +182,9 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked |
 | Full-size timing is not closed | `make synth` misses 2.60 ns by 199.5 ps with 9,888 failing endpoints, all inside the slices. In each slice the worst paths run from the page filter's move FIFO count into the hold buffer's link registers (-199.5 ps, 160 endpoints), and from the slice arbiter's issue choice into the tag pipe's T1 request register (388 endpoints), the hold buffer's size count, the arbiter's held request and the page filter's drain and pending stages. In the layout slice (`make synth-slice`, -210.4 ps, 249 failing endpoints) the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (head, link, release and size registers, 238 endpoints) and from the arbiter into the tag pipe's T1 request register (11 endpoints). The translation table, the migration engine, the I/O bridge, the advisor and the MSHRs have no failing endpoint: the table now takes every request into an input register, the engine queues its operations in two entries, and the advisor forms its products in a stage of its own. The tag pipe no longer reaches the replay queue's order matrices from its T3 decision. Registering the slice arbiter's new requests and what the page filter takes at its check met 2.60 ns in `make synth-slice` (+17.1 ps), but it adds a cycle to every request, `make synth` still missed by 232.1 ps with it, and `mig_one_slice` then fell to a demand share of 77%, so it is not in this revision. A register in front of the MSHRs' completion choice was taken out again for the same reason (`mig_one_slice` 75% with it), because the full top showed no failing MSHR path without it. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere, so a single run ranks the paths only roughly |
 | The layout slice is laid out unit by unit, not as one block | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 15 units were laid out and proved one at a time. The wiring between them and the slice's I/O response FIFO (`u_io_rsp_fifo`, a `tsp_fifo` of eight 528-bit entries, 14,897 cells after synthesis), which sits in `tsp_slice` outside every unit, are in no layout. A trial layout of that FIFO alone, through a one-module wrapper that is not in the repository, met both corners (setup +1,136.9 and +1,445.3 ps, hold +95.9 and +46.2 ps, die 78.4 um) and its routed netlist was proved equal, but no make target reproduces it |
-| Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, which is what its setup miss comes from. In the block these units sit beside their neighbours and the ports are short wires |
+| Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
 | The hold repair after global routing spends its buffer cap on paths that already meet hold in the largest units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing (35 ps in `tsp_data_array` on this revision, at a fakeram write data pin behind a 42 ps wire). In `tsp_tag_array` and `tsp_page_filter` it reached the flow's cap of 20% more buffers (20,054 and 21,424), raising the worst hold estimate only from 40.0 to 41.9 ps and from 40.0 to 52.8 ps. Every unit meets hold, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
-| The layout of `tsp_mig_engine` misses setup at WC by 133.4 ps | the worst paths run from the response ports of the 16 slices, spread over the edges of its 510 um die, through the response arbiter and its 16-way select into the response register (`rsp_q`, 14 bits at the worst), and one port path runs from a response port to a response ready. Registering the token rate and depth inside the bucket took the unit from -200.1 ps to +209.4 ps in synthesis and made the layout estimate of synthesis +0.7 ps, but the routed result is -133.4 ps. The layout of the RTL before that change, with the same settings, missed by 54.7 ps. A register on each slice's response ahead of the select would cut these paths at the cost of a cycle on every operation answer of a move, and was not tried |
-| Six of the proofs let an unknown value of the RTL take any value | the equivalence check runs with the reference's x as don't-care whenever synthesis of the reference reports an x constant, which it did for `tsp_fault_merge`, `tsp_snoop_eng`, `tsp_mshr`, `tsp_wbb`, `tsp_slice_ingress` and the trial FIFO, not only for `tsp_hot_tracker`, whose read past the end of its counts is the known source. The behavioural RAM's unknown read data after a cycle without a read (`tsp_ram_2p`) is a likely source, but the others were not traced, so a netlist that differs from the RTL only where the RTL is unknown would pass these proofs |
+| Ten of the proofs let an unknown value of the RTL take any value | the equivalence check runs with the reference's x as don't-care whenever synthesis of the reference reports an x constant, which it did for `tsp_fault_merge`, `tsp_snoop_eng`, `tsp_mshr`, `tsp_wbb`, `tsp_slice_ingress`, `tsp_slice_arb`, `tsp_page_filter`, `tsp_tt`, `tsp_mig_engine` and the trial FIFO. In the FIFO the x is the default of the select that the reference builds for `tsp_fifo`'s count update (an if and an else-if), which is never taken because a second select passes the old count, and most of these units hold a `tsp_fifo`. The x of each unit was not traced, so a netlist that differs from the RTL only where the RTL is unknown would pass these proofs |
 | The RRPV that a snoop completion writes into a way rebuilt after an uncorrectable tag error is not checked | the replay of the snoop's own request follows in the next pass of the set and promotes the line to 0 whatever the completion wrote, so `tag_ue_snoop` passes with either value (seed 1 also passed on the revision that wrote 3). The RRPV of a rebuilt fill is checked by `tag_ue_fill` and by the slice bench's `ecc_tag_busy` |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
 | The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
