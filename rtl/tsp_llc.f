@@ -9,6 +9,7 @@ rtl/top/tsp_tt.sv
 rtl/top/tsp_io_burst_q.sv
 rtl/top/tsp_io_relook.sv
 rtl/top/tsp_io_burst_num.sv
+rtl/top/tsp_io_accept.sv
 rtl/top/tsp_io_rd_path.sv
 rtl/top/tsp_io_wr_path.sv
 rtl/top/tsp_io_bridge.sv

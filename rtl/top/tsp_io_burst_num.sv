@@ -15,9 +15,11 @@ module tsp_io_burst_num
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // burst heads
-    input logic split_pop_i,
-    input logic resp_pop_i,
+    // burst heads, numbered by their burst table entries
+    input tsp_io_burst_idx_t split_num_i,
+    input logic              split_pop_i,
+    input tsp_io_burst_idx_t resp_num_i,
+    input logic              resp_pop_i,
 
     // slot taken by the split head
     input logic         alloc_i,
@@ -38,31 +40,15 @@ module tsp_io_burst_num
   // sent, so every slot keeps the number of its burst. The response side
   // then tells the slots of its head from those of the bursts behind it.
   tsp_io_burst_idx_t [NUM_SLOTS-1:0] owner_q;
-  tsp_io_burst_idx_t                 split_num_q;
-  tsp_io_burst_idx_t                 resp_num_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_num_q <= '0;
-      resp_num_q  <= '0;
-    end else begin
-      if (split_pop_i) begin
-        split_num_q <= split_num_q + 1'b1;
-      end
-      if (resp_pop_i) begin
-        resp_num_q <= resp_num_q + 1'b1;
-      end
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
-      owner_q[alloc_slot_i] <= split_num_q;
+      owner_q[alloc_slot_i] <= split_num_i;
     end
   end
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_resp_slots
-    assign resp_slots_o[i] = (slot_state_i[i] != SLOT_FREE) && (owner_q[i] == resp_num_q);
+    assign resp_slots_o[i] = (slot_state_i[i] != SLOT_FREE) && (owner_q[i] == resp_num_i);
   end
 
   // ==========================================================================
@@ -71,6 +57,14 @@ module tsp_io_burst_num
 
   `TSP_ASSERT(AllocFree_A, alloc_i |-> (slot_state_i[alloc_slot_i] == SLOT_FREE))
   `TSP_ASSERT_KNOWN(PopKnown_A, {split_pop_i, resp_pop_i, alloc_i})
+
+  // The owner match holds only while each number steps exactly with its pop.
+  `TSP_ASSERT(SplitNumStep_A,
+              split_pop_i |=> (split_num_i == tsp_io_burst_idx_t'($past(split_num_i) + 1'b1)))
+  `TSP_ASSERT(SplitNumHeld_A, !split_pop_i |=> $stable(split_num_i))
+  `TSP_ASSERT(RespNumStep_A,
+              resp_pop_i |=> (resp_num_i == tsp_io_burst_idx_t'($past(resp_num_i) + 1'b1)))
+  `TSP_ASSERT(RespNumHeld_A, !resp_pop_i |=> $stable(resp_num_i))
 
 `ifndef SYNTHESIS
   // The numbers wrap at the burst table's depth, so the count of bursts
@@ -91,7 +85,7 @@ module tsp_io_burst_num
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_owner_check
     `TSP_ASSERT(OwnerInFlight_A,
                 (slot_state_i[i] != SLOT_FREE) |->
-                (AHEAD_W'(tsp_io_burst_idx_t'(owner_q[i] - resp_num_q)) <= ahead_q))
+                (AHEAD_W'(tsp_io_burst_idx_t'(owner_q[i] - resp_num_i)) <= ahead_q))
   end
 `endif
 

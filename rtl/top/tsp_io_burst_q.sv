@@ -35,20 +35,22 @@ module tsp_io_burst_q
     input tsp_slice_id_t renamed_slice_i,
 
     // split head
-    output logic          split_valid_o,
-    output tsp_io_burst_t split_burst_o,
-    output tsp_color_t    split_color_o,
-    input  logic          split_pop_i,
+    output logic              split_valid_o,
+    output tsp_io_burst_t     split_burst_o,
+    output tsp_color_t        split_color_o,
+    output tsp_io_burst_idx_t split_idx_o,
+    input  logic              split_pop_i,
 
     // entry behind the split head
     output tsp_pa_page_t     next_page_o,
     output tsp_io_line_idx_t next_first_o,
 
     // response head
-    output logic          resp_valid_o,
-    output tsp_io_burst_t resp_burst_o,
-    output logic          resp_split_done_o,
-    input  logic          resp_pop_i
+    output logic              resp_valid_o,
+    output tsp_io_burst_t     resp_burst_o,
+    output logic              resp_split_done_o,
+    output tsp_io_burst_idx_t resp_idx_o,
+    input  logic              resp_pop_i
 );
 
   localparam int unsigned DEPTH = IO_BURST_DEPTH;
@@ -112,12 +114,14 @@ module tsp_io_burst_q
   assign split_valid_o     = unsplit && (lookup_q[split_idx] == LOOKUP_READY);
   assign split_burst_o     = burst_q[split_idx];
   assign split_color_o     = color_q[split_idx];
+  assign split_idx_o       = split_idx;
   assign next_page_o       = burst_q[split_idx+1'b1].page;
   assign next_first_o      = burst_q[split_idx+1'b1].first;
 
   assign resp_valid_o      = occupied && (lookup_q[resp_idx] == LOOKUP_READY);
   assign resp_burst_o      = burst_q[resp_idx];
   assign resp_split_done_o = (resp_q != split_q);
+  assign resp_idx_o        = resp_idx;
 
   // ==========================================================================
   // Rename notice

@@ -84,53 +84,24 @@ module tsp_io_rd_path
     output tsp_poison_t                   s_axi_ruser_o
 );
 
-  localparam int unsigned SLOT_PTR_W = IO_SLOT_W + 1;
-  localparam logic [SLOT_PTR_W-1:0] SLOTS_CNT = SLOT_PTR_W'(IO_RD_SLOTS);
-
   // ==========================================================================
-  // Address acceptance
+  // Line request slots
   // ==========================================================================
 
-  logic          addr_bad;
-  logic          addr_fire;
-  logic          full;
-  logic          hold_valid_q;
-  tsp_fault_t    hold_q;
-  tsp_io_burst_t alloc_burst;
+  tsp_io_slot_e   [IO_RD_SLOTS-1:0] state_q;
+  tsp_line_t      [IO_RD_SLOTS-1:0] name_q;
+  tsp_part_t      [IO_RD_SLOTS-1:0] part_q;
+  logic           [IO_RD_SLOTS-1:0] err_q;
+  tsp_poison_t    [IO_RD_SLOTS-1:0] poison_q;
+  // A response and an R beat can meet in one cycle, which a one-port RAM
+  // cannot serve, so the line buffer is packed and built as flops.
+  tsp_line_data_t [IO_RD_SLOTS-1:0] data_q;
 
-  assign addr_bad = burst_bad(
-      s_axi_araddr_i[PAGE_OFFSET_W-1:0], s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i
-  );
-  assign s_axi_arready_o = init_done_i && !full && !hold_valid_q;
-  assign addr_fire = s_axi_arvalid_i && s_axi_arready_o;
-  assign alloc_burst = make_burst(
-      s_axi_arid_i, s_axi_araddr_i[PA_W-1:LINE_OFFSET_W], s_axi_arlen_i, s_axi_aruser_i, addr_bad
-  );
-
-  // record of a bad burst, held until the fault port takes it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q <= 1'b0;
-    end else begin
-      if (addr_fire && addr_bad) begin
-        hold_valid_q <= 1'b1;
-      end else if (fault_take_i) begin
-        hold_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (addr_fire && addr_bad) begin
-      hold_q <= burst_fault(s_axi_araddr_i[PA_W-1:LINE_OFFSET_W], s_axi_aruser_i);
-    end
-  end
-
-  assign fault_valid_o = hold_valid_q;
-  assign fault_o       = hold_q;
+  assign slot_state_o = state_q;
+  assign slot_name_o  = name_q;
 
   // ==========================================================================
-  // Burst table
+  // Address acceptance and burst table
   // ==========================================================================
 
   logic          head_valid;
@@ -148,12 +119,30 @@ module tsp_io_rd_path
   tsp_pa_page_t     next_page;
   tsp_io_line_idx_t next_first;
 
-  tsp_io_burst_q u_bursts (
+  tsp_io_slot_t           alloc_slot;
+  tsp_io_slot_t           retire_slot;
+  logic                   slot_free;
+  logic [IO_RD_SLOTS-1:0] resp_slots;
+  logic                   load_new;
+  logic                   r_retire;
+
+  tsp_io_accept #(
+      .NUM_SLOTS(IO_RD_SLOTS)
+  ) u_accept (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .alloc_i          (addr_fire),
-      .alloc_burst_i    (alloc_burst),
-      .full_o           (full),
+      .init_done_i      (init_done_i),
+      .addr_valid_i     (s_axi_arvalid_i),
+      .addr_ready_o     (s_axi_arready_o),
+      .addr_id_i        (s_axi_arid_i),
+      .addr_i           (s_axi_araddr_i),
+      .addr_len_i       (s_axi_arlen_i),
+      .addr_size_i      (s_axi_arsize_i),
+      .addr_burst_i     (s_axi_arburst_i),
+      .addr_user_i      (s_axi_aruser_i),
+      .fault_valid_o    (fault_valid_o),
+      .fault_take_i     (fault_take_i),
+      .fault_o          (fault_o),
       .lookup_want_o    (lookup_want_o),
       .lookup_idx_o     (lookup_idx_o),
       .lookup_page_o    (lookup_page_o),
@@ -174,33 +163,15 @@ module tsp_io_rd_path
       .resp_valid_o     (resp_valid),
       .resp_burst_o     (resp),
       .resp_split_done_o(resp_split_done),
-      .resp_pop_i       (resp_pop)
+      .resp_pop_i       (resp_pop),
+      .slot_alloc_i     (load_new),
+      .slot_retire_i    (r_retire),
+      .alloc_slot_o     (alloc_slot),
+      .retire_slot_o    (retire_slot),
+      .slot_free_o      (slot_free),
+      .slot_state_i     (state_q),
+      .resp_slots_o     (resp_slots)
   );
-
-  // ==========================================================================
-  // Line request slots
-  // ==========================================================================
-
-  tsp_io_slot_e   [IO_RD_SLOTS-1:0] state_q;
-  tsp_line_t      [IO_RD_SLOTS-1:0] name_q;
-  tsp_part_t      [IO_RD_SLOTS-1:0] part_q;
-  logic           [IO_RD_SLOTS-1:0] err_q;
-  tsp_poison_t    [IO_RD_SLOTS-1:0] poison_q;
-  // A response and an R beat can meet in one cycle, which a one-port RAM
-  // cannot serve, so the line buffer is packed and built as flops.
-  tsp_line_data_t [IO_RD_SLOTS-1:0] data_q;
-  logic           [ SLOT_PTR_W-1:0] alloc_q;
-  logic           [ SLOT_PTR_W-1:0] retire_q;
-
-  tsp_io_slot_t                     alloc_slot;
-  tsp_io_slot_t                     retire_slot;
-  logic                             slot_free;
-
-  assign alloc_slot   = alloc_q[IO_SLOT_W-1:0];
-  assign retire_slot  = retire_q[IO_SLOT_W-1:0];
-  assign slot_free    = (SLOT_PTR_W'(alloc_q - retire_q) < SLOTS_CNT);
-  assign slot_state_o = state_q;
-  assign slot_name_o  = name_q;
 
   // ==========================================================================
   // Line candidate
@@ -274,7 +245,6 @@ module tsp_io_rd_path
   tsp_io_slot_t out_slot_q;
   logic         out_free;
   logic         load_resend;
-  logic         load_new;
 
   assign out_free    = !out_valid_q || out_fire_i;
   assign load_resend = out_free && resend_any;
@@ -321,25 +291,6 @@ module tsp_io_rd_path
   assign out_part_o  = part_q[out_slot_q];
 
   // ==========================================================================
-  // Burst numbers
-  // ==========================================================================
-
-  logic [IO_RD_SLOTS-1:0] resp_slots;
-
-  tsp_io_burst_num #(
-      .NUM_SLOTS(IO_RD_SLOTS)
-  ) u_burst_num (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .split_pop_i (split_pop),
-      .resp_pop_i  (resp_pop),
-      .alloc_i     (load_new),
-      .alloc_slot_i(alloc_slot),
-      .slot_state_i(state_q),
-      .resp_slots_o(resp_slots)
-  );
-
-  // ==========================================================================
   // R channel
   // ==========================================================================
 
@@ -348,7 +299,6 @@ module tsp_io_rd_path
   logic                 r_from_slot;
   logic                 r_ready_beat;
   logic                 r_load;
-  logic                 r_retire;
   logic                 rvalid_q;
 
   // A bad burst still answers from the slots of the lines it sent before it
@@ -401,19 +351,15 @@ module tsp_io_rd_path
     if (!rst_ni) begin
       state_q  <= '{default: SLOT_FREE};
       err_q    <= '0;
-      alloc_q  <= '0;
-      retire_q <= '0;
     end else begin
       if (load_new) begin
         state_q[alloc_slot] <= SLOT_SENT;
-        alloc_q             <= alloc_q + 1'b1;
       end
       if (load_resend) begin
         state_q[resend_slot] <= SLOT_SENT;
       end
       if (r_retire) begin
         state_q[retire_slot] <= SLOT_FREE;
-        retire_q             <= retire_q + 1'b1;
       end
       if (rsp_valid_i) begin
         state_q[rsp_slot_i] <= rsp_retry_i ? SLOT_RESEND : SLOT_DONE;
@@ -449,19 +395,12 @@ module tsp_io_rd_path
   // Assertions
   // ==========================================================================
 
-  `TSP_ASSUME(
-      ArHandshake_M,
-      (s_axi_arvalid_i && !s_axi_arready_o) |=> (s_axi_arvalid_i && $stable
-      ({s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i, s_axi_aruser_i}
-          )))
-  `TSP_ASSERT(FaultTakeHeld_A, fault_take_i |-> fault_valid_o)
   `TSP_ASSERT(CandMatchesHead_A,
               (head_valid && !head.bad) |->
               (cand_pa_q == beat_pa(head.page, head.first, beat_q[LINE_IN_PAGE_W-1:0])))
 
   `TSP_ASSERT_HANDSHAKE(OutHandshake_A, out_valid_o, out_fire_i, {
                         out_slot_o, out_name_o, out_part_o})
-  `TSP_ASSERT(RdSlotsInRange_A, SLOT_PTR_W'(alloc_q - retire_q) <= SLOTS_CNT)
   `TSP_ASSERT(RdAllocFree_A, load_new |-> (state_q[alloc_slot] == SLOT_FREE))
   `TSP_ASSERT(RdRspWhileSent_A, rsp_valid_i |-> (state_q[rsp_slot_i] == SLOT_SENT))
   `TSP_ASSERT(RdRetireOwn_A, r_retire |-> resp_slots[retire_slot])

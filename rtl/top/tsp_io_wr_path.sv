@@ -89,53 +89,21 @@ module tsp_io_wr_path
     output logic [ AXI_RESP_W-1:0] s_axi_bresp_o
 );
 
-  localparam int unsigned SLOT_PTR_W = IO_SLOT_W + 1;
-  localparam logic [SLOT_PTR_W-1:0] SLOTS_CNT = SLOT_PTR_W'(IO_WR_SLOTS);
-
   // ==========================================================================
-  // Address acceptance
+  // Line request slots
   // ==========================================================================
 
-  logic          addr_bad;
-  logic          addr_fire;
-  logic          full;
-  logic          hold_valid_q;
-  tsp_fault_t    hold_q;
-  tsp_io_burst_t alloc_burst;
+  tsp_io_slot_e   [IO_WR_SLOTS-1:0] state_q;
+  tsp_line_t      [IO_WR_SLOTS-1:0] name_q;
+  tsp_part_t      [IO_WR_SLOTS-1:0] part_q;
+  logic           [IO_WR_SLOTS-1:0] err_q;
+  tsp_byte_mask_t [IO_WR_SLOTS-1:0] strb_q;
 
-  assign addr_bad = burst_bad(
-      s_axi_awaddr_i[PAGE_OFFSET_W-1:0], s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i
-  );
-  assign s_axi_awready_o = init_done_i && !full && !hold_valid_q;
-  assign addr_fire = s_axi_awvalid_i && s_axi_awready_o;
-  assign alloc_burst = make_burst(
-      s_axi_awid_i, s_axi_awaddr_i[PA_W-1:LINE_OFFSET_W], s_axi_awlen_i, s_axi_awuser_i, addr_bad
-  );
-
-  // record of a bad burst, held until the fault port takes it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q <= 1'b0;
-    end else begin
-      if (addr_fire && addr_bad) begin
-        hold_valid_q <= 1'b1;
-      end else if (fault_take_i) begin
-        hold_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (addr_fire && addr_bad) begin
-      hold_q <= burst_fault(s_axi_awaddr_i[PA_W-1:LINE_OFFSET_W], s_axi_awuser_i);
-    end
-  end
-
-  assign fault_valid_o = hold_valid_q;
-  assign fault_o       = hold_q;
+  assign slot_state_o = state_q;
+  assign slot_name_o  = name_q;
 
   // ==========================================================================
-  // Burst table
+  // Address acceptance and burst table
   // ==========================================================================
 
   logic          head_valid;
@@ -153,12 +121,30 @@ module tsp_io_wr_path
   tsp_pa_page_t     next_page;
   tsp_io_line_idx_t next_first;
 
-  tsp_io_burst_q u_bursts (
+  tsp_io_slot_t           alloc_slot;
+  tsp_io_slot_t           retire_slot;
+  logic                   slot_free;
+  logic [IO_WR_SLOTS-1:0] resp_slots;
+  logic                   load_new;
+  logic                   b_retire;
+
+  tsp_io_accept #(
+      .NUM_SLOTS(IO_WR_SLOTS)
+  ) u_accept (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .alloc_i          (addr_fire),
-      .alloc_burst_i    (alloc_burst),
-      .full_o           (full),
+      .init_done_i      (init_done_i),
+      .addr_valid_i     (s_axi_awvalid_i),
+      .addr_ready_o     (s_axi_awready_o),
+      .addr_id_i        (s_axi_awid_i),
+      .addr_i           (s_axi_awaddr_i),
+      .addr_len_i       (s_axi_awlen_i),
+      .addr_size_i      (s_axi_awsize_i),
+      .addr_burst_i     (s_axi_awburst_i),
+      .addr_user_i      (s_axi_awuser_i),
+      .fault_valid_o    (fault_valid_o),
+      .fault_take_i     (fault_take_i),
+      .fault_o          (fault_o),
       .lookup_want_o    (lookup_want_o),
       .lookup_idx_o     (lookup_idx_o),
       .lookup_page_o    (lookup_page_o),
@@ -179,30 +165,15 @@ module tsp_io_wr_path
       .resp_valid_o     (resp_valid),
       .resp_burst_o     (resp),
       .resp_split_done_o(resp_split_done),
-      .resp_pop_i       (resp_pop)
+      .resp_pop_i       (resp_pop),
+      .slot_alloc_i     (load_new),
+      .slot_retire_i    (b_retire),
+      .alloc_slot_o     (alloc_slot),
+      .retire_slot_o    (retire_slot),
+      .slot_free_o      (slot_free),
+      .slot_state_i     (state_q),
+      .resp_slots_o     (resp_slots)
   );
-
-  // ==========================================================================
-  // Line request slots
-  // ==========================================================================
-
-  tsp_io_slot_e   [IO_WR_SLOTS-1:0] state_q;
-  tsp_line_t      [IO_WR_SLOTS-1:0] name_q;
-  tsp_part_t      [IO_WR_SLOTS-1:0] part_q;
-  logic           [IO_WR_SLOTS-1:0] err_q;
-  tsp_byte_mask_t [IO_WR_SLOTS-1:0] strb_q;
-  logic           [ SLOT_PTR_W-1:0] alloc_q;
-  logic           [ SLOT_PTR_W-1:0] retire_q;
-
-  tsp_io_slot_t                     alloc_slot;
-  tsp_io_slot_t                     retire_slot;
-  logic                             slot_free;
-
-  assign alloc_slot   = alloc_q[IO_SLOT_W-1:0];
-  assign retire_slot  = retire_q[IO_SLOT_W-1:0];
-  assign slot_free    = (SLOT_PTR_W'(alloc_q - retire_q) < SLOTS_CNT);
-  assign slot_state_o = state_q;
-  assign slot_name_o  = name_q;
 
   // ==========================================================================
   // Line candidate
@@ -274,7 +245,6 @@ module tsp_io_wr_path
   tsp_io_slot_t out_slot_q;
   logic         out_free;
   logic         load_resend;
-  logic         load_new;
   logic         w_fire;
 
   assign out_free = !out_valid_q || out_fire_i;
@@ -378,25 +348,6 @@ module tsp_io_wr_path
   assign out_data_o = out_resend_q ? ram_rdata : out_data_q;
 
   // ==========================================================================
-  // Burst numbers
-  // ==========================================================================
-
-  logic [IO_WR_SLOTS-1:0] resp_slots;
-
-  tsp_io_burst_num #(
-      .NUM_SLOTS(IO_WR_SLOTS)
-  ) u_burst_num (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .split_pop_i (split_pop),
-      .resp_pop_i  (resp_pop),
-      .alloc_i     (load_new),
-      .alloc_slot_i(alloc_slot),
-      .slot_state_i(state_q),
-      .resp_slots_o(resp_slots)
-  );
-
-  // ==========================================================================
   // B channel
   // ==========================================================================
 
@@ -404,7 +355,6 @@ module tsp_io_wr_path
   logic                 b_err_q;
   logic                 b_last;
   logic                 b_out_free;
-  logic                 b_retire;
   logic                 b_cut_done;
   logic                 b_load;
   logic                 bvalid_q;
@@ -460,19 +410,15 @@ module tsp_io_wr_path
     if (!rst_ni) begin
       state_q  <= '{default: SLOT_FREE};
       err_q    <= '0;
-      alloc_q  <= '0;
-      retire_q <= '0;
     end else begin
       if (load_new) begin
         state_q[alloc_slot] <= SLOT_SENT;
-        alloc_q             <= alloc_q + 1'b1;
       end
       if (load_resend) begin
         state_q[resend_slot] <= SLOT_SENT;
       end
       if (b_retire) begin
         state_q[retire_slot] <= SLOT_FREE;
-        retire_q             <= retire_q + 1'b1;
       end
       if (rsp_valid_i) begin
         state_q[rsp_slot_i] <= rsp_retry_i ? SLOT_RESEND : SLOT_DONE;
@@ -500,12 +446,6 @@ module tsp_io_wr_path
   // Assertions
   // ==========================================================================
 
-  `TSP_ASSUME(
-      AwHandshake_M,
-      (s_axi_awvalid_i && !s_axi_awready_o) |=> (s_axi_awvalid_i && $stable
-      ({s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i, s_axi_awuser_i}
-          )))
-  `TSP_ASSERT(FaultTakeHeld_A, fault_take_i |-> fault_valid_o)
   `TSP_ASSERT(CandMatchesHead_A,
               (head_valid && !head.bad) |->
               (cand_pa_q == beat_pa(head.page, head.first, beat_q[LINE_IN_PAGE_W-1:0])))
@@ -514,7 +454,6 @@ module tsp_io_wr_path
                             ({s_axi_wdata_i, s_axi_wstrb_i, s_axi_wlast_i})))
   `TSP_ASSERT_HANDSHAKE(OutHandshake_A, out_valid_o, out_fire_i, {
                         out_slot_o, out_name_o, out_part_o, out_strb_o, out_data_o})
-  `TSP_ASSERT(WrSlotsInRange_A, SLOT_PTR_W'(alloc_q - retire_q) <= SLOTS_CNT)
   `TSP_ASSERT(WrAllocFree_A, load_new |-> (state_q[alloc_slot] == SLOT_FREE))
   `TSP_ASSERT(WrRspWhileSent_A, rsp_valid_i |-> (state_q[rsp_slot_i] == SLOT_SENT))
   `TSP_ASSERT(WlastMatches_A, (w_fire && head_valid) |-> (s_axi_wlast_i == cand_last))
