@@ -202,7 +202,8 @@ module tsp_io_accept
   // Assertions
   // ==========================================================================
 
-  `TSP_ASSUME(AddrHandshake_M, (addr_valid_i && !addr_ready_o) |=> (addr_valid_i && $stable
+  `TSP_ASSUME(AddrHandshake_M,
+              (addr_valid_i && !addr_ready_o) |=> (addr_valid_i && $stable
               ({addr_id_i, addr_i, addr_len_i, addr_size_i, addr_burst_i, addr_user_i})))
   `TSP_ASSERT(FaultTakeHeld_A, fault_take_i |-> fault_valid_o)
   `TSP_ASSERT_HANDSHAKE(FaultHandshake_A, fault_valid_o, fault_take_i, fault_o)

@@ -59,11 +59,9 @@ module tsp_io_burst_num
   `TSP_ASSERT_KNOWN(PopKnown_A, {split_pop_i, resp_pop_i, alloc_i})
 
   // The owner match holds only while each number steps exactly with its pop.
-  `TSP_ASSERT(SplitNumStep_A,
-              split_pop_i |=> (split_num_i == tsp_io_burst_idx_t'($past(split_num_i) + 1'b1)))
+  `TSP_ASSERT(SplitNumStep_A, split_pop_i |=> (split_num_i == $past(split_num_i + 1'b1)))
   `TSP_ASSERT(SplitNumHeld_A, !split_pop_i |=> $stable(split_num_i))
-  `TSP_ASSERT(RespNumStep_A,
-              resp_pop_i |=> (resp_num_i == tsp_io_burst_idx_t'($past(resp_num_i) + 1'b1)))
+  `TSP_ASSERT(RespNumStep_A, resp_pop_i |=> (resp_num_i == $past(resp_num_i + 1'b1)))
   `TSP_ASSERT(RespNumHeld_A, !resp_pop_i |=> $stable(resp_num_i))
 
 `ifndef SYNTHESIS
