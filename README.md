@@ -104,8 +104,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Demand to S and D during that move, share of unloaded | at least 80% | 109.9% at 0.69 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
 | The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 385 cycles after the push, share 83.5% (1.223 of 1.465 requests per cycle), completion after 950 cycles; seed 2: 382 cycles, share 90.0% (1.230 of 1.367), completion after 800 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
 | Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 383 cycles, completion 710 cycles after the push, demand share 93.1% at 0.46 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
-| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 96.0% of line points (1,001 of 1,043), 97.1% of branch points (1,599 of 1,646), 71 runs | `make coverage` |
-| Cover points of the test plan, the same runs | every point hit, or listed with its reason | 46 of 48 hit before `mig_dma_write_moving` was added, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv`. The other miss, `cover_dma_write_moving`, is reached by `mig_dma_write_moving` by the test's own count of the event under the team simulator, and `make coverage` has not been run with it | `make coverage` |
+| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 96.0% of line points (1,002 of 1,044), 97.2% of branch points (1,594 of 1,640), 74 runs | `make coverage` |
+| Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -210.4 ps after synthesis, 249 failing endpoints (+14.2 ps by the synthesis estimate of the layout) | `make synth-slice` |
@@ -197,7 +197,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | A gate-level run from unknown values starts some register bits known | synthesis removes register bits that never change, 12,157 in the top, 11,600 in the layout slice, 127 in the engine and 130 in the translation table, and takes a bit that no reset sets at the one value that is ever written to it. Such a bit starts unknown in the RTL but is a constant in the netlist, so the gate-level runs cannot show an unknown value that comes from it |
 | The gate-level runs leave out what needs the inside of a block | the translation table bench plants no ECC errors at gate level, because that needs the RAM backdoor, and it reads the order of service from the flops of the R stage, so its check of one access per cycle cannot fail there. The engine bench does not count how long a victim move waits for a retiring move, which needs the context phases. The slice smoke bench leaves out its ECC error injection and its count of replay paths |
 | The engine bench's budget case takes 415 cycles at the reset rate (limit 400) | its slice models answer every operation after 10 cycles, later than the slices, which end the same move in 381 to 385 cycles in `mig_bandwidth` and `mig_bandwidth_sat`. The case is listed as a known issue in its test list |
-| `make check` takes about 37 minutes on 8 cores, against the half hour aimed at | a clean-clone run took 2,235 s (14,504 s of CPU time). The top bench's Verilator build with coverage counters took about 23 minutes beside the other steps and its 71 Verilator runs followed it, four at a time, while formal (1,303 s) and the mutant rows (1,463 s) ran beside them |
+| `make check` takes about 38 minutes on 8 cores, against the half hour aimed at | a clean-clone run took 2,260 s (13,725 s of CPU time). The top bench's Verilator build with coverage counters took about 22 minutes beside the other steps and its 75 Verilator runs followed it, four at a time, while formal (1,164 s) and the mutant rows (1,370 s) ran beside them |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
 | The fence rule of the page filter is proved only to depth 15 | the task `fence_bmc` of `make formal` checks, to depth 15, that every counted RenameAck finds its context's S entry with its SnpRename sent and that no fence is counted twice, so a retiring entry never ends early. Unbounded proofs of it (k-induction and PDR, on the full and on a reduced unit) had not ended after about 30 minutes, and depth 20 after 9. On this revision it passed in 1,640 s beside other jobs on a loaded machine (134 s when it ran alone). That a fence has no older old-name request of its core behind it follows from its place in the request class and is checked by the Murphi models and `mig_fence_order`, not by a proof of the RTL |
