@@ -5,6 +5,7 @@ rtl/slice/tsp_tag_array.sv
 rtl/slice/tsp_data_array.sv
 rtl/slice/tsp_rrip.sv
 rtl/slice/tsp_slice_ingress.sv
+rtl/slice/tsp_arb_stage.sv
 rtl/slice/tsp_slice_arb.sv
 rtl/slice/tsp_slice_tag_row.sv
 rtl/slice/tsp_slice_tag_decide.sv
@@ -21,6 +22,7 @@ rtl/slice/tsp_filter_answers.sv
 rtl/slice/tsp_filter_drain.sv
 rtl/slice/tsp_filter_issue.sv
 rtl/slice/tsp_filter_dn.sv
+rtl/slice/tsp_filter_check.sv
 rtl/slice/tsp_page_filter.sv
 rtl/slice/tsp_color_mon.sv
 rtl/slice/tsp_fault_merge.sv

@@ -151,6 +151,7 @@ module tb_slice;
   `include "tb_slice_backdoor.svh"
   `include "tb_slice_tests.svh"
   `include "tb_slice_mig_tests.svh"
+  `include "tb_slice_issue_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -204,6 +205,11 @@ module tb_slice;
       "mig_hold_full":     test_mig_hold_full();
       "mig_replay_drain":  test_mig_replay_drain();
       "mig_wbb_drain":     test_mig_wbb_drain();
+      "issue_hold_release": test_issue_hold_release();
+      "issue_same_edge":   test_issue_same_edge();
+      "issue_hold_last":   test_issue_hold_last();
+      "issue_set_free":    test_issue_set_free();
+      "issue_pop_check":   test_issue_pop_check();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end

@@ -51,10 +51,15 @@ module tsp_page_filter_props
     logic                         mig_rsp_valid;
     tsp_mig_rsp_t                 mig_rsp;
     logic                         fwd_ready;
+    logic          [NUM_FILTER-1:0] ent_valid;
+    tsp_page_t     [NUM_FILTER-1:0] ent_page;
+    logic          [NUM_FILTER-1:0] ent_change;
     logic                         cand_hit;
     logic                         cand_ok;
     logic                         op_valid;
     tsp_slice_op_t                op;
+    logic                         op_next_valid;
+    tsp_slice_op_t                op_next;
     logic          [NUM_WAYS-1:0] exclude;
     logic                         dn_valid;
     tsp_dn_msg_t                  dn;
@@ -64,7 +69,8 @@ module tsp_page_filter_props
     tsp_page_t                    set_s_page;
   } ports_t;
 
-  ports_t gold;
+  ports_t                gold;
+  logic [NUM_FILTER-1:0] cand_match;
 
 `define TSP_PAGE_FILTER_PORTS(out) \
       .clk_i            (clk_i), \
@@ -78,14 +84,20 @@ module tsp_page_filter_props
       .fwd_valid_i      (fwd_valid_i), \
       .fwd_ready_o      (out.fwd_ready), \
       .fwd_i            (fwd_i), \
+      .ent_valid_o      (out.ent_valid), \
+      .ent_page_o       (out.ent_page), \
+      .ent_change_o     (out.ent_change), \
       .cand_valid_i     (cand_valid_i), \
       .cand_op_i        (cand_op_i), \
+      .cand_match_i     (cand_match), \
       .cand_hit_o       (out.cand_hit), \
       .cand_ok_o        (out.cand_ok), \
       .cand_take_i      (cand_take_i), \
       .op_valid_o       (out.op_valid), \
       .op_ready_i       (op_ready_i), \
       .op_o             (out.op), \
+      .op_next_valid_o  (out.op_next_valid), \
+      .op_next_o        (out.op_next), \
       .issue_valid_i    (issue_valid_i), \
       .issue_op_i       (issue_op_i), \
       .t3_row_i         (t3_row_i), \
@@ -118,6 +130,13 @@ module tsp_page_filter_props
       .set_s_page_o     (out.set_s_page)
 
   tsp_page_filter u_gold (`TSP_PAGE_FILTER_PORTS(gold));
+
+  // the entries of the candidate's page, as the slice arbiter gives them
+  always_comb begin
+    for (int e = 0; e < NUM_FILTER; e++) begin
+      cand_match[e] = gold.ent_valid[e] && gold.ent_page[e] == line_page(cand_op_i.line);
+    end
+  end
 
 `ifdef M38_EQUAL
   ports_t mutant;
@@ -277,7 +296,9 @@ module tsp_page_filter_props
       u.ent_valid_q, u.ent_page_q, u.ent_tag_q, u.ent_color_q, u.ent_release_q, \
       u.ent_retire_q, u.ack_q, u.fence_q, u.released_q, \
       u.renaming_q, u.rename_sent_q, u.drained_q, u.ctx_busy_q, u.ctx_moves_q, \
-      u.io_slot_q, u.io_tag_q, u.moves_issued_q, u.u_answers.resv_count, \
+      u.u_check.io_slot_q, u.u_check.io_tag_q, u.u_check.push_valid_o, u.u_check.push_list_o, \
+      u.u_check.push_o, u.u_check.push_poison_o, u.u_check.push_data_o, u.ent_change_q, \
+      u.offer_list_q, u.moves_issued_q, u.u_answers.resv_count, \
       u.u_drain.poll1_q, u.u_drain.poll2_q, u.u_drain.poll_ctx_q, u.u_drain.poll_page_q, \
       u.u_drain.poll_found_q, u.u_drain.poll_exact_q, u.u_drain.poll_retire_q, \
       u.u_drain.stage_page_q, u.u_drain.stage_valid_q, u.near_t1_q, u.near_t2_q, u.near_t3_q, \
@@ -286,6 +307,7 @@ module tsp_page_filter_props
       u.u_hold_buf.tail_q, u.u_hold_buf.size_q, u.u_hold_buf.buf_valid_q, \
       u.u_hold_buf.buf_data_q, u.u_hold_buf.buf_poison_q, u.u_hold_buf.count_q, \
       u.u_hold_buf.rel_valid_q, u.u_hold_buf.rel_id_q, u.u_hold_buf.rel_list_q, u.u_hold_buf.rel_q, \
+      u.u_hold_buf.entry_room_q, u.u_hold_buf.buf_room_q, \
       u.u_issue.u_move_fifo.entry_q, u.u_issue.u_move_fifo.wr_ptr_q, \
       u.u_issue.u_move_fifo.rd_ptr_q, u.u_issue.u_move_fifo.count_q, \
       u.u_issue.u_fwd_fifo.entry_q, u.u_issue.u_fwd_fifo.wr_ptr_q, \
@@ -294,7 +316,8 @@ module tsp_page_filter_props
       u.u_dn.u_dn_fifo.count_q, \
       u.u_answers.u_rsp_fifo.entry_q, u.u_answers.u_rsp_fifo.wr_ptr_q, \
       u.u_answers.u_rsp_fifo.rd_ptr_q, u.u_answers.u_rsp_fifo.count_q, \
-      u.u_issue.u_src_arb.mask_q, u.u_issue.lock_q, u.u_issue.lock_grant_q}
+      u.u_issue.u_src_arb.mask_q, u.u_issue.offer_valid_q, u.u_issue.offer_held_q, \
+      u.u_issue.offer_q}
 
   logic same_state;
 

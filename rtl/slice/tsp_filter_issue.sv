@@ -29,10 +29,14 @@ module tsp_filter_issue
     input  logic          held_valid_i,
     input  tsp_slice_op_t held_i,
     output logic          held_pop_o,
-    // to the slice arbiter
+    output logic          held_pop_free_o,
+    // to the slice arbiter: the offer, and the op that replaces it when it leaves
     output logic          op_valid_o,
     input  logic          op_ready_i,
-    output tsp_slice_op_t op_o
+    output tsp_slice_op_t op_o,
+    output logic          next_valid_o,
+    output tsp_slice_op_t next_o,
+    output logic          offer_held_o
 );
 
   logic          move_valid;
@@ -41,12 +45,12 @@ module tsp_filter_issue
   tsp_slice_op_t fwd_head;
   logic          fwd_pop;
   logic [2:0]    src_valid;
-  logic [2:0]    src_req;
   logic [2:0]    src_grant;
-  logic          lock_q;
-  logic [2:0]    lock_grant_q;
   logic [1:0]    src_idx;
-  logic          op_take;
+  logic          load;
+  logic          offer_valid_q;
+  logic          offer_held_q;
+  tsp_slice_op_t offer_q;
 
   // accepted line moves, oldest first
   tsp_fifo #(
@@ -94,50 +98,64 @@ module tsp_filter_issue
 
   assign src_valid = {held_valid_i, fwd_valid, move_valid};
 
-  // Keep the picked source while the slice arbiter stalls it, so that a source
-  // that becomes valid meanwhile cannot change the offer. Every source keeps
-  // its head valid until it is popped.
-  assign src_req = lock_q ? (src_valid & lock_grant_q) : src_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_q       <= 1'b0;
-      lock_grant_q <= '0;
-    end else begin
-      lock_q       <= op_valid_o && !op_ready_i;
-      lock_grant_q <= src_grant;
-    end
-  end
-
   tsp_rr_arb #(
       .N(3)
   ) u_src_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (src_req),
-      .accept_i   (op_take),
+      .req_i      (src_valid),
+      .accept_i   (load && |src_valid),
       .grant_o    (src_grant),
       .grant_idx_o(src_idx)
   );
 
-  assign op_valid_o = |src_valid;
-  assign op_take    = op_valid_o && op_ready_i;
-
   always_comb begin
     unique case (src_idx)
-      2'd1:    op_o = fwd_head;
-      2'd2:    op_o = held_i;
-      default: op_o = move_head;
+      2'd1:    next_o = fwd_head;
+      2'd2:    next_o = held_i;
+      default: next_o = move_head;
     endcase
   end
 
-  assign move_pop_o = op_take && src_grant[0];
-  assign fwd_pop    = op_take && src_grant[1];
-  assign held_pop_o = op_take && src_grant[2];
+  assign next_valid_o = |src_valid;
+
+  // ==========================================================================
+  // Offer register
+  // ==========================================================================
+
+  // The offer sits in a register, so the slice arbiter checks it one cycle
+  // ahead, and it takes the next source's head as it leaves.
+  assign load = !offer_valid_q || op_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= 1'b0;
+      offer_held_q  <= 1'b0;
+    end else if (load) begin
+      offer_valid_q <= next_valid_o;
+      offer_held_q  <= src_grant[2];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      offer_q <= next_o;
+    end
+  end
+
+  assign op_valid_o   = offer_valid_q;
+  assign op_o         = offer_q;
+  assign offer_held_o = offer_valid_q && offer_held_q;
+
+  assign move_pop_o = load && src_grant[0];
+  assign fwd_pop    = load && src_grant[1];
+  assign held_pop_o = load && src_grant[2];
+  // a pop of the held source that waits for no grant
+  assign held_pop_free_o = !offer_valid_q && src_grant[2];
 
   `TSP_ASSERT_HANDSHAKE(Fwd_A, fwd_valid_i, fwd_ready_o, fwd_i)
   `TSP_ASSERT_HANDSHAKE(Op_A, op_valid_o, op_ready_i, op_o)
-  `TSP_ASSERT(LockedSourceValid_A, lock_q |-> (src_valid & lock_grant_q) != '0)
+  `TSP_ASSERT(OfferFromOneSource_A, $onehot0(src_grant) && (|src_valid == |src_grant))
   `TSP_ASSERT(MoveWithRoom_A, move_valid_i |-> move_room_o)
 
 endmodule

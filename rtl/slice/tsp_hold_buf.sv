@@ -13,14 +13,14 @@ module tsp_hold_buf
     input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // push onto the tail of one list
-    input  logic                            push_early_i,
     input  logic                            push_valid_i,
     input  tsp_filter_id_t                  push_list_i,
     input  tsp_held_t                       push_i,
     input  tsp_poison_t                     push_poison_i,
     input  tsp_line_data_t                  push_data_i,
-    output logic                            entry_free_o,
-    output logic                            buf_free_o,
+    // room one cycle ahead: [1] if one more push is still to come
+    output logic           [           1:0] entry_room_o,
+    output logic           [           1:0] buf_room_o,
     // head of one list, freed or moved to the release register
     input  tsp_filter_id_t                  pop_list_i,
     output logic                            head_valid_o,
@@ -82,8 +82,6 @@ module tsp_hold_buf
     end
   end
 
-  assign entry_free_o  = !(&valid_q);
-  assign buf_free_o    = !(&buf_valid_q);
   assign push_buf      = push_valid_i && push_i.has_buf;
   assign unlink        = pop_i || stage_i;
 
@@ -107,6 +105,40 @@ module tsp_hold_buf
   end
 
   assign count_o = count_q;
+
+  // ==========================================================================
+  // Room for the next check
+  // ==========================================================================
+
+  // Taken from the occupancy with the push of this cycle, before the pops of
+  // this cycle, so a slot freed now is offered one cycle late.
+  logic [1:0]           entry_room_q;
+  logic [1:0]           buf_room_q;
+  logic [HOLD_ID_W:0]   entry_used;
+  logic [HOLD_BUF_ID_W:0] buf_used_now;
+
+  always_comb begin
+    entry_used   = count_q + (HOLD_ID_W + 1)'(push_valid_i);
+    buf_used_now = (HOLD_BUF_ID_W + 1)'(push_buf);
+    for (int i = 0; i < NUM_HOLD_BUF; i++) begin
+      buf_used_now = buf_used_now + (HOLD_BUF_ID_W + 1)'(buf_valid_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_room_q <= '0;
+      buf_room_q   <= '0;
+    end else begin
+      entry_room_q[0] <= 32'(entry_used) + 1 <= NUM_HOLD;
+      entry_room_q[1] <= 32'(entry_used) + 2 <= NUM_HOLD;
+      buf_room_q[0]   <= 32'(buf_used_now) + 1 <= NUM_HOLD_BUF;
+      buf_room_q[1]   <= 32'(buf_used_now) + 2 <= NUM_HOLD_BUF;
+    end
+  end
+
+  assign entry_room_o = entry_room_q;
+  assign buf_room_o   = buf_room_q;
 
   // ==========================================================================
   // Updates
@@ -182,19 +214,16 @@ module tsp_hold_buf
     end
   end
 
-  // Payloads are not reset. They are written into the free entry and line
-  // buffer whenever a push may come and there is room, before the push itself
-  // is granted, so the grant drives only the valid bits and list pointers. A
-  // free slot written without a push stays free.
+  // payloads are not reset
   always_ff @(posedge clk_i) begin
     if (stage_i) begin
       rel_q <= entry_q[pop_id];
     end
-    if (push_early_i) begin
+    if (push_valid_i) begin
       entry_q[free_id]        <= push_i;
       entry_q[free_id].buf_id <= free_buf;
     end
-    if (push_early_i && push_i.has_buf) begin
+    if (push_buf) begin
       buf_data_q[free_buf]   <= push_data_i;
       buf_poison_q[free_buf] <= push_poison_i;
     end
@@ -230,10 +259,8 @@ module tsp_hold_buf
   `TSP_ASSERT(CountBound_A, count_q <= (HOLD_ID_W + 1)'(NUM_HOLD))
   `TSP_ASSERT(CountExact_A, count_q == valid_sum && count_q == size_sum)
   `TSP_ASSERT(BufExact_A, buf_sum == buf_used)
-  `TSP_ASSERT(PushHasEntry_A, push_valid_i |-> entry_free_o)
-  `TSP_ASSERT(PushWritten_A, push_valid_i |-> push_early_i)
-  `TSP_ASSERT(EarlyHasRoom_A, push_early_i |-> entry_free_o && (!push_i.has_buf || buf_free_o))
-  `TSP_ASSERT(PushHasBuf_A, push_buf |-> buf_free_o)
+  `TSP_ASSERT(PushHasEntry_A, push_valid_i |-> !(&valid_q))
+  `TSP_ASSERT(PushHasBuf_A, push_buf |-> !(&buf_valid_q))
   `TSP_ASSERT(PopHasHead_A, unlink |-> head_valid_o && valid_q[pop_id])
   `TSP_ASSERT(PopOrStage_A, !(pop_i && stage_i))
   `TSP_ASSERT(StageHasRoom_A, stage_i |-> !rel_valid_q || rel_take_i)

@@ -23,11 +23,16 @@ module tsp_page_filter
     input  logic                                              fwd_valid_i,
     output logic                                              fwd_ready_o,
     input  tsp_mig_fwd_t                                      fwd_i,
+    // entries, for the arbiter's check one cycle ahead
+    output logic          [NUM_FILTER-1:0]                    ent_valid_o,
+    output tsp_page_t     [NUM_FILTER-1:0]                    ent_page_o,
+    output logic          [NUM_FILTER-1:0]                    ent_change_o,
     // request-class candidate at A
     input  logic                                              cand_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // the check reads the page and request fields of the op
+    /* verilator lint_off UNUSEDSIGNAL */  // the check reads the request fields of the op
     input  tsp_slice_op_t                                     cand_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [NUM_FILTER-1:0]                    cand_match_i,
     output logic                                              cand_hit_o,
     output logic                                              cand_ok_o,
     input  logic                                              cand_take_i,
@@ -35,6 +40,8 @@ module tsp_page_filter
     output logic                                              op_valid_o,
     input  logic                                              op_ready_i,
     output tsp_slice_op_t                                     op_o,
+    output logic                                              op_next_valid_o,
+    output tsp_slice_op_t                                     op_next_o,
     // issue into T1
     input  logic                                              issue_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the drain and the exclusion read the page of the op
@@ -129,41 +136,22 @@ module tsp_page_filter
   // Filter check at A
   // ==========================================================================
 
-  logic           [ NUM_FILTER-1:0] cand_match;
-  tsp_filter_id_t                   cand_list;
-  logic                             cand_core;
-  logic                             cand_io;
-  logic                             cand_wb;
-  logic                             cand_fence;
-  logic                             cand_closed;
-  logic           [ NUM_FILTER-1:0] ent_closed;
-  logic                             hold_entry_free;
-  logic                             hold_buf_free;
-  logic                             hold_room;
-  logic                             dn_room;
-  logic                             snp_want;
-  logic                             io_slot_q;
-  tsp_io_tag_t                      io_tag_q;
   logic                             take_hold;
   logic                             take_retry;
   logic                             take_fence;
+  tsp_filter_id_t                   take_list;
   logic           [  MIG_CTX_W-1:0] fence_ctx;
-
-  always_comb begin
-    cand_list = '0;
-    for (int e = 0; e < NUM_FILTER; e++) begin
-      cand_match[e] = ent_valid_q[e] && ent_page_q[e] == line_page(cand_op_i.line);
-      if (cand_match[e]) begin
-        cand_list = tsp_filter_id_t'(e);
-      end
-    end
-  end
-
-  assign cand_core = cand_op_i.kind == OPK_CORE &&
-      cand_op_i.req_op inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITEBACK, REQ_EVICT};
-  assign cand_io = cand_op_i.kind inside {OPK_IO_RD, OPK_IO_WR};
-  assign cand_wb = cand_op_i.req_op == REQ_WRITEBACK;
-  assign cand_fence = cand_op_i.kind == OPK_CORE && cand_op_i.req_op == REQ_RENAME_ACK;
+  logic           [ NUM_FILTER-1:0] ent_closed;
+  logic           [            1:0] hold_entry_room;
+  logic           [            1:0] hold_buf_room;
+  logic                             dn_room;
+  logic                             snp_want;
+  logic                             push_valid;
+  tsp_filter_id_t                   push_list;
+  tsp_held_t                        push_held;
+  tsp_poison_t                      push_poison;
+  tsp_line_data_t                   push_data;
+  logic           [ NUM_FILTER-1:0] push_lists;
 
   // retiring S entries and releasing D entries take nothing more
   for (genvar e = 0; e < NUM_FILTER; e++) begin : g_closed
@@ -174,49 +162,41 @@ module tsp_page_filter
     end
   end
 
-  assign cand_closed = |(cand_match & ent_closed);
-  assign cand_hit_o = cand_valid_i &&
-      (((cand_core || cand_io) && !cand_op_i.mig.released && |cand_match) || cand_fence);
-  assign hold_room = hold_entry_free && (!cand_wb || hold_buf_free) && !cand_closed;
-  // A pending SnpRename takes the DN queue ahead of Retry, because requests
-  // retried every cycle would otherwise keep it out and COMMIT would never end.
-  assign cand_ok_o = cand_fence || (cand_io ? !io_slot_q : (hold_room || (dn_room && !snp_want)));
+  tsp_filter_check u_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cand_valid_i  (cand_valid_i),
+      .cand_op_i     (cand_op_i),
+      .cand_match_i  (cand_match_i),
+      .cand_hit_o    (cand_hit_o),
+      .cand_ok_o     (cand_ok_o),
+      .cand_take_i   (cand_take_i),
+      .ent_closed_i  (ent_closed),
+      .entry_room_i  (hold_entry_room),
+      .buf_room_i    (hold_buf_room),
+      .dn_room_i     (dn_room),
+      .snp_want_i    (snp_want),
+      .take_hold_o   (take_hold),
+      .take_retry_o  (take_retry),
+      .take_fence_o  (take_fence),
+      .take_list_o   (take_list),
+      .push_valid_o  (push_valid),
+      .push_list_o   (push_list),
+      .push_o        (push_held),
+      .push_poison_o (push_poison),
+      .push_data_o   (push_data),
+      .push_lists_o  (push_lists),
+      .io_rsp_valid_o(io_rsp_valid_o),
+      .io_rsp_ready_i(io_rsp_ready_i),
+      .io_rsp_o      (io_rsp_o)
+  );
 
-  assign take_hold = cand_take_i && cand_core && hold_room;
-  assign take_retry = cand_take_i && cand_core && !hold_room;
-
-  // A fence is counted here, behind every earlier request of the slice, and
-  // takes no pipeline pass.
-  assign take_fence = cand_take_i && cand_fence;
   assign fence_ctx = cand_op_i.mig.ctx;
-
-  // I/O requests are answered with Retry; the bridge looks the page up again
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      io_slot_q <= 1'b0;
-      io_tag_q  <= '0;
-    end else begin
-      if (io_rsp_valid_o && io_rsp_ready_i) begin
-        io_slot_q <= 1'b0;
-      end
-      if (cand_take_i && cand_io) begin
-        io_slot_q <= 1'b1;
-        io_tag_q  <= cand_op_i.io_tag;
-      end
-    end
-  end
-
-  assign io_rsp_valid_o  = io_slot_q;
-  assign io_rsp_o.tag    = io_tag_q;
-  assign io_rsp_o.status = IO_RSP_RETRY;
-  assign io_rsp_o.poison = '0;
-  assign io_rsp_o.data   = '0;
 
   // ==========================================================================
   // Hold buffer
   // ==========================================================================
 
-  tsp_held_t                       push_held;
   tsp_filter_id_t                  pop_list;
   logic                            head_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // the line buffer fields are read inside the hold buffer
@@ -240,27 +220,16 @@ module tsp_page_filter
   logic           [   HOLD_ID_W:0] hold_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    push_held            = '0;
-    push_held.req_op     = cand_op_i.req_op;
-    push_held.src        = cand_op_i.src;
-    push_held.txn_id     = cand_op_i.txn_id;
-    push_held.part       = cand_op_i.part;
-    push_held.line_index = cand_op_i.line[LINE_IN_PAGE_W-1:0];
-    push_held.has_buf    = cand_wb;
-  end
-
   tsp_hold_buf u_hold_buf (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_early_i (cand_hit_o && cand_core && hold_room),
-      .push_valid_i (take_hold),
-      .push_list_i  (cand_list),
+      .push_valid_i (push_valid),
+      .push_list_i  (push_list),
       .push_i       (push_held),
-      .push_poison_i(cand_op_i.poison),
-      .push_data_i  (cand_op_i.data),
-      .entry_free_o (hold_entry_free),
-      .buf_free_o   (hold_buf_free),
+      .push_poison_i(push_poison),
+      .push_data_i  (push_data),
+      .entry_room_o (hold_entry_room),
+      .buf_room_o   (hold_buf_room),
       .pop_list_i   (pop_list),
       .head_valid_o (head_valid),
       .head_o       (head),
@@ -366,6 +335,9 @@ module tsp_page_filter
   logic                           pop_any;
   logic                           pop_is_d;
   logic                           held_valid;
+  logic                           held_pop_free;
+  logic                           offer_held;
+  tsp_filter_id_t                 offer_list_q;
   tsp_slice_op_t                  held_op;
   logic                           fwd_rsp_push;
 
@@ -401,12 +373,11 @@ module tsp_page_filter
     held_op.data         = rel.has_buf ? rel_data : '0;
   end
 
-  // D's held requests issue from the hold buffer's release register, which
-  // takes the next head as the current one issues. The slice arbiter then
-  // checks a request that starts at flops, and its grant only enables the
-  // list updates.
+  // D's held requests go from the hold buffer's release register into the
+  // migration class's offer register. The release register takes the next
+  // head only when that needs no grant.
   assign held_valid = rel_valid;
-  assign stage      = pop_any && pop_is_d && head_valid && (!rel_valid || held_pop);
+  assign stage      = pop_any && pop_is_d && head_valid && (!rel_valid || held_pop_free);
 
   // ==========================================================================
   // Migration-class candidate
@@ -428,11 +399,32 @@ module tsp_page_filter
       .fwd_queued_o(fwd_valid),
       .held_valid_i(held_valid),
       .held_i      (held_op),
-      .held_pop_o  (held_pop),
-      .op_valid_o  (op_valid_o),
-      .op_ready_i  (op_ready_i),
-      .op_o        (op_o)
+      .held_pop_o     (held_pop),
+      .held_pop_free_o(held_pop_free),
+      .op_valid_o     (op_valid_o),
+      .op_ready_i     (op_ready_i),
+      .op_o           (op_o),
+      .next_valid_o   (op_next_valid_o),
+      .next_o         (op_next_o),
+      .offer_held_o   (offer_held)
   );
+
+  // The held request in the offer register still belongs to its list, as
+  // does one that waits in the hold buffer's write register.
+  logic [NUM_FILTER-1:0] list_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_list_q <= '0;
+    end else if (held_pop) begin
+      offer_list_q <= rel_list;
+    end
+  end
+
+  for (genvar e = 0; e < NUM_FILTER; e++) begin : g_list_open
+    assign list_open[e] = list_busy[e] || push_lists[e] ||
+        (offer_held && offer_list_q == tsp_filter_id_t'(e));
+  end
 
   // ==========================================================================
   // Answers
@@ -643,13 +635,41 @@ module tsp_page_filter
   assign ack_ctx_ok = ack_tag_i.owner == SNP_OWNER_RENAME && renaming_q[ack_ctx] &&
       rename_sent_q[ack_ctx];
 
-  // A release ends once its list is empty and nothing joins it in this cycle.
+  // A release ends once its list is empty, with nothing in the hold buffer's
+  // write register or the offer register, and no hold joins it in this
+  // cycle. S's entry still holds while it forwards.
   always_comb begin
     for (int e = 0; e < NUM_FILTER; e++) begin
-      release_end[e] = ent_release_q[e] && !list_busy[e] &&
-          !(take_hold && cand_list == tsp_filter_id_t'(e));
+      release_end[e] = ent_release_q[e] && !list_open[e] &&
+          !(take_hold && take_list == tsp_filter_id_t'(e));
     end
   end
+
+  // entries written at this edge, for the arbiter's correction
+  logic [NUM_FILTER-1:0] ent_change_q;
+  logic [NUM_FILTER-1:0] ent_change;
+  logic [NUM_FILTER-1:0] retire_end;
+
+  always_comb begin
+    for (int e = 0; e < NUM_FILTER; e++) begin
+      retire_end[e] = ent_retire_q[e] && fences_in[e/2] && !push_lists[e];
+      ent_change[e] = release_end[e] || retire_end[e] ||
+          (mig_take && mig_id == tsp_filter_id_t'(e) &&
+           mig_i.op inside {MIG_FILTER_SET, MIG_RELEASE});
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ent_change_q <= '0;
+    end else begin
+      ent_change_q <= ent_change;
+    end
+  end
+
+  assign ent_valid_o  = ent_valid_q;
+  assign ent_page_o   = ent_page_q;
+  assign ent_change_o = ent_change_q;
 
   always_comb begin
     pend_set = '0;
@@ -703,7 +723,7 @@ module tsp_page_filter
             released_q[e/2] <= 1'b1;
           end
         end
-        if (ent_retire_q[e] && fences_in[e/2]) begin
+        if (retire_end[e]) begin
           ent_valid_q[e]  <= 1'b0;
           ent_retire_q[e] <= 1'b0;
         end
@@ -798,13 +818,10 @@ module tsp_page_filter
   // ==========================================================================
 
   `TSP_ASSERT_HANDSHAKE(MigOp_A, mig_valid_i, mig_ready_o, mig_i)
-  `TSP_ASSERT_HANDSHAKE(IoRsp_A, io_rsp_valid_o, io_rsp_ready_i, io_rsp_o)
   `TSP_ASSERT_HANDSHAKE(MigClassOp_A, op_valid_o, op_ready_i, op_o)
   `TSP_ASSERT_HANDSHAKE(MigFwd_A, fwd_valid_i, fwd_ready_o, fwd_i)
   `TSP_ASSERT_HANDSHAKE(MigRsp_A, mig_rsp_valid_o, mig_rsp_ready_i, mig_rsp_o)
   `TSP_ASSERT_HANDSHAKE(Dn_A, dn_valid_o, dn_ready_i, dn_o)
-  `TSP_ASSERT(TakeOnlyHit_A, cand_take_i |-> cand_hit_o && cand_ok_o)
-  `TSP_ASSERT(RenameBeforeRetry_A, take_retry |-> !snp_want)
   `TSP_ASSERT(MoveAnswerIssued_A, pipe_rsp_valid_i |-> moves_issued_q != '0)
   `TSP_ASSERT(MoveAnswerOwned_A, pipe_rsp_valid_i |-> ctx_moves_q[pipe_rsp_i.ctx] != '0)
   `TSP_ASSERT(MoveNotBehindOther_A, mig_take && is_move |-> !ctx_busy_q[mig_i.ctx])
@@ -829,14 +846,15 @@ module tsp_page_filter
   `TSP_ASSERT(FenceExpected_A, take_fence |-> rename_sent_q[fence_ctx] &&
                                ent_valid_q[filter_id(fence_ctx, 1'b0)])
   `TSP_ASSERT(FenceOnce_A, take_fence |-> !fence_q[fence_ctx][cand_op_i.src])
-  `TSP_ASSERT(FenceNeverHeld_A, take_fence |-> !take_hold && !take_retry)
-  `TSP_ASSERT(NoHoldWhenClosed_A, take_hold |-> !cand_closed)
+  // a held request is never left outside its list
+  `TSP_ASSERT(HoldJoinsOpenList_A, push_valid |-> ent_valid_q[push_list] && !ent_retire_q[push_list])
 
   // A drained page stays drained. Queued writes of other pages in its sets may come and go.
   `TSP_ASSERT(DrainedStays_A, poll2_q && drained_q[poll_ctx_q] |-> !poll_exact_q)
 
   for (genvar e = 0; e < NUM_FILTER; e++) begin : g_entry_check
-    `TSP_ASSERT(ClosedHoldsNothingNew_A, ent_closed[e] |-> !(take_hold && cand_list == tsp_filter_id_t'(e)))
+    `TSP_ASSERT(ClosedHoldsNothingNew_A, ent_closed[e] |-> !(take_hold && take_list == tsp_filter_id_t'(e)))
+    `TSP_ASSERT(EndWaitsForWrite_A, push_lists[e] |-> !release_end[e] && !retire_end[e])
     if (e % 2 == ROLE_S) begin : g_retire
       `TSP_ASSERT(RetireIsValid_A, ent_retire_q[e] |-> ent_valid_q[e] && !ent_release_q[e] &&
                                    !list_busy[e] && released_q[e/2])
@@ -867,6 +885,5 @@ module tsp_page_filter
   end
 
   `TSP_ASSERT_KNOWN(MigReadyKnown_A, {mig_ready_o, fwd_ready_o})
-  `TSP_ASSERT_KNOWN(CandHitKnown_A, cand_hit_o)
 
 endmodule

@@ -175,6 +175,8 @@ module tsp_slice
   logic                                in_valid;
   logic                                in_ready;
   tsp_slice_op_t                       in_op;
+  logic                                in_next_valid;
+  tsp_slice_op_t                       in_next_op;
   logic                                ing_rsp_valid;
   logic                                ing_rsp_ready;
   tsp_slice_rsp_t                      ing_rsp;
@@ -199,6 +201,8 @@ module tsp_slice
       .op_valid_o       (in_valid),
       .op_ready_i       (in_ready),
       .op_o             (in_op),
+      .next_valid_o     (in_next_valid),
+      .next_o           (in_next_op),
       .tt_lookup_valid_o(tt_lookup_valid_o),
       .tt_lookup_ready_i(tt_lookup_ready_i),
       .tt_lookup_o      (tt_lookup_o),
@@ -235,6 +239,10 @@ module tsp_slice
   tsp_slice_op_t                        issue_op;
   logic                                 req_cand_valid;
   tsp_slice_op_t                        req_cand_op;
+  logic           [     NUM_FILTER-1:0] req_cand_match;
+  logic           [     NUM_FILTER-1:0] filter_ent_valid;
+  tsp_page_t      [     NUM_FILTER-1:0] filter_ent_page;
+  logic           [     NUM_FILTER-1:0] filter_ent_change;
   logic                                 hold_hit;
   logic                                 hold_ok;
   logic                                 hold_take;
@@ -243,6 +251,8 @@ module tsp_slice
   logic                                 mig_cand_valid;
   logic                                 mig_cand_ready;
   tsp_slice_op_t                        mig_cand_op;
+  logic                                 mig_next_valid;
+  tsp_slice_op_t                        mig_next_op;
 
   assign io_rsp_free = IO_CNT_W'(IO_RSP_FIFO_DEPTH) - io_rsp_count;
 
@@ -259,8 +269,14 @@ module tsp_slice
       .in_valid_i      (in_valid),
       .in_ready_o      (in_ready),
       .in_op_i         (in_op),
+      .in_next_valid_i (in_next_valid),
+      .in_next_op_i    (in_next_op),
+      .ent_valid_i     (filter_ent_valid),
+      .ent_page_i      (filter_ent_page),
+      .ent_change_i    (filter_ent_change),
       .req_cand_valid_o(req_cand_valid),
       .req_cand_op_o   (req_cand_op),
+      .req_cand_match_o(req_cand_match),
       .hold_hit_i      (hold_hit),
       .hold_ok_i       (hold_ok),
       .hold_take_o     (hold_take),
@@ -269,6 +285,8 @@ module tsp_slice
       .mig_valid_i     (mig_cand_valid),
       .mig_ready_o     (mig_cand_ready),
       .mig_op_i        (mig_cand_op),
+      .mig_next_valid_i(mig_next_valid),
+      .mig_next_op_i   (mig_next_op),
       .tag_wq_count_i  (tag_wq_count),
       .tag_wq_valid_i  (tag_wq_valid),
       .tag_wq_set_i    (tag_wq_set),
@@ -688,14 +706,20 @@ module tsp_slice
       .fwd_valid_i      (mig_fwd_valid_i),
       .fwd_ready_o      (mig_fwd_ready_o),
       .fwd_i            (mig_fwd_i),
+      .ent_valid_o      (filter_ent_valid),
+      .ent_page_o       (filter_ent_page),
+      .ent_change_o     (filter_ent_change),
       .cand_valid_i     (req_cand_valid),
       .cand_op_i        (req_cand_op),
+      .cand_match_i     (req_cand_match),
       .cand_hit_o       (hold_hit),
       .cand_ok_o        (hold_ok),
       .cand_take_i      (hold_take),
       .op_valid_o       (mig_cand_valid),
       .op_ready_i       (mig_cand_ready),
       .op_o             (mig_cand_op),
+      .op_next_valid_o  (mig_next_valid),
+      .op_next_o        (mig_next_op),
       .issue_valid_i    (issue_valid),
       .issue_op_i       (issue_op),
       .t3_row_i         (tag_row),

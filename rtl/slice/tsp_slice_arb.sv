@@ -24,9 +24,15 @@ module tsp_slice_arb
     input  logic                                                                in_valid_i,
     output logic                                                                in_ready_o,
     input  tsp_slice_op_t                                                       in_op_i,
-    // page filter check of the request-class candidate
+    input  logic                                                                in_next_valid_i,
+    input  tsp_slice_op_t                                                       in_next_op_i,
+    // page filter entries and the check of the request-class candidate
+    input  logic           [                 NUM_FILTER-1:0]                    ent_valid_i,
+    input  tsp_page_t      [                 NUM_FILTER-1:0]                    ent_page_i,
+    input  logic           [                 NUM_FILTER-1:0]                    ent_change_i,
     output logic                                                                req_cand_valid_o,
     output tsp_slice_op_t                                                       req_cand_op_o,
+    output logic           [                 NUM_FILTER-1:0]                    req_cand_match_o,
     input  logic                                                                hold_hit_i,
     input  logic                                                                hold_ok_i,
     output logic                                                                hold_take_o,
@@ -36,6 +42,8 @@ module tsp_slice_arb
     input  logic                                                                mig_valid_i,
     output logic                                                                mig_ready_o,
     input  tsp_slice_op_t                                                       mig_op_i,
+    input  logic                                                                mig_next_valid_i,
+    input  tsp_slice_op_t                                                       mig_next_op_i,
     // write queues of the arrays
     input  logic           [                  NUM_BANKS-1:0][ TAG_WQ_CNT_W-1:0] tag_wq_count_i,
     input  logic           [                  NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_valid_i,
@@ -63,7 +71,6 @@ module tsp_slice_arb
   localparam int unsigned TAG_WRITE_STAGE = LAST_TAG_STAGE + 1;
   localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
   localparam int unsigned STAGE_CNT_W = $clog2(NUM_STAGES + 1);
-  localparam int unsigned CAND_STAGE_DEPTH = 2;
 
   typedef enum logic [1:0] {
     CLASS_CMP = 2'd0,
@@ -76,50 +83,50 @@ module tsp_slice_arb
   // ==========================================================================
 
   // Completions and replays are picked from 32 and 16 entries. Each pick
-  // enters a two-entry stage first, so that the issue choice starts from flops
-  // and the stage takes one pick per cycle. The completion pick may change
-  // while it waits, so a pick is offered to a stage only when it has room.
+  // enters a two-entry stage first, so that the issue choice starts from flops.
+  // The completion pick may change while it waits, so a pick is offered to a
+  // stage only when it has room.
   logic          cmp_room;
-  logic          rq_room;
   logic          cmp_valid;
   logic          cmp_ready;
   tsp_slice_op_t cmp_op;
+  logic          cmp_tail_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the check ahead reads the line of the entry behind
+  tsp_slice_op_t cmp_tail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          rq_room;
   logic          rq_valid;
   logic          rq_ready;
   tsp_slice_op_t rq_op;
+  logic          rq_tail_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the check ahead reads the line of the entry behind
+  tsp_slice_op_t rq_tail;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  tsp_fifo #(
-      .T    (tsp_slice_op_t),
-      .DEPTH(CAND_STAGE_DEPTH)
-  ) u_cmp_stage (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (cmp_ready_o),
-      .in_ready_o (cmp_room),
-      .in_data_i  (cmp_op_i),
-      .out_valid_o(cmp_valid),
-      .out_ready_i(cmp_ready),
-      .out_data_o (cmp_op),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  tsp_arb_stage u_cmp_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (cmp_valid_i),
+      .in_ready_o  (cmp_room),
+      .in_op_i     (cmp_op_i),
+      .head_valid_o(cmp_valid),
+      .head_o      (cmp_op),
+      .tail_valid_o(cmp_tail_valid),
+      .tail_o      (cmp_tail),
+      .pop_i       (cmp_ready)
   );
 
-  tsp_fifo #(
-      .T    (tsp_slice_op_t),
-      .DEPTH(CAND_STAGE_DEPTH)
-  ) u_rq_stage (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rq_ready_o),
-      .in_ready_o (rq_room),
-      .in_data_i  (rq_op_i),
-      .out_valid_o(rq_valid),
-      .out_ready_i(rq_ready),
-      .out_data_o (rq_op),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  tsp_arb_stage u_rq_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (rq_valid_i),
+      .in_ready_o  (rq_room),
+      .in_op_i     (rq_op_i),
+      .head_valid_o(rq_valid),
+      .head_o      (rq_op),
+      .tail_valid_o(rq_tail_valid),
+      .tail_o      (rq_tail),
+      .pop_i       (rq_ready)
   );
 
   assign cmp_ready_o = cmp_valid_i && cmp_room;
@@ -334,108 +341,299 @@ module tsp_slice_arb
     return room;
   endfunction
 
+  // The same check one cycle ahead, for an op issued in the next cycle. The
+  // write queue takes the row of the op now in D1 and drains unless the op now
+  // in T1 reads the bank, and the op issued now becomes the next T1 op.
+  function automatic logic tag_queue_room_next(logic [TAG_WQ_CNT_W-1:0] count,
+                                               logic [TAG_WRITE_STAGE:0] bank_ops,
+                                               logic issued);
+    logic [TAG_WQ_CNT_W-1:0] level;
+    level = count;
+    if (!bank_ops[0] && level != '0) begin
+      level = level - 1'b1;
+    end
+    if (bank_ops[TAG_WRITE_STAGE]) begin
+      level = level + 1'b1;
+    end
+    return tag_queue_room(level, {bank_ops[TAG_WRITE_STAGE-1:0], issued});
+  endfunction
+
   logic [NUM_BANKS-1:0][TAG_WRITE_STAGE:0] tag_bank_ops;
-  logic [NUM_BANKS-1:0]                    tag_room;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int s = 0; s <= TAG_WRITE_STAGE; s++) begin
         tag_bank_ops[b][s] = flight_q[s].valid && flight_q[s].set[BANK_W-1:0] == BANK_W'(b);
       end
-      tag_room[b] = tag_queue_room(tag_wq_count_i[b], tag_bank_ops[b]);
     end
   end
 
   // ==========================================================================
-  // Issue check per candidate
+  // Resources for the next issue
   // ==========================================================================
 
-  // A set is busy until the writes of its ops have left for the SRAM: while an
-  // op to it is in T1..D1, or in DP..E with a data write to queue, or while a
-  // write to it is queued. An op that queues no data write frees its set after
-  // D1, as a younger op reads its tag row after the row write and writes no
-  // data row before the older op's read. The younger op's first DN message
-  // leaves at its T3, after the older op's response at E.
-  function automatic logic set_busy(tsp_set_t set, flight_t [NUM_STAGES-1:0] flight,
-                                    logic [NUM_BANKS-1:0][TAG_WQ_DEPTH-1:0] tvalid,
-                                    tsp_set_t [NUM_BANKS-1:0][TAG_WQ_DEPTH-1:0] tset,
-                                    logic [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dvalid,
-                                    tsp_set_t [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dset);
-    logic busy;
-    busy = 1'b0;
-    for (int s = 0; s < NUM_STAGES; s++) begin
-      busy |= flight[s].valid && flight[s].set == set && (s <= TAG_WRITE_STAGE || flight[s].data_wr);
-    end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        busy |= tvalid[b][e] && tset[b][e] == set;
-      end
-      for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
-        busy |= dvalid[b][e] && dset[b][e] == set;
-      end
-    end
-    return busy;
-  endfunction
+  // Every room check is made one cycle ahead from flops, in two forms: [0]
+  // for the case that the op issued now takes none of the resource, [1] for
+  // the case that it takes one. The issue cycle picks the form with the
+  // record of that op, now in flight_q[0]. Ops that leave meanwhile are not
+  // counted, which only delays an issue by a cycle.
+  typedef struct packed {
+    logic                 core;
+    logic                 io;
+    logic                 req;
+    logic                 fresh;
+    logic                 wbb;
+    logic [NUM_BANKS-1:0] tag;
+    logic [NUM_BANKS-1:0] data;
+  } room_t;
 
-  function automatic logic can_issue(tsp_op_kind_e kind, tsp_rsp_dest_e dest, tsp_set_t set,
-                                     logic replay, tsp_mig_op_e mig_op);
-    tsp_bank_t bank;
-    logic      ok;
-    bank = set[BANK_W-1:0];
-    ok   = !set_busy(set, flight_q, tag_wq_valid_i, tag_wq_set_i, data_wq_valid_i, data_wq_set_i);
-    if (dest == DEST_CORE) begin
-      ok &= ({1'b0, core_held} + 1'b1) <= {1'b0, egress_credit_i};
-    end
-    if (dest == DEST_IO) begin
-      ok &= ({1'b0, io_held} + 1'b1) <= {1'b0, io_rsp_free_i};
-    end
-    if (op_req_class(kind)) begin
-      ok &= ({1'b0, req_held} + 1'b1) <= {1'b0, mshr_free_i};
-      if (!replay) begin
-        ok &= ({1'b0, new_held} + 1'b1) <= {1'b0, replay_free_i};
+  room_t [1:0] room_d;
+  room_t [1:0] room_q;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      room_d[k].core  = ({1'b0, core_held} + (EGRESS_CREDIT_W + 1)'(k + 1)) <= {1'b0, egress_credit_i};
+      room_d[k].io    = ({1'b0, io_held} + (IO_CNT_W + 1)'(k + 1)) <= {1'b0, io_rsp_free_i};
+      room_d[k].req   = ({1'b0, req_held} + (MSHR_ID_W + 2)'(k + 1)) <= {1'b0, mshr_free_i};
+      room_d[k].fresh = ({1'b0, new_held} + (REPLAY_ID_W + 2)'(k + 1)) <= {1'b0, replay_free_i};
+      room_d[k].wbb   = ({1'b0, wbb_held} + (WBB_ID_W + 2)'(k + 1)) <= {1'b0, wbb_free_i};
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        room_d[k].tag[b] = tag_queue_room_next(tag_wq_count_i[b], tag_bank_ops[b], 1'(k));
+        room_d[k].data[b] = (32'(data_wq_count_i[b]) + 32'(data_held[b]) + 32'(k + 1)) <=
+            DATA_WQ_DEPTH;
       end
     end
-    if (op_wbb_class(kind, mig_op)) begin
-      ok &= ({1'b0, wbb_held} + 1'b1) <= {1'b0, wbb_free_i};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+    end else begin
+      room_q <= room_d;
     end
-    ok &= tag_room[bank];
-    ok &= (32'(data_wq_count_i[bank]) + 32'(data_held[bank]) + 1) <= DATA_WQ_DEPTH;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the checks read a few fields of each record
+  function automatic logic room_ok(flight_t cand, flight_t last, room_t [1:0] room);
+    tsp_bank_t bank;
+    logic      same_bank;
+    logic      ok;
+    bank      = cand.set[BANK_W-1:0];
+    same_bank = last.valid && last.set[BANK_W-1:0] == bank;
+    ok        = room[same_bank].tag[bank] && room[same_bank && last.data_wr].data[bank];
+    if (cand.dest == DEST_CORE) begin
+      ok &= room[last.valid && last.dest == DEST_CORE].core;
+    end
+    if (cand.dest == DEST_IO) begin
+      ok &= room[last.valid && last.dest == DEST_IO].io;
+    end
+    if (cand.req_class) begin
+      ok &= room[last.valid && last.req_class].req;
+    end
+    if (cand.req_new) begin
+      ok &= room[last.valid && last.req_new].fresh;
+    end
+    if (cand.wbb_class) begin
+      ok &= room[last.valid && last.wbb_class].wbb;
+    end
     return ok;
   endfunction
 
-  logic          cmp_ok;
-  logic          req_ok;
-  logic          mig_ok;
-  logic          use_replay;
-  tsp_slice_op_t req_op;
+  // ==========================================================================
+  // Set hazards for the next issue
+  // ==========================================================================
+
+  // A set is busy from issue until its op has passed D1, whatever the op
+  // writes, then while a data write of the op or a row write of the set is
+  // still queued. The terms are taken for each candidate one cycle ahead, and
+  // the issue cycle adds the op issued at the last edge. An op that leaves
+  // meanwhile keeps its set busy one cycle longer.
+  typedef struct packed {
+    logic flight;
+    logic tag_queue;  // a row write of the set waits in its bank's tag queue
+    logic data_queue;
+  } hazard_t;
+
+  function automatic hazard_t set_hazard(tsp_set_t set, flight_t [NUM_STAGES-1:0] flight,
+                                         logic [NUM_BANKS-1:0][TAG_WQ_DEPTH-1:0] tvalid,
+                                         tsp_set_t [NUM_BANKS-1:0][TAG_WQ_DEPTH-1:0] tset,
+                                         logic [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dvalid,
+                                         tsp_set_t [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dset);
+    hazard_t hazard;
+    hazard = '0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      hazard.flight |= flight[s].valid && flight[s].set == set &&
+          (s <= TAG_WRITE_STAGE || flight[s].data_wr);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
+        hazard.tag_queue |= tvalid[b][e] && tset[b][e] == set;
+      end
+      for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
+        hazard.data_queue |= dvalid[b][e] && dset[b][e] == set;
+      end
+    end
+    return hazard;
+  endfunction
+
+  function automatic logic set_free(hazard_t hazard, tsp_set_t set, flight_t last);
+    return !(|hazard) && !(last.valid && last.set == set);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // filter entries of the page, corrected in the issue cycle for every entry
+  // that changed at the last edge
+  function automatic logic [NUM_FILTER-1:0] page_match(tsp_page_t page,
+                                                       logic [NUM_FILTER-1:0] valid,
+                                                       tsp_page_t [NUM_FILTER-1:0] pages);
+    logic [NUM_FILTER-1:0] match;
+    for (int e = 0; e < NUM_FILTER; e++) begin
+      match[e] = valid[e] && pages[e] == page;
+    end
+    return match;
+  endfunction
+
+  // ==========================================================================
+  // Checks per class
+  // ==========================================================================
+
+  // Each class offers a registered candidate. Its check is taken in the cycle
+  // before, for the op that will then be offered: the head if it stays, or
+  // the entry that replaces it if the head leaves now.
+  logic                  in_load;
+  logic                  mig_load;
+  logic                  cmp_checked_q;
+  logic                  rq_checked_q;
+  hazard_t               cmp_hazard_q;
+  hazard_t               rq_hazard_q;
+  hazard_t               in_hazard_q;
+  hazard_t               mig_hazard_q;
+  logic [NUM_FILTER-1:0] rq_match_q;
+  logic [NUM_FILTER-1:0] in_match_q;
+
+  // both forms are taken, and the grant only picks one
+  hazard_t               cmp_stay_hazard;
+  hazard_t               cmp_next_hazard;
+  hazard_t               rq_stay_hazard;
+  hazard_t               rq_next_hazard;
+  hazard_t               in_stay_hazard;
+  hazard_t               in_next_hazard;
+  hazard_t               mig_stay_hazard;
+  hazard_t               mig_next_hazard;
+  logic [NUM_FILTER-1:0] rq_match_now;
+  logic [NUM_FILTER-1:0] rq_next_match;
+  logic [NUM_FILTER-1:0] in_match_now;
+  logic [NUM_FILTER-1:0] in_next_match;
+
+  assign in_load  = in_ready_o || !in_valid_i;
+  assign mig_load = mig_ready_o || !mig_valid_i;
+
+  always_comb begin
+    cmp_stay_hazard = set_hazard(line_set(cmp_op.line), flight_q, tag_wq_valid_i, tag_wq_set_i,
+                                 data_wq_valid_i, data_wq_set_i);
+    cmp_next_hazard = set_hazard(line_set(cmp_tail.line), flight_q, tag_wq_valid_i, tag_wq_set_i,
+                                 data_wq_valid_i, data_wq_set_i);
+    rq_stay_hazard = set_hazard(line_set(rq_op.line), flight_q, tag_wq_valid_i, tag_wq_set_i,
+                                data_wq_valid_i, data_wq_set_i);
+    rq_next_hazard = set_hazard(line_set(rq_tail.line), flight_q, tag_wq_valid_i, tag_wq_set_i,
+                                data_wq_valid_i, data_wq_set_i);
+    in_stay_hazard = set_hazard(line_set(in_op_i.line), flight_q, tag_wq_valid_i, tag_wq_set_i,
+                                data_wq_valid_i, data_wq_set_i);
+    in_next_hazard = set_hazard(line_set(in_next_op_i.line), flight_q, tag_wq_valid_i,
+                                tag_wq_set_i, data_wq_valid_i, data_wq_set_i);
+    mig_stay_hazard = set_hazard(line_set(mig_op_i.line), flight_q, tag_wq_valid_i, tag_wq_set_i,
+                                 data_wq_valid_i, data_wq_set_i);
+    mig_next_hazard = set_hazard(line_set(mig_next_op_i.line), flight_q, tag_wq_valid_i,
+                                 tag_wq_set_i, data_wq_valid_i, data_wq_set_i);
+    // a head that entered in the last cycle cannot leave now, so the copy for
+    // the entry behind it takes the head instead
+    rq_next_match = page_match(line_page(rq_checked_q ? rq_tail.line : rq_op.line), ent_valid_i,
+                               ent_page_i);
+    in_next_match = page_match(line_page(in_next_op_i.line), ent_valid_i, ent_page_i);
+  end
+
+  // A head that stays keeps its match, corrected for the entries that changed
+  // at the last edge. The same correction serves the issue check.
+  always_comb begin
+    rq_match_now = rq_match_q;
+    in_match_now = in_match_q;
+    for (int e = 0; e < NUM_FILTER; e++) begin
+      if (ent_change_i[e]) begin
+        rq_match_now[e] = ent_valid_i[e] && ent_page_i[e] == line_page(rq_op.line);
+        in_match_now[e] = ent_valid_i[e] && ent_page_i[e] == line_page(in_op_i.line);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_checked_q <= 1'b0;
+      rq_checked_q  <= 1'b0;
+      cmp_hazard_q  <= '0;
+      rq_hazard_q   <= '0;
+      in_hazard_q   <= '0;
+      mig_hazard_q  <= '0;
+      rq_match_q    <= '0;
+      in_match_q    <= '0;
+    end else begin
+      // an entry that enters an empty head is checked in its first cycle there
+      cmp_checked_q <= cmp_ready ? cmp_tail_valid : cmp_valid;
+      rq_checked_q  <= rq_ready ? rq_tail_valid : rq_valid;
+      cmp_hazard_q  <= cmp_ready ? cmp_next_hazard : cmp_stay_hazard;
+      rq_hazard_q   <= rq_ready ? rq_next_hazard : rq_stay_hazard;
+      in_hazard_q   <= in_load ? in_next_hazard : in_stay_hazard;
+      mig_hazard_q  <= mig_load ? mig_next_hazard : mig_stay_hazard;
+      rq_match_q    <= (rq_ready || !rq_checked_q) ? rq_next_match : rq_match_now;
+      in_match_q    <= in_load ? in_next_match : in_match_now;
+    end
+  end
+
+  flight_t               last;
+  logic                  use_replay;
+  tsp_slice_op_t         req_op;
+  hazard_t               req_hazard;
+  logic                  req_checked;
+  logic [NUM_FILTER-1:0] req_match_now;
+  flight_t               cmp_flight;
+  flight_t               req_flight;
+  flight_t               mig_flight;
+  logic                  cmp_ok;
+  logic                  req_ok;
+  logic                  mig_ok;
+
+  // the op issued at the last edge
+  assign last = flight_q[0];
 
   // a waiting replay always goes ahead of new requests
-  assign use_replay = rq_valid;
-  assign req_op = use_replay ? rq_op : in_op_i;
+  assign use_replay  = rq_valid;
+  assign req_op      = use_replay ? rq_op : in_op_i;
+  assign req_hazard  = use_replay ? rq_hazard_q : in_hazard_q;
+  assign req_checked = use_replay ? rq_checked_q : in_valid_i;
+  assign req_match_now = use_replay ? rq_match_now : in_match_now;
 
-  // can_issue reads the flight and credit state directly, so its calls sit in
-  // a process that is sensitive to those reads.
+  assign cmp_flight = op_flight(cmp_op);
+  assign req_flight = op_flight(req_op);
+  assign mig_flight = op_flight(mig_op_i);
+
   // A request for a filtered page takes the slot without a pipeline pass,
   // whatever the hazards and credits, when the filter can hold or retry it.
-  always_comb begin
-    cmp_ok = init_done_i && cmp_valid &&
-        can_issue(cmp_op.kind, cmp_op.dest, line_set(cmp_op.line), cmp_op.replay, cmp_op.mig.op);
-    req_ok = init_done_i && (rq_valid || in_valid_i) &&
-        (hold_hit_i ? hold_ok_i :
-         can_issue(req_op.kind, req_op.dest, line_set(req_op.line), req_op.replay, req_op.mig.op));
-    mig_ok = init_done_i && mig_valid_i && can_issue(
-        mig_op_i.kind, mig_op_i.dest, line_set(mig_op_i.line), mig_op_i.replay, mig_op_i.mig.op);
-  end
+  assign cmp_ok = init_done_i && cmp_valid && cmp_checked_q &&
+      set_free(cmp_hazard_q, cmp_flight.set, last) && room_ok(cmp_flight, last, room_q);
+  assign req_ok = init_done_i && req_checked &&
+      (hold_hit_i ? hold_ok_i :
+       set_free(req_hazard, req_flight.set, last) && room_ok(req_flight, last, room_q));
+  assign mig_ok = init_done_i && mig_valid_i &&
+      set_free(mig_hazard_q, mig_flight.set, last) && room_ok(mig_flight, last, room_q);
 
   assign req_cand_valid_o = rq_valid || in_valid_i;
   assign req_cand_op_o    = req_op;
+  assign req_cand_match_o = req_match_now;
 
   // ==========================================================================
   // Class round robin
   // ==========================================================================
 
   logic [2:0] class_grant;
-  logic [1:0] class_idx;
 
   tsp_rr_arb #(
       .N(3)
@@ -445,7 +643,9 @@ module tsp_slice_arb
       .req_i      ({mig_ok, req_ok, cmp_ok}),
       .accept_i   (|class_grant),
       .grant_o    (class_grant),
-      .grant_idx_o(class_idx)
+      /* verilator lint_off PINCONNECTEMPTY */  // the one-hot grant selects the op
+      .grant_idx_o()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign hold_take_o     = class_grant[CLASS_REQ] && hold_hit_i;
@@ -457,29 +657,16 @@ module tsp_slice_arb
   assign in_ready_o      = class_grant[CLASS_REQ] && !use_replay;
   assign mig_ready_o     = class_grant[CLASS_MIG];
 
-  // The record of each candidate is built ahead of the grant and picked with
-  // the one-hot grant, so that the grant reaches the counts through an AND-OR.
-  flight_t cmp_flight;
-  flight_t req_flight;
-  flight_t mig_flight;
-
-  assign cmp_flight = op_flight(cmp_op);
-  assign req_flight = op_flight(req_op);
-  assign mig_flight = op_flight(mig_op_i);
-
+  // The op and its record are picked with the one-hot grant, an AND-OR.
   always_comb begin
     issue_flight = (cmp_flight & {$bits(flight_t){class_grant[CLASS_CMP]}}) |
         (req_flight & {$bits(flight_t){class_grant[CLASS_REQ] && !hold_hit_i}}) |
         (mig_flight & {$bits(flight_t){class_grant[CLASS_MIG]}});
+    issue_op_o = (cmp_op & {$bits(tsp_slice_op_t){class_grant[CLASS_CMP]}}) |
+        (req_op & {$bits(tsp_slice_op_t){class_grant[CLASS_REQ]}}) |
+        (mig_op_i & {$bits(tsp_slice_op_t){class_grant[CLASS_MIG]}});
   end
 
-  always_comb begin
-    case (class_e'(class_idx))
-      CLASS_CMP: issue_op_o = cmp_op;
-      CLASS_REQ: issue_op_o = req_op;
-      default:   issue_op_o = mig_op_i;
-    endcase
-  end
 
   // ==========================================================================
   // Assertions
@@ -507,12 +694,78 @@ module tsp_slice_arb
   end
 
   `TSP_ASSERT(HeldCountsExact_A, held_q == held_sum)
+
+  // Every issued op passes the checks taken directly from the current state,
+  // so a check taken a cycle early that missed a change fails here at once.
+  /* verilator lint_off UNUSEDSIGNAL */  // the checks read a few fields of the op
+  function automatic logic issue_check_now(tsp_slice_op_t op);
+    flight_t   flight;
+    tsp_bank_t bank;
+    logic      ok;
+    flight = op_flight(op);
+    bank   = flight.set[BANK_W-1:0];
+    ok     = !(|set_hazard(flight.set, flight_q, tag_wq_valid_i, tag_wq_set_i,
+                            data_wq_valid_i, data_wq_set_i));
+    ok &= tag_queue_room(tag_wq_count_i[bank], tag_bank_ops[bank]);
+    ok &= (32'(data_wq_count_i[bank]) + 32'(data_held[bank]) + 1) <= DATA_WQ_DEPTH;
+    if (flight.dest == DEST_CORE) begin
+      ok &= ({1'b0, core_held} + 1'b1) <= {1'b0, egress_credit_i};
+    end
+    if (flight.dest == DEST_IO) begin
+      ok &= ({1'b0, io_held} + 1'b1) <= {1'b0, io_rsp_free_i};
+    end
+    if (flight.req_class) begin
+      ok &= ({1'b0, req_held} + 1'b1) <= {1'b0, mshr_free_i};
+    end
+    if (flight.req_new) begin
+      ok &= ({1'b0, new_held} + 1'b1) <= {1'b0, replay_free_i};
+    end
+    if (flight.wbb_class) begin
+      ok &= ({1'b0, wbb_held} + 1'b1) <= {1'b0, wbb_free_i};
+    end
+    return ok;
+  endfunction
+
+  // a request of a page with a filter entry, or a fence, never reaches T1
+  function automatic logic filtered_now(tsp_slice_op_t op);
+    logic core;
+    logic io;
+    core = op.kind == OPK_CORE &&
+        op.req_op inside {REQ_RD_SHARED, REQ_RD_UNIQUE, REQ_UPGRADE, REQ_WRITEBACK, REQ_EVICT};
+    io = op.kind inside {OPK_IO_RD, OPK_IO_WR};
+    return ((core || io) && !op.mig.released &&
+            |page_match(line_page(op.line), ent_valid_i, ent_page_i)) ||
+        (op.kind == OPK_CORE && op.req_op == REQ_RENAME_ACK);
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic issue_check;
+  logic req_filtered;
+
+  always_comb begin
+    issue_check  = issue_check_now(issue_op_o);
+    req_filtered = filtered_now(req_op);
+  end
+
+  `TSP_ASSERT(IssuePassesDirectCheck_A, issue_valid_o |-> issue_check)
+  `TSP_ASSERT(IssueNotFiltered_A, issue_valid_o && class_grant[CLASS_REQ] |-> !req_filtered)
+  `TSP_ASSERT(HoldOnlyFiltered_A, hold_take_o |-> req_filtered)
+  `TSP_ASSERT(MatchIsDirect_A, req_cand_valid_o && req_checked |-> req_match_now == page_match(
+                               line_page(req_op.line), ent_valid_i, ent_page_i))
+
+  // a loaded candidate is the one whose check was taken
+  `TSP_ASSERT(InLoadsNext_A, in_load && in_next_valid_i |=> in_valid_i && in_op_i == $past(
+                             in_next_op_i))
+  `TSP_ASSERT(InLoadsNothing_A, in_load && !in_next_valid_i |=> !in_valid_i)
+  `TSP_ASSERT(InStays_A, !in_load |=> in_valid_i && $stable(in_op_i))
+  `TSP_ASSERT(MigLoadsNext_A, mig_load && mig_next_valid_i |=> mig_valid_i && mig_op_i == $past(
+                              mig_next_op_i))
+  `TSP_ASSERT(MigLoadsNothing_A, mig_load && !mig_next_valid_i |=> !mig_valid_i)
+  `TSP_ASSERT(MigStays_A, !mig_load |=> mig_valid_i && $stable(mig_op_i))
 `endif
 
   `TSP_ASSERT(NoIssueBeforeInit_A, !init_done_i |-> !issue_valid_o)
-  `TSP_ASSERT(NoIssueToBusySet_A, issue_valid_o |-> !set_busy(line_set(issue_op_o.line), flight_q,
-                                                              tag_wq_valid_i, tag_wq_set_i,
-                                                              data_wq_valid_i, data_wq_set_i))
   `TSP_ASSERT(OneSetInFlight_A, issue_valid_o |=> flight_q[0].valid)
   `TSP_ASSERT(IssueRecordOfOp_A, issue_valid_o |-> issue_flight == op_flight(issue_op_o))
   `TSP_ASSERT(NoRecordWithoutIssue_A, !issue_valid_o |-> issue_flight == '0)
@@ -522,8 +775,8 @@ module tsp_slice_arb
   `TSP_ASSERT(WbbNeverOver_A, wbb_held <= wbb_free_i)
   `TSP_ASSERT(HoldTakeWithOk_A, hold_take_o |-> hold_ok_i)
   `TSP_ASSERT(ReplayNeverOver_A, new_held <= replay_free_i)
-  `TSP_ASSERT(CmpReadyWithValid_A, cmp_ready |-> cmp_valid)
-  `TSP_ASSERT(ReplayReadyWithValid_A, rq_ready |-> rq_valid)
+  `TSP_ASSERT(CmpReadyWithValid_A, cmp_ready |-> cmp_valid && cmp_checked_q)
+  `TSP_ASSERT(ReplayReadyWithValid_A, rq_ready |-> rq_valid && rq_checked_q)
   `TSP_ASSERT(InReadyWithValid_A, in_ready_o |-> in_valid_i)
   `TSP_ASSERT(MigReadyWithValid_A, mig_ready_o |-> mig_valid_i)
   `TSP_ASSERT_ONEHOT0(OneClass_A, class_grant)

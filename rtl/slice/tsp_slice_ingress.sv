@@ -23,10 +23,12 @@ module tsp_slice_ingress
     input  logic                                           io_req_valid_i,
     output logic                                           io_req_ready_o,
     input  tsp_io_req_t                                    io_req_i,
-    // request-class candidate
+    // request-class candidate, and the op that replaces it when it leaves
     output logic                                           op_valid_o,
     input  logic                                           op_ready_i,
     output tsp_slice_op_t                                  op_o,
+    output logic                                           next_valid_o,
+    output tsp_slice_op_t                                  next_o,
     // TtLookup forwarded to the translation table
     output logic                                           tt_lookup_valid_o,
     input  logic                                           tt_lookup_ready_i,
@@ -70,6 +72,8 @@ module tsp_slice_ingress
   logic       io_head_valid;
   logic       req_pop;
   logic       io_pop;
+  logic       req_bypass;
+  logic       io_bypass;
 
   assign req_in.msg = req_i;
   assign req_in.denied = req_is_checked(
@@ -109,7 +113,7 @@ module tsp_slice_ingress
   ) u_req_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (req_valid_i && init_done_i),
+      .in_valid_i (req_valid_i && init_done_i && !req_bypass),
       .in_ready_o (req_fifo_ready),
       .in_data_i  (req_in),
       .out_valid_o(req_head_valid),
@@ -126,7 +130,7 @@ module tsp_slice_ingress
   ) u_io_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (io_stage_valid_q),
+      .in_valid_i (io_stage_valid_q && !io_bypass),
       .in_ready_o (io_fifo_ready),
       .in_data_i  (io_in),
       .out_valid_o(io_head_valid),
@@ -146,6 +150,13 @@ module tsp_slice_ingress
   logic req_to_pipe;
   logic io_denied;
   logic io_to_pipe;
+  logic req_front;
+  logic io_front;
+
+  // request-class candidate
+  logic          cand_valid_q;
+  logic          cand_io_q;
+  tsp_slice_op_t cand_q;
 
   assign req_is_tt = req_head_valid && !req_head.denied && req_head.msg.op == REQ_TT_LOOKUP;
   assign req_denied = req_head_valid && req_head.denied;
@@ -154,13 +165,18 @@ module tsp_slice_ingress
   assign io_denied = io_head_valid && io_head.denied;
   assign io_to_pipe = io_head_valid && !io_head.denied;
 
+  // A head that is answered here waits while the candidate holds an older
+  // message of its stream, so each stream keeps its order.
+  assign req_front = !(cand_valid_q && !cand_io_q);
+  assign io_front = !(cand_valid_q && cand_io_q);
+
   // TtLookup carries the PA line address; the page is its upper bits
-  assign tt_lookup_valid_o = req_is_tt;
+  assign tt_lookup_valid_o = req_is_tt && req_front;
   assign tt_lookup_o.page = req_head.msg.line[LINE_IN_PAGE_W+:PA_PAGE_W];
   assign tt_lookup_o.core = req_head.msg.src;
   assign tt_lookup_o.txn_id = req_head.msg.txn_id;
 
-  assign rsp_valid_o = req_denied;
+  assign rsp_valid_o = req_denied && req_front;
   assign rsp_o.op = DN_ERROR;
   assign rsp_o.core = req_head.msg.src;
   assign rsp_o.txn_id = req_head.msg.txn_id;
@@ -169,7 +185,7 @@ module tsp_slice_ingress
   assign rsp_o.poison = '0;
   assign rsp_o.data = '0;
 
-  assign io_rsp_valid_o = io_denied;
+  assign io_rsp_valid_o = io_denied && io_front;
   assign io_rsp_o.tag = io_head.msg.tag;
   assign io_rsp_o.status = IO_RSP_DENIED;
   assign io_rsp_o.poison = '0;
@@ -179,75 +195,105 @@ module tsp_slice_ingress
   // Request-class candidate
   // ==========================================================================
 
-  // The choice between REQ and I/O is held while the candidate waits, so its
-  // payload stays stable.
-  logic pick_io_q;
-  logic pick_io;
-  logic held_q;
-  logic held_io_q;
-
-  always_comb begin
-    if (held_q) begin
-      pick_io = held_io_q;
-    end else if (req_to_pipe && io_to_pipe) begin
-      pick_io = pick_io_q;
-    end else begin
-      pick_io = io_to_pipe;
+  function automatic tsp_slice_op_t req_op(tsp_req_msg_t msg);
+    tsp_slice_op_t op;
+    op        = '0;
+    op.kind   = OPK_CORE;
+    op.dest   = DEST_CORE;
+    op.req_op = msg.op;
+    op.src    = msg.src;
+    op.txn_id = msg.txn_id;
+    op.part   = msg.part;
+    op.line   = msg.line;
+    if (msg.op == REQ_RENAME_ACK) begin
+      op.mig.ctx = msg.snp_tag.entry[MIG_CTX_W-1:0];
     end
-  end
+    op.strb   = '1;
+    op.poison = msg.poison;
+    op.data   = msg.data;
+    return op;
+  endfunction
+
+  function automatic tsp_slice_op_t io_op(tsp_io_req_t msg);
+    tsp_slice_op_t op;
+    op        = '0;
+    op.kind   = msg.write ? OPK_IO_WR : OPK_IO_RD;
+    op.dest   = DEST_IO;
+    op.req_op = REQ_RD_SHARED;
+    op.io_tag = msg.tag;
+    op.part   = msg.part;
+    op.line   = msg.line;
+    op.strb   = msg.strb;
+    op.data   = msg.data;
+    return op;
+  endfunction
+
+  // The candidate sits in a register, so the arbiter checks it one cycle
+  // ahead. It takes the head of a FIFO, or a message that arrives at an empty
+  // FIFO directly, so a request reaches the arbiter in the cycle after its
+  // acceptance as it would from the FIFO.
+  logic          pick_io_q;
+  logic          load;
+  logic          req_present;
+  logic          req_next;
+  logic          io_present;
+  logic          io_next;
+  logic          next_io;
+  tsp_req_msg_t  req_next_msg;
+  tsp_io_req_t   io_next_msg;
+
+  // The choice between the streams leaves out the partition check of a
+  // message that bypasses its FIFO, which comes late from the mask table. A
+  // denied message that wins the choice leaves the candidate empty for a
+  // cycle.
+  assign req_present = req_head_valid ? req_to_pipe :
+      req_valid_i && req_ready_o && req_i.op != REQ_TT_LOOKUP;
+  assign req_next = req_present && (req_head_valid || !req_in.denied);
+  assign io_present = io_head_valid ? io_to_pipe : io_stage_valid_q;
+  assign io_next = io_present && (io_head_valid || !io_in.denied);
+  assign next_io = (req_present && io_present) ? pick_io_q : !req_present;
+  assign req_next_msg = req_head_valid ? req_head.msg : req_i;
+  assign io_next_msg = io_head_valid ? io_head.msg : io_stage_q;
+
+  assign next_valid_o = next_io ? io_next : req_next;
+  assign next_o = next_io ? io_op(io_next_msg) : req_op(req_next_msg);
+
+  assign load = !cand_valid_q || op_ready_i;
+  assign req_bypass = load && req_next && !next_io && !req_head_valid;
+  assign io_bypass = load && io_next && next_io && !io_head_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_io_q <= 1'b0;
-      held_q    <= 1'b0;
-      held_io_q <= 1'b0;
-    end else begin
-      held_q    <= op_valid_o && !op_ready_i;
-      held_io_q <= pick_io;
-      if (op_valid_o && op_ready_i) begin
-        pick_io_q <= !pick_io;
+      cand_valid_q <= 1'b0;
+      cand_io_q    <= 1'b0;
+      pick_io_q    <= 1'b0;
+    end else if (load) begin
+      cand_valid_q <= next_valid_o;
+      cand_io_q    <= next_io;
+      if (req_present && io_present) begin
+        pick_io_q <= !next_io;
       end
     end
   end
 
-  assign op_valid_o = pick_io ? io_to_pipe : req_to_pipe;
-
-  always_comb begin
-    op_o = '0;
-    if (pick_io) begin
-      op_o.kind   = io_head.msg.write ? OPK_IO_WR : OPK_IO_RD;
-      op_o.dest   = DEST_IO;
-      op_o.req_op = REQ_RD_SHARED;
-      op_o.io_tag = io_head.msg.tag;
-      op_o.part   = io_head.msg.part;
-      op_o.line   = io_head.msg.line;
-      op_o.strb   = io_head.msg.strb;
-      op_o.data   = io_head.msg.data;
-    end else begin
-      op_o.kind   = OPK_CORE;
-      op_o.dest   = DEST_CORE;
-      op_o.req_op = req_head.msg.op;
-      op_o.src    = req_head.msg.src;
-      op_o.txn_id = req_head.msg.txn_id;
-      op_o.part   = req_head.msg.part;
-      op_o.line   = req_head.msg.line;
-      if (req_head.msg.op == REQ_RENAME_ACK) begin
-        op_o.mig.ctx = req_head.msg.snp_tag.entry[MIG_CTX_W-1:0];
-      end
-      op_o.strb   = '1;
-      op_o.poison = req_head.msg.poison;
-      op_o.data   = req_head.msg.data;
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      cand_q <= next_o;
     end
   end
+
+  assign op_valid_o = cand_valid_q;
+  assign op_o = cand_q;
 
   // ==========================================================================
   // Pops and faults
   // ==========================================================================
 
-  assign req_pop = (req_to_pipe && !pick_io && op_ready_i) ||
-                   (req_is_tt && tt_lookup_ready_i) ||
-                   (req_denied && rsp_ready_i);
-  assign io_pop = (io_to_pipe && pick_io && op_ready_i) || (io_denied && io_rsp_ready_i);
+  assign req_pop = (load && req_next && !next_io && req_head_valid) ||
+                   (req_is_tt && req_front && tt_lookup_ready_i) ||
+                   (req_denied && req_front && rsp_ready_i);
+  assign io_pop = (load && io_next && next_io && io_head_valid) ||
+                  (io_denied && io_front && io_rsp_ready_i);
 
   always_comb begin
     req_fault_o        = '0;
@@ -264,8 +310,8 @@ module tsp_slice_ingress
     io_fault_o.line    = io_head.msg.line;
   end
 
-  assign req_fault_valid_o = req_denied && rsp_ready_i;
-  assign io_fault_valid_o  = io_denied && io_rsp_ready_i;
+  assign req_fault_valid_o = rsp_valid_o && rsp_ready_i;
+  assign io_fault_valid_o  = io_rsp_valid_o && io_rsp_ready_i;
 
   // ==========================================================================
   // Assertions
@@ -278,7 +324,11 @@ module tsp_slice_ingress
   `TSP_ASSERT_HANDSHAKE(TtOut_A, tt_lookup_valid_o, tt_lookup_ready_i, tt_lookup_o)
   `TSP_ASSERT_HANDSHAKE(RspOut_A, rsp_valid_o, rsp_ready_i, rsp_o)
   `TSP_ASSERT_HANDSHAKE(IoRspOut_A, io_rsp_valid_o, io_rsp_ready_i, io_rsp_o)
-  `TSP_ASSERT(DeniedNeverToPipe_A, op_valid_o |-> !(pick_io ? io_head.denied : req_head.denied))
+  `TSP_ASSERT(DeniedNeverToPipe_A, load && next_valid_o |->
+                                   (next_io ? !(io_head_valid ? io_head.denied : io_in.denied) :
+                                    !(req_head_valid ? req_head.denied : req_in.denied)))
+  `TSP_ASSERT(BypassIntoEmpty_A, req_bypass |-> !req_head_valid && req_valid_i && req_ready_o)
+  `TSP_ASSERT(IoBypassIntoEmpty_A, io_bypass |-> !io_head_valid && io_stage_valid_q)
   `TSP_ASSERT(UncheckedNeverDenied_A, req_valid_i && req_ready_o && !req_is_checked(req_i.op
                                       ) |-> !req_in.denied)
   `TSP_ASSERT(FenceNamesRename_A, req_head_valid && req_head.msg.op == REQ_RENAME_ACK |->

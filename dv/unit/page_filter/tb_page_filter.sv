@@ -31,6 +31,9 @@ module tb_page_filter;
   // Device
   // ==========================================================================
 
+  // The bench stands in for the slice arbiter, which gives the filter the
+  // entries of the candidate's page.
+
   logic                                                mig_valid;
   logic                                                mig_ready;
   tsp_mig_op_t                                         mig;
@@ -45,6 +48,12 @@ module tb_page_filter;
   logic                                                cand_hit;
   logic                                                cand_ok;
   logic                                                cand_take;
+  logic          [NUM_FILTER-1:0]                      cand_match;
+  logic          [NUM_FILTER-1:0]                      ent_valid;
+  tsp_page_t     [NUM_FILTER-1:0]                      ent_page;
+  logic          [NUM_FILTER-1:0]                      ent_change;
+  logic                                                op_next_valid;
+  tsp_slice_op_t                                       op_next;
   logic                                                op_valid;
   logic                                                op_ready;
   tsp_slice_op_t                                       op;
@@ -88,14 +97,20 @@ module tb_page_filter;
       .fwd_valid_i      (fwd_valid),
       .fwd_ready_o      (fwd_ready),
       .fwd_i            (fwd),
+      .ent_valid_o      (ent_valid),
+      .ent_page_o       (ent_page),
+      .ent_change_o     (ent_change),
       .cand_valid_i     (cand_valid),
       .cand_op_i        (cand_op),
+      .cand_match_i     (cand_match),
       .cand_hit_o       (cand_hit),
       .cand_ok_o        (cand_ok),
       .cand_take_i      (cand_take),
       .op_valid_o       (op_valid),
       .op_ready_i       (op_ready),
       .op_o             (op),
+      .op_next_valid_o  (op_next_valid),
+      .op_next_o        (op_next),
       .issue_valid_i    (issue_valid),
       .issue_op_i       (issue_op),
       .t3_row_i         (t3_row),
@@ -127,6 +142,12 @@ module tb_page_filter;
       .set_s_valid_o    (set_s_valid),
       .set_s_page_o     (set_s_page)
   );
+
+  always_comb begin
+    for (int e = 0; e < NUM_FILTER; e++) begin
+      cand_match[e] = ent_valid[e] && ent_page[e] == line_page(cand_op.line);
+    end
+  end
 
   // ==========================================================================
   // Reference model of the hold rules
