@@ -210,6 +210,8 @@ module tb_slice;
       "issue_hold_last":   test_issue_hold_last();
       "issue_set_free":    test_issue_set_free();
       "issue_pop_check":   test_issue_pop_check();
+      "issue_hold_edge":   test_issue_hold_edge();
+      "issue_retry_dn":    test_issue_retry_dn();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end

@@ -19,6 +19,10 @@
   int unsigned probe_pop_in;        // new request head of the popped request's set
   int unsigned probe_pop_cmp;       // completion head of the popped completion's set
   int unsigned probe_pop_issued;    // such a head issued in its first cycle
+  int unsigned probe_walk_end;      // a hold granted as its S entry's walk finds the list empty
+  int unsigned probe_take_release;  // a hold granted as its D entry takes MIG_RELEASE
+  int unsigned probe_pop_filtered;  // new request head of a filtered page after a pop
+  int unsigned probe_dn_before_rename;  // DN messages between DN opening and the SnpRename
 
   logic probe_in_pop_q;
   logic probe_cmp_pop_q;
@@ -53,6 +57,20 @@
         probe_last_entry++;
         if (dut.u_page_filter.take_hold) probe_last_held++;
       end
+      if (dut.u_page_filter.take_hold &&
+          dut.u_page_filter.ent_release_q[dut.u_page_filter.take_list] &&
+          !dut.u_page_filter.list_open[dut.u_page_filter.take_list]) begin
+        probe_walk_end++;
+      end
+      if (dut.u_page_filter.take_hold && dut.u_page_filter.mig_take &&
+          dut.u_page_filter.mig_i.op == MIG_RELEASE &&
+          dut.u_page_filter.mig_id == dut.u_page_filter.take_list) begin
+        probe_take_release++;
+      end
+      if (probe_in_pop_q && dut.u_arb.in_valid_i && !dut.u_arb.rq_valid &&
+          dut.u_page_filter.cand_hit_o) begin
+        probe_pop_filtered++;
+      end
       if (probe_in_pop_q && dut.u_arb.in_valid_i && !dut.u_arb.rq_valid &&
           dut.u_arb.last.valid && line_set(dut.u_arb.in_op_i.line) == dut.u_arb.last.set) begin
         probe_pop_in++;
@@ -67,9 +85,10 @@
   end
 
   function automatic void probe_report();
-    $display("issue probes: hold at release %0d, hold at last fence %0d, most entries changed %0d, last entry %0d (held %0d), most held %0d, popped set %0d request and %0d completion heads (%0d issued)",
+    $display("issue probes: hold at release %0d, hold at last fence %0d, most entries changed %0d, last entry %0d (held %0d), most held %0d, popped set %0d request and %0d completion heads (%0d issued), hold at walk end %0d, hold at D's release %0d, filtered head after a pop %0d",
              probe_hold_release, probe_hold_fence, probe_changes, probe_last_entry, probe_last_held,
-             probe_hold_max, probe_pop_in, probe_pop_cmp, probe_pop_issued);
+             probe_hold_max, probe_pop_in, probe_pop_cmp, probe_pop_issued, probe_walk_end,
+             probe_take_release, probe_pop_filtered);
   endfunction
 
   function automatic tsp_core_vec_t core_vec(tsp_core_id_t core);
@@ -98,16 +117,27 @@
   endfunction
 
   // RENAME in S with every fence held in the REQ queue; then all but the
-  // fence of core 15 go out, and that one is returned.
-  task automatic rename_keep_fence(int ctx, tsp_page_t s_page, output tsp_req_msg_t kept);
+  // fence of one core go out, and that one is returned.
+  task automatic rename_keep_fence(int ctx, tsp_page_t s_page, output tsp_req_msg_t kept,
+                                   input int core = 15);
     tsp_mig_rsp_t rsp;
     req_gap_pct = 100;
     mig_do(mig_make(MIG_RENAME, ctx, 1'b0, s_page), rsp);
     check(rsp.done, "RENAME answered with done = 0");
-    kept = keep_fence(15);
+    kept = keep_fence(core);
     req_gap_pct = 0;
     repeat (40) @(posedge clk);
   endtask
+
+  // A read that the core sent under the old name before it renamed the
+  // page: the message on REQ carries the old name, while the core's own
+  // record already has the new one, which a Retry then resends.
+  function automatic tsp_txn_id_t send_old_name(int core, tsp_line_t new_line,
+                                                tsp_line_t old_line);
+    tsp_txn_id_t id = send_req(core, REQ_RD_SHARED, new_line);
+    req_fifo[req_fifo.size()-1].line = old_line;
+    return id;
+  endfunction
 
   // RELEASE in S with every forward sent on to D
   task automatic release_s(int ctx, tsp_page_t s_page, output int forwards);
@@ -212,8 +242,8 @@
     mig_rsp_bp_pct = 100;
     mig_send(mig_make(MIG_RELEASE, ctx, 1'b0, s_page));
     repeat (20) @(posedge clk);
-    ids.push_back(send_req(9, REQ_RD_SHARED, s_lines[20]));
-    cores.push_back(9);
+    ids.push_back(send_old_name(15, d_lines[20], s_lines[20]));
+    cores.push_back(15);
     req_fifo.push_back(fence);
     repeat (20) @(posedge clk);
     check(probe_hold_fence != 0, "no hold was still to be written as the last fence was counted");
@@ -589,4 +619,232 @@
           $sformatf("%0d heads issued beside the popped op of their set", probe_pop_issued));
     probe_report();
     check_no_faults("pop check");
+  endtask
+
+  // ==========================================================================
+  // Directed: a hold granted in the cycle a list is read for the last time
+  // ==========================================================================
+
+  // Each round moves a fresh page. An old-name read meets S's walk at a
+  // different cycle, and a new-name read meets D's take of MIG_RELEASE with
+  // an empty list at a different cycle. Before the drain, a read of another
+  // page and a read of the held page follow each other, so the second is
+  // checked as the head that replaces a popped one.
+  task automatic test_issue_hold_edge();
+    tsp_mig_rsp_t rsp;
+    tsp_mig_op_t  op;
+    tsp_req_msg_t fence;
+    tsp_txn_id_t  ids[$];
+    int           cores[$];
+    tsp_dn_msg_t  r;
+    int           forwards;
+
+    mig_start_test();
+    for (int round = 0; round < 8; round++) begin
+      int         ctx = round % NUM_MIG_CTX;
+      tsp_color_t s_color = local_to_color(1 + round % 6);
+      tsp_color_t d_color = local_to_color(9 + round % 6);
+      tsp_line_t  s_lines[LINES_PER_PAGE];
+      tsp_line_t  d_lines[LINES_PER_PAGE];
+      tsp_page_t  s_page;
+      tsp_page_t  d_page;
+
+      for (int i = 0; i < LINES_PER_PAGE; i++) begin
+        s_lines[i] = page_line_of(s_color, 740 + round, s_color, i);
+        d_lines[i] = page_line_of(s_color, 740 + round, d_color, i);
+      end
+      s_page = line_page(s_lines[0]);
+      d_page = line_page(d_lines[0]);
+      op = mig_make(MIG_FILTER_SET, ctx, 1'b0, s_page);
+      op.new_color = d_color;
+      mig_do(op, rsp);
+      mig_do(mig_make(MIG_FILTER_SET, ctx, 1'b1, d_page), rsp);
+
+      ids.push_back(send_req(1, REQ_RD_SHARED, s_lines[0]));
+      cores.push_back(1);
+      ids.push_back(send_req(2, REQ_RD_SHARED, make_line(pick_set(20 + round), 200 + round)));
+      cores.push_back(2);
+      ids.push_back(send_req(3, REQ_RD_SHARED, s_lines[1]));
+      cores.push_back(3);
+      repeat (30) @(posedge clk);
+      check(!txns[txn_key(3, ids[ids.size()-1])].done, "read of the held page answered in HOLD");
+      mig_drain(ctx, s_page);
+      rename_keep_fence(ctx, s_page, fence, 4);
+
+      // S: the walk forwards two requests; the old-name read comes round cycles later
+      @(negedge clk);
+      mig_valid = 1'b1;
+      mig_op    = mig_make(MIG_RELEASE, ctx, 1'b0, s_page);
+      #0.1ns;
+      while (!mig_ready) begin
+        @(negedge clk);
+        #0.1ns;
+      end
+      @(negedge clk);
+      mig_valid = 1'b0;
+      repeat (round % 4) @(negedge clk);
+      ids.push_back(send_old_name(4, d_lines[2], s_lines[2]));
+      cores.push_back(4);
+      req_fifo.push_back(fence);
+      forwards = 0;
+      begin
+        tsp_mig_fwd_t fwd;
+        longint       start = cyc;
+        forever begin
+          int found = -1;
+          foreach (mig_rsp_q[i]) begin
+            if (found < 0 && mig_rsp_q[i].ctx == MIG_CTX_W'(ctx) &&
+                mig_rsp_q[i].op inside {MIG_FORWARD, MIG_RELEASE}) found = i;
+          end
+          if (found >= 0) begin
+            rsp = mig_rsp_q[found];
+            mig_rsp_q.delete(found);
+            if (rsp.op == MIG_RELEASE) break;
+            forwards++;
+            fwd            = '0;
+            fwd.ctx        = MIG_CTX_W'(ctx);
+            fwd.line_index = rsp.line_index;
+            fwd.req        = rsp.req;
+            fwd.part       = rsp.state.part;
+            fwd.data       = rsp.data;
+            fwd.poison     = rsp.poison;
+            mig_fwd_send(fwd);
+          end else begin
+            if (cyc - start > 20000) begin
+              fail("RELEASE in S did not end");
+              break;
+            end
+            @(posedge clk);
+          end
+        end
+      end
+      check(forwards >= 2, $sformatf("%0d requests forwarded, expected 2 or 3", forwards));
+      repeat (20) @(posedge clk);
+
+      // D: a new-name read reaches the grant about when D takes MIG_RELEASE
+      @(negedge clk);
+      ids.push_back(send_req(5, REQ_RD_SHARED, d_lines[8]));
+      cores.push_back(5);
+      repeat (round % 4) @(negedge clk);
+      mig_do(mig_make(MIG_RELEASE, ctx, 1'b1, d_page), rsp);
+      check(rsp.done, "RELEASE in D answered with done = 0");
+      wait_retired(ctx, s_page);
+      wait_idle();
+      check(!entry_valid(ctx, 1'b0) && !entry_valid(ctx, 1'b1),
+            $sformatf("filter entries of context %0d left", ctx));
+    end
+    foreach (ids[i]) begin
+      wait_rsp(cores[i], ids[i], r);
+      check(r.op == DN_DATA, $sformatf("read %0d answered %s", i, r.op.name()));
+    end
+    check(dut.u_page_filter.u_hold_buf.count_q == 0, "hold buffer entries left");
+    check(probe_walk_end != 0, "no hold met the last cycle of S's walk");
+    check(probe_take_release != 0, "no hold met D's take of MIG_RELEASE");
+    check(probe_pop_filtered != 0, "no filtered head followed a popped request");
+    probe_report();
+    check_no_faults("hold at the edge");
+  endtask
+
+  // ==========================================================================
+  // Directed: Retry answers while DN stalls
+  // ==========================================================================
+
+  // Reads of a retiring page are retried. DN stops for 200 cycles while a
+  // second context sends its SnpRename; the Retry queue fills, and requests
+  // wait at the filter check. When DN opens, the SnpRename leaves behind at
+  // most the Retries already queued, and every read is answered in the end.
+  int unsigned retry_takes;
+  int unsigned dn_retries;
+  int          retry_takes_at_rename;
+  int          dn_retries_at_rename;
+  int          dn_rename_at;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_page_filter.mig_take && dut.u_page_filter.mig_i.op == MIG_RENAME &&
+          retry_takes_at_rename < 0) begin
+        retry_takes_at_rename = retry_takes + dut.u_page_filter.take_retry;
+      end
+      if (dut.u_page_filter.take_retry) retry_takes++;
+      if (dn_valid && dn_ready && dn_msg.op == DN_RETRY) dn_retries++;
+      if (dn_valid && dn_ready && dn_msg.op == DN_SNP_RENAME && dn_rename_at < 0) begin
+        dn_rename_at         = 1;
+        dn_retries_at_rename = dn_retries;
+      end
+    end
+  end
+
+  task automatic test_issue_retry_dn();
+    tsp_line_t     lines[2][LINES_PER_PAGE];
+    tsp_line_t     news[2][LINES_PER_PAGE];
+    tsp_page_t     pages[2];
+    tsp_mig_rsp_t  rsp;
+    tsp_mig_op_t   op;
+    tsp_req_msg_t  fences[$];
+    tsp_txn_id_t   ids[$];
+    int            cores[$];
+    tsp_dn_msg_t   r;
+    int            forwards;
+    int            retries;
+
+    mig_start_test();
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < LINES_PER_PAGE; i++) begin
+        lines[p][i] = page_line_of(local_to_color(3 + p), 760, local_to_color(3 + p), i);
+        news[p][i]  = page_line_of(local_to_color(3 + p), 760, local_to_color(11 + p), i);
+      end
+      pages[p] = line_page(lines[p][0]);
+    end
+
+    // context 0 renames with every fence held back, and its S entry retires
+    op = mig_make(MIG_FILTER_SET, 0, 1'b0, pages[0]);
+    op.new_color = local_to_color(11);
+    mig_do(op, rsp);
+    mig_drain(0, pages[0]);
+    req_gap_pct = 100;
+    mig_do(mig_make(MIG_RENAME, 0, 1'b0, pages[0]), rsp);
+    for (int c = 0; c < NUM_CORES; c++) fences.push_back(keep_fence(c));
+    release_s(0, pages[0], forwards);
+
+    // context 1 holds and is about to rename
+    op = mig_make(MIG_FILTER_SET, 1, 1'b0, pages[1]);
+    op.new_color = local_to_color(12);
+    mig_do(op, rsp);
+    mig_drain(1, pages[1]);
+
+    // Each core's old-name read goes ahead of its fence. DN stops, the reads
+    // are retried until the Retry queue is full, and context 1 renames.
+    retries = retry_count;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      ids.push_back(send_old_name(c, news[0][c], lines[0][c]));
+      cores.push_back(c);
+    end
+    foreach (fences[i]) req_fifo.push_back(fences[i]);
+    dn_bp_pct   = 100;
+    req_gap_pct = 0;
+    repeat (20) @(posedge clk);
+    retry_takes_at_rename = -1;
+    mig_send(mig_make(MIG_RENAME, 1, 1'b0, pages[1]));
+    repeat (200) @(posedge clk);
+    dn_rename_at = -1;
+    dn_bp_pct = 0;
+    mig_wait(1, MIG_RENAME, rsp);
+    check(rsp.done, "RENAME answered with done = 0");
+    check(retry_takes_at_rename >= 0 && dn_retries_at_rename == retry_takes_at_rename,
+          $sformatf("SnpRename left behind %0d Retries, %0d were granted before the RENAME",
+                    dn_retries_at_rename, retry_takes_at_rename));
+    check(retry_count - retries >= NUM_CORES, $sformatf("%0d Retry answers", retry_count - retries));
+
+    // the fences end context 0, and the reads are served under the new name
+    wait_retired(0, pages[0]);
+    foreach (ids[i]) begin
+      wait_rsp(cores[i], ids[i], r);
+      check(r.op == DN_DATA, $sformatf("read %0d answered %s", i, r.op.name()));
+    end
+    mig_do(mig_make(MIG_FILTER_SET, 1, 1'b1, line_page(news[1][0])), rsp);
+    mig_commit_release(1, pages[1], line_page(news[1][0]), forwards);
+    wait_retired(1, pages[1]);
+    wait_idle();
+    probe_report();
+    check_no_faults("Retry with DN stalled");
   endtask

@@ -51,10 +51,8 @@ module tsp_arb_stage
 
   // the tail is empty whenever the head takes the input
   always_ff @(posedge clk_i) begin
-    if (head_from_tail) begin
-      head_q <= tail_q;
-    end else if (head_from_in) begin
-      head_q <= in_op_i;
+    if (head_from_tail || head_from_in) begin
+      head_q <= head_from_tail ? tail_q : in_op_i;
     end
     if (tail_from_in) begin
       tail_q <= in_op_i;

@@ -152,12 +152,11 @@ module tsp_filter_check
       io_slot_q <= 1'b0;
       io_tag_q  <= '0;
     end else begin
-      if (io_rsp_valid_o && io_rsp_ready_i) begin
-        io_slot_q <= 1'b0;
+      if ((io_rsp_valid_o && io_rsp_ready_i) || (cand_take_i && cand_io)) begin
+        io_slot_q <= cand_take_i && cand_io;
       end
       if (cand_take_i && cand_io) begin
-        io_slot_q <= 1'b1;
-        io_tag_q  <= cand_op_i.io_tag;
+        io_tag_q <= cand_op_i.io_tag;
       end
     end
   end

@@ -175,12 +175,12 @@ module tsp_hold_buf
           buf_valid_q[rel_q.buf_id] <= 1'b0;
         end
       end
+      if (stage_i || rel_take_i) begin
+        rel_valid_q <= stage_i;
+      end
       if (stage_i) begin
-        rel_valid_q <= 1'b1;
-        rel_id_q    <= pop_id;
-        rel_list_q  <= pop_list_i;
-      end else if (rel_take_i) begin
-        rel_valid_q <= 1'b0;
+        rel_id_q   <= pop_id;
+        rel_list_q <= pop_list_i;
       end
 
       if (push_valid_i) begin
@@ -199,14 +199,11 @@ module tsp_hold_buf
       end
 
       for (int l = 0; l < NUM_FILTER; l++) begin
-        case ({
-          push_valid_i && push_list_i == tsp_filter_id_t'(l),
-          unlink && pop_list_i == tsp_filter_id_t'(l)
-        })
-          2'b10:   size_q[l] <= size_q[l] + 1'b1;
-          2'b01:   size_q[l] <= size_q[l] - 1'b1;
-          default: size_q[l] <= size_q[l];
-        endcase
+        if ((push_valid_i && push_list_i == tsp_filter_id_t'(l)) !=
+            (unlink && pop_list_i == tsp_filter_id_t'(l))) begin
+          size_q[l] <= (push_valid_i && push_list_i == tsp_filter_id_t'(l)) ?
+              size_q[l] + 1'b1 : size_q[l] - 1'b1;
+        end
       end
 
       count_q <= count_q + (HOLD_ID_W + 1)'(push_valid_i) - (HOLD_ID_W + 1)'(pop_i) -

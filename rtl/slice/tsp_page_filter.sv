@@ -846,6 +846,8 @@ module tsp_page_filter
   `TSP_ASSERT(FenceExpected_A, take_fence |-> rename_sent_q[fence_ctx] &&
                                ent_valid_q[filter_id(fence_ctx, 1'b0)])
   `TSP_ASSERT(FenceOnce_A, take_fence |-> !fence_q[fence_ctx][cand_op_i.src])
+  `TSP_ASSERT(HoldHasRoom_A, take_hold |-> 32'(hold_count) + 32'(push_valid) < NUM_HOLD)
+
   // a held request is never left outside its list
   `TSP_ASSERT(HoldJoinsOpenList_A, push_valid |-> ent_valid_q[push_list] && !ent_retire_q[push_list])
 
@@ -855,6 +857,7 @@ module tsp_page_filter
   for (genvar e = 0; e < NUM_FILTER; e++) begin : g_entry_check
     `TSP_ASSERT(ClosedHoldsNothingNew_A, ent_closed[e] |-> !(take_hold && take_list == tsp_filter_id_t'(e)))
     `TSP_ASSERT(EndWaitsForWrite_A, push_lists[e] |-> !release_end[e] && !retire_end[e])
+    `TSP_ASSERT(ClosedListEmpty_A, !ent_valid_q[e] || ent_retire_q[e] |-> !list_open[e])
     if (e % 2 == ROLE_S) begin : g_retire
       `TSP_ASSERT(RetireIsValid_A, ent_retire_q[e] |-> ent_valid_q[e] && !ent_release_q[e] &&
                                    !list_busy[e] && released_q[e/2])
