@@ -55,19 +55,34 @@ module tsp_advisor
   localparam int unsigned QUARTER_PROD_W = ADV_WEIGHT_W + QUARTER_W;
   localparam int unsigned QUARTERS = 4;
   localparam int unsigned SETUP_STEPS = 3;
-  localparam int unsigned COST_LOW_W = ADV_COST_W / 2;
-  localparam int unsigned COST_HIGH_W = ADV_COST_W - COST_LOW_W;
+  localparam int unsigned COST_CHUNKS = 4;
+  localparam int unsigned COST_CHUNK_W = (ADV_COST_W + COST_CHUNKS - 1) / COST_CHUNKS;
+  localparam int unsigned COST_WIDE_W = COST_CHUNKS * COST_CHUNK_W;
 
-  // Both halves of a cost add at once, the upper one for either carry, so
-  // that no carry ripples through all of its bits.
+  // A cost adds in four chunks at once, each above the lowest for either
+  // carry, so that no carry ripples through more than one chunk.
   function automatic tsp_adv_cost_t cost_add(tsp_adv_cost_t a, tsp_adv_cost_t b);
-    logic [   COST_LOW_W:0] low;
-    logic [COST_HIGH_W-1:0] high_carry0;
-    logic [COST_HIGH_W-1:0] high_carry1;
-    low         = {1'b0, a[COST_LOW_W-1:0]} + {1'b0, b[COST_LOW_W-1:0]};
-    high_carry0 = a[ADV_COST_W-1:COST_LOW_W] + b[ADV_COST_W-1:COST_LOW_W];
-    high_carry1 = a[ADV_COST_W-1:COST_LOW_W] + b[ADV_COST_W-1:COST_LOW_W] + 1'b1;
-    return {low[COST_LOW_W] ? high_carry1 : high_carry0, low[COST_LOW_W-1:0]};
+    logic [ COST_WIDE_W-1:0] wide_a;
+    logic [ COST_WIDE_W-1:0] wide_b;
+    /* verilator lint_off UNUSEDSIGNAL */  // the top chunk is wider than the cost
+    logic [ COST_WIDE_W-1:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [COST_CHUNK_W:0]   carry0;
+    logic [COST_CHUNK_W:0]   carry1;
+    logic                    carry;
+    wide_a = COST_WIDE_W'(a);
+    wide_b = COST_WIDE_W'(b);
+    carry  = 1'b0;
+    for (int unsigned c = 0; c < COST_CHUNKS; c++) begin
+      carry0 = {1'b0, wide_a[c*COST_CHUNK_W+:COST_CHUNK_W]} +
+          {1'b0, wide_b[c*COST_CHUNK_W+:COST_CHUNK_W]};
+      carry1 = {1'b0, wide_a[c*COST_CHUNK_W+:COST_CHUNK_W]} +
+          {1'b0, wide_b[c*COST_CHUNK_W+:COST_CHUNK_W]} + 1'b1;
+      sum[c*COST_CHUNK_W+:COST_CHUNK_W] = carry ? carry1[COST_CHUNK_W-1:0] :
+          carry0[COST_CHUNK_W-1:0];
+      carry = carry ? carry1[COST_CHUNK_W] : carry0[COST_CHUNK_W];
+    end
+    return sum[ADV_COST_W-1:0];
   endfunction
 
   typedef logic [LINE_SUM_W-1:0] line_sum_t;
