@@ -290,15 +290,33 @@ module tsp_wbb
     alloc_snp.line      = alloc_i.line;
   end
 
+  // The snoop of a new entry enters the queue one cycle after the
+  // allocation, from a register, so that the late T3 decision reaches only
+  // that register. The queue has a place for every entry, this one included.
+  logic         snp_push_q;
+  tsp_snp_req_t snp_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_push_q <= 1'b0;
+    end else begin
+      snp_push_q <= alloc_take && (alloc_targets != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    snp_req_q <= alloc_snp;
+  end
+
   tsp_fifo #(
       .T    (tsp_snp_req_t),
       .DEPTH(NUM_WBB)
   ) u_snp_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (alloc_take && (alloc_targets != '0)),
+      .in_valid_i (snp_push_q),
       .in_ready_o (snp_fifo_in_ready),
-      .in_data_i  (alloc_snp),
+      .in_data_i  (snp_req_q),
       .out_valid_o(snp_valid_o),
       .out_ready_i(snp_ready_i),
       .out_data_o (snp_o),
@@ -469,7 +487,7 @@ module tsp_wbb
       DoneForWaitingEntry_A,
       snp_done_valid_i |-> (state_q[snp_done_i.id] == WBB_ACTIVE) && snp_wait_q[snp_done_i.id])
   `TSP_ASSERT(RspForWrite_A, mem_wr_rsp_valid_i |-> (state_q[mem_wr_rsp_i.id] == WBB_WAIT))
-  `TSP_ASSERT(SnoopQueueNeverFull_A, alloc_take |-> snp_fifo_in_ready)
+  `TSP_ASSERT(SnoopQueueNeverFull_A, snp_push_q |-> snp_fifo_in_ready)
   `TSP_ASSERT(SnoopQueueBounded_A, 32'(snp_fifo_count) <= NUM_WBB)
   `TSP_ASSERT(SnoopIsInvalidate_A, snp_valid_o |-> (snp_o.targets != '0))
   `TSP_ASSERT(WriteOnlyDirty_A,
