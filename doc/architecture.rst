@@ -90,7 +90,7 @@ The stages TP and DP are set by ``RAM_PIN_STAGES`` in ``tsp_slice_pkg``, from wh
 I/O requests are registered once more at ingress, before the partition-mask lookup, and fault records are registered before the slice's fault FIFO.
 
 The three arbitration classes take turns round-robin, so no class waits more than two grants.
-The candidates of the completion and request classes pass through two-entry stages, so that the issue decision starts from flops.
+Every class offers its candidate from a register: the head of the two-entry stage of the completion class or of the replays, the ingress candidate register, and the migration class's offer register.
 The completion class carries memory fills and MSHR snoop completions.
 These need no new resource, so they always progress and free MSHRs.
 The request class carries replays of waiting requests ahead of new mesh and I/O requests.
@@ -99,6 +99,7 @@ A class whose head cannot issue yields its turn.
 
 A set is busy from the issue of an operation until that operation's tag write and data write have reached the SRAM.
 An operation that writes no data row therefore frees its set after D1, where its tag row enters the bank queue, and one that may write a data row keeps it busy until E.
+This holds for every issued operation, whether or not it writes its row, and a grant that the page filter holds or retries issues nothing and makes no set busy.
 A write that has left its bank queue is in the flops at the macro pins and reaches the SRAM one cycle later, ahead of any read that follows it through the same flops.
 No operation is issued to a busy set, so no operation ever reads a row that an older one will still write, and no bypass is needed.
 An operation issued when an older one of its set is in DP reaches T3 after the older one has passed E, so the older response enters egress before any DN message of the younger operation.
@@ -107,6 +108,37 @@ The arbiter also holds credits, so that nothing after stage A ever stalls.
 Every valid/ready offer into the arbiter (completions, replays, new requests, the migration class) and into egress holds its payload while it waits, and ``tsp_slice`` asserts this for each with ``TSP_ASSERT_HANDSHAKE``, beside the assertions of the units at their own ports.
 Its counts of operations in flight are kept in flops and moved by the operation that enters T1 and the one that leaves the counted stages.
 An operation issues only if the egress FIFO can take its response, and a request-class operation issues only if an MSHR, a writeback entry and a replay slot are free for it.
+
+Issue cycle
+-----------
+
+The issue cycle holds only the class round robin and the one-hot select of T1's operation and of its flight record.
+Every check that gates a candidate is taken in the cycle before, from flops, for the operation that the class will then offer.
+That is the head if it stays, and, beside it, the entry that replaces the head if the head leaves now.
+The replacing entry is the second entry of a two-entry stage, the next ingress message (which can be a message that reaches an empty FIFO in that cycle), or the next source of the migration class.
+The grant of that cycle only picks one of the two results.
+In the issue cycle each check is corrected for what changed at the clock edge before it, as listed below.
+
+=======================  ==========================================================  ===================================================
+Check                    Taken in the cycle before                                   Corrected in the issue cycle
+=======================  ==========================================================  ===================================================
+Set hazard               set against T1 to D1, against DP to E for a data writer,    set of the operation issued at that edge
+                         against queued tag rows and queued data writes
+Filter match             page against the eight entries                              a page compare for each entry that was set, made
+                                                                                     releasing or retiring, or ended at that edge
+Credits                  egress, I/O response, MSHR, writeback and replay room,      form chosen by the record of the operation issued
+                         for none and for one operation of that edge                 at that edge
+Queue room               tag and data queue of each bank, in the same two forms      form chosen by the bank of that operation
+Hold-buffer room         entries and line buffers, with the write still to come      form chosen by the hold write register
+=======================  ==========================================================  ===================================================
+
+The queued tag rows are a term of their own in the set hazard, apart from the flight and the data queue.
+Operations that leave meanwhile are not taken off, which can delay an issue by a cycle but never lets a stale check pass.
+A pick that enters an empty completion or replay stage is checked in its first cycle there, because the pick itself comes late, and can issue in the cycle after.
+A REQ message that reaches an empty ingress FIFO goes straight into the candidate register, so a request reaches the arbiter in the cycle after its acceptance and first data stays at ten cycles.
+The choice between the mesh and the I/O stream leaves out the partition check of a message that bypasses its FIFO, and a denied message that wins it leaves the candidate empty for one cycle.
+A head that is answered at ingress (an Error or a ``TtLookup``) waits while the candidate register holds an older message of its stream.
+Simulation-only assertions in the arbiter compare every issued operation with the checks taken directly from the current state (``IssuePassesDirectCheck_A``, ``IssueNotFiltered_A``, ``HoldOnlyFiltered_A``, ``MatchIsDirect_A``).
 
 Arrays
 ------
@@ -510,10 +542,11 @@ Page filter
 The page filter (``tsp_page_filter``) holds eight entries, one per context and role, indexed by {context, role}.
 An entry holds the page name as the slice knows it, the new color for the rename, and its release and retire flags.
 Each context also has a vector of rename answers, a separate vector of fences, a drained flag and a released flag.
-The filter is split into the entry logic (``tsp_page_filter``), the drain and retire poll (``tsp_filter_drain``), the answer FIFO with its reservations (``tsp_filter_answers``), the migration-class candidate (``tsp_filter_issue``) and the Retry and SnpRename queue (``tsp_filter_dn``).
+The filter is split into the entry logic (``tsp_page_filter``), the check at stage A with the hold write register and the I/O Retry slot (``tsp_filter_check``), the victim exclusion (``tsp_filter_exclude``), the drain and retire poll (``tsp_filter_drain``), the answer FIFO with its reservations (``tsp_filter_answers``), the migration-class candidate (``tsp_filter_issue``) and the Retry and SnpRename queue (``tsp_filter_dn``).
 
 The filter is checked at stage A on the request-class candidate, whether it is a new request from ingress or a replay.
-A RdShared, RdUnique, Upgrade, WriteBack or Evict for a page with an entry takes the issue slot without a pipeline pass, whatever the set hazards and credits.
+A RdShared, RdUnique, Upgrade, WriteBack or Evict for a page with an entry takes the issue slot without a pipeline pass.
+It needs no set, credit or queue check, only room in the hold buffer or, for a Retry, in the Retry and SnpRename queue, which a pending SnpRename takes first.
 It enters the hold buffer, or is answered with Retry when the buffer has no free entry, or no free line buffer for a WriteBack, or the entry is a retiring S entry or a releasing D entry.
 A RenameAck takes the slot in the same way and sets its core's bit in the fence vector of the context named by its tag.
 The rename answers come from SRSP through one register and set the answer vector.
@@ -529,12 +562,20 @@ Resource            Count  Use
 Entries             32     request, source core, transaction ID, partition, line in the page
 Line buffers        8      data and poison of a held WriteBack
 Lists               8      one per filter entry, in arrival order
-Release register    1      D's next held request, taken from its list as the one before issues
+Write register      1      a request granted as held, written into its list in the next cycle
+Release register    1      D's next held request, taken from its list when it is empty or when
+                           its request enters the offer register without waiting for a grant
 ==================  =====  ==================================================================
 
-A request in the release register keeps its entry and line buffer until it issues, so the buffer holds 32 requests in all.
-Only a WriteBack owns a line buffer. A held or forwarded request of another kind carries zero data and poison, because the buffer number left in its entry may name a buffer that a later WriteBack takes, which would change the migration-class offer while it waits.
-The migration class therefore offers a held request from flops, and the arbiter's grant only moves the list pointers.
+A request in the release register keeps its entry and line buffer until the offer register takes it with its data.
+Only a WriteBack owns a line buffer. A held or forwarded request of another kind carries zero data and poison, because the buffer number left in its entry may name a buffer that a later WriteBack takes.
+
+A request granted as held enters its list one cycle after the grant, from the write register in ``tsp_filter_check``, so the grant reaches only that register's enable.
+The room check counts the write still in the register as made, so two holds in adjacent cycles cannot both take the last free entry or line buffer.
+A list stays open while it has an entry, or while the write register, the release register or the migration class's offer register holds one of its requests.
+A release ends only in a cycle in which its list is not open and no hold joins it, because S's entry still holds while it walks, and a retiring entry ends only while the write register holds none of its requests.
+So D's release issues a request granted as held in the cycle it takes ``MIG_RELEASE`` or the cycle before, and S's walk forwards a request granted in its last cycle.
+Assertions check that the write register only writes to an entry that still holds (``HoldJoinsOpenList_A``) and that a free or retiring entry has no open list (``ClosedListEmpty_A``).
 
 The slice carries out the engine's operations as listed below.
 
@@ -558,7 +599,7 @@ forward channel (D)   queues the request under D's page name for the migration c
 ====================  ======================================================================================
 
 The migration class takes its op round robin from three sources: the head of the move queue, the forwarded requests and D's held requests.
-The chosen source is kept until the slice arbiter takes its op, so an offer never changes while it waits.
+The chosen op enters the offer register, which holds it until the slice arbiter takes it and then takes the next source's head in the same cycle, so an offer never changes while it waits.
 A forwarded or held request is an ordinary core request from there on, and may miss, snoop and replay.
 
 The interface leaves the following rules to the slice.
@@ -579,9 +620,9 @@ The interface leaves the following rules to the slice.
 Victim exclusion uses two steps.
 At issue, the entries whose page has lines in the op's set are marked, by comparing the page's color bits with the set's.
 In T3, the tag of every valid way is compared with the tag of each marked entry, and matching ways are excluded from SRRIP.
+The entry tags for this compare are copied every cycle into flops that feed nothing else, which is exact because an entry stays valid from its mark to T3 and a page is only written into a free entry.
 A retiring entry is never marked.
-The filter check at A compares the candidate's page with the eight entries from flops, beside the set-busy check.
-Neither path has been through synthesis yet.
+The filter match of the request-class candidate is taken by the arbiter a cycle ahead, beside the set hazard, from the filter's entries and change flags.
 
 The slice keeps two groups of signals for the hot-page tracker: ``first_lookup_valid`` and ``first_lookup_op`` for the first lookup of a core RdShared, RdUnique or Upgrade, and ``filter_set_s_valid`` and ``filter_set_s_page`` for a ``MIG_FILTER_SET`` in the S role.
 

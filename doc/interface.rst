@@ -643,17 +643,18 @@ A filter entry holds every ``RdShared``, ``RdUnique``, ``Upgrade``, ``WriteBack`
 Entry                                  Outcome of a request for its page at the filter check
 =====================================  ==========================================================================
 S, from HOLD until S's RELEASE ends    held, later forwarded to D
-D, from HOLD until D takes             held, later issued in D
-``MIG_RELEASE``
-D, releasing                           ``Retry``, nothing held or changed
+D, from HOLD to the cycle in which D   held, later issued in D
+takes ``MIG_RELEASE``
+D, releasing, from the next cycle      ``Retry``, nothing held or changed
 S, retiring                            ``Retry``, nothing held or changed
 =====================================  ==========================================================================
 
 Each slice has a hold buffer of 32 requests, 8 of which may carry ``WriteBack`` data.
 A request that finds the hold buffer full is answered with ``Retry`` and changes nothing.
+A request held in the cycle before counts as already in the buffer.
 A held request is answered once RELEASE issues it, by D and under the new name, with the ``txn_id`` it was sent with.
 Held requests of one core keep their order.
-D issues exactly the requests in its list in the cycle it takes ``MIG_RELEASE``, S's forwarded requests first, and then its own held requests.
+D issues exactly the requests held up to the cycle in which it takes ``MIG_RELEASE``, S's forwarded requests first, and then its own held requests.
 A request that reaches D's entry later is answered with ``Retry``, so traffic to the page cannot keep RELEASE open.
 A request for the page answered before HOLD ended keeps its answer.
 An I/O request for a page with a filter entry, retiring or not, is retried by the I/O port after the page's translation-table entry stops moving, so I/O bursts to a moving page are delayed and never refused.

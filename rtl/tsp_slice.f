@@ -23,6 +23,7 @@ rtl/slice/tsp_filter_drain.sv
 rtl/slice/tsp_filter_issue.sv
 rtl/slice/tsp_filter_dn.sv
 rtl/slice/tsp_filter_check.sv
+rtl/slice/tsp_filter_exclude.sv
 rtl/slice/tsp_page_filter.sv
 rtl/slice/tsp_color_mon.sv
 rtl/slice/tsp_fault_merge.sv

@@ -22,10 +22,10 @@ m38_equal: smtbmc bitwuzla
 [script]
 # The unit's own assertions are left out, because several are rules on its
 # inputs that these proofs do not assume.
-rename_ack: read_slang -DSYNTHESIS -I. --top tsp_page_filter_props tsp_pkg.sv tsp_slice_pkg.sv tsp_fifo.sv tsp_rr_arb.sv tsp_hold_buf.sv tsp_filter_answers.sv tsp_filter_drain.sv tsp_filter_issue.sv tsp_filter_dn.sv tsp_filter_check.sv tsp_page_filter.sv tsp_page_filter_props.sv
-rename_cover: read_slang -DSYNTHESIS -I. --top tsp_page_filter_props tsp_pkg.sv tsp_slice_pkg.sv tsp_fifo.sv tsp_rr_arb.sv tsp_hold_buf.sv tsp_filter_answers.sv tsp_filter_drain.sv tsp_filter_issue.sv tsp_filter_dn.sv tsp_filter_check.sv tsp_page_filter.sv tsp_page_filter_props.sv
-fence_bmc: read_slang -DSYNTHESIS -DFENCE_RULE -I. --top tsp_page_filter_props tsp_pkg.sv tsp_slice_pkg.sv tsp_fifo.sv tsp_rr_arb.sv tsp_hold_buf.sv tsp_filter_answers.sv tsp_filter_drain.sv tsp_filter_issue.sv tsp_filter_dn.sv tsp_filter_check.sv tsp_page_filter.sv tsp_page_filter_props.sv
-m38_equal: read_slang -DSYNTHESIS -DM38_EQUAL -I. --top tsp_page_filter_props tsp_pkg.sv tsp_slice_pkg.sv tsp_fifo.sv tsp_rr_arb.sv tsp_hold_buf.sv tsp_filter_answers.sv tsp_filter_drain.sv tsp_filter_issue.sv tsp_filter_dn.sv tsp_filter_check.sv tsp_page_filter.sv tsp_page_filter_m38.sv tsp_page_filter_props.sv
+rename_ack: read_slang -DSYNTHESIS -I. --top tsp_page_filter_props tsp_pkg.sv tsp_slice_pkg.sv tsp_fifo.sv tsp_rr_arb.sv tsp_hold_buf.sv tsp_filter_answers.sv tsp_filter_drain.sv tsp_filter_issue.sv tsp_filter_dn.sv tsp_filter_check.sv tsp_filter_exclude.sv tsp_page_filter.sv tsp_page_filter_props.sv
+rename_cover: read_slang -DSYNTHESIS -I. --top tsp_page_filter_props tsp_pkg.sv tsp_slice_pkg.sv tsp_fifo.sv tsp_rr_arb.sv tsp_hold_buf.sv tsp_filter_answers.sv tsp_filter_drain.sv tsp_filter_issue.sv tsp_filter_dn.sv tsp_filter_check.sv tsp_filter_exclude.sv tsp_page_filter.sv tsp_page_filter_props.sv
+fence_bmc: read_slang -DSYNTHESIS -DFENCE_RULE -I. --top tsp_page_filter_props tsp_pkg.sv tsp_slice_pkg.sv tsp_fifo.sv tsp_rr_arb.sv tsp_hold_buf.sv tsp_filter_answers.sv tsp_filter_drain.sv tsp_filter_issue.sv tsp_filter_dn.sv tsp_filter_check.sv tsp_filter_exclude.sv tsp_page_filter.sv tsp_page_filter_props.sv
+m38_equal: read_slang -DSYNTHESIS -DM38_EQUAL -I. --top tsp_page_filter_props tsp_pkg.sv tsp_slice_pkg.sv tsp_fifo.sv tsp_rr_arb.sv tsp_hold_buf.sv tsp_filter_answers.sv tsp_filter_drain.sv tsp_filter_issue.sv tsp_filter_dn.sv tsp_filter_check.sv tsp_filter_exclude.sv tsp_page_filter.sv tsp_page_filter_m38.sv tsp_page_filter_props.sv
 prep -top tsp_page_filter_props
 rename_ack: select -assert-count 3 t:$check r:FLAVOR=assert %i
 rename_cover: select -assert-count 3 t:$check r:FLAVOR=assert %i
@@ -45,6 +45,7 @@ rtl/slice/tsp_filter_drain.sv
 rtl/slice/tsp_filter_issue.sv
 rtl/slice/tsp_filter_dn.sv
 rtl/slice/tsp_filter_check.sv
+rtl/slice/tsp_filter_exclude.sv
 rtl/slice/tsp_page_filter.sv
 m38_equal: build/formal/mutants/tsp_page_filter_m38.sv
 formal/tsp_page_filter/tsp_page_filter_props.sv

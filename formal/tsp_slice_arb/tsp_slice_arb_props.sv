@@ -12,10 +12,10 @@ module tsp_slice_arb_props
     input  tsp_slice_op_t                                      cmp_op_i,
     input  logic                                               rq_valid_i,
     input  tsp_slice_op_t                                      rq_op_i,
-    input  logic                                               in_valid_i,
-    input  tsp_slice_op_t                                      in_op_i,
-    input  logic                                               mig_valid_i,
-    input  tsp_slice_op_t                                      mig_op_i,
+    input  logic                                               in_next_valid_i,
+    input  tsp_slice_op_t                                      in_next_op_i,
+    input  logic                                               mig_next_valid_i,
+    input  tsp_slice_op_t                                      mig_next_op_i,
     input  logic          [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0]   tag_wq_valid_i,
     input  tsp_set_t      [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0]   tag_wq_set_i,
     input  logic          [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0]   data_wq_valid_i,
@@ -44,6 +44,32 @@ module tsp_slice_arb_props
   assign tag_wq_count  = '0;
   assign data_wq_count = '0;
 
+  // The ingress and the migration class offer their candidates from
+  // registers, which take the next op whenever the candidate leaves or is
+  // empty, as the arbiter's check ahead expects.
+  logic          in_valid_q;
+  tsp_slice_op_t in_op_q;
+  logic          mig_valid_q;
+  tsp_slice_op_t mig_op_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q  <= 1'b0;
+      in_op_q     <= '0;
+      mig_valid_q <= 1'b0;
+      mig_op_q    <= '0;
+    end else begin
+      if (!in_valid_q || in_ready) begin
+        in_valid_q <= in_next_valid_i;
+        in_op_q    <= in_next_op_i;
+      end
+      if (!mig_valid_q || mig_ready) begin
+        mig_valid_q <= mig_next_valid_i;
+        mig_op_q    <= mig_next_op_i;
+      end
+    end
+  end
+
   tsp_slice_arb u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -54,14 +80,20 @@ module tsp_slice_arb_props
       .rq_valid_i     (rq_valid_i),
       .rq_ready_o     (rq_ready),
       .rq_op_i        (rq_op_i),
-      .in_valid_i     (in_valid_i),
+      .in_valid_i     (in_valid_q),
       .in_ready_o     (in_ready),
-      .in_op_i        (in_op_i),
+      .in_op_i        (in_op_q),
+      .in_next_valid_i(in_next_valid_i),
+      .in_next_op_i   (in_next_op_i),
       // A request taken by the page filter is not issued, so the busy rule
       // does not see it; the filter stays out of this harness.
+      .ent_valid_i    ('0),
+      .ent_page_i     ('0),
+      .ent_change_i   ('0),
       /* verilator lint_off PINCONNECTEMPTY */
       .req_cand_valid_o(),
       .req_cand_op_o  (),
+      .req_cand_match_o(),
       /* verilator lint_on PINCONNECTEMPTY */
       .hold_hit_i     (1'b0),
       .hold_ok_i      (1'b0),
@@ -70,9 +102,11 @@ module tsp_slice_arb_props
       .rq_drop_valid_o(),
       .rq_drop_id_o   (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .mig_valid_i    (mig_valid_i),
+      .mig_valid_i    (mig_valid_q),
       .mig_ready_o    (mig_ready),
-      .mig_op_i       (mig_op_i),
+      .mig_op_i       (mig_op_q),
+      .mig_next_valid_i(mig_next_valid_i),
+      .mig_next_op_i  (mig_next_op_i),
       .tag_wq_count_i (tag_wq_count),
       .tag_wq_valid_i (tag_wq_valid_i),
       .tag_wq_set_i   (tag_wq_set_i),
@@ -161,6 +195,65 @@ module tsp_slice_arb_props
   AsmResetFirst: assume property (@(posedge clk_i) started_q || !rst_ni);
 
   // ==========================================================================
+  // Write queues, fed only by the operations in flight
+  // ==========================================================================
+
+  // A row enters its tag queue from D1 and a data write its data queue from
+  // E, so a set queued now was queued in the last cycle or left the flight
+  // there. The arbiter's checks taken a cycle ahead rely on this.
+  logic     [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_valid_q;
+  tsp_set_t [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_set_q;
+  logic     [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_valid_q;
+  tsp_set_t [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_set_q;
+  logic                                        tag_from_q;
+  tsp_set_t                                    tag_from_set_q;
+  logic                                        data_from_q;
+  tsp_set_t                                    data_from_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_valid_q  <= '0;
+      data_valid_q <= '0;
+      tag_from_q   <= 1'b0;
+      data_from_q  <= 1'b0;
+    end else begin
+      tag_valid_q  <= tag_wq_valid_i;
+      data_valid_q <= data_wq_valid_i;
+      tag_from_q   <= stage_valid_q[TAG_WRITE_STAGE];
+      data_from_q  <= stage_valid_q[NUM_STAGES-1] && stage_wr_q[NUM_STAGES-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag_set_q       <= tag_wq_set_i;
+    data_set_q      <= data_wq_set_i;
+    tag_from_set_q  <= stage_set_q[TAG_WRITE_STAGE];
+    data_from_set_q <= stage_set_q[NUM_STAGES-1];
+  end
+
+  // Entries keep their place here, which the real queues do not, but the
+  // arbiter reads a queue only as a set of sets.
+  logic queues_fed;
+
+  always_comb begin
+    queues_fed = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
+        queues_fed &= !tag_wq_valid_i[b][e] ||
+            (tag_valid_q[b][e] && tag_set_q[b][e] == tag_wq_set_i[b][e]) ||
+            (tag_from_q && tag_from_set_q == tag_wq_set_i[b][e]);
+      end
+      for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
+        queues_fed &= !data_wq_valid_i[b][e] ||
+            (data_valid_q[b][e] && data_set_q[b][e] == data_wq_set_i[b][e]) ||
+            (data_from_q && data_from_set_q == data_wq_set_i[b][e]);
+      end
+    end
+  end
+
+  AsmQueuesFed: assume property (@(posedge clk_i) !rst_ni || queues_fed);
+
+  // ==========================================================================
   // Properties, one-expression form for the proofs
   // ==========================================================================
 
@@ -169,6 +262,40 @@ module tsp_slice_arb_props
   NoIssueInFlight: assert property (@(posedge clk_i) !rst_ni || !issue_valid_o || !set_in_flight);
   NoIssueQueued: assert property (@(posedge clk_i) !rst_ni || !issue_valid_o || !set_queued);
 `ifdef FORMAL
+  // a head whose check passes is free by the check taken now
+  function automatic logic busy_now(tsp_set_t set);
+    logic busy;
+    busy = 1'b0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      busy |= stage_valid_q[s] && stage_set_q[s] == set && (s <= TAG_WRITE_STAGE || stage_wr_q[s]);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
+        busy |= tag_wq_valid_i[b][e] && tag_wq_set_i[b][e] == set;
+      end
+      for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
+        busy |= data_wq_valid_i[b][e] && data_wq_set_i[b][e] == set;
+      end
+    end
+    return busy;
+  endfunction
+
+  HelpCmp:
+  assert property (@(posedge clk_i) !rst_ni || !(u_dut.cmp_valid && u_dut.cmp_checked_q) ||
+                   !u_dut.set_free(u_dut.cmp_hazard_q, line_set(u_dut.cmp_op.line), u_dut.last) ||
+                   !busy_now(line_set(u_dut.cmp_op.line)));
+  HelpReplay:
+  assert property (@(posedge clk_i) !rst_ni || !(u_dut.rq_valid && u_dut.rq_checked_q) ||
+                   !u_dut.set_free(u_dut.rq_hazard_q, line_set(u_dut.rq_op.line), u_dut.last) ||
+                   !busy_now(line_set(u_dut.rq_op.line)));
+  HelpNew:
+  assert property (@(posedge clk_i) !rst_ni || !in_valid_q ||
+                   !u_dut.set_free(u_dut.in_hazard_q, line_set(in_op_q.line), u_dut.last) ||
+                   !busy_now(line_set(in_op_q.line)));
+  HelpMig:
+  assert property (@(posedge clk_i) !rst_ni || !mig_valid_q ||
+                   !u_dut.set_free(u_dut.mig_hazard_q, line_set(mig_op_q.line), u_dut.last) ||
+                   !busy_now(line_set(mig_op_q.line)));
   for (genvar s = 0; s < NUM_STAGES; s++) begin : g_help
     HelpStage:
     assert property (@(posedge clk_i) !rst_ni ||

@@ -38,10 +38,10 @@ module tsp_slice_arb_props_tb;
       .cmp_op_i       (op[0]),
       .rq_valid_i     (valid[1]),
       .rq_op_i        (op[1]),
-      .in_valid_i     (valid[2]),
-      .in_op_i        (op[2]),
-      .mig_valid_i    (valid[3]),
-      .mig_op_i       (op[3]),
+      .in_next_valid_i(valid[2]),
+      .in_next_op_i   (op[2]),
+      .mig_next_valid_i(valid[3]),
+      .mig_next_op_i  (op[3]),
       .tag_wq_valid_i (tag_wq_valid),
       .tag_wq_set_i   (tag_wq_set),
       .data_wq_valid_i(data_wq_valid),
@@ -79,14 +79,33 @@ module tsp_slice_arb_props_tb;
         op[s]    = random_op(s);
       end
     end
+    // queued writes stay a random while and come only from D1 and E
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        tag_wq_valid[b][e] = ($urandom % 100) < 15;
-        tag_wq_set[b][e]   = tsp_set_t'($urandom % NUM_TEST_SETS);
+        if (!rst_n || ($urandom % 100) < 15) tag_wq_valid[b][e] = 1'b0;
       end
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
-        data_wq_valid[b][e] = ($urandom % 100) < 15;
-        data_wq_set[b][e]   = tsp_set_t'($urandom % NUM_TEST_SETS);
+        if (!rst_n || ($urandom % 100) < 25) data_wq_valid[b][e] = 1'b0;
+      end
+    end
+    if (rst_n && u_props.tag_from_q) begin
+      automatic int b = int'(u_props.tag_from_set_q[BANK_W-1:0]);
+      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
+        if (!tag_wq_valid[b][e]) begin
+          tag_wq_valid[b][e] = 1'b1;
+          tag_wq_set[b][e]   = u_props.tag_from_set_q;
+          break;
+        end
+      end
+    end
+    if (rst_n && u_props.data_from_q) begin
+      automatic int b = int'(u_props.data_from_set_q[BANK_W-1:0]);
+      for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
+        if (!data_wq_valid[b][e]) begin
+          data_wq_valid[b][e] = 1'b1;
+          data_wq_set[b][e]   = u_props.data_from_set_q;
+          break;
+        end
       end
     end
   end
@@ -111,6 +130,8 @@ module tsp_slice_arb_props_tb;
     passed = 0;
     failed = 0;
     for (int s = 0; s < 4; s++) valid[s] = 1'b0;
+    tag_wq_valid  = '0;
+    data_wq_valid = '0;
     wait (cycle == CYCLES);
     for (int p = 0; p < NUM_PROPS; p++) begin
       if (u_props.fail_count[p] == 0 && hit_count[p] != 0) begin

@@ -99,16 +99,6 @@ module tsp_page_filter
     return {ctx, role_dest};
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */  // field functions read a slice of a whole name
-  function automatic logic [SET_COLOR_W-1:0] page_set_color(tsp_page_t page);
-    return page[SET_COLOR_W-1:0];
-  endfunction
-
-  function automatic logic [SET_COLOR_W-1:0] set_color(tsp_set_t set);
-    return set[SET_W-1:LINE_IN_PAGE_W];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   function automatic tsp_line_t page_line(tsp_page_t page, tsp_line_index_t index);
     return {page, index};
   endfunction
@@ -119,7 +109,6 @@ module tsp_page_filter
 
   logic           [ NUM_FILTER-1:0] ent_valid_q;
   tsp_page_t      [ NUM_FILTER-1:0] ent_page_q;
-  tsp_tag_t       [ NUM_FILTER-1:0] ent_tag_q;
   tsp_color_t     [ NUM_FILTER-1:0] ent_color_q;
   logic           [ NUM_FILTER-1:0] ent_release_q;
   logic           [ NUM_FILTER-1:0] ent_retire_q;
@@ -544,36 +533,16 @@ module tsp_page_filter
   // Victim exclusion
   // ==========================================================================
 
-  // At issue, the entries whose page has lines in the op's set are marked.
-  // Only those compare their tag with the 16 ways in T3.
-  logic [NUM_FILTER-1:0] near_t1_q;
-  logic [NUM_FILTER-1:0] near_t2_q;
-  logic [NUM_FILTER-1:0] near_t3_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      near_t1_q <= '0;
-      near_t2_q <= '0;
-      near_t3_q <= '0;
-    end else begin
-      for (int e = 0; e < NUM_FILTER; e++) begin
-        near_t1_q[e] <= ent_valid_q[e] && !ent_retire_q[e] &&
-            page_set_color(ent_page_q[e]) == set_color(line_set(issue_op_i.line));
-      end
-      near_t2_q <= near_t1_q & ent_valid_q;
-      near_t3_q <= near_t2_q & ent_valid_q;
-    end
-  end
-
-  always_comb begin
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      exclude_o[w] = 1'b0;
-      for (int e = 0; e < NUM_FILTER; e++) begin
-        exclude_o[w] |= near_t3_q[e] && !ent_retire_q[e] && t3_row_i[w].valid &&
-            t3_row_i[w].tag == ent_tag_q[e];
-      end
-    end
-  end
+  tsp_filter_exclude u_exclude (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ent_valid_i (ent_valid_q),
+      .ent_retire_i(ent_retire_q),
+      .ent_page_i  (ent_page_q),
+      .issue_op_i  (issue_op_i),
+      .t3_row_i    (t3_row_i),
+      .exclude_o   (exclude_o)
+  );
 
   // ==========================================================================
   // Retry and SnpRename messages
@@ -693,7 +662,6 @@ module tsp_page_filter
     if (!rst_ni) begin
       ent_valid_q   <= '0;
       ent_page_q    <= '0;
-      ent_tag_q     <= '0;
       ent_color_q   <= '0;
       ent_release_q <= '0;
       ent_retire_q  <= '0;
@@ -779,7 +747,6 @@ module tsp_page_filter
           MIG_FILTER_SET: begin
             ent_valid_q[mig_id]    <= 1'b1;
             ent_page_q[mig_id]     <= mig_i.page;
-            ent_tag_q[mig_id]      <= line_tag(page_line(mig_i.page, '0));
             ent_color_q[mig_id]    <= mig_i.new_color;
             ent_release_q[mig_id]  <= 1'b0;
             pend_op_q[mig_i.ctx]   <= MIG_FILTER_SET;

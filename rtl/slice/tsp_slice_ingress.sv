@@ -72,6 +72,10 @@ module tsp_slice_ingress
   logic       io_head_valid;
   logic       req_pop;
   logic       io_pop;
+  logic       req_fifo_valid;
+  logic       io_fifo_valid;
+  logic [$clog2(REQ_FIFO_DEPTH+1)-1:0] req_fifo_count;
+  logic [ $clog2(IO_FIFO_DEPTH+1)-1:0] io_fifo_count;
   logic       req_bypass;
   logic       io_bypass;
 
@@ -113,15 +117,13 @@ module tsp_slice_ingress
   ) u_req_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (req_valid_i && init_done_i && !req_bypass),
+      .in_valid_i (req_valid_i && init_done_i),
       .in_ready_o (req_fifo_ready),
       .in_data_i  (req_in),
-      .out_valid_o(req_head_valid),
+      .out_valid_o(req_fifo_valid),
       .out_ready_i(req_pop),
       .out_data_o (req_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o    (req_fifo_count)
   );
 
   tsp_fifo #(
@@ -130,16 +132,34 @@ module tsp_slice_ingress
   ) u_io_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (io_stage_valid_q && !io_bypass),
+      .in_valid_i (io_stage_valid_q),
       .in_ready_o (io_fifo_ready),
       .in_data_i  (io_in),
-      .out_valid_o(io_head_valid),
+      .out_valid_o(io_fifo_valid),
       .out_ready_i(io_pop),
       .out_data_o (io_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed, ready covers it
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o    (io_fifo_count)
   );
+
+  // A message that the candidate register takes straight from the input is
+  // still written into its FIFO, so that the write enables of the FIFO never
+  // wait for the late partition check, and it is dropped from there in the
+  // next cycle, where it is the only entry.
+  logic req_skip_q;
+  logic io_skip_q;
+
+  assign req_head_valid = req_fifo_valid && !req_skip_q;
+  assign io_head_valid  = io_fifo_valid && !io_skip_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_skip_q <= 1'b0;
+      io_skip_q  <= 1'b0;
+    end else begin
+      req_skip_q <= req_bypass;
+      io_skip_q  <= io_bypass;
+    end
+  end
 
   // ==========================================================================
   // REQ head
@@ -289,10 +309,10 @@ module tsp_slice_ingress
   // Pops and faults
   // ==========================================================================
 
-  assign req_pop = (load && req_next && !next_io && req_head_valid) ||
+  assign req_pop = req_skip_q || (load && req_next && !next_io && req_head_valid) ||
                    (req_is_tt && req_front && tt_lookup_ready_i) ||
                    (req_denied && req_front && rsp_ready_i);
-  assign io_pop = (load && io_next && next_io && io_head_valid) ||
+  assign io_pop = io_skip_q || (load && io_next && next_io && io_head_valid) ||
                   (io_denied && io_front && io_rsp_ready_i);
 
   always_comb begin
@@ -328,7 +348,9 @@ module tsp_slice_ingress
                                    (next_io ? !(io_head_valid ? io_head.denied : io_in.denied) :
                                     !(req_head_valid ? req_head.denied : req_in.denied)))
   `TSP_ASSERT(BypassIntoEmpty_A, req_bypass |-> !req_head_valid && req_valid_i && req_ready_o)
-  `TSP_ASSERT(IoBypassIntoEmpty_A, io_bypass |-> !io_head_valid && io_stage_valid_q)
+  `TSP_ASSERT(IoBypassIntoEmpty_A, io_bypass |-> !io_head_valid && io_stage_valid_q && io_fifo_ready)
+  `TSP_ASSERT(SkipAlone_A, req_skip_q |-> req_fifo_count == 1)
+  `TSP_ASSERT(IoSkipAlone_A, io_skip_q |-> io_fifo_count == 1)
   `TSP_ASSERT(UncheckedNeverDenied_A, req_valid_i && req_ready_o && !req_is_checked(req_i.op
                                       ) |-> !req_in.denied)
   `TSP_ASSERT(FenceNamesRename_A, req_head_valid && req_head.msg.op == REQ_RENAME_ACK |->

@@ -10,5 +10,6 @@ rtl/slice/tsp_filter_drain.sv
 rtl/slice/tsp_filter_issue.sv
 rtl/slice/tsp_filter_dn.sv
 rtl/slice/tsp_filter_check.sv
+rtl/slice/tsp_filter_exclude.sv
 rtl/slice/tsp_page_filter.sv
 dv/unit/page_filter/tb_page_filter.sv

@@ -1,0 +1,100 @@
+// ============================================================================
+// tsp_filter_exclude.sv : victim exclusion of filtered pages at T3
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_filter_exclude
+  import tsp_pkg::*;
+  import tsp_slice_pkg::*;
+(
+    input  logic                           clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // filter entries
+    input  logic         [NUM_FILTER-1:0] ent_valid_i,
+    input  logic         [NUM_FILTER-1:0] ent_retire_i,
+    input  tsp_page_t    [NUM_FILTER-1:0] ent_page_i,
+    // op entering T1
+    /* verilator lint_off UNUSEDSIGNAL */  // the marks read the set of the op
+    input  tsp_slice_op_t                  issue_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // T3 row and the ways that hold lines of filtered pages
+    input  tsp_tag_row_t                   t3_row_i,
+    output logic         [  NUM_WAYS-1:0] exclude_o
+);
+
+  /* verilator lint_off UNUSEDSIGNAL */  // field functions read a slice of a whole name
+  function automatic logic [SET_COLOR_W-1:0] page_set_color(tsp_page_t page);
+    return page[SET_COLOR_W-1:0];
+  endfunction
+
+  function automatic logic [SET_COLOR_W-1:0] set_color(tsp_set_t set);
+    return set[SET_W-1:LINE_IN_PAGE_W];
+  endfunction
+
+  function automatic tsp_tag_t page_tag(tsp_page_t page);
+    return line_tag({page, LINE_IN_PAGE_W'(0)});
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Marks
+  // ==========================================================================
+
+  // At issue, the entries whose page has lines in the op's set are marked.
+  // Only those compare their tag with the 16 ways in T3.
+  logic [NUM_FILTER-1:0] near_t1_q;
+  logic [NUM_FILTER-1:0] near_t2_q;
+  logic [NUM_FILTER-1:0] near_t3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_t1_q <= '0;
+      near_t2_q <= '0;
+      near_t3_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_FILTER; e++) begin
+        near_t1_q[e] <= ent_valid_i[e] && !ent_retire_i[e] &&
+            page_set_color(ent_page_i[e]) == set_color(line_set(issue_op_i.line));
+      end
+      near_t2_q <= near_t1_q & ent_valid_i;
+      near_t3_q <= near_t2_q & ent_valid_i;
+    end
+  end
+
+  // ==========================================================================
+  // Compare in T3
+  // ==========================================================================
+
+  // The tags are copied every cycle into flops of their own, which feed only
+  // these compares. An entry stays valid from its mark to T3 and a page is
+  // only written into a free entry, so a marked entry's copy is its tag.
+  tsp_tag_t [NUM_FILTER-1:0] tag_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < NUM_FILTER; e++) begin
+      tag_q[e] <= page_tag(ent_page_i[e]);
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      exclude_o[w] = 1'b0;
+      for (int e = 0; e < NUM_FILTER; e++) begin
+        exclude_o[w] |= near_t3_q[e] && !ent_retire_i[e] && t3_row_i[w].valid &&
+            t3_row_i[w].tag == tag_q[e];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  for (genvar e = 0; e < NUM_FILTER; e++) begin : g_entry_check
+    `TSP_ASSERT(MarkedTagCurrent_A, near_t3_q[e] |-> tag_q[e] == page_tag(ent_page_i[e]))
+  end
+
+endmodule
