@@ -262,16 +262,16 @@ module tsp_slice_ingress
   tsp_req_msg_t  req_next_msg;
   tsp_io_req_t   io_next_msg;
 
-  // The choice between the streams leaves out the partition check of a
-  // message that bypasses its FIFO, which comes late from the mask table. A
-  // denied message that wins the choice leaves the candidate empty for a
-  // cycle.
+  // The choice between the streams is made from flops only, because REQ's
+  // valid and the partition check come late. An I/O request goes ahead of a
+  // REQ message that arrives at an empty FIFO, and a denied message that
+  // wins the choice leaves the candidate empty for a cycle.
   assign req_present = req_head_valid ? req_to_pipe :
       req_valid_i && req_ready_o && req_i.op != REQ_TT_LOOKUP;
   assign req_next = req_present && (req_head_valid || !req_in.denied);
   assign io_present = io_head_valid ? io_to_pipe : io_stage_valid_q;
   assign io_next = io_present && (io_head_valid || !io_in.denied);
-  assign next_io = (req_present && io_present) ? pick_io_q : !req_present;
+  assign next_io = io_present && (!req_to_pipe || pick_io_q);
   assign req_next_msg = req_head_valid ? req_head.msg : req_i;
   assign io_next_msg = io_head_valid ? io_head.msg : io_stage_q;
 
@@ -290,7 +290,7 @@ module tsp_slice_ingress
     end else if (load) begin
       cand_valid_q <= next_valid_o;
       cand_io_q    <= next_io;
-      if (req_present && io_present) begin
+      if (req_to_pipe && io_present) begin
         pick_io_q <= !next_io;
       end
     end
