@@ -136,7 +136,8 @@ The queued tag rows are a term of their own in the set hazard, apart from the fl
 Operations that leave meanwhile are not taken off, which can delay an issue by a cycle but never lets a stale check pass.
 A pick that enters an empty completion or replay stage is checked in its first cycle there, because the pick itself comes late, and can issue in the cycle after.
 A REQ message that reaches an empty ingress FIFO goes straight into the candidate register, so a request reaches the arbiter in the cycle after its acceptance and first data stays at ten cycles.
-The choice between the mesh and the I/O stream leaves out the partition check of a message that bypasses its FIFO, and a denied message that wins it leaves the candidate empty for one cycle.
+The choice between the mesh and the I/O stream is made from flops, so an I/O request goes ahead of a REQ message that reaches an empty FIFO in the same cycle.
+A message that goes straight into the candidate register is also written into its FIFO and dropped from there in the next cycle, so the FIFO's write enables never wait for the partition check, and a denied message that wins the choice leaves the candidate empty for a cycle.
 A head that is answered at ingress (an Error or a ``TtLookup``) waits while the candidate register holds an older message of its stream.
 Simulation-only assertions in the arbiter compare every issued operation with the checks taken directly from the current state (``IssuePassesDirectCheck_A``, ``IssueNotFiltered_A``, ``HoldOnlyFiltered_A``, ``MatchIsDirect_A``).
 
@@ -212,6 +213,7 @@ The writeback buffer registers the entry it chooses for a memory write before it
 A miss chooses its victim in T3, writes the new tag with busy set, and reads the victim's data in its own D1 slot when the victim is dirty.
 A victim that is dirty or has sharers moves to the 32-entry writeback buffer.
 The writeback buffer back-invalidates the victim's L1 copies through the snoop engine, takes the newest dirty data, writes memory and frees the entry on the write response, all without another pipeline pass.
+The back-invalidation enters the snoop queue from a register one cycle after the allocation, so the T3 decision ends at that register.
 A fill writes tag and data in one pass and answers the requester from the fill buffer.
 
 A hit that must snoop, and an I/O request that must snoop or fetch, takes an MSHR that marks the way busy and waits in the replay queue.
@@ -347,7 +349,7 @@ S      the slice's candidate bits, D(s) and usage row selected
 Q      16 x 4 quarter products of alpha_A x D(s) and of alpha_B x U(c) for each color
 H      quarters added in pairs into 16 x 8 halves
 P      the two halves of each term added
-C      the two terms added into the cost of each color, each half of the sum for either carry
+C      the two terms added into the cost of each color, in four chunks, each above the lowest for either carry
 M      least cost among the slice's candidate colors, the lowest color among equals
 B      running best, replaced only by a strictly smaller cost
 =====  ======================================================================================

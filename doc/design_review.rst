@@ -85,3 +85,23 @@ Row    Failing case                                                 Severity  Fi
        removed the old color from the partition's mask made a                 page that still retires completes with BUSY_PAGE, and a      ``busy_retire`` and ``victim_retire`` (a victim picked while its previous move retires
        legal old-name store fail with Error and a fault record                victim move of such a page waits until it has completed      waits for it)
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
+
+Third round
+===========
+
+The issue cycle was reviewed again when its checks moved one cycle ahead of the grant and held requests began to enter the hold buffer from a register.
+The rows below carry the numbers of that round of the plan's review (rows 20 to 22).
+
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+Row    Failing case                                                 Severity  Fix                                                          Test or run
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+20     A request granted as held waits in the hold write register   high      A list stays open while the write register, the release      slice ``issue_hold_release``, ``issue_hold_edge`` and ``issue_hold_last``, top ``mig_random``
+       while D takes MIG_RELEASE from a list that lacks it, or                register or the offer register holds one of its requests,
+       while the last fence ends S's entry, so it is never                    and a release or retirement ends only then and only in a
+       answered and its entry leaks                                           cycle in which no hold joins it
+21     The engine sets one entry while a fence ends another, and a  high      The issue cycle corrects the filter match for every entry    slice ``issue_same_edge`` and ``issue_hold_edge``, the arbiter's direct-check assertions
+       check taken before the set lets a request of the new page              that was set, made releasing or retiring, or ended at the
+       issue in S during HOLD                                                 last edge
+22     An operation that queues no tag row keeps its set busy for   low       A set is busy until its operation passes D1, whether or not  slice ``issue_set_free``
+       good when busy lasts until its row enters the queue                    it writes, and a held or retried grant makes no set busy
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
