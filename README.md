@@ -100,10 +100,10 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none under Verilator (seed 7): 2,000 `MIGRATE` commands issued, 100 of them in 50 swaps, 1,928 moves and 212 victim moves completed, 7 of these a command's second victim move, 112 moves counted as swaps and 377 within one slice. The model left 356 outcomes open at the push (44 of them refusals) and the owner of 66 victim moves open at their rename. 1,180,970 checks passed and 0 failed (398,131 data checks, 219,573 snoops) in 267,204 cycles, 1,435 s of wall time on a build without coverage counters, on this revision's RTL before the I/O paths' address acceptance was moved into `tsp_io_accept` (the same counts as on the RTL before this revision's engine changes). The same test under the team simulator (seed 7, `+MIGRATIONS=2000`) on the final RTL of this revision passed 1,231,203 checks and failed 0, with 2,000 `MIGRATE` commands (126 in 63 swaps), 1,897 moves and 234 victim moves completed, 4 of these second victim moves, in 283,711 cycles and 397 s | `make mig-2000` |
-| Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 381 cycles; the completion, which waits for every RenameAck fence, 624 cycles after the push | `make test` (top bench, `mig_bandwidth`) |
-| Demand to S and D during that move, share of unloaded | at least 80% | 109.9% at 0.69 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
-| The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 385 cycles after the push, share 83.5% (1.223 of 1.465 requests per cycle), completion after 950 cycles; seed 2: 382 cycles, share 90.0% (1.230 of 1.367), completion after 800 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
-| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 383 cycles, completion 710 cycles after the push, demand share 93.1% at 0.46 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
+| Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 385 cycles; the completion, which waits for every RenameAck fence, 649 cycles after the push | `make test` (top bench, `mig_bandwidth`) |
+| Demand to S and D during that move, share of unloaded | at least 80% | 107.4% at 0.67 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
+| The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 385 cycles after the push, share 91.7% (1.171 of 1.278 requests per cycle), completion after 873 cycles; seed 2 (on the revision before the issue-cycle change): 382 cycles, share 90.0% (1.230 of 1.367), completion after 800 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
+| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 384 cycles, completion 739 cycles after the push, demand share 88.7% at 0.42 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 96.0% of line points (1,002 of 1,044), 97.2% of branch points (1,594 of 1,640), 74 runs | `make coverage` |
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
@@ -181,6 +181,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 14 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle. Handing the newest queued row of a set to a read of that set (a forward from the tag write queue) brought seed 2 to 12 cycles under the team simulator, but under Verilator it tripped its own check that a forwarded queue slot stays in place for a cycle, which was not traced, so it is not in this revision |
 | Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked. The forward of the newest queued tag row (see seed 2) does not cure it: with that forward and its slot check made non-fatal, seed 1 under Verilator passed every data and coherence check but still took 15 cycles in slice 0, while the slot check fired 717 times |
 | Full-size timing is not closed | `make synth` misses 2.60 ns by 159.1 ps with 8,508 failing endpoints, while `make synth-slice` meets it with +41.0 ps. In each slice of the top the worst paths run from the victim exclusion's copies of the filter entry tags through the T3 compare and the SRRIP choice into the writeback buffer's entry state and line (-159.1 ps, 6,912 endpoints), and from the migration engine's operation queue into the rename and fence vectors of the page filters (-124.2 ps, 1,584 endpoints); 12 endpoints of the I/O bridge's read path miss by up to 9.6 ps. The same exclusion path has +128.4 ps in `make synth-slice` of the revision before the last ingress change, so the slice kept in the top is synthesized with a spread of about 300 ps on one path. The arbiter and the hold buffer hold no failing endpoint since the issue checks are taken a cycle ahead. With the first form of that change, `make synth` missed by 102.2 ps with 113 endpoints (the advisor's cost adder, since added in carry-select chunks, and the exclusion path) and `make synth-slice` by 89.8 ps with 40 endpoints (T3's row write register from the tag array's error flags). The slack of one path moves by up to about 300 ps between runs after small changes elsewhere, so a single run ranks the paths only roughly |
+| The unloaded demand of the migration tests is lower than before the issue checks moved a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.278 requests per cycle to S and D against 1.465 before the change, `mig_bandwidth` 0.67 against 0.69 and `mig_one_slice` 0.42 against 0.46, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates. Trial runs that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request in the candidate register did not restore it, so the cause was not traced. The shares and move times still meet their targets |
 | The layout slice is laid out unit by unit, not as one block | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 15 units were laid out and proved one at a time. The wiring between them and the slice's I/O response FIFO (`u_io_rsp_fifo`, a `tsp_fifo` of eight 528-bit entries, 14,897 cells after synthesis), which sits in `tsp_slice` outside every unit, are in no layout. A trial layout of that FIFO alone, through a one-module wrapper that is not in the repository, met both corners (setup +1,136.9 and +1,445.3 ps, hold +95.9 and +46.2 ps, die 78.4 um) and its routed netlist was proved equal, but no make target reproduces it |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
 | The hold repair after global routing spends its buffer cap on paths that already meet hold in the largest units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing (35 ps in `tsp_data_array` on this revision, at a fakeram write data pin behind a 42 ps wire). In `tsp_tag_array` and `tsp_page_filter` it reached the flow's cap of 20% more buffers (20,054 and 21,424), raising the worst hold estimate only from 40.0 to 41.9 ps and from 40.0 to 52.8 ps. Every unit meets hold, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
