@@ -287,7 +287,8 @@ module tsp_wbb_props
 
   HelpFreeCount: assert property (@(posedge clk_i) !rst_ni || u_dut.free_count_q == free_seen);
   HelpSnoopCount:
-  assert property (@(posedge clk_i) !rst_ni || 32'(u_dut.snp_fifo_count) == 32'(snoops_queued));
+  assert property (@(posedge clk_i) !rst_ni ||
+                   32'(u_dut.snp_fifo_count) + 32'(u_dut.snp_push_q) == 32'(snoops_queued));
   HelpFifoPointers:
   assert property (@(posedge clk_i) !rst_ni ||
                    32'(u_dut.u_snp_fifo.wr_ptr_q) ==
@@ -353,6 +354,18 @@ module tsp_wbb_props
                      ((!write_done_q[e] || write_sent_q[e]) && (!write_sent_q[e] || dirty_q[e])));
   end
 
+  // the back-invalidation in the queue's input register, likewise
+  tsp_wbb_id_t push_id;
+
+  assign push_id = tsp_wbb_id_t'(u_dut.snp_req_q.tag.entry);
+
+  HelpPushed:
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.snp_push_q ||
+                   (held_q[push_id] && !snp_sent_q[push_id] && snp_wait_q[push_id] &&
+                    u_dut.snp_req_q.tag.owner == SNP_OWNER_WBB &&
+                    u_dut.snp_req_q.line == line_q[push_id] &&
+                    u_dut.snp_req_q.targets == targets_q[push_id]));
+
   // queued back-invalidations belong to held entries not yet sent, each once
   for (genvar k = 0; k < N; k++) begin : g_fifo
     tsp_snp_req_t queued;
@@ -364,6 +377,9 @@ module tsp_wbb_props
     assign queued_valid = ((32'(k) + N - 32'(u_dut.u_snp_fifo.rd_ptr_q)) % N) <
         32'(u_dut.snp_fifo_count);
 
+    HelpQueuedNotPushed:
+    assert property (@(posedge clk_i) !rst_ni || !(queued_valid && u_dut.snp_push_q) ||
+                     queued_id != push_id);
     HelpQueued:
     assert property (@(posedge clk_i) !rst_ni || !queued_valid ||
                      (held_q[queued_id] && !snp_sent_q[queued_id] && snp_wait_q[queued_id] &&
