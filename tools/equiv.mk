@@ -52,3 +52,5 @@ equiv:
 	echo "$$equiv_job" | sed 's/,\]/]/; s/@GOLDEN_X@/'$$golden_x'/' > $(EQUIV_DIR)/job.yaml
 	cd $(EQUIV_DIR) && $(TEAM_EQUIV) --config job.yaml > run.log 2>&1; status=$$?; \
 	tail -n 15 run.log; echo "eqcheck exit $$status (0 is equivalent)"; exit $$status
+
+include tools/equiv_old.mk
