@@ -74,7 +74,7 @@ A unit bench is built under Verilator only for the copies of `make mutants` and 
 `make mig-2000` runs 2,000 random page moves under traffic in the top bench, outside CI.
 `make model` runs the Murphi models, and `make synth-slice` and `make synth` run synthesis; these three are outside CI.
 `make pnr` places and routes a netlist of synthesis under the stock OpenROAD flow at the slow (WC) and fast (BC) ASAP7 corners, with the settings of `syn/config.mk` and the constraints of `syn/constraints.sdc`, and reports routing, router DRC and the slack of each corner.
-`make equiv` proves a routed or synthesized netlist equal to its RTL, and `make gl-slice` runs the slice smoke bench without its backdoor error injection (`dv/gl/tb_slice_gl.f`) on the netlist of the layout slice from unknown values.
+`make equiv` proves a routed or synthesized netlist equal to its RTL, `make equiv-old` proves a unit's netlist of synthesis against the RTL of an older revision (by default the I/O paths before `tsp_io_accept` took their address acceptance), and `make gl-slice` runs the slice smoke bench without its backdoor error injection (`dv/gl/tb_slice_gl.f`) on the netlist of the layout slice from unknown values.
 `make gl-top` runs the top smoke bench on the top netlist of `make synth SYNTH_NETLIST=1`, and `make gl-unit-tsp_mig_engine` and `make gl-unit-tsp_tt` run the engine and translation table benches on their netlists of `make synth-unit`, also from unknown values.
 Every gate-level bench fails on any cycle after reset with an unknown valid, ready or handshake output, and each has an RTL twin (`make gl-slice-rtl`, `make gl-top-rtl` and `make gl-rtl-unit-<module>`) that runs it on the RTL from unknown values.
 These also run outside CI.
@@ -113,6 +113,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Layouts of the 15 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met by all 17, each in its own layout (table below) | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
 | Routed netlists of the 17 units above equal to their RTL | proved, exit status 0 | every one proved equivalent (table below) | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s, on an older revision of the RTL (not run again on this one) | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
+| Netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to their RTL, and to their RTL before the address acceptance moved into `tsp_io_accept` | proved, exit status 0 | all four proved equivalent: the write path with 2,203 compare points (1,673 outputs and 530 RAM pins) in 7 s against this revision's RTL and 16 s against the old RTL, the read path with 1,616 compare points in 22 s and 35 s | `make synth-unit SYNTH_UNIT=<unit>`, then `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` and `make equiv-old EQUIV_TOP=<unit>` |
 | Gate-level test, netlist of synthesis of the layout slice (533,399 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,716 checks passed and 0 failed, control outputs known on all 4,953 cycles after reset (seed 1), 69 s, 1.2 GiB | `make synth-slice`, then `make gl-slice` |
 | Gate-level test, top netlist of synthesis (8,691,412 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | not run: the simulator ran out of memory while building the netlist, under the run's limit of 10 GiB, after 5 min 22 s and 7.9 GiB resident, with no cycle simulated (a known issue). The same bench on the RTL from unknown values passes its 1,047 checks with control outputs known on every cycle after reset (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top` (fails) |
 | Gate-level test, netlist of `tsp_mig_engine` (35,080 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 27 s of CPU time for the list. The same list on the RTL from unknown values also passes (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
@@ -184,8 +185,8 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The layout slice is laid out unit by unit, not as one block | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 15 units were laid out and proved one at a time. The wiring between them and the slice's I/O response FIFO (`u_io_rsp_fifo`, a `tsp_fifo` of eight 528-bit entries, 14,897 cells after synthesis), which sits in `tsp_slice` outside every unit, are in no layout. A trial layout of that FIFO alone, through a one-module wrapper that is not in the repository, met both corners (setup +1,136.9 and +1,445.3 ps, hold +95.9 and +46.2 ps, die 78.4 um) and its routed netlist was proved equal, but no make target reproduces it |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
 | The hold repair after global routing spends its buffer cap on paths that already meet hold in the largest units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing (35 ps in `tsp_data_array` on this revision, at a fakeram write data pin behind a 42 ps wire). In `tsp_tag_array` and `tsp_page_filter` it reached the flow's cap of 20% more buffers (20,054 and 21,424), raising the worst hold estimate only from 40.0 to 41.9 ps and from 40.0 to 52.8 ps. Every unit meets hold, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
-| Ten of the proofs let an unknown value of the RTL take any value | the equivalence check runs with the reference's x as don't-care whenever synthesis of the reference reports an x constant, which it did for `tsp_fault_merge`, `tsp_snoop_eng`, `tsp_mshr`, `tsp_wbb`, `tsp_slice_ingress`, `tsp_slice_arb`, `tsp_page_filter`, `tsp_tt`, `tsp_mig_engine` and the trial FIFO. In the FIFO the x is the default of the select that the reference builds for `tsp_fifo`'s count update (an if and an else-if), which is never taken because a second select passes the old count, and most of these units hold a `tsp_fifo`. The x of each unit was not traced, so a netlist that differs from the RTL only where the RTL is unknown would pass these proofs |
-| The I/O write path is not proved equal to its form before the shared address acceptance (`tsp_io_accept`) was taken out of it | the read path was proved equal to its previous RTL by the equivalence checker, but the write path's check ran out of its 1,500 s budget without an answer. The I/O bridge's unit bench and the top tests of I/O bursts pass on the new form, and a side-by-side simulation of the old and new write paths on random inputs over 200,000 cycles (two seeds, about 4,100 bursts each) found no difference at their outputs. That proof is outside the make targets |
+| Ten of the proofs let an unknown value of the RTL take any value | the equivalence check runs with the reference's x as don't-care whenever synthesis of the reference reports an x constant, which it did for `tsp_fault_merge`, `tsp_snoop_eng`, `tsp_mshr`, `tsp_wbb`, `tsp_slice_ingress`, `tsp_slice_arb`, `tsp_page_filter`, `tsp_tt`, `tsp_mig_engine` and the trial FIFO. In the FIFO the x is the default of the select that the reference builds for `tsp_fifo`'s count update (an if and an else-if), which is never taken because a second select passes the old count, and most of these units hold a `tsp_fifo`. The x of each unit was not traced, so a netlist that differs from the RTL only where the RTL is unknown would pass these proofs. The four proofs of the I/O paths (`make equiv` and `make equiv-old` of `tsp_io_wr_path` and `tsp_io_rd_path`) also found an x, and their jobs passed again when run by hand with the x free |
+| The I/O paths are proved equal to their form before `tsp_io_accept` only through the netlist of the new form | `make equiv-old` proves the netlists of synthesis of this revision's `tsp_io_wr_path` and `tsp_io_rd_path` against the RTL before the change, and `make equiv` proves the same netlists against this revision's RTL. Mode replace checks one way, that every power-up of the netlist acts as some power-up of the RTL, so the two forms of the RTL are not compared with each other directly. The check the other way round, of a netlist of the old write path against this revision's RTL (synthesized by hand, outside the make targets), ended without an answer (exit status 2) after 129 s, because the old register names lack the instance `u_accept` and the registers paired by behaviour with the wrong bits |
 | The RRPV that a snoop completion writes into a way rebuilt after an uncorrectable tag error is not checked | the replay of the snoop's own request follows in the next pass of the set and promotes the line to 0 whatever the completion wrote, so `tag_ue_snoop` passes with either value (seed 1 also passed on the revision that wrote 3). The RRPV of a rebuilt fill is checked by `tag_ue_fill` and by the slice bench's `ecc_tag_busy` |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
 | The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
