@@ -15,9 +15,18 @@ GL_MACROS       = $(foreach m,$(SYNTH_MACROS),rtl/macros/$(m).sv)
 # The top netlist needs far more memory and time than a slice, so its run has
 # a virtual memory limit (kB), a wall-clock limit (s) and a print every
 # GL_TOP_PROGRESS cycles.
-GL_TOP_MEMORY   ?= 10485760
+GL_TOP_MEMORY   ?= 12582912
 GL_TOP_TIME     ?= 7200
 GL_TOP_PROGRESS ?= 200
+
+# The top netlist fits that limit only with one thread and with dff.v, the
+# platform's plain model of the flops without reset, in place of the library's
+# UDP model, which is left out of a copy of the SEQ file. The clock of every
+# flop is known, so the two models give the same values.
+GL_TOP_THREADS  ?= 1
+GL_SEQ_CELLS     = $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
+GL_TOP_CELLS     = $(filter-out $(GL_SEQ_CELLS),$(GL_CELLS)) $(GL_DIR)/seq_without_dffhqn.v \
+                   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/dff.v
 
 # four-state from power-up, cell models without their delays
 gl_sim = $(TEAM_SIM) sim --cache $(BUILD)/team-sim-cache/$(1) -nospecify --timescale 1ns/1ps
@@ -50,8 +59,11 @@ gl-top:
 	$(gl_cell_check)
 	@test -f $(GL_TOP_NETLIST) || { echo "$(GL_TOP_NETLIST) is missing: run make synth SYNTH_NETLIST=1 first"; exit 1; }
 	@mkdir -p $(GL_DIR)
+	awk '/^module DFFHQNx[123]_ASAP7_75t_R /{skip = 1} !skip {print} /^endmodule/ {skip = 0}' \
+	  $(GL_SEQ_CELLS) > $(GL_DIR)/seq_without_dffhqn.v
 	ulimit -v $(GL_TOP_MEMORY); \
-	timeout $(GL_TOP_TIME) $(call gl_sim,gl-top) -f dv/gl/tb_top_gl.f $(GL_MACROS) $(GL_TOP_NETLIST) $(GL_CELLS) \
+	timeout $(GL_TOP_TIME) $(call gl_sim,gl-top) --threads $(GL_TOP_THREADS) --build-threads $(GL_TOP_THREADS) \
+	  -f dv/gl/tb_top_gl.f $(GL_MACROS) $(GL_TOP_NETLIST) $(GL_TOP_CELLS) \
 	  --top tb_llc_top_smoke --seed $(GL_SEED) +PROGRESS=$(GL_TOP_PROGRESS) > $(GL_DIR)/top_gl.log 2>&1; status=$$?; \
 	test $$status -ne 124 || echo "gl-top: stopped after $(GL_TOP_TIME) s"; \
 	$(call gl_verdict,$(GL_DIR)/top_gl.log)
