@@ -116,6 +116,8 @@ class tsp_ref_move;
   // A victim move is optional while its owner may also complete without one.
   int unsigned   seq;
   bit [4:0]      allowed;
+  // outcomes left when the first completion settled an open MIGRATE
+  bit [4:0]      settled;
   bit            optional;
   tsp_ref_move   victim_move;
   // After a victim move the engine takes the TT set again for its owner, at
@@ -557,6 +559,13 @@ class tsp_ref_model;
       states = sure_move(m, page) && accepted == 1 ? next : states | next;
     end
     return states;
+  endfunction
+
+  // what a TT lookup taken in [lo, hi] may find for the page, as a set over
+  // (entry present, moving)
+  function bit [3:0] tt_states_at(u64_t page, longint lo, longint hi);
+    int unsigned created_seq;
+    return tt_page_states(page, moves.size(), lo, hi, tsp_log::cycle, created_seq);
   endfunction
 
   function int present3(bit [3:0] states);
@@ -1029,7 +1038,12 @@ class tsp_ref_model;
     if (m.victim) begin
       victim_seen(m, page, cycle, ctx);
       if (!m.owner_open) owner_settled(m);
-    end else if (m.ctx < 0) m.ctx = ctx;
+    end else begin
+      if (m.ctx < 0) m.ctx = ctx;
+      // A MIGRATE that has started is never refused, so one that needs no
+      // victim move is settled here and a later MIGRATE of the page starts from its color.
+      if (!m.allowed[MIG_OUT_VICTIM] && m.allowed[MIG_OUT_OK]) m.allowed = 5'b1 << MIG_OUT_OK;
+    end
     m.renamed = cycle;
     if (tsp_log::trace_moves) tsp_log::trace($sformatf("SnpRename tag %h for the %s", msg.snp_tag, m.describe()));
     m.rename_tag = int'(msg.snp_tag);
@@ -1105,6 +1119,7 @@ class tsp_ref_model;
     if (tsp_log::trace_moves)
       tsp_log::trace($sformatf("settle tag %h %s accept [%0d, %0d] outcomes %b candidates %p", owner.tag, status.name(),
                                lo, hi, out, candidates));
+    owner.settled = out;
     case (status)
       CPL_VICTIM_MOVED: begin
         u64_t vpage;

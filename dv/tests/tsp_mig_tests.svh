@@ -18,6 +18,9 @@
     int unsigned     victim_moves;
     int unsigned     moves_ok;
     int unsigned     refusals;
+    // every completion read, in order, and the last status of each tag
+    bit [95:0]       cpl_log[$];
+    tsp_cpl_status_e status_of[int];
 
     function new(tsp_env env);
       super.new(env);
@@ -124,6 +127,8 @@
       string           why;
       tag = int'(w0[7:0]);
       status = tsp_cpl_status_e'(w0[19:16]);
+      cpl_log.push_back({w2, w1, w0});
+      status_of[tag] = status;
       if (w0[11:8] != 4'd1) begin
         if (tsp_log::trace_moves) tsp_log::trace($sformatf("command completion %h %h %h", w0, w1, w2));
         cmd_cpl[tag] = {w2, w1, w0};
