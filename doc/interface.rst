@@ -388,7 +388,8 @@ The translation table (TT) maps a physical page to its current color.
 It has 8,192 entries in 1,024 sets of 8 ways; the set is PA page bits [9:0] (PA[21:12]).
 Only pages whose current color differs from their original color have entries.
 A lookup of a page without an entry answers with the original color.
-An entry is marked moving while its page is in a migration, from HOLD until RELEASE ends.
+An entry is marked moving while its page is in a migration, until the move's RELEASE ends.
+The mark is set at HOLD, or, for a victim move, when the entry is picked as a victim (section `Page migration`_).
 A core's ``TtLookup`` of a moving page is answered with ``Retry``, and the I/O port waits and looks up again, so no agent obtains a new name before the old slice has every rename answer.
 Each entry carries a return-permitted bit, set by software with the ``TT_PERMIT`` command.
 When a new entry finds its set full, the victim is chosen only among valid entries that are not moving and are return-permitted, and is first moved back to its original color.
@@ -623,9 +624,12 @@ The engine sees the end of RETIRE at its next poll of S, which follows the previ
 The context stays busy until the completion has been handed over.
 It completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
 When a set is full and a victim qualifies, the victim page is first moved back to its original color in the same context, which frees its entry, and that move completes with ``VICTIM_MOVED``.
+The victim's entry is marked moving when it is picked, and stays marked until the victim move's RELEASE ends.
+In that time a ``MIGRATE`` of the victim page completes with ``BUSY_PAGE``, a core's ``TtLookup`` of it is answered with ``Retry``, ``TT_LOOKUP`` reports it moving ([9] = 1), and no other ``MIGRATE`` picks it as a victim.
 The freed entry is not reserved for that ``MIGRATE``, whose context takes the set again only after the victim move has completed.
 A ``MIGRATE`` accepted in between may take the entry, and the first ``MIGRATE`` then needs another victim move, which also completes with ``VICTIM_MOVED``, or completes with ``NO_VICTIM`` when no entry qualifies.
-A victim can be a page whose own previous move has ended RELEASE but not yet RETIRE, because its moving mark is cleared at the end of RELEASE; its victim move starts HOLD only once that previous move has completed.
+A victim can be a page whose own previous move has ended RELEASE but not yet RETIRE, because its moving mark is cleared at the end of RELEASE.
+Its victim move then waits before HOLD, with the entry marked moving from the pick, until that previous move has completed.
 The engine does not check partition masks.
 Software must only move a page to a color that every partition using it may access.
 
