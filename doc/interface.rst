@@ -623,6 +623,8 @@ When every ``RenameAck`` is counted before S's part of RELEASE ends, S's entry i
 The engine sees the end of RETIRE at its next poll of S, which follows the previous one by 8 to 16 cycles.
 The context stays busy until the completion has been handed over.
 It completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
+``BAD_ARG`` leaves the translation table as it was.
+It creates no entry and moves no victim, also when the page has no entry and its set is full.
 When a set is full and a victim qualifies, the victim page is first moved back to its original color in the same context, which frees its entry, and that move completes with ``VICTIM_MOVED``.
 The victim's entry is marked moving when it is picked, and stays marked until the victim move's RELEASE ends.
 In that time a ``MIGRATE`` of the victim page completes with ``BUSY_PAGE``, a core's ``TtLookup`` of it is answered with ``Retry``, ``TT_LOOKUP`` reports it moving ([9] = 1), and no other ``MIGRATE`` picks it as a victim.
