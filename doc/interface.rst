@@ -524,7 +524,8 @@ Commands
 
 Software writes ``CMD_ARG0`` to ``CMD_ARG2`` and then ``CMD_PUSH``.
 The command queue holds 8 commands; a push to a full queue is refused with ``pslverr_o``.
-Every command produces exactly one completion, in the order of the commands.
+Every command other than ``MIGRATE`` produces exactly one completion, and these completions appear in the order of their commands.
+A ``MIGRATE`` produces one ``VICTIM_MOVED`` completion for each victim move it caused and then one completion of its own, all with its tag, and these can appear between the completions of other commands.
 The completion queue holds 8 entries, and a command other than ``MIGRATE`` is not started while it is full.
 A started command keeps one entry reserved until its completion enters, so a completion is never dropped.
 A completion from the migration engine waits while the queue has no entry that is free and not reserved.
@@ -570,8 +571,6 @@ For every other completion ``CPL2`` reads 0.
 
 ``MIGRATE`` commands are handed to the migration engine in order, and each completes when its move has ended (after RETIRE, section `Phases`_), so completions of two moves can appear in either order.
 A ``MIGRATE`` waits at the head of the command queue while all four migration contexts are busy.
-Every other command completes in command order.
-A victim move completes with ``VICTIM_MOVED`` before the ``MIGRATE`` that needed it.
 ``SNAPSHOT`` copies every slice's epoch counters to their snapshot copies and clears them, in the same cycle in all slices.
 A nonzero ``EPOCH_LEN`` does the same every ``EPOCH_LEN`` cycles.
 
