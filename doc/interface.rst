@@ -70,6 +70,13 @@ The block leaves reset at the second rising edge of ``clk_i`` after ``rst_ni`` r
 An access set up earlier waits with ``pready_o`` low and then completes normally, so no write completes without taking effect.
 A request presented in the first cycle after initialization ends is accepted and served normally.
 
+Every agent on the mesh ports, the memory on the AXI master ports and every DMA agent on the AXI slave port must be reset together with the block.
+At reset every L1 cache and TLB is emptied, and every transaction in flight on any port is dropped.
+No request, snoop, AXI transfer or response issued before the reset is answered or completed after it.
+An offer that reset withdraws (a valid/ready sender whose valid falls before its handshake) is not sent again.
+The memory must therefore never return an R or B for a transfer issued before the reset, because after it the block reuses the same MSHR and writeback-entry IDs for other lines.
+A core must not keep a line or a page color across the reset, because the directory and the translation table are cleared and every page is then named by its original color.
+
 Mesh ports
 ==========
 
