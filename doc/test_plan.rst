@@ -62,7 +62,8 @@ ecc_snoop          1, 2         A poisoned word in a line that a core made M rea
 mem_err            1            Memory read and write error responses
 mshr_full          1, 2         More misses to one slice than it has MSHRs, on few sets
 busy_victim        1            A miss chooses a way whose line is being snooped for a hit
-reset_mid          1, 2         Reset under traffic, and an access from the first cycle after reset
+reset_mid          1, 2         Reset under traffic with a memory read held unanswered, every port agent emptied
+                                with the block, and an access from the first cycle after reset
 reset_cmd          1            Reset with commands queued, just after a SNAPSHOT, and an APB access in the
                                 first cycle after reset
 tag_ue_fill        1, 2         An uncorrectable tag error on a way with a fill in flight, with and without a

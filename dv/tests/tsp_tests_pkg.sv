@@ -1118,16 +1118,51 @@ package tsp_tests_pkg;
       longint last_busy;
       longint first_done;
       bit [31:0] status;
+      tsp_pa_line_t held;
+      bit held_seen;
+      int unsigned reads;
+      int unsigned writes;
+      int unsigned requests;
+      int unsigned dropped;
 
       traffic(3000);
+
+      // a memory read held unanswered across the reset, so that its MSHR's ID
+      // is in flight when the reset falls
+      held = line_at(0, 4, 9, 0);
+      env.mem.rd_hold[pa_key(held)] = 1'b1;
+      env.core_op(1, CORE_LOAD, held);
+      held_seen = 1'b0;
+      for (int i = 0; i < 2000 && !held_seen; i++) begin
+        env.wait_cycles(1);
+        foreach (env.mem.rd_q[p, k]) if (env.mem.rd_q[p][k].pa == held) held_seen = 1'b1;
+      end
+      tsp_log::check(held_seen, $sformatf("core 1's read of %h never reached the memory port", held));
 
       // reset in mid-traffic, with core 0's TtLookup waiting at slice 0
       @(negedge env.vif.clk);
       env.in_reset = 1'b1;
       env.vif.rst_n = 1'b0;
+      reads = 0;
+      writes = 0;
+      foreach (env.mem.rd_q[p]) begin
+        reads += env.mem.rd_q[p].size();
+        writes += env.mem.aw_q[p].size() + env.mem.b_q[p].size();
+      end
+      foreach (env.cores[c]) requests += env.cores[c].outstanding();
+      tsp_log::info($sformatf("at the reset: %0d memory reads and %0d memory writes without a response, %0d core requests open",
+                              reads, writes, requests));
       env.drive_idle();
       env.reset_state();
       env.rebase_on_memory();
+
+      // every agent on the ports forgets its transactions with the block
+      dropped = 0;
+      foreach (env.mem.rd_q[p]) dropped += env.mem.rd_q[p].size() + env.mem.aw_q[p].size() + env.mem.b_q[p].size();
+      foreach (env.cores[c]) dropped += env.cores[c].outstanding() + env.cores[c].tlb.num() + env.cores[c].lines.num();
+      tsp_log::check(dropped == 0 && env.dma.idle() && env.mesh.idle(),
+                     $sformatf("%0d transactions, TLB entries and lines left in the agents after the reset", dropped));
+      env.mem.rd_hold.delete(pa_key(held));
       repeat (4) @(negedge env.vif.clk);
       env.mesh.hop_latency = 0;
       env.vif.rst_n = 1'b1;
@@ -1176,6 +1211,8 @@ package tsp_tests_pkg;
       env.mesh.hop_latency = 1;
       env.wait_core(0);
 
+      // the line whose read was dropped is read again through the MSHRs that reset freed
+      env.core_op(1, CORE_LOAD, held);
       traffic(3000);
     endtask
   endclass
