@@ -122,6 +122,18 @@ mig_release_load         1      16 cores loading the page at full rate through R
 mig_release_hold_full    1      A move with a full hold buffer, RELEASE time reported and bounded
 mig_mask_after_cpl       1      The old color cleared from the mask at the completion while an old-name request
                                 is still queued to S, and BUSY_PAGE while the old slice's entry retires
+mig_victim_marked        1, 2   A victim picked while its previous move retires: until its own RELEASE ends a
+                                MIGRATE of it gets BUSY_PAGE, a TtLookup gets Retry, TT_LOOKUP reports it moving and
+                                a second MIGRATE that needs an entry of the full set gets NO_VICTIM
+mig_cpl_order            1, 2   A MIGRATE with two victim moves, the freed entry taken by another MIGRATE in
+                                between, among TT_LOOKUP commands: one completion per TT_LOOKUP in command order, two
+                                VICTIM_MOVED and then the MIGRATE's own completion, all with its tag
+mig_bad_arg_full         1      MIGRATE of a page without an entry to its own color, its TT set full with one
+                                permitted entry: one BAD_ARG, no VICTIM_MOVED, no entry left for the page and the
+                                permitted page keeps its color
+mig_io_moving            1, 2   An I/O read and write to a page moved back and forth 20 times, each next MIGRATE
+                                queued while the other three contexts are busy, each burst complete within two
+                                moves of the page after its issue
 =======================  =====  ====================================================================================
 
 Cover Points

@@ -2315,6 +2315,7 @@ package tsp_tests_pkg;
   `include "tsp_mig_tests.svh"
   `include "tsp_check_tests.svh"
   `include "tsp_mig_load_tests.svh"
+  `include "tsp_mig_rule_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -2346,6 +2347,7 @@ package tsp_tests_pkg;
         if (t == null) t = create_mig_test(name, env);
         if (t == null) t = create_check_test(name, env);
         if (t == null) t = create_load_test(name, env);
+        if (t == null) t = create_rule_test(name, env);
         return t;
       end
     endcase

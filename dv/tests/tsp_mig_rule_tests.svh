@@ -1,0 +1,495 @@
+// ============================================================================
+// tsp_mig_rule_tests.svh : victim marks, refusals, completion order, I/O waits
+// ============================================================================
+
+  class tsp_mig_rule_test extends tsp_mig_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    // Eight pages of one TT set moved away from their own color, so that the
+    // set is full. Page i goes to color base + 0x10 * (i + 1).
+    task fill_tt_set(u64_t pages[$], tsp_color_t base);
+      for (int i = 0; i < 8; i++) warm_page(pages[i], 2, 1, i);
+      for (int i = 0; i < 8; i++) begin
+        migrate(pages[i], base + 8'h10 * (i + 1));
+        if (stopped) return;
+      end
+    endtask
+
+    // TT_LOOKUP checked against every state the model allows for the page
+    // between the push and the completion; states returns that set
+    // (bit 2 * present + moving).
+    task tt_lookup_model(u64_t page, string when, output bit [3:0] states, output bit [31:0] result);
+      int          tag;
+      bit [95:0]   w;
+      longint      pushed;
+      tsp_ref_move m;
+      tsp_color_t  color;
+      bit          present;
+      states = '0;
+      result = '0;
+      pushed = tsp_log::cycle;
+      push(2, page, 0, tag);
+      if (tag < 0) return;
+      wait_cmd(tag, w);
+      result = w[63:32];
+      states = env.model.tt_states_at(page, pushed, tsp_log::cycle);
+      m = move_of(page);
+      present = result[8];
+      color = present ? ((m != null && m.renamed >= 0) ? m.to : color_of(page)) : tsp_color_t'(page);
+      tsp_log::check(w[19:16] == CPL_OK && states[2 * present + result[9]] && result[7:0] == color,
+                     $sformatf("TT_LOOKUP of page %h %s: status %0d result %h, model states %b, color %h", page, when,
+                               w[19:16], result, states, color));
+    endtask
+
+    // the open MIGRATE of a tag, not a victim move
+    function tsp_ref_move move_of_tag(int tag);
+      foreach (env.model.moves[i])
+        if (!env.model.moves[i].victim && env.model.moves[i].done < 0 && int'(env.model.moves[i].tag) == tag)
+          return env.model.moves[i];
+      return null;
+    endfunction
+
+    // The model expects exactly this refusal: at the push, or, for a MIGRATE
+    // whose outcome the push left open, when its completion settled it.
+    function bit model_refusal(tsp_cpl_status_e pushed_want, tsp_ref_move m, tsp_mig_outcome_e outcome,
+                               tsp_cpl_status_e status);
+      return pushed_want == status || pushed_want == CPL_OK && m != null && m.settled == 5'b1 << outcome;
+    endfunction
+
+    // completions of one tag in the log
+    function int unsigned count_cpl(int tag, bit victim_only);
+      int unsigned n;
+      foreach (cpl_log[i])
+        if (int'(cpl_log[i][7:0]) == tag &&
+            (!victim_only || tsp_cpl_status_e'(cpl_log[i][19:16]) == CPL_VICTIM_MOVED)) n++;
+      return n;
+    endfunction
+
+    // reads the completion queue for a while, so that a late completion shows
+    task drain_completions(int unsigned cycles);
+      bit     got;
+      longint start;
+      start = tsp_log::cycle;
+      while (tsp_log::cycle - start < cycles) begin
+        poll(got);
+        if (!got) env.wait_cycles(8);
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // mig_victim_marked: a victim picked while its previous move retires is
+  // marked moving from the pick, so no other MIGRATE or lookup can take it
+  // ==========================================================================
+  class test_mig_victim_marked extends tsp_mig_rule_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task mig_body();
+      u64_t            pages[$];
+      u64_t            victim;
+      tsp_pa_line_t    probe_line;
+      tsp_ref_move     previous;
+      tsp_ref_move     owner;
+      tsp_ref_move     second;
+      tsp_ref_move     busy;
+      tsp_cpl_status_e busy_want;
+      tsp_cpl_status_e second_want;
+      bit [3:0]        states;
+      bit [31:0]       result;
+      int unsigned     probe_core;
+      int unsigned     fence_core;
+      int unsigned     retries;
+      int              tag_previous;
+      int              tag_owner;
+      int              tag_busy;
+      int              tag_second;
+      probe_core = 5;
+      fence_core = 15;
+
+      // ten pages of one TT set; 0 to 7 fill it, 2 is the only permitted entry
+      for (int i = 0; i < 10; i++) pages.push_back(page_at(8'h46, 4 * (i + 20)));
+      victim = pages[2];
+      probe_line = pl(victim, 3);
+      fill_tt_set(pages, 8'h46);
+      if (stopped) return;
+      tt_permit(victim, 1'b1);
+
+      // the victim moves on to a third color and stays in RETIRE
+      env.cores[fence_core].hold_rename_ack = 1'b1;
+      migrate_push(victim, 8'hE6, tag_previous);
+      settle();
+      if (stopped) return;
+      previous = move_of(victim);
+      release_probe(victim, 3);
+      wait_release(previous);
+      env.wait_cycles(100);
+      expect_open(victim, "while core 15 held its RenameAck");
+
+      // MIGRATE of a page of the set without an entry picks the victim, whose
+      // move waits before HOLD for the previous one
+      migrate_push(pages[8], 8'h17, tag_owner);
+      owner = move_of(pages[8]);
+      tsp_log::check(owner != null && owner.allowed == 5'b1 << MIG_OUT_VICTIM && owner.victim_move != null &&
+                     owner.victim_move.page == victim,
+                     $sformatf("model: MIGRATE of page %h does not need exactly the victim move of page %h", pages[8],
+                               victim));
+      env.wait_cycles(200);
+      expect_open(victim, "while core 15 held its RenameAck");
+
+      // TT_LOOKUP reports the victim moving
+      tt_lookup_model(victim, "picked as a victim", states, result);
+      tsp_log::check(states == 4'b1000 && result[9:8] == 2'b11,
+                     $sformatf("TT_LOOKUP of the picked victim: result %h, model states %b, expected present and moving",
+                               result, states));
+
+      // MIGRATE of the victim is refused
+      migrate_push(victim, 8'h26, tag_busy);
+      if (tag_busy >= 0) begin
+        busy_want = want[tag_busy];
+        busy = move_of_tag(tag_busy);
+        wait_tag(tag_busy);
+        tsp_log::check(status_of.exists(tag_busy) && status_of[tag_busy] == CPL_BUSY_PAGE,
+                       $sformatf("MIGRATE of the picked victim completed %s, expected BUSY_PAGE",
+                                 status_of.exists(tag_busy) ? status_of[tag_busy].name() : "nothing"));
+        tsp_log::check(model_refusal(busy_want, busy, MIG_OUT_BUSY, CPL_BUSY_PAGE),
+                       $sformatf("model: MIGRATE of the picked victim expected %s, settled outcomes %b", busy_want.name(),
+                                 busy == null ? 5'b0 : busy.settled));
+      end
+
+      // a core's TtLookup of the victim is answered with Retry
+      retries = env.cores[probe_core].retries;
+      env.cores[probe_core].drop_tlb(probe_line);
+      env.core_op(probe_core, CORE_LOAD, probe_line);
+      env.wait_cycles(300);
+      states = env.model.tt_states_at(victim, tsp_log::cycle - 300, tsp_log::cycle);
+      tsp_log::check(states == 4'b1000, $sformatf("model states %b for the picked victim, expected present and moving",
+                                                  states));
+      tsp_log::check(!env.cores[probe_core].tlb.exists(victim) && env.cores[probe_core].retries > retries,
+                     $sformatf("core %0d: TtLookup of the picked victim answered with a color (%0d Retry)", probe_core,
+                               env.cores[probe_core].retries - retries));
+
+      // a second MIGRATE that needs an entry of the full set finds no victim
+      migrate_push(pages[9], 8'h18, tag_second);
+      if (tag_second >= 0) begin
+        second_want = want[tag_second];
+        second = move_of_tag(tag_second);
+        wait_tag(tag_second);
+        tsp_log::check(status_of.exists(tag_second) && status_of[tag_second] == CPL_NO_VICTIM,
+                       $sformatf("second MIGRATE of the full set completed %s, expected NO_VICTIM",
+                                 status_of.exists(tag_second) ? status_of[tag_second].name() : "nothing"));
+        tsp_log::check(model_refusal(second_want, second, MIG_OUT_NO_VICTIM, CPL_NO_VICTIM),
+                       $sformatf("model: second MIGRATE of the full set expected %s, settled outcomes %b",
+                                 second_want.name(), second == null ? 5'b0 : second.settled));
+      end
+      tsp_log::check(count_cpl(tag_owner, 1'b0) == 0, "the victim's owner completed while the victim's previous move retired");
+
+      // the previous move completes, then the victim move and its owner
+      env.cores[fence_core].hold_rename_ack = 1'b0;
+      wait_moves();
+      if (stopped) return;
+      tsp_log::check(count_cpl(tag_owner, 1'b1) == 1 && victim_moves == 1,
+                     $sformatf("%0d VICTIM_MOVED completions for the owner, expected 1", count_cpl(tag_owner, 1'b1)));
+      tt_lookup_model(victim, "after its victim move", states, result);
+      tsp_log::check(result[9:8] == 2'b00, $sformatf("TT_LOOKUP of the victim after its victim move: result %h", result));
+      tt_lookup_model(pages[8], "after its move", states, result);
+      tsp_log::check(result[9:8] == 2'b01, $sformatf("TT_LOOKUP of the owner's page after its move: result %h", result));
+      env.wait_quiet();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // mig_bad_arg_full: MIGRATE of a page without an entry to its own color,
+  // with its TT set full and one permitted entry
+  // ==========================================================================
+  class test_mig_bad_arg_full extends tsp_mig_rule_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    virtual task mig_body();
+      u64_t        pages[$];
+      u64_t        victim;
+      u64_t        page;
+      tsp_color_t  victim_color;
+      bit [3:0]    states;
+      bit [31:0]   result;
+      int unsigned logged;
+      int          tag;
+      for (int i = 0; i < 9; i++) pages.push_back(page_at(8'h5A, 4 * (i + 30)));
+      victim = pages[4];
+      page = pages[8];
+      fill_tt_set(pages, 8'h5A);
+      if (stopped) return;
+      tt_permit(victim, 1'b1);
+      victim_color = color_of(victim);
+      logged = cpl_log.size();
+
+      migrate_push(page, color_of(page), tag);
+      if (tag < 0) return;
+      tsp_log::check(want[tag] == CPL_BAD_ARG,
+                     $sformatf("model expects %s for a MIGRATE to the page's own color, not BAD_ARG", want[tag].name()));
+      wait_tag(tag);
+      drain_completions(3000);
+      tsp_log::check(count_cpl(tag, 1'b0) == 1 && count_cpl(tag, 1'b1) == 0 &&
+                     status_of.exists(tag) && status_of[tag] == CPL_BAD_ARG,
+                     $sformatf("MIGRATE to the page's own color: %0d completions, %0d VICTIM_MOVED, last %s; expected one BAD_ARG",
+                               count_cpl(tag, 1'b0), count_cpl(tag, 1'b1),
+                               status_of.exists(tag) ? status_of[tag].name() : "none"));
+      tsp_log::check(cpl_log.size() - logged == 1,
+                     $sformatf("%0d completions after the MIGRATE to the page's own color, expected 1", cpl_log.size() - logged));
+
+      // the table is as it was
+      tt_lookup_model(page, "after BAD_ARG", states, result);
+      tsp_log::check(result[9:8] == 2'b00 && result[7:0] == color_of(page),
+                     $sformatf("TT_LOOKUP of page %h after BAD_ARG: result %h, expected no entry", page, result));
+      tt_lookup_model(victim, "after the BAD_ARG of another page", states, result);
+      tsp_log::check(result[9:8] == 2'b01 && result[7:0] == victim_color,
+                     $sformatf("TT_LOOKUP of the permitted page %h after BAD_ARG: result %h, expected its color %h", victim,
+                               result, victim_color));
+    endtask
+  endclass
+
+  // ==========================================================================
+  // mig_cpl_order: a MIGRATE with two victim moves between TT_LOOKUP commands;
+  // completion counts, tags and order
+  // ==========================================================================
+  class test_mig_cpl_order extends tsp_mig_rule_test;
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    task lookup_push(u64_t page, ref int tags[$]);
+      int tag;
+      push(2, page, 0, tag);
+      if (tag >= 0) tags.push_back(tag);
+    endtask
+
+    virtual task mig_body();
+      u64_t        pages[$];
+      int          lookups[$];
+      int          tag_owner;
+      int          tag_taker;
+      int          first;
+      int          last_own;
+      int unsigned fence_core;
+      int unsigned own;
+      tsp_ref_move owner;
+      tsp_ref_move victim;
+      longint      start;
+      bit [31:0]   result;
+      fence_core = 15;
+      for (int i = 0; i < 10; i++) pages.push_back(page_at(8'h6B, 4 * (i + 40)));
+      fill_tt_set(pages, 8'h6B);
+      if (stopped) return;
+      tt_permit(pages[1], 1'b1);
+      tt_permit(pages[5], 1'b1);
+      first = cpl_log.size();
+
+      // TT_LOOKUP, MIGRATE that needs a victim, TT_LOOKUP
+      env.cores[fence_core].hold_rename_ack = 1'b1;
+      lookup_push(pages[0], lookups);
+      migrate_push(pages[8], 8'h1B, tag_owner);
+      lookup_push(pages[0], lookups);
+      owner = move_of(pages[8]);
+
+      // The first victim move stays in RETIRE, and another MIGRATE takes the
+      // entry it freed, so the owner needs a second victim move.
+      start = tsp_log::cycle;
+      while (owner != null && (owner.victim_move == null || owner.victim_move.renamed < 0) &&
+             tsp_log::cycle - start < 20000)
+        env.wait_cycles(4);
+      if (owner == null || owner.victim_move == null || owner.victim_move.renamed < 0) begin
+        tsp_log::fail($sformatf("no victim move seen for the MIGRATE of page %h", pages[8]));
+        env.cores[fence_core].hold_rename_ack = 1'b0;
+        return;
+      end
+      victim = owner.victim_move;
+      release_probe(victim.page, 3);
+      wait_release(victim);
+      lookup_push(pages[0], lookups);
+      migrate_push(pages[9], 8'h1C, tag_taker);
+      lookup_push(pages[0], lookups);
+      env.wait_cycles(600);
+      env.cores[fence_core].hold_rename_ack = 1'b0;
+      wait_moves();
+      if (stopped) return;
+      drain_completions(500);
+      lookup_push(pages[0], lookups);
+      drain_completions(200);
+
+      // counts and tags
+      foreach (lookups[i])
+        tsp_log::check(count_cpl(lookups[i], 1'b0) == 1,
+                       $sformatf("TT_LOOKUP tag %h: %0d completions, expected 1", lookups[i], count_cpl(lookups[i], 1'b0)));
+      tsp_log::check(count_cpl(tag_owner, 1'b1) == 2 && count_cpl(tag_owner, 1'b0) == 3 && env.model.second_victims >= 1,
+                     $sformatf("MIGRATE tag %h: %0d completions, %0d VICTIM_MOVED (model: %0d second victim moves), expected two VICTIM_MOVED and its own",
+                               tag_owner, count_cpl(tag_owner, 1'b0), count_cpl(tag_owner, 1'b1),
+                               env.model.second_victims));
+      tsp_log::check(count_cpl(tag_taker, 1'b0) == 1 && status_of.exists(tag_taker) && status_of[tag_taker] == CPL_OK,
+                     $sformatf("MIGRATE tag %h that took the freed entry: %0d completions", tag_taker,
+                               count_cpl(tag_taker, 1'b0)));
+
+      // order: TT_LOOKUPs in command order, a MIGRATE's own completion after its VICTIM_MOVED
+      for (int k = 1; k < lookups.size(); k++) begin
+        int a;
+        int b;
+        a = -1;
+        b = -1;
+        for (int i = first; i < cpl_log.size(); i++) begin
+          if (int'(cpl_log[i][7:0]) == lookups[k - 1] && cpl_log[i][11:8] == 4'd2) a = i;
+          if (int'(cpl_log[i][7:0]) == lookups[k] && cpl_log[i][11:8] == 4'd2) b = i;
+        end
+        tsp_log::check(a >= 0 && b > a, $sformatf("TT_LOOKUP tags %h and %h completed at %0d and %0d, out of order",
+                                                  lookups[k - 1], lookups[k], a, b));
+      end
+      last_own = -1;
+      own = 0;
+      for (int i = first; i < cpl_log.size(); i++) begin
+        if (int'(cpl_log[i][7:0]) != tag_owner || cpl_log[i][11:8] != 4'd1) continue;
+        if (tsp_cpl_status_e'(cpl_log[i][19:16]) == CPL_VICTIM_MOVED)
+          tsp_log::check(last_own < 0, $sformatf("VICTIM_MOVED of tag %h after its MIGRATE's own completion", tag_owner));
+        else begin
+          last_own = i;
+          own++;
+        end
+      end
+      tsp_log::check(own == 1, $sformatf("MIGRATE tag %h: %0d completions of its own", tag_owner, own));
+      foreach (lookups[i]) begin
+        bit [95:0] w;
+        foreach (cpl_log[j]) if (int'(cpl_log[j][7:0]) == lookups[i] && cpl_log[j][11:8] == 4'd2) w = cpl_log[j];
+        result = w[63:32];
+        tsp_log::check(w[19:16] == CPL_OK && result[9:8] == 2'b01 && result[7:0] == color_of(pages[0]),
+                       $sformatf("TT_LOOKUP tag %h of page %h: result %h, expected entry present, color %h", lookups[i],
+                                 pages[0], result, color_of(pages[0])));
+      end
+      for (int i = first; i < cpl_log.size(); i++)
+        tsp_log::info($sformatf("completion %0d: tag %h opcode %0d status %s", i - first, cpl_log[i][7:0], cpl_log[i][11:8],
+                                tsp_cpl_status_e'(cpl_log[i][19:16])));
+    endtask
+  endclass
+
+  // ==========================================================================
+  // mig_io_moving: an I/O read and write to a page that moves back and forth,
+  // each MIGRATE queued while the other three contexts are busy
+  // ==========================================================================
+  class test_mig_io_moving extends tsp_mig_rule_test;
+    localparam int unsigned MOVES = 20;
+    // A burst must complete before the second move of the page after its
+    // issue has completed.
+    localparam int unsigned MOVE_BOUND = 2;
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    task push_move(u64_t page, tsp_color_t dest, ref int tags[$]);
+      int tag;
+      migrate_push(page, dest, tag);
+      if (tag >= 0) tags.push_back(tag);
+    endtask
+
+    virtual task mig_body();
+      u64_t         page;
+      u64_t         others[3];
+      tsp_color_t   colors[2];
+      tsp_dma_burst read;
+      tsp_dma_burst write;
+      tsp_dma_burst bursts[$];
+      tsp_ref_move  m;
+      int           tags[$];
+      longint       done_at[$];
+      int unsigned  pushed;
+      int unsigned  held_core;
+      int unsigned  answer_core;
+      int           tag;
+      held_core = 15;
+      answer_core = 14;
+      page = page_at(2 * COLORS_PER_SLICE + 3, 71);
+      colors[0] = 5 * COLORS_PER_SLICE + 9;
+      colors[1] = color_of(page);
+      warm_page(page, 16, 4, 0);
+      for (int i = 0; i < 3; i++) begin
+        others[i] = page_at((9 + i) * COLORS_PER_SLICE + 2, 72 + i);
+        warm_page(others[i], 2, 0, 4 + i);
+      end
+
+      // three contexts held in RETIRE: core 15's RenameAcks to their S slices wait on the mesh
+      for (int i = 0; i < 3; i++) env.mesh.req_hold[9 + i][held_core] = 1'b1;
+      for (int i = 0; i < 3; i++) begin
+        migrate_push(others[i], (12 + i) * COLORS_PER_SLICE + 6, tag);
+        settle();
+        if (stopped) return;
+      end
+      foreach (others[i]) begin
+        wait_until_renamed(others[i]);
+        wait_not_moving(others[i]);
+      end
+
+      // The fourth context moves the page. Each next MIGRATE is pushed once
+      // the current move has shown its SnpRename and waits for its context.
+      env.cores[answer_core].hold_rename_answer = 1'b1;
+      push_move(page, colors[0], tags);
+      settle();
+      if (stopped) return;
+      env.wait_cycles(40);
+      read = dma_burst(1'b0, 8'h31, pl(page, 0), 4, 1'b0);
+      write = dma_burst(1'b1, 8'h21, pl(page, 8), 4, 1'b1);
+      env.dma.push(read);
+      env.dma.push(write);
+      bursts.push_back(read);
+      bursts.push_back(write);
+      pushed = 1;
+      while (done_at.size() < MOVES && !stopped && tags.size() > 0) begin
+        m = move_of(page);
+        wait_until_renamed(page);
+        if (pushed < MOVES) begin
+          push_move(page, colors[pushed % 2], tags);
+          pushed++;
+        end
+        env.cores[answer_core].hold_rename_answer = 1'b0;
+        while (m != null && m.answered < 0 && m.done < 0) env.wait_cycles(1);
+        env.cores[answer_core].hold_rename_answer = 1'b1;
+        wait_tag(tags.pop_front());
+        done_at.push_back(tsp_log::cycle);
+      end
+      env.cores[answer_core].hold_rename_answer = 1'b0;
+      tsp_log::info($sformatf("%0d moves of page %h completed, %0d refused, last at %0d", done_at.size(), page, refusals,
+                              done_at.size() > 0 ? done_at[$] : -1));
+
+      if (done_at.size() >= 4)
+        tsp_log::info($sformatf("first four moves of the page completed at %0d, %0d, %0d and %0d", done_at[0], done_at[1],
+                                done_at[2], done_at[3]));
+
+      // every burst done within the bound
+      foreach (bursts[i]) begin
+        int unsigned moves;
+        moves = 0;
+        foreach (done_at[k]) if (done_at[k] > bursts[i].issued && (!bursts[i].done || done_at[k] < bursts[i].done_cycle)) moves++;
+        tsp_log::info($sformatf("I/O %s burst issued at %0d: done %b at %0d, %0d moves of the page completed meanwhile",
+                                bursts[i].write ? "write" : "read", bursts[i].issued, bursts[i].done,
+                                bursts[i].done_cycle, moves));
+        tsp_log::check(bursts[i].done && moves <= MOVE_BOUND,
+                       $sformatf("I/O %s burst to page %h waited through %0d moves of the page (bound %0d)",
+                                 bursts[i].write ? "write" : "read", page, moves, MOVE_BOUND));
+      end
+
+      for (int i = 0; i < 3; i++) env.mesh.req_hold[9 + i][held_core] = 1'b0;
+      wait_moves();
+      env.wait_dma(40000);
+      check_bursts_okay(bursts, "to a page that moved back and forth");
+    endtask
+  endclass
+
+  function automatic tsp_test create_rule_test(string name, tsp_env env);
+    case (name)
+      "mig_victim_marked": begin test_mig_victim_marked t = new(env); return t; end
+      "mig_bad_arg_full":  begin test_mig_bad_arg_full t = new(env);  return t; end
+      "mig_cpl_order":     begin test_mig_cpl_order t = new(env);     return t; end
+      "mig_io_moving":     begin test_mig_io_moving t = new(env);     return t; end
+      default:             return null;
+    endcase
+  endfunction
