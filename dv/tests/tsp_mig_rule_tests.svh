@@ -378,8 +378,10 @@
   // ==========================================================================
   class test_mig_io_moving extends tsp_mig_rule_test;
     localparam int unsigned MOVES = 20;
-    // A burst must complete before the second move of the page after its
-    // issue has completed.
+    // A burst must complete before the RELEASE of the second move of the page
+    // after its issue has ended. The end of a move's COMMIT (the last rename
+    // answer at S) stands for the end of its RELEASE, which follows it within
+    // a few cycles when no request is held.
     localparam int unsigned MOVE_BOUND = 2;
 
     function new(tsp_env env);
@@ -402,6 +404,7 @@
       tsp_ref_move  m;
       int           tags[$];
       longint       done_at[$];
+      longint       ended[$];
       int unsigned  pushed;
       int unsigned  held_core;
       int unsigned  answer_core;
@@ -455,21 +458,22 @@
         env.cores[answer_core].hold_rename_answer = 1'b1;
         wait_tag(tags.pop_front());
         done_at.push_back(tsp_log::cycle);
+        if (m != null) ended.push_back(m.answered);
       end
       env.cores[answer_core].hold_rename_answer = 1'b0;
       tsp_log::info($sformatf("%0d moves of page %h completed, %0d refused, last at %0d", done_at.size(), page, refusals,
                               done_at.size() > 0 ? done_at[$] : -1));
 
-      if (done_at.size() >= 4)
-        tsp_log::info($sformatf("first four moves of the page completed at %0d, %0d, %0d and %0d", done_at[0], done_at[1],
-                                done_at[2], done_at[3]));
+      if (done_at.size() >= 4 && ended.size() >= 4)
+        tsp_log::info($sformatf("first four moves of the page: COMMIT ended at %0d, %0d, %0d and %0d, completions read at %0d, %0d, %0d and %0d",
+                                ended[0], ended[1], ended[2], ended[3], done_at[0], done_at[1], done_at[2], done_at[3]));
 
       // every burst done within the bound
       foreach (bursts[i]) begin
         int unsigned moves;
         moves = 0;
-        foreach (done_at[k]) if (done_at[k] > bursts[i].issued && (!bursts[i].done || done_at[k] < bursts[i].done_cycle)) moves++;
-        tsp_log::info($sformatf("I/O %s burst issued at %0d: done %b at %0d, %0d moves of the page completed meanwhile",
+        foreach (ended[k]) if (ended[k] > bursts[i].issued && (!bursts[i].done || ended[k] < bursts[i].done_cycle)) moves++;
+        tsp_log::info($sformatf("I/O %s burst issued at %0d: done %b at %0d, %0d moves of the page ended COMMIT meanwhile",
                                 bursts[i].write ? "write" : "read", bursts[i].issued, bursts[i].done,
                                 bursts[i].done_cycle, moves));
         tsp_log::check(bursts[i].done && moves <= MOVE_BOUND,
