@@ -127,7 +127,7 @@ mig_victim_marked        1, 2   A victim picked while its previous move retires:
                                 a second MIGRATE that needs an entry of the full set gets NO_VICTIM
 mig_cpl_order            1, 2   A MIGRATE with two victim moves, the freed entry taken by another MIGRATE in
                                 between, among TT_LOOKUP commands: one completion per TT_LOOKUP in command order, two
-                                VICTIM_MOVED and then the MIGRATE's own completion, all with its tag
+                                VICTIM_MOVED with a TT_LOOKUP between them, then the MIGRATE's own completion
 mig_bad_arg_full         1      MIGRATE of a page without an entry to its own color, its TT set full with one
                                 permitted entry: one BAD_ARG, no VICTIM_MOVED, no entry left for the page and the
                                 permitted page keeps its color

@@ -315,6 +315,15 @@
       lookup_push(pages[0], lookups);
       env.wait_cycles(600);
       env.cores[fence_core].hold_rename_ack = 1'b0;
+
+      // a TT_LOOKUP between the owner's two VICTIM_MOVED completions
+      start = tsp_log::cycle;
+      while (count_cpl(tag_owner, 1'b1) == 0 && want.exists(tag_owner) && tsp_log::cycle - start < 20000) begin
+        bit got;
+        poll(got);
+        if (!got) env.wait_cycles(4);
+      end
+      lookup_push(pages[0], lookups);
       wait_moves();
       if (stopped) return;
       drain_completions(500);
@@ -368,7 +377,7 @@
       end
       for (int i = first; i < cpl_log.size(); i++)
         tsp_log::info($sformatf("completion %0d: tag %h opcode %0d status %s", i - first, cpl_log[i][7:0], cpl_log[i][11:8],
-                                tsp_cpl_status_e'(cpl_log[i][19:16])));
+                                tsp_cpl_status_e'(cpl_log[i][19:16]).name()));
     endtask
   endclass
 
