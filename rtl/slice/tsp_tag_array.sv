@@ -52,10 +52,9 @@ module tsp_tag_array
   // Initialization sweep
   // ==========================================================================
 
-  // The sweep pushes one all-zero row per cycle into every bank queue, which
-  // drains it in the next cycle. An all-zero word is the code of an all-zero
-  // entry, which is invalid. Going through the queue keeps the sweep off the
-  // macro pins, which see only the read address and the queue head.
+  // The sweep pushes one all-zero word per cycle into every bank queue, which
+  // drains it in the next cycle. Going through the queue keeps the sweep off
+  // the macro pins, which see only the read address and the queue head.
   logic     init_active_q;
   logic     init_done_q;
   tsp_row_t init_row_q;
@@ -79,33 +78,55 @@ module tsp_tag_array
   assign init_done_o = init_done_q;
 
   // ==========================================================================
+  // Encoder
+  // ==========================================================================
+
+  // Rows are encoded on their way into the queue, so a queued row and an SRAM
+  // row pass the same decoder. An all-zero word is the code of an all-zero
+  // entry, which is invalid.
+  ram_word_t wr_code;
+  ram_word_t push_code;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_enc
+    tsp_secded_enc #(
+        .DATA_W(TAG_ENTRY_W)
+    ) u_enc (
+        .data_i  (wr_row_i[w]),
+        .poison_i(1'b0),
+        .code_o  (wr_code[w*TAG_CODE_W+:TAG_CODE_W])
+    );
+  end
+
+  assign push_code = init_active_q ? '0 : wr_code;
+
+  // ==========================================================================
   // Banks
   // ==========================================================================
 
-  ram_word_t bank_rdata[NUM_BANKS];
+  ram_word_t                 bank_rdata    [NUM_BANKS];
+  logic      [NUM_BANKS-1:0] bank_fwd_hit;
+  ram_word_t [NUM_BANKS-1:0] bank_fwd_word;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : u_bank
 
     // write queue
-    logic                          rd_hit;
-    logic                          wr_hit;
-    logic                          push;
-    logic                          drain;
-    tsp_row_t                      push_row;
-    tsp_tag_row_t                  push_entry;
-    logic         [WQ_COUNT_W-1:0] push_slot;
-    logic         [  WQ_DEPTH-1:0] slot_valid_q;
-    tsp_row_t     [  WQ_DEPTH-1:0] slot_row_q;
-    tsp_tag_row_t [  WQ_DEPTH-1:0] slot_entry_q;
-    logic         [WQ_COUNT_W-1:0] count_q;
+    logic                       rd_hit;
+    logic                       wr_hit;
+    logic                       push;
+    logic                       drain;
+    tsp_row_t                   push_row;
+    logic      [WQ_COUNT_W-1:0] push_slot;
+    logic      [  WQ_DEPTH-1:0] slot_valid_q;
+    tsp_row_t  [  WQ_DEPTH-1:0] slot_row_q;
+    ram_word_t [  WQ_DEPTH-1:0] slot_word_q;
+    logic      [WQ_COUNT_W-1:0] count_q;
 
-    assign rd_hit     = rd_valid_i && (rd_bank == BANK_W'(b));
-    assign wr_hit     = wr_valid_i && (wr_bank == BANK_W'(b));
-    assign push       = wr_hit || init_active_q;
-    assign push_row   = init_active_q ? init_row_q : wr_row;
-    assign push_entry = init_active_q ? '0 : wr_row_i;
-    assign drain      = !rd_hit && (count_q != '0);
-    assign push_slot  = drain ? count_q - 1'b1 : count_q;
+    assign rd_hit    = rd_valid_i && (rd_bank == BANK_W'(b));
+    assign wr_hit    = wr_valid_i && (wr_bank == BANK_W'(b));
+    assign push      = wr_hit || init_active_q;
+    assign push_row  = init_active_q ? init_row_q : wr_row;
+    assign drain     = !rd_hit && (count_q != '0);
+    assign push_slot = drain ? count_q - 1'b1 : count_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -128,16 +149,16 @@ module tsp_tag_array
     end
 
     // The queue shifts towards slot 0 on a drain, so the head is always slot
-    // 0 and no pointer mux sits in front of the encoders and the macro pins.
-    // A push lands in the first slot left free after the shift.
+    // 0 and no pointer mux sits in front of the macro pins. A push lands in
+    // the first slot left free after the shift.
     for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_slot
       always_ff @(posedge clk_i) begin
         if (push && push_slot == WQ_COUNT_W'(e)) begin
-          slot_row_q[e]   <= push_row;
-          slot_entry_q[e] <= push_entry;
+          slot_row_q[e]  <= push_row;
+          slot_word_q[e] <= push_code;
         end else if (drain && e < WQ_DEPTH - 1) begin
-          slot_row_q[e]   <= slot_row_q[(e+1)%WQ_DEPTH];
-          slot_entry_q[e] <= slot_entry_q[(e+1)%WQ_DEPTH];
+          slot_row_q[e]  <= slot_row_q[(e+1)%WQ_DEPTH];
+          slot_word_q[e] <= slot_word_q[(e+1)%WQ_DEPTH];
         end
       end
 
@@ -147,21 +168,28 @@ module tsp_tag_array
     assign wq_count_o[b] = count_q;
     assign wq_valid_o[b] = slot_valid_q;
 
-    // encode at the queue head
-    tsp_tag_row_t head_entry;
-    ram_word_t    head_code;
+    // forward of the newest queued row of the read's set
+    logic [WQ_DEPTH-1:0] fwd_match;
+    logic [WQ_DEPTH-1:0] fwd_newest;
+    logic                fwd_later;
 
-    assign head_entry = slot_entry_q[0];
-
-    for (genvar w = 0; w < NUM_WAYS; w++) begin : g_enc
-      tsp_secded_enc #(
-          .DATA_W(TAG_ENTRY_W)
-      ) u_enc (
-          .data_i  (head_entry[w]),
-          .poison_i(1'b0),
-          .code_o  (head_code[w*TAG_CODE_W+:TAG_CODE_W])
-      );
+    always_comb begin
+      fwd_later = 1'b0;
+      for (int e = WQ_DEPTH - 1; e >= 0; e--) begin
+        fwd_match[e]  = rd_hit && slot_valid_q[e] && (slot_row_q[e] == rd_row);
+        fwd_newest[e] = fwd_match[e] && !fwd_later;
+        fwd_later |= fwd_match[e];
+      end
     end
+
+    always_comb begin
+      bank_fwd_word[b] = '0;
+      for (int e = 0; e < WQ_DEPTH; e++) begin
+        bank_fwd_word[b] |= slot_word_q[e] & {$bits(ram_word_t) {fwd_newest[e]}};
+      end
+    end
+
+    assign bank_fwd_hit[b] = fwd_later;
 
     // a read first, then the queue head
     logic      ram_req;
@@ -172,7 +200,7 @@ module tsp_tag_array
     assign ram_req   = rd_hit || drain;
     assign ram_we    = drain;
     assign ram_addr  = rd_hit ? rd_row : slot_row_q[0];
-    assign ram_wdata = head_code;
+    assign ram_wdata = slot_word_q[0];
 
     tsp_ram_1p #(
         .DEPTH  (ROWS_PER_BANK),
@@ -192,19 +220,11 @@ module tsp_tag_array
     // Queue assertions
     // ========================================================================
 
-    logic queued_same_set;
-    always_comb begin
-      queued_same_set = 1'b0;
-      for (int e = 0; e < WQ_DEPTH; e++) begin
-        queued_same_set |= slot_valid_q[e] && (slot_row_q[e] == rd_row);
-      end
-    end
-
     `TSP_ASSERT(NoReadWhenQueueFull_A, rd_hit |-> (count_q != FULL_COUNT))
     `TSP_ASSERT(NoWriteWhenQueueFull_A, wr_hit |-> (count_q != FULL_COUNT))
-    `TSP_ASSERT(NoReadOfQueuedSet_A, rd_hit |-> !queued_same_set)
     `TSP_ASSERT(CountMatchesSlots_A, 32'(count_q) == $countones(slot_valid_q))
     `TSP_ASSERT(SlotsFromHead_A, slot_valid_q == WQ_DEPTH'((1 << count_q) - 1))
+    `TSP_ASSERT_ONEHOT0(OneForwardSlot_A, fwd_newest)
     if ((1 << WQ_COUNT_W) != WQ_DEPTH + 1) begin : g_count_range
       `TSP_ASSERT(CountInRange_A, count_q <= FULL_COUNT)
     end
@@ -218,29 +238,62 @@ module tsp_tag_array
   // the macro pins, then the RAM read
   localparam int unsigned RAM_DELAY = 1 + RAM_PIN_STAGES;
 
-  logic [RAM_DELAY-1:0]                rd_valid_pipe_q;
-  logic [RAM_DELAY-1:0][NUM_BANKS-1:0] rd_bank_pipe_q;
-  logic                                rd_valid_q;
-  logic [NUM_BANKS-1:0]                rd_bank_hit_q;
+  logic                                     fwd_hit;
+  ram_word_t                                fwd_word;
+  logic      [RAM_DELAY-1:0]                rd_valid_pipe_q;
+  logic      [RAM_DELAY-1:0][NUM_BANKS-1:0] rd_bank_pipe_q;
+  logic      [RAM_DELAY-1:0]                fwd_pipe_q;
+  ram_word_t [RAM_DELAY-1:0]                fwd_word_pipe_q;
+  logic                                     rd_valid_q;
+  logic      [NUM_BANKS-1:0]                rd_bank_hit_q;
+  logic                                     fwd_hit_q;
+
+  // Only the read's bank can match, so the banks' words are simply merged.
+  always_comb begin
+    fwd_word = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      fwd_word |= bank_fwd_word[b];
+    end
+  end
+
+  assign fwd_hit = |bank_fwd_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_pipe_q <= '0;
       rd_bank_pipe_q  <= '0;
+      fwd_pipe_q      <= '0;
     end else begin
       rd_valid_pipe_q[0] <= rd_valid_i;
+      fwd_pipe_q[0]      <= fwd_hit;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        rd_bank_pipe_q[0][b] <= rd_valid_i && (rd_bank == BANK_W'(b));
+        rd_bank_pipe_q[0][b] <= rd_valid_i && (rd_bank == BANK_W'(b)) && !fwd_hit;
       end
       for (int s = 1; s < RAM_DELAY; s++) begin
         rd_valid_pipe_q[s] <= rd_valid_pipe_q[s-1];
         rd_bank_pipe_q[s]  <= rd_bank_pipe_q[s-1];
+        fwd_pipe_q[s]      <= fwd_pipe_q[s-1];
+      end
+    end
+  end
+
+  // The forwarded word is taken in the cycle of the read, because a drain in
+  // the next cycle shifts the queue and a slot number would then name another
+  // row. It follows the SRAM read through the stages of the macro pins.
+  always_ff @(posedge clk_i) begin
+    if (fwd_hit) begin
+      fwd_word_pipe_q[0] <= fwd_word;
+    end
+    for (int s = 1; s < RAM_DELAY; s++) begin
+      if (fwd_pipe_q[s-1]) begin
+        fwd_word_pipe_q[s] <= fwd_word_pipe_q[s-1];
       end
     end
   end
 
   assign rd_valid_q    = rd_valid_pipe_q[RAM_DELAY-1];
   assign rd_bank_hit_q = rd_bank_pipe_q[RAM_DELAY-1];
+  assign fwd_hit_q     = fwd_pipe_q[RAM_DELAY-1];
 
   // last cycle: correct every way
   ram_word_t                   read_code;
@@ -248,10 +301,10 @@ module tsp_tag_array
   logic         [NUM_WAYS-1:0] read_ce;
   logic         [NUM_WAYS-1:0] read_ue;
 
-  // One flop per bank steers the bank's read word, so no decode sits
-  // between the select register and its wide fan-out.
+  // One flop per source steers its word, so no decode sits between the
+  // select register and its wide fan-out.
   always_comb begin
-    read_code = '0;
+    read_code = fwd_word_pipe_q[RAM_DELAY-1] & {$bits(ram_word_t) {fwd_hit_q}};
     for (int b = 0; b < NUM_BANKS; b++) begin
       read_code |= bank_rdata[b] & {$bits(ram_word_t) {rd_bank_hit_q[b]}};
     end
@@ -303,7 +356,8 @@ module tsp_tag_array
   `TSP_ASSERT(NoReadBeforeInit_A, rd_valid_i |-> init_done_o)
   `TSP_ASSERT(NoWriteBeforeInit_A, wr_valid_i |-> init_done_o)
   `TSP_ASSERT_KNOWN(RdValidKnown_A, rd_valid_i)
-  `TSP_ASSERT_ONEHOT0(ReadBankOneHot_A, rd_bank_hit_q)
+  `TSP_ASSERT(OneReadSource_A, rd_valid_q == |{fwd_hit_q, rd_bank_hit_q})
+  `TSP_ASSERT_ONEHOT0(ReadSourceOneHot_A, {fwd_hit_q, rd_bank_hit_q})
   `TSP_ASSERT_KNOWN(WrValidKnown_A, wr_valid_i)
   `TSP_ASSERT(RdSetKnown_A, rd_valid_i |-> !$isunknown(rd_set_i))
   `TSP_ASSERT(WrSetKnown_A, wr_valid_i |-> !$isunknown(wr_set_i))
