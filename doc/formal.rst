@@ -274,7 +274,9 @@ Slice arbiter set busy rule
 ---------------------------
 
 The wrapper rebuilds the sets in T1..E from the issue port, with whether each op may write a data row, and
-takes the write queue contents as free inputs.
+takes the data write queue contents as free inputs.
+Queued tag writes do not hold a set, because a read takes the newest queued row of its set, so they are not
+inputs of the arbiter.
 The stages of the macro pins count among T1..E.
 Credits are left fully open, so only the set check limits issue.
 The properties are listed below.
@@ -283,7 +285,7 @@ The properties are listed below.
 Property         Meaning
 ===============  ======================================================================================
 NoIssueInFlight  no op issues to a set with an older op in T1..T3, or in D1..E with a data write to queue
-NoIssueQueued    no op issues to a set with a tag or data write in a bank queue
+NoIssueQueued    no op issues to a set with a data write in a bank queue
 ===============  ======================================================================================
 
 The task is given below.
@@ -291,7 +293,7 @@ The task is given below.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-sets_full       full package sizes               prove, k-induction, depth 2                22 s
+sets_full       full package sizes               prove, k-induction, depth 2                3 s
 ==============  ===============================  ========================================  ========
 
 Left out: the credit checks, the class order and which op is issued.

@@ -16,8 +16,6 @@ module tsp_slice_arb_props
     input  tsp_slice_op_t                                      in_op_i,
     input  logic                                               mig_valid_i,
     input  tsp_slice_op_t                                      mig_op_i,
-    input  logic          [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0]   tag_wq_valid_i,
-    input  tsp_set_t      [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0]   tag_wq_set_i,
     input  logic          [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0]   data_wq_valid_i,
     input  tsp_set_t      [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0]   data_wq_set_i,
     // seen by the testbench
@@ -74,8 +72,6 @@ module tsp_slice_arb_props
       .mig_ready_o    (mig_ready),
       .mig_op_i       (mig_op_i),
       .tag_wq_count_i (tag_wq_count),
-      .tag_wq_valid_i (tag_wq_valid_i),
-      .tag_wq_set_i   (tag_wq_set_i),
       .data_wq_count_i(data_wq_count),
       .data_wq_valid_i(data_wq_valid_i),
       .data_wq_set_i  (data_wq_set_i),
@@ -130,7 +126,8 @@ module tsp_slice_arb_props
     end
   end
 
-  // an older op of the set still to queue its tag write, or its data write
+  // an older op of the set still to queue its tag write, or its data write,
+  // and a queued data write of the set
   always_comb begin
     set_in_flight = 1'b0;
     set_queued    = 1'b0;
@@ -139,9 +136,6 @@ module tsp_slice_arb_props
           (s <= TAG_WRITE_STAGE || stage_wr_q[s]);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        set_queued |= tag_wq_valid_i[b][e] && tag_wq_set_i[b][e] == issue_set;
-      end
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
         set_queued |= data_wq_valid_i[b][e] && data_wq_set_i[b][e] == issue_set;
       end
@@ -165,7 +159,7 @@ module tsp_slice_arb_props
   // ==========================================================================
 
   // no op issues to a set with an older op that still has a write to queue, or
-  // with a queued write
+  // with a queued data write
   NoIssueInFlight: assert property (@(posedge clk_i) !rst_ni || !issue_valid_o || !set_in_flight);
   NoIssueQueued: assert property (@(posedge clk_i) !rst_ni || !issue_valid_o || !set_queued);
 `ifdef FORMAL

@@ -23,8 +23,6 @@ module tsp_slice_arb_props_tb;
 
   logic                                           valid[4];
   tsp_slice_op_t                                  op[4];
-  logic          [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_valid;
-  tsp_set_t      [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_set;
   logic          [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_valid;
   tsp_set_t      [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_set;
   logic                                           issue_valid;
@@ -42,8 +40,6 @@ module tsp_slice_arb_props_tb;
       .in_op_i        (op[2]),
       .mig_valid_i    (valid[3]),
       .mig_op_i       (op[3]),
-      .tag_wq_valid_i (tag_wq_valid),
-      .tag_wq_set_i   (tag_wq_set),
       .data_wq_valid_i(data_wq_valid),
       .data_wq_set_i  (data_wq_set),
       .issue_valid_o  (issue_valid),
@@ -80,10 +76,6 @@ module tsp_slice_arb_props_tb;
       end
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        tag_wq_valid[b][e] = ($urandom % 100) < 15;
-        tag_wq_set[b][e]   = tsp_set_t'($urandom % NUM_TEST_SETS);
-      end
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
         data_wq_valid[b][e] = ($urandom % 100) < 15;
         data_wq_set[b][e]   = tsp_set_t'($urandom % NUM_TEST_SETS);
@@ -101,7 +93,7 @@ module tsp_slice_arb_props_tb;
   always @(posedge clk) begin
     if (rst_n && issue_valid) begin
       if (u_props.stage_valid_q != '0) hit_count[0]++;
-      if ((tag_wq_valid != '0) || (data_wq_valid != '0)) hit_count[1]++;
+      if (data_wq_valid != '0) hit_count[1]++;
     end
   end
 

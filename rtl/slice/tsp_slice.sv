@@ -270,8 +270,6 @@ module tsp_slice
       .mig_ready_o     (mig_cand_ready),
       .mig_op_i        (mig_cand_op),
       .tag_wq_count_i  (tag_wq_count),
-      .tag_wq_valid_i  (tag_wq_valid),
-      .tag_wq_set_i    (tag_wq_set),
       .data_wq_count_i (data_wq_count),
       .data_wq_valid_i (data_wq_valid),
       .data_wq_set_i   (data_wq_set),

@@ -38,8 +38,6 @@ module tsp_slice_arb
     input  tsp_slice_op_t                                                       mig_op_i,
     // write queues of the arrays
     input  logic           [                  NUM_BANKS-1:0][ TAG_WQ_CNT_W-1:0] tag_wq_count_i,
-    input  logic           [                  NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_valid_i,
-    input  tsp_set_t       [                  NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_set_i,
     input  logic           [                  NUM_BANKS-1:0][DATA_WQ_CNT_W-1:0] data_wq_count_i,
     input  logic           [                  NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_valid_i,
     input  tsp_set_t       [                  NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_set_i,
@@ -352,13 +350,13 @@ module tsp_slice_arb
 
   // A set is busy until the writes of its ops have left for the SRAM: while an
   // op to it is in T1..D1, or in DP..E with a data write to queue, or while a
-  // write to it is queued. An op that queues no data write frees its set after
-  // D1, as a younger op reads its tag row after the row write and writes no
-  // data row before the older op's read. The younger op's first DN message
-  // leaves at its T3, after the older op's response at E.
+  // data write to it is queued. A queued tag row needs no wait, because the tag
+  // array hands the newest queued row of a set to a read of that set. An op
+  // that queues no data write frees its set after D1, as a younger op reads
+  // its tag row after the row write and writes no data row before the older
+  // op's read. The younger op's first DN message leaves at its T3, after the
+  // older op's response at E.
   function automatic logic set_busy(tsp_set_t set, flight_t [NUM_STAGES-1:0] flight,
-                                    logic [NUM_BANKS-1:0][TAG_WQ_DEPTH-1:0] tvalid,
-                                    tsp_set_t [NUM_BANKS-1:0][TAG_WQ_DEPTH-1:0] tset,
                                     logic [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dvalid,
                                     tsp_set_t [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dset);
     logic busy;
@@ -367,9 +365,6 @@ module tsp_slice_arb
       busy |= flight[s].valid && flight[s].set == set && (s <= TAG_WRITE_STAGE || flight[s].data_wr);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        busy |= tvalid[b][e] && tset[b][e] == set;
-      end
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
         busy |= dvalid[b][e] && dset[b][e] == set;
       end
@@ -382,7 +377,7 @@ module tsp_slice_arb
     tsp_bank_t bank;
     logic      ok;
     bank = set[BANK_W-1:0];
-    ok   = !set_busy(set, flight_q, tag_wq_valid_i, tag_wq_set_i, data_wq_valid_i, data_wq_set_i);
+    ok   = !set_busy(set, flight_q, data_wq_valid_i, data_wq_set_i);
     if (dest == DEST_CORE) begin
       ok &= ({1'b0, core_held} + 1'b1) <= {1'b0, egress_credit_i};
     end
@@ -511,7 +506,6 @@ module tsp_slice_arb
 
   `TSP_ASSERT(NoIssueBeforeInit_A, !init_done_i |-> !issue_valid_o)
   `TSP_ASSERT(NoIssueToBusySet_A, issue_valid_o |-> !set_busy(line_set(issue_op_o.line), flight_q,
-                                                              tag_wq_valid_i, tag_wq_set_i,
                                                               data_wq_valid_i, data_wq_set_i))
   `TSP_ASSERT(OneSetInFlight_A, issue_valid_o |=> flight_q[0].valid)
   `TSP_ASSERT(IssueRecordOfOp_A, issue_valid_o |-> issue_flight == op_flight(issue_op_o))
