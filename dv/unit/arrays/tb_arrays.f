@@ -7,4 +7,5 @@ rtl/common/tsp_secded_enc.sv
 rtl/common/tsp_secded_dec.sv
 rtl/slice/tsp_tag_array.sv
 rtl/slice/tsp_data_array.sv
+dv/unit/arrays/tb_arrays_check.sv
 dv/unit/arrays/tb_arrays.sv
