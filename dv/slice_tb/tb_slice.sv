@@ -149,6 +149,7 @@ module tb_slice;
 
   `include "tb_slice_env.svh"
   `include "tb_slice_backdoor.svh"
+  `include "tb_slice_tag_shadow.svh"
   `include "tb_slice_tests.svh"
   `include "tb_slice_mig_tests.svh"
 
