@@ -152,6 +152,7 @@ module tb_slice;
   `include "tb_slice_tag_shadow.svh"
   `include "tb_slice_tests.svh"
   `include "tb_slice_mig_tests.svh"
+  `include "tb_slice_fwd_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -205,6 +206,14 @@ module tb_slice;
       "mig_hold_full":     test_mig_hold_full();
       "mig_replay_drain":  test_mig_replay_drain();
       "mig_wbb_drain":     test_mig_wbb_drain();
+      "fwd_pair":          test_fwd_pair();
+      "fwd_drain_read":    test_fwd_drain_read();
+      "fwd_two_rows":      test_fwd_two_rows();
+      "fwd_full":          test_fwd_full();
+      "fwd_slot_shift":    test_fwd_slot_shift();
+      "fwd_owner_snoop":   test_fwd_owner_snoop();
+      "fwd_ecc":           test_fwd_ecc();
+      "fwd_ue_twice":      test_fwd_ue_twice();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
