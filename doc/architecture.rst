@@ -97,10 +97,13 @@ The request class carries replays of waiting requests ahead of new mesh and I/O 
 The migration class carries line moves, requests forwarded from S and D's held requests.
 A class whose head cannot issue yields its turn.
 
-A set is busy from the issue of an operation until that operation's tag write and data write have reached the SRAM.
-An operation that writes no data row therefore frees its set after D1, where its tag row enters the bank queue, and one that may write a data row keeps it busy until E.
+A set is busy from the issue of an operation until the operation has passed D1, where its tag row write, if it has one, enters the bank queue.
+An operation that may write a data row keeps its set busy until that write has left the data queue.
+No operation is issued to a busy set.
+A queued tag row does not hold its set, because a tag read of the set takes the newest queued row in place of the SRAM's row (section `Arrays`_).
+Data has no such forward, so a set with a queued data write stays busy.
 A write that has left its bank queue is in the flops at the macro pins and reaches the SRAM one cycle later, ahead of any read that follows it through the same flops.
-No operation is issued to a busy set, so no operation ever reads a row that an older one will still write, and no bypass is needed.
+A younger operation of a set can therefore issue ``TAG_RD_LATENCY + 3`` cycles (six) after the older one, and two read hits of one set accepted one cycle apart give first data 10 and 15 cycles after their acceptance (``make test``, slice bench ``fwd_pair``).
 An operation issued when an older one of its set is in DP reaches T3 after the older one has passed E, so the older response enters egress before any DN message of the younger operation.
 This holds while ``TAG_RD_LATENCY + 1`` is at least ``DATA_RD_LATENCY``, which the arbiter asserts for every pair of operations in flight.
 The arbiter also holds credits, so that nothing after stage A ever stalls.
@@ -131,8 +134,18 @@ Data, per bank         3      stage E of a fill, writeback, snoop with data, I/O
 =====================  =====  ==============================================================
 
 A queue drains in any cycle in which its bank is not read.
-It shifts towards its first entry on every drain, so the head that drives the encoders and the macro pins is always the same flops, and a write lands in the first free entry after the shift.
+It shifts towards its first entry on every drain, so the head that drives the macro pins is always the same flops, and a write lands in the first free entry after the shift.
 The tag row of T3 is registered once before it enters its queue, so that the directory decision and the page filter's way exclusion end at one register instead of at every queue entry.
+A tag row is encoded as it enters its queue, so the queue holds code words.
+
+A tag read takes the newest queued row of its set, if its bank queue holds one, in place of the SRAM's row.
+In T1 every entry of the read's bank compares its set with the read's set, and the word of the newest matching entry is taken into a register in the same cycle.
+The word follows the SRAM read through TP and replaces the bank's read word at T2, in front of the SECDED decoders, so the compare and select end at a flop.
+The word is taken at T1 and not as an entry number, because a drain in TP shifts the queue and the number would then name the next younger row.
+The SRAM is read for a forwarded read too, and its word is dropped, so the forward does not change when a queue drains.
+A row that left its queue before the read's T1 is in the flops at the macro pins and reaches the SRAM ahead of the read.
+A forwarded row passes the same decoders as an SRAM row, so an error in a queued row is corrected, logged and handled exactly as it would be after the drain.
+An SRAM row in error under a newer queued row of its set is never read, and the drain overwrites it.
 
 A hit writes its tag row only when the row changes.
 A read hit (RdShared, RdUnique, Upgrade or I/O read) leaves the row as it is when its way already holds RRPV 0, a set touched bit and the directory state that the hit would write, and the row had no corrected error.

@@ -195,6 +195,7 @@ Service rules of a slice
 
 The slice that holds a line's name is its home.
 A request is served in the order of its lookup in the home slice.
+Each lookup sees the directory state that every earlier lookup of its set left, also while that state is still on its way into the tag array.
 The outcome of each request is given below, where "others" means every core other than the requester.
 
 ==========================  ===================================  ====================================================
@@ -289,6 +290,9 @@ A core's requests to different lines                          may complete in an
 I/O writes with the same AXI ID to one line                   take effect in issue order
 I/O requests with different IDs                               free order
 A request to a set with an older waiting request              waits behind it, in arrival order
+Two requests for lines of one set in one slice                looked up in order, each after the directory update
+                                                              of the one before; the later lookup starts at least
+                                                              six cycles after the earlier
 Fault records from several slices in one cycle                logged in a free order
 ============================================================  ======================================================
 
