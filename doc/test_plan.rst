@@ -30,7 +30,8 @@ Test               Seeds        Checks
 =================  ===========  ==================================================================================
 smoke              1, 2         Register reset values, and one miss and one hit in every slice
 rand_coherence     1, 2, 3      16 cores on shared lines with backpressure, every grant and snoop against the model
-hit_rate           1, 2         Lookups per cycle and first-data latency of plain read hits, 16 cores
+hit_rate           1, 2, 3, 4   Lookups per cycle and first-data latency of plain read hits, 16 cores
+hit_rate_pairs     1            The same, on set orders read from a file, with one set twice within a few reads
 mem_stream         1            Reads in flight and data rate per memory port, clean and with dirty victims
 isolation          1            A victim's hits and misses do not depend on aggressors on their own colors
 rand_hot           1, 2         Many cores on few lines, long mesh delays and heavy backpressure
@@ -44,6 +45,20 @@ adv_empty          1            ADVISE with no candidate and with no tracker ent
 trk_window         1, 2         Tracker windows read under traffic and at rest
 trk_snap_cycle     1            A tracker snapshot in the cycle of a count increment
 =================  ===========  ==================================================================================
+
+Each slice of ``hit_rate`` takes its sets from a fresh random permutation on every pass over them, and a set that comes twice within a few reads across two permutations makes the younger read wait for the older's tag row write.
+The two simulators shuffle differently, so one seed gives each simulator its own set orders, and a seed can pass under one and fail under the other.
+``hit_rate_pairs`` reads the orders that Verilator drew for seed 1 from ``dv/tests/cases/hit_rate_pairs.sets``, so that both simulators run one stimulus.
+The log gives, for every slice, the slowest first data of the window with its core, set and cycle, and the count of reads over 12 cycles.
+The plusargs below serve the tracing of a late read.
+
+==================  ======================================================================
+Plusarg             Effect
+==================  ======================================================================
+``+LATE_READS``     Logs every read of the window whose first data takes over 12 cycles
+``+SETS_OUT=file``  Writes the set orders of the uniform stream to the file
+``+SETS_IN=file``   Reads the set orders of the uniform stream from the file
+==================  ======================================================================
 
 Errors, Resources and Reset
 ---------------------------

@@ -19,6 +19,20 @@ package tsp_tests_pkg;
     int unsigned  reads;
   } tsp_watch_t;
 
+  // one accepted request, until its first data
+  typedef struct {
+    longint    cycle;
+    tsp_line_t line;
+  } tsp_accept_t;
+
+  // slowest first data of a slice
+  typedef struct {
+    int        lat;
+    longint    accept;
+    int        core;
+    tsp_line_t line;
+  } tsp_slow_read_t;
+
   class tsp_port_monitor;
     virtual tsp_tb_if vif;
     bit     on;
@@ -36,7 +50,9 @@ package tsp_tests_pkg;
     longint lat_count[NUM_SLICES];
     int     lat_max[NUM_SLICES];
     longint lat_late[NUM_SLICES];
-    longint accept_at[bit [15:0]];
+    tsp_slow_read_t slowest[NUM_SLICES];
+    bit     log_late;
+    tsp_accept_t accept_at[bit [15:0]];
     bit     dn_held[NUM_SLICES];
 
     // memory, per port
@@ -74,6 +90,10 @@ package tsp_tests_pkg;
         lat_count[s] = 0;
         lat_max[s] = 0;
         lat_late[s] = 0;
+        slowest[s].lat = 0;
+        slowest[s].accept = -1;
+        slowest[s].core = -1;
+        slowest[s].line = '0;
       end
       foreach (ar_fire[p]) begin
         ar_fire[p] = 0;
@@ -111,7 +131,8 @@ package tsp_tests_pkg;
         tsp_dn_msg_t  dn;
         if (vif.mesh_req_valid[s] && vif.mesh_req_ready[s]) begin
           req = vif.mesh_req[s];
-          accept_at[{4'(s), req.src, req.txn_id}] = tsp_log::cycle;
+          accept_at[{4'(s), req.src, req.txn_id}].cycle = tsp_log::cycle;
+          accept_at[{4'(s), req.src, req.txn_id}].line = req.line;
           if (on) req_fire[s]++;
           if (int'(req.src) == watch_core && req_is_checked(req.op)) begin
             tsp_watch_t w;
@@ -140,14 +161,27 @@ package tsp_tests_pkg;
           bit [15:0] key;
           key = {4'(s), 4'($clog2(dn.target)), dn.txn_id};
           if (accept_at.exists(key)) begin
-            int lat;
-            lat = int'(tsp_log::cycle - accept_at[key]);
+            int          lat;
+            tsp_accept_t acc;
+            acc = accept_at[key];
+            lat = int'(tsp_log::cycle - acc.cycle);
             accept_at.delete(key);
             if (on) begin
               lat_sum[s] += lat;
               lat_count[s]++;
-              if (lat > lat_max[s]) lat_max[s] = lat;
-              if (lat > 12) lat_late[s]++;
+              if (lat > lat_max[s]) begin
+                lat_max[s] = lat;
+                slowest[s].lat = lat;
+                slowest[s].accept = acc.cycle;
+                slowest[s].core = $clog2(dn.target);
+                slowest[s].line = acc.line;
+              end
+              if (lat > 12) begin
+                lat_late[s]++;
+                if (log_late)
+                  tsp_log::info($sformatf("late read: slice %0d core %0d txn %0d set %0d line %h accepted at %0d, first data after %0d",
+                                          s, $clog2(dn.target), dn.txn_id, line_set(acc.line), acc.line, acc.cycle, lat));
+              end
             end
           end
         end
@@ -414,6 +448,12 @@ package tsp_tests_pkg;
     int unsigned     ramp = 600;
     int unsigned     outstanding;
     tsp_port_monitor mon;
+    // Set orders of the uniform stream, written out or read back. The two
+    // simulators shuffle differently, so one seed gives each its own stimulus,
+    // and a file carries one simulator's orders into the other.
+    string           sets_file;
+    int              sets_out;
+    int              sets_in;
 
     function new(tsp_env env);
       super.new(env);
@@ -422,6 +462,20 @@ package tsp_tests_pkg;
 
     function tsp_pa_line_t set_line(int unsigned s, int unsigned set, int unsigned t);
       return line_at(s, set / LINES_PER_PAGE, t, set % LINES_PER_PAGE);
+    endfunction
+
+    // comment lines at the head of a set order file
+    function void skip_comments(int fd);
+      forever begin
+        int    c;
+        string text;
+        c = $fgetc(fd);
+        if (c != "#") begin
+          if (c >= 0) void'($ungetc(c, fd));
+          return;
+        end
+        void'($fgets(text, fd));
+      end
     endfunction
 
     // Every 16th line of the 16,384 read, since a full scan of every name of
@@ -474,7 +528,24 @@ package tsp_tests_pkg;
           s = (c + i) % NUM_SLICES;
           if (perm[s].size() == 0) begin
             perm[s] = sets;
-            perm[s].shuffle();
+            if (sets_in != 0 && !one_bank) begin
+              bit seen[int unsigned];
+              bit outside;
+              seen.delete();
+              outside = 1'b0;
+              foreach (perm[s][k]) begin
+                if ($fscanf(sets_in, "%d", perm[s][k]) != 1)
+                  tsp_log::fail($sformatf("%s: set order file ends early", name));
+                seen[perm[s][k]] = 1'b1;
+                if (perm[s][k] >= NUM_SETS) outside = 1'b1;
+              end
+              tsp_log::check(seen.num() == sets.size() && !outside,
+                             $sformatf("%s: set order of slice %0d in the file is no permutation", name, s));
+            end else perm[s].shuffle();
+            if (sets_out != 0 && !one_bank) begin
+              foreach (perm[s][k]) $fwrite(sets_out, "%0d ", perm[s][k]);
+              $fwrite(sets_out, "\n");
+            end
           end
           env.core_op(c, CORE_LOAD, set_line(s, perm[s].pop_front(), Tag));
         end
@@ -516,10 +587,15 @@ package tsp_tests_pkg;
       for (int s = 0; s < NUM_SLICES; s++) begin
         real rate;
         rate = real'(mon.req_fire[s]) / mon.cycles;
-        tsp_log::info($sformatf("%s slice %2d: %0.3f lookups/cycle, REQ ready low %0.3f, REQ idle %0.3f, DN data %0.3f/cycle, DN idle %0.3f, first data avg %0.2f max %0d",
+        tsp_log::info($sformatf("%s slice %2d: %0.3f lookups/cycle, REQ ready low %0.3f, REQ idle %0.3f, DN data %0.3f/cycle, DN idle %0.3f, first data avg %0.2f max %0d, %0d of %0d over 12",
                                 name, s, rate, real'(mon.req_stall[s]) / mon.cycles, real'(mon.req_empty[s]) / mon.cycles,
                                 real'(mon.dn_data[s]) / mon.cycles, real'(mon.dn_idle[s]) / mon.cycles,
-                                mon.lat_count[s] ? real'(mon.lat_sum[s]) / mon.lat_count[s] : 0.0, mon.lat_max[s]));
+                                mon.lat_count[s] ? real'(mon.lat_sum[s]) / mon.lat_count[s] : 0.0, mon.lat_max[s],
+                                mon.lat_late[s], mon.lat_count[s]));
+        if (mon.slowest[s].core >= 0)
+          tsp_log::info($sformatf("%s slice %2d: slowest read from core %0d, set %0d, line %h, accepted at cycle %0d, first data after %0d",
+                                  name, s, mon.slowest[s].core, line_set(mon.slowest[s].line), mon.slowest[s].line,
+                                  mon.slowest[s].accept, mon.slowest[s].lat));
         if (rate < worst_rate) begin
           worst_rate = rate;
           worst_slice = s;
@@ -545,6 +621,7 @@ package tsp_tests_pkg;
       int  lat_slice;
       int unsigned hop = 1;
       int unsigned round_trip;
+      string       file;
       void'($value$plusargs("HOP=%d", hop));
       void'($value$plusargs("WINDOW=%d", window));
       env.mesh.hop_latency = hop;
@@ -558,6 +635,20 @@ package tsp_tests_pkg;
       outstanding = 2 * round_trip + 16;
       if (outstanding > 255) outstanding = 255;
       mon = new(env.vif);
+      mon.log_late = $test$plusargs("LATE_READS");
+      if ($value$plusargs("SETS_OUT=%s", file)) begin
+        sets_out = $fopen(file, "w");
+        $fwrite(sets_out, "# hit_rate set orders of the uniform stream, one slice's permutation a line in draw order, written by +SETS_OUT\n");
+      end
+      void'($value$plusargs("SETS_IN=%s", sets_file));
+      if (sets_file != "") begin
+        sets_in = $fopen(sets_file, "r");
+        if (sets_in == 0) tsp_log::fail($sformatf("cannot read set order file %s", sets_file));
+        else begin
+          skip_comments(sets_in);
+          tsp_log::info($sformatf("set orders of the uniform stream from %s", sets_file));
+        end
+      end
       fork
         mon.run();
       join_none
@@ -566,6 +657,8 @@ package tsp_tests_pkg;
 
       // uniform hits: the target case
       stream("uniform", 1'b0, ramp + window + 1000);
+      if (sets_out != 0) $fclose(sets_out);
+      if (sets_in != 0) $fclose(sets_in);
       report("uniform", worst, worst_slice, worst_lat, lat_slice);
       tsp_log::check(env.sb.plain_hits > window * NUM_SLICES / 2, $sformatf("only %0d plain hits measured", env.sb.plain_hits));
       tsp_log::check(env.sb.snoop_hits == 0 && env.sb.miss_count == 0,
@@ -2287,6 +2380,11 @@ package tsp_tests_pkg;
       "smoke":          begin test_smoke t = new(env);          return t; end
       "rand_coherence": begin test_rand_coherence t = new(env); return t; end
       "hit_rate":       begin test_hit_rate t = new(env);       return t; end
+      "hit_rate_pairs": begin
+        test_hit_rate t = new(env);
+        t.sets_file = "dv/tests/cases/hit_rate_pairs.sets";
+        return t;
+      end
       "part_viol":      begin test_part_viol t = new(env);      return t; end
       "dma":            begin test_dma t = new(env);            return t; end
       "ecc":            begin test_ecc t = new(env);            return t; end
