@@ -2,13 +2,6 @@
 // tb_slice_tag_shadow.svh : tag array shadow, checked at every tag read
 // ============================================================================
 
-  // The shadow takes every row write from the tag array's write port in queue
-  // order, drains its own bank queues in each cycle without a read of the bank,
-  // and gives each read the newest queued row of its set, else its SRAM row.
-  // Every row that T2 hands to T3 is compared with it. Errors come from the
-  // testbench alone: a way whose stored code word differs from the code of its
-  // row in one bit must read as correctable, in two bits as uncorrectable.
-
   typedef logic [TAG_CHECK_W-1:0]  shadow_check_t;
   typedef logic [TAG_ENTRY_W-1:0]  shadow_entry_t;
   typedef logic [TAG_ROW_BITS-1:0] shadow_word_t;
@@ -66,6 +59,10 @@
   // ==========================================================================
   // Code and backdoor
   // ==========================================================================
+
+  // Errors come from the testbench alone: a way whose stored code word differs
+  // from the testbench's own code of its row in one bit must read as
+  // correctable, in two bits as uncorrectable.
 
   // Hsiao columns: the odd values of weight 3 and up, by weight, then value
   function automatic void shadow_build_code();
