@@ -43,6 +43,7 @@ module tsp_fault_merge
   logic       [    COUNT_W-1:0]            free_slots;
   logic       [NUM_SOURCES-1:0]            accept;
   logic       [NUM_SOURCES-1:0][PTR_W-1:0] slot;
+  tsp_fault_t [NUM_SOURCES-1:0]            stamped;
   logic       [  SRC_CNT_W-1:0]            num_valid;
   logic       [  SRC_CNT_W-1:0]            num_accept;
   logic                                    pop;
@@ -84,11 +85,19 @@ module tsp_fault_merge
     num_valid = seen;
   end
 
+  // The slice number goes into the record before the write. A write of the unit
+  // field alone leaves the word's other bits unknown in the equivalence reference.
+  always_comb begin
+    for (int i = 0; i < NUM_SOURCES; i++) begin
+      stamped[i]      = evt_i[i];
+      stamped[i].unit = {1'b0, slice_id_i};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NUM_SOURCES; i++) begin
       if (accept[i]) begin
-        entry_q[slot[i]]      <= evt_i[i];
-        entry_q[slot[i]].unit <= {1'b0, slice_id_i};
+        entry_q[slot[i]] <= stamped[i];
       end
     end
   end
