@@ -24,4 +24,5 @@ rtl/slice/tsp_filter_dn.sv
 rtl/slice/tsp_page_filter.sv
 rtl/slice/tsp_color_mon.sv
 rtl/slice/tsp_fault_merge.sv
+rtl/slice/tsp_slice_io_rsp.sv
 rtl/slice/tsp_slice.sv

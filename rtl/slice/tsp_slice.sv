@@ -467,16 +467,10 @@ module tsp_slice
     end
   end
 
-  tsp_fifo #(
-      .T    (tsp_io_rsp_t),
-      .DEPTH(IO_RSP_FIFO_DEPTH)
-  ) u_io_rsp_fifo (
+  tsp_slice_io_rsp u_io_rsp_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (io_fifo_valid),
-      /* verilator lint_off PINCONNECTEMPTY */  // writers hold credits, the FIFO never refuses
-      .in_ready_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
       .in_data_i  (io_fifo_in),
       .out_valid_o(io_rsp_valid_o),
       .out_ready_i(io_rsp_ready_i),
