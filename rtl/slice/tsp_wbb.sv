@@ -91,10 +91,15 @@ module tsp_wbb
       (alloc_i.owner_valid ? core_onehot(alloc_i.owner) : '0);
 
   for (genvar e = 0; e < NUM_WBB; e++) begin : g_entry
-    logic alloc_here;
-    logic data_here;
-    logic done_here;
-    logic rsp_here;
+    logic       alloc_here;
+    logic       data_here;
+    logic       done_here;
+    logic       rsp_here;
+    wbb_state_e state_d;
+    logic       snp_wait_d;
+    logic       data_wait_d;
+    logic       llc_dirty_d;
+    logic       snp_dirty_d;
 
     assign is_free[e] = (state_q[e] == WBB_FREE);
     assign is_write[e] = (state_q[e] == WBB_WRITE);
@@ -106,6 +111,60 @@ module tsp_wbb
     assign done_here = snp_done_valid_i && (snp_done_i.id == tsp_mshr_id_t'(e));
     assign rsp_here = mem_wr_rsp_valid_i && (mem_wr_rsp_i.id == tsp_wbb_id_t'(e));
 
+    // Every field starts from its present value, because a case that sets a
+    // register in only some states gives the equivalence reference an unknown
+    // default.
+    always_comb begin
+      state_d     = state_q[e];
+      snp_wait_d  = snp_wait_q[e];
+      data_wait_d = data_wait_q[e];
+      llc_dirty_d = llc_dirty_q[e];
+      snp_dirty_d = snp_dirty_q[e];
+      unique case (state_q[e])
+        WBB_FREE: begin
+          if (alloc_here) begin
+            state_d     = WBB_ACTIVE;
+            snp_wait_d  = (alloc_targets != '0);
+            data_wait_d = alloc_i.dirty;
+            llc_dirty_d = alloc_i.dirty;
+            snp_dirty_d = 1'b0;
+          end
+        end
+        WBB_ACTIVE: begin
+          if (done_here) begin
+            snp_wait_d = 1'b0;
+            if (snp_done_i.has_data) begin
+              snp_dirty_d = 1'b1;
+            end
+          end
+          if (data_here) begin
+            data_wait_d = 1'b0;
+          end
+          if (!snp_wait_q[e] && !data_wait_q[e]) begin
+            state_d = (llc_dirty_q[e] || snp_dirty_q[e]) ? WBB_WRITE : WBB_RETIRE;
+          end
+        end
+        WBB_WRITE: begin
+          if (write_load && write_grant[e]) begin
+            state_d = WBB_WAIT;
+          end
+        end
+        WBB_WAIT: begin
+          if (rsp_here) begin
+            state_d = WBB_RETIRE;
+          end
+        end
+        WBB_RETIRE: begin
+          if (retire_take && retire_grant[e]) begin
+            state_d = WBB_FREE;
+          end
+        end
+        default: begin
+          state_d = WBB_FREE;
+        end
+      endcase
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         state_q[e]     <= WBB_FREE;
@@ -114,49 +173,11 @@ module tsp_wbb
         llc_dirty_q[e] <= 1'b0;
         snp_dirty_q[e] <= 1'b0;
       end else begin
-        unique case (state_q[e])
-          WBB_FREE: begin
-            if (alloc_here) begin
-              state_q[e]     <= WBB_ACTIVE;
-              snp_wait_q[e]  <= (alloc_targets != '0);
-              data_wait_q[e] <= alloc_i.dirty;
-              llc_dirty_q[e] <= alloc_i.dirty;
-              snp_dirty_q[e] <= 1'b0;
-            end
-          end
-          WBB_ACTIVE: begin
-            if (done_here) begin
-              snp_wait_q[e] <= 1'b0;
-              if (snp_done_i.has_data) begin
-                snp_dirty_q[e] <= 1'b1;
-              end
-            end
-            if (data_here) begin
-              data_wait_q[e] <= 1'b0;
-            end
-            if (!snp_wait_q[e] && !data_wait_q[e]) begin
-              state_q[e] <= (llc_dirty_q[e] || snp_dirty_q[e]) ? WBB_WRITE : WBB_RETIRE;
-            end
-          end
-          WBB_WRITE: begin
-            if (write_load && write_grant[e]) begin
-              state_q[e] <= WBB_WAIT;
-            end
-          end
-          WBB_WAIT: begin
-            if (rsp_here) begin
-              state_q[e] <= WBB_RETIRE;
-            end
-          end
-          WBB_RETIRE: begin
-            if (retire_take && retire_grant[e]) begin
-              state_q[e] <= WBB_FREE;
-            end
-          end
-          default: begin
-            state_q[e] <= WBB_FREE;
-          end
-        endcase
+        state_q[e]     <= state_d;
+        snp_wait_q[e]  <= snp_wait_d;
+        data_wait_q[e] <= data_wait_d;
+        llc_dirty_q[e] <= llc_dirty_d;
+        snp_dirty_q[e] <= snp_dirty_d;
       end
     end
 
