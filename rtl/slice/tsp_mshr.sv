@@ -300,13 +300,9 @@ module tsp_mshr
       if (retire_valid_i) begin
         valid_q[retire_id_i] <= 1'b0;
       end
-      case ({
-        alloc_valid_i, retire_valid_i
-      })
-        2'b10:   free_count_q <= free_count_q - 1'b1;
-        2'b01:   free_count_q <= free_count_q + 1'b1;
-        default: free_count_q <= free_count_q;
-      endcase
+      if (alloc_valid_i != retire_valid_i) begin
+        free_count_q <= alloc_valid_i ? free_count_q - 1'b1 : free_count_q + 1'b1;
+      end
     end
   end
 
