@@ -13,9 +13,9 @@ EQUIV_FILES    = $(call unit_files,$(EQUIV_TOP))
 EQUIV_WALL_S  ?= 1800
 EQUIV_THREADS ?= $(SYNTH_THREADS)
 
-# Where the findings of the reference name an x, an x of the reference may
-# take any value, unless EQUIV_X_DONT_CARE=0, which keeps every x free.
-EQUIV_X_DONT_CARE ?= 1
+# Every x of the reference is free. EQUIV_X_DONT_CARE=1 lets it take any value
+# where the findings of the reference name an x.
+EQUIV_X_DONT_CARE ?= 0
 define equiv_job
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
