@@ -74,7 +74,7 @@ A unit bench is built under Verilator only for the copies of `make mutants` and 
 `make mig-2000` runs 2,000 random page moves under traffic in the top bench, outside CI.
 `make model` runs the Murphi models, and `make synth-slice` and `make synth` run synthesis; these three are outside CI.
 `make pnr` places and routes a netlist of synthesis under the stock OpenROAD flow at the slow (WC) and fast (BC) ASAP7 corners, with the settings of `syn/config.mk` and the constraints of `syn/constraints.sdc`, and reports routing, router DRC and the slack of each corner.
-`make equiv` proves a routed or synthesized netlist equal to its RTL, and `make gl-slice` runs the slice smoke bench without its backdoor error injection (`dv/gl/tb_slice_gl.f`) on the netlist of the layout slice from unknown values.
+`make equiv` proves a routed or synthesized netlist equal to its RTL whatever value an unknown (x) of the RTL holds, and `make gl-slice` runs the slice smoke bench without its backdoor error injection (`dv/gl/tb_slice_gl.f`) on the netlist of the layout slice from unknown values.
 `make gl-top` runs the top smoke bench on the top netlist of `make synth SYNTH_NETLIST=1`, and `make gl-unit-tsp_mig_engine` and `make gl-unit-tsp_tt` run the engine and translation table benches on their netlists of `make synth-unit`, also from unknown values.
 Every gate-level bench fails on any cycle after reset with an unknown valid, ready or handshake output, and each has an RTL twin (`make gl-slice-rtl`, `make gl-top-rtl` and `make gl-rtl-unit-<module>`) that runs it on the RTL from unknown values.
 These also run outside CI.
@@ -110,13 +110,13 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -210.4 ps after synthesis, 249 failing endpoints (+14.2 ps by the synthesis estimate of the layout) | `make synth-slice` |
 | Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -199.5 ps after synthesis, 9,888 failing endpoints (-37.4 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
-| Layouts of the 15 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met by all 17, each in its own layout (table below) | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
-| Routed netlists of the 17 units above equal to their RTL | proved, exit status 0 | every one proved equivalent (table below) | `make equiv EQUIV_TOP=<unit>` |
+| Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met by all 18, each in its own layout (table below) | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
+| Routed netlists of the 18 units above equal to their RTL | proved, exit status 0 | every one proved equivalent, with every unknown value of the RTL free (table below) | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s, on an older revision of the RTL (not run again on this one) | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Gate-level test, netlist of synthesis of the layout slice (533,399 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,716 checks passed and 0 failed, control outputs known on all 4,953 cycles after reset (seed 1), 69 s, 1.2 GiB | `make synth-slice`, then `make gl-slice` |
 | Gate-level test, top netlist of synthesis (8,691,412 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | not run: the simulator ran out of memory while building the netlist, under the run's limit of 10 GiB, after 5 min 22 s and 7.9 GiB resident, with no cycle simulated (a known issue). The same bench on the RTL from unknown values passes its 1,047 checks with control outputs known on every cycle after reset (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top` (fails) |
-| Gate-level test, netlist of `tsp_mig_engine` (35,080 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 27 s of CPU time for the list. The same list on the RTL from unknown values also passes (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
-| Gate-level test, netlist of `tsp_tt` (17,550 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 869,170 checks passed and 0 failed, 24,600 answers checked against the model, control outputs known on all 41,960 cycles after reset, without the RAM backdoor's error injection (seed 1), 5 s | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
+| Gate-level test, netlist of `tsp_mig_engine` (34,800 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 5 s of CPU time for the list. The same list on the RTL from unknown values also passes (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
+| Gate-level test, netlist of `tsp_tt` (17,389 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 869,170 checks passed and 0 failed, 24,600 answers checked against the model, control outputs known on all 41,960 cycles after reset, without the RAM backdoor's error injection (seed 1), 10 s on a loaded machine | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 46 rows: 42 killed, M38 and M73 proved, M12 and M13 waived | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 154 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,224,469 in 106 s, safety and deadlock only | `make model` |
@@ -128,45 +128,49 @@ The flow time is the wall time of `make pnr` with two cores on a machine shared 
 
 | Unit | Cells after synthesis (macros) | Cells after repair (hold buffers) | Setup slack WC / BC | Hold slack WC / BC | Die | Flow time | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tsp_fault_merge` | 3,642 (0) | 5,723 (1,439) | +748.1 / +1,279.6 ps | +105.7 / +58.8 ps | 39.3 um | 89 s | met |
+| `tsp_fault_merge` | 3,637 (0) | 5,765 (1,463) | +721.9 / +1,266.2 ps | +114.7 / +57.8 ps | 39.3 um | 61 s | met |
 | `tsp_slice_pipe_data` | 7,682 (0) | 21,349 (9,742) | +662.3 / +836.8 ps | +69.0 / +28.4 ps | 124.0 um, by its pins | 197 s | met |
-| `tsp_snoop_eng` | 8,404 (3) | 16,301 (6,004) | +802.1 / +896.7 ps | +119.2 / +43.8 ps | 124.1 um | 127 s | met |
+| `tsp_snoop_eng` | 8,394 (3) | 16,262 (6,012) | +760.9 / +879.6 ps | +106.4 / +50.2 ps | 124.0 um | 117 s | met |
 | `tsp_replay_q` | 11,780 (10) | 24,178 (8,538) | +497.5 / +751.5 ps | +75.9 / +45.6 ps | 105.3 um | 149 s | met |
-| `tsp_slice_arb` | 14,397 (0) | 32,428 (11,893) | +58.3 / +529.1 ps | +98.6 / +47.7 ps | 127.0 um, by its pins | 236 s | met |
+| `tsp_slice_arb` | 14,744 (0) | 32,389 (11,493) | +45.4 / +518.8 ps | +80.9 / +43.7 ps | 127.0 um, by its pins | 170 s | met |
+| `tsp_slice_io_rsp` | 14,903 (0) | 29,432 (12,719) | +1,133.9 / +1,464.7 ps | +98.2 / +47.1 ps | 78.4 um | 114 s | met |
 | `tsp_slice_pipe_tag` | 18,970 (0) | 42,419 (16,995) | +46.4 / +511.2 ps | +74.7 / +37.7 ps | 148.0 um, by its pins | 353 s | met |
-| `tsp_mshr` | 18,897 (18) | 32,701 (6,670) | +317.8 / +664.9 ps | +80.8 / +49.0 ps | 137.8 um | 300 s | met, though synthesis alone misses by 187.7 ps |
+| `tsp_mshr` | 18,899 (18) | 36,937 (10,853) | +309.8 / +652.1 ps | +119.6 / +53.1 ps | 137.8 um | 183 s | met, though synthesis alone misses by 237.8 ps |
 | `tsp_color_mon` | 19,450 (0) | 28,577 (7,627) | +413.6 / +707.2 ps | +114.6 / +55.3 ps | 92.6 um | 207 s | met |
-| `tsp_wbb` | 20,964 (18) | 38,432 (11,061) | +144.0 / +578.7 ps | +78.3 / +50.7 ps | 138.6 um | 313 s | met |
-| `tsp_slice_ingress` | 25,156 (0) | 51,866 (18,278) | +503.9 / +875.8 ps | +115.6 / +53.1 ps | 187.0 um, by its pins | 382 s | met |
+| `tsp_wbb` | 20,982 (18) | 38,951 (11,276) | +163.4 / +584.2 ps | +68.1 / +54.5 ps | 138.7 um | 311 s | met |
+| `tsp_slice_ingress` | 25,237 (0) | 52,444 (17,971) | +555.7 / +904.8 ps | +106.4 / +54.4 ps | 187.0 um, by its pins | 444 s | met |
 | `tsp_data_array` | 28,736 (48) | 58,783 (19,470) | +826.8 / +1,286.9 ps | +84.5 / +16.3 ps | 592.5 um | 746 s | met |
 | `tsp_slice_egress` | 35,849 (0) | 65,575 (23,017) | +686.6 / +841.7 ps | +85.1 / +40.7 ps | 123.5 um | 572 s | met |
 | `tsp_hot_tracker` | 47,691 (0) | 59,575 (5,096) | +882.8 / +1,334.5 ps | +114.0 / +53.9 ps | 136.3 um | 579 s | met |
 | `tsp_tag_array` | 57,323 (20) | 109,753 (44,202) | +921.8 / +1,330.6 ps | +60.6 / +35.3 ps | 320.1 um | 744 s | met |
-| `tsp_page_filter` | 64,120 (0) | 119,533 (42,812) | +334.2 / +673.4 ps | +106.8 / +50.2 ps | 308.0 um, by its pins | 558 s | met |
-| `tsp_tt` (top level) | 17,550 (8) | 30,517 (9,625) | +1,022.3 / +1,447.9 ps | +116.7 / +48.4 ps | 253.1 um | 279 s | met |
-| `tsp_mig_engine` (top level) | 35,080 (8) | 77,014 (14,349) | +123.5 / +541.5 ps | +75.1 / +31.2 ps | 510.0 um, by its pins | 507 s | met |
+| `tsp_page_filter` | 63,728 (0) | 119,872 (42,747) | +402.2 / +703.1 ps | +112.8 / +51.4 ps | 308.0 um, by its pins | 381 s | met |
+| `tsp_tt` (top level) | 17,389 (8) | 29,255 (8,920) | +1,098.5 / +1,509.6 ps | +124.7 / +50.9 ps | 253.1 um | 154 s | met |
+| `tsp_mig_engine` (top level) | 34,800 (8) | 78,149 (14,535) | +221.7 / +588.3 ps | +107.6 / +41.0 ps | 510.0 um, by its pins | 521 s | met |
 
 Each routed netlist above was proved equal to its RTL by `make equiv EQUIV_TOP=<unit>`, which exits 0 only on a proof.
+Every unknown value of the RTL was left free (`EQUIV_X_DONT_CARE` at its default of 0), so each proof holds whatever value such an x takes.
+The other eight units (`tsp_slice_pipe_data`, `tsp_replay_q`, `tsp_slice_pipe_tag`, `tsp_color_mon`, `tsp_data_array`, `tsp_slice_egress`, `tsp_hot_tracker` and `tsp_tag_array`) did not change in this revision and were not laid out or proved again. Their references have no x, so their proofs too ran with every x free.
 
 | Unit | Compare points | Time |
 | --- | --- | --- |
-| `tsp_fault_merge` | 73 | 5 s |
+| `tsp_fault_merge` | 73 | 3 s |
 | `tsp_slice_pipe_data` | 3,568 | 9 s |
-| `tsp_snoop_eng` | 2,468 | 8 s |
+| `tsp_snoop_eng` | 2,468 | 7 s |
 | `tsp_replay_q` | 3,000 | 28 s |
-| `tsp_slice_arb` | 1,482 | 20 s |
+| `tsp_slice_arb` | 1,482 | 7 s |
+| `tsp_slice_io_rsp` | 533 | 8 s |
 | `tsp_slice_pipe_tag` | 3,817 | 51 s |
-| `tsp_mshr` | 5,279 | 53 s |
+| `tsp_mshr` | 5,279 | 32 s |
 | `tsp_color_mon` | 289 | 32 s |
-| `tsp_wbb` | 4,970 | 39 s |
-| `tsp_slice_ingress` | 2,040 | 31 s |
+| `tsp_wbb` | 4,970 | 36 s |
+| `tsp_slice_ingress` | 2,040 | 14 s |
 | `tsp_data_array` | 13,426 | 49 s |
 | `tsp_slice_egress` | 624 | 70 s |
 | `tsp_hot_tracker` | 162 | 65 s |
 | `tsp_tag_array` | 6,518 | 65 s |
-| `tsp_page_filter` | 2,520 | 93 s |
-| `tsp_tt` | 2,673 | 24 s |
-| `tsp_mig_engine` | 11,931 | 35 s |
+| `tsp_page_filter` | 2,520 | 78 s |
+| `tsp_tt` | 2,673 | 16 s |
+| `tsp_mig_engine` | 11,931 | 31 s |
 
 The move figures were measured by the team simulator, seed 1, at the reset settings, `TOKEN_RATE` 0x2D and `TOKEN_DEPTH` 16, which `doc/architecture.rst` (move budget) derives from the budget and from runs of `mig_bandwidth` at other settings.
 The Murphi figures are from the models of the rename protocol on this revision, run single-threaded on a machine shared with other jobs.
@@ -181,10 +185,10 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 14 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle. Handing the newest queued row of a set to a read of that set (a forward from the tag write queue) brought seed 2 to 12 cycles under the team simulator, but under Verilator it tripped its own check that a forwarded queue slot stays in place for a cycle, which was not traced, so it is not in this revision |
 | Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked. The forward of the newest queued tag row (see seed 2) does not cure it: with that forward and its slot check made non-fatal, seed 1 under Verilator passed every data and coherence check but still took 15 cycles in slice 0, while the slot check fired 717 times |
 | Full-size timing is not closed | `make synth` misses 2.60 ns by 199.5 ps with 9,888 failing endpoints, all inside the slices. In each slice the worst paths run from the page filter's move FIFO count into the hold buffer's link registers (-199.5 ps, 160 endpoints), and from the slice arbiter's issue choice into the tag pipe's T1 request register (388 endpoints), the hold buffer's size count, the arbiter's held request and the page filter's drain and pending stages. In the layout slice (`make synth-slice`, -210.4 ps, 249 failing endpoints) the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (head, link, release and size registers, 238 endpoints) and from the arbiter into the tag pipe's T1 request register (11 endpoints). The translation table, the migration engine, the I/O bridge, the advisor and the MSHRs have no failing endpoint: the table now takes every request into an input register, the engine queues its operations in two entries, and the advisor forms its products in a stage of its own. The tag pipe no longer reaches the replay queue's order matrices from its T3 decision. Registering the slice arbiter's new requests and what the page filter takes at its check met 2.60 ns in `make synth-slice` (+17.1 ps), but it adds a cycle to every request, `make synth` still missed by 232.1 ps with it, and `mig_one_slice` then fell to a demand share of 77%, so it is not in this revision. A register in front of the MSHRs' completion choice was taken out again for the same reason (`mig_one_slice` 75% with it), because the full top showed no failing MSHR path without it. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere, so a single run ranks the paths only roughly |
-| The layout slice is laid out unit by unit, not as one block | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 15 units were laid out and proved one at a time. The wiring between them and the slice's I/O response FIFO (`u_io_rsp_fifo`, a `tsp_fifo` of eight 528-bit entries, 14,897 cells after synthesis), which sits in `tsp_slice` outside every unit, are in no layout. A trial layout of that FIFO alone, through a one-module wrapper that is not in the repository, met both corners (setup +1,136.9 and +1,445.3 ps, hold +95.9 and +46.2 ps, die 78.4 um) and its routed netlist was proved equal, but no make target reproduces it |
+| The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO (`u_io_rsp_fifo`, eight 528-bit entries) is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic is 1,433 cells, 426 of them registers: the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check. The count comes from one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
-| The hold repair after global routing spends its buffer cap on paths that already meet hold in the largest units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing (35 ps in `tsp_data_array` on this revision, at a fakeram write data pin behind a 42 ps wire). In `tsp_tag_array` and `tsp_page_filter` it reached the flow's cap of 20% more buffers (20,054 and 21,424), raising the worst hold estimate only from 40.0 to 41.9 ps and from 40.0 to 52.8 ps. Every unit meets hold, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
-| Ten of the proofs let an unknown value of the RTL take any value | the equivalence check runs with the reference's x as don't-care whenever synthesis of the reference reports an x constant, which it did for `tsp_fault_merge`, `tsp_snoop_eng`, `tsp_mshr`, `tsp_wbb`, `tsp_slice_ingress`, `tsp_slice_arb`, `tsp_page_filter`, `tsp_tt`, `tsp_mig_engine` and the trial FIFO. In the FIFO the x is the default of the select that the reference builds for `tsp_fifo`'s count update (an if and an else-if), which is never taken because a second select passes the old count, and most of these units hold a `tsp_fifo`. The x of each unit was not traced, so a netlist that differs from the RTL only where the RTL is unknown would pass these proofs |
+| The hold repair after global routing spends its buffer cap on paths that already meet hold in the largest units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing (35 ps in `tsp_data_array` on this revision, at a fakeram write data pin behind a 42 ps wire). In `tsp_tag_array` it reached the flow's cap of 20% more buffers (20,054), raising the worst hold estimate only from 40.0 to 41.9 ps. In `tsp_page_filter` it now reaches 60.0 ps with 21,167 buffers (13.7% more area). Every unit meets hold, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
+| The references of `tsp_page_filter` and `tsp_tt` still hold an x constant | synthesis of the reference builds a select with an x default for a register that only two branches of an if and else-if, or of a case, count up or down. In `tsp_page_filter` this is the size count of each list of `tsp_hold_buf.sv` (lines 170 to 177, a case whose third arm holds the count), and in `tsp_tt` the credit count of each slice (`tsp_tt.sv`, lines 655 to 658). The x is never read, because the register loads the select only when one of the two counting branches is taken. Both routed netlists were proved with every x free, and both x leave the reference when the count is written as one enable and one two-way select, as in `tsp_fifo` and `tsp_mshr`. `tsp_advisor`, `tsp_ctrl_regs`, `tsp_io_accept`, `tsp_io_burst_q`, `tsp_io_rd_path` and `tsp_io_wr_path`, which are not laid out alone, also give an x whose source was not traced |
 | The I/O write path is not proved equal to its form before the shared address acceptance (`tsp_io_accept`) was taken out of it | the read path was proved equal to its previous RTL by the equivalence checker, but the write path's check ran out of its 1,500 s budget without an answer. The I/O bridge's unit bench and the top tests of I/O bursts pass on the new form, and a side-by-side simulation of the old and new write paths on random inputs over 200,000 cycles (two seeds, about 4,100 bursts each) found no difference at their outputs. That proof is outside the make targets |
 | The RRPV that a snoop completion writes into a way rebuilt after an uncorrectable tag error is not checked | the replay of the snoop's own request follows in the next pass of the set and promotes the line to 0 whatever the completion wrote, so `tag_ue_snoop` passes with either value (seed 1 also passed on the revision that wrote 3). The RRPV of a rebuilt fill is checked by `tag_ue_fill` and by the slice bench's `ecc_tag_busy` |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
