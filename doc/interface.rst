@@ -70,6 +70,13 @@ The block leaves reset at the second rising edge of ``clk_i`` after ``rst_ni`` r
 An access set up earlier waits with ``pready_o`` low and then completes normally, so no write completes without taking effect.
 A request presented in the first cycle after initialization ends is accepted and served normally.
 
+Every agent on the mesh ports, the memory on the AXI master ports and every DMA agent on the AXI slave port must be reset together with the block.
+At reset every L1 cache and TLB is emptied, and every transaction in flight on any port is dropped.
+No request, snoop, AXI transfer or response issued before the reset is answered or completed after it.
+An offer that reset withdraws (a valid/ready sender whose valid falls before its handshake) is not sent again.
+The memory must therefore never return an R or B for a transfer issued before the reset, because after it the block reuses the same MSHR and writeback-entry IDs for other lines.
+A core must not keep a line or a page color across the reset, because the directory and the translation table are cleared and every page is then named by its original color.
+
 Mesh ports
 ==========
 
@@ -195,6 +202,7 @@ Service rules of a slice
 
 The slice that holds a line's name is its home.
 A request is served in the order of its lookup in the home slice.
+Each lookup sees the directory state that every earlier lookup of its set left, also while that state is still on its way into the tag array.
 The outcome of each request is given below, where "others" means every core other than the requester.
 
 ==========================  ===================================  ====================================================
@@ -289,6 +297,9 @@ A core's requests to different lines                          may complete in an
 I/O writes with the same AXI ID to one line                   take effect in issue order
 I/O requests with different IDs                               free order
 A request to a set with an older waiting request              waits behind it, in arrival order
+Two requests for lines of one set in one slice                looked up in order, each after the directory update
+                                                              of the one before; the later lookup starts at least
+                                                              six cycles after the earlier
 Fault records from several slices in one cycle                logged in a free order
 ============================================================  ======================================================
 
@@ -388,7 +399,8 @@ The translation table (TT) maps a physical page to its current color.
 It has 8,192 entries in 1,024 sets of 8 ways; the set is PA page bits [9:0] (PA[21:12]).
 Only pages whose current color differs from their original color have entries.
 A lookup of a page without an entry answers with the original color.
-An entry is marked moving while its page is in a migration, from HOLD until RELEASE ends.
+An entry is marked moving while its page is in a migration, until the move's RELEASE ends.
+The mark is set at HOLD, or, for a victim move, when the entry is picked as a victim (section `Page migration`_).
 A core's ``TtLookup`` of a moving page is answered with ``Retry``, and the I/O port waits and looks up again, so no agent obtains a new name before the old slice has every rename answer.
 Each entry carries a return-permitted bit, set by software with the ``TT_PERMIT`` command.
 When a new entry finds its set full, the victim is chosen only among valid entries that are not moving and are return-permitted, and is first moved back to its original color.
@@ -523,7 +535,8 @@ Commands
 
 Software writes ``CMD_ARG0`` to ``CMD_ARG2`` and then ``CMD_PUSH``.
 The command queue holds 8 commands; a push to a full queue is refused with ``pslverr_o``.
-Every command produces exactly one completion, in the order of the commands.
+Every command other than ``MIGRATE`` produces exactly one completion, and these completions appear in the order of their commands.
+A ``MIGRATE`` produces one ``VICTIM_MOVED`` completion for each victim move it caused and then one completion of its own, all with its tag, and these can appear between the completions of other commands.
 The completion queue holds 8 entries, and a command other than ``MIGRATE`` is not started while it is full.
 A started command keeps one entry reserved until its completion enters, so a completion is never dropped.
 A completion from the migration engine waits while the queue has no entry that is free and not reserved.
@@ -569,8 +582,6 @@ For every other completion ``CPL2`` reads 0.
 
 ``MIGRATE`` commands are handed to the migration engine in order, and each completes when its move has ended (after RETIRE, section `Phases`_), so completions of two moves can appear in either order.
 A ``MIGRATE`` waits at the head of the command queue while all four migration contexts are busy.
-Every other command completes in command order.
-A victim move completes with ``VICTIM_MOVED`` before the ``MIGRATE`` that needed it.
 ``SNAPSHOT`` copies every slice's epoch counters to their snapshot copies and clears them, in the same cycle in all slices.
 A nonzero ``EPOCH_LEN`` does the same every ``EPOCH_LEN`` cycles.
 
@@ -622,10 +633,15 @@ When every ``RenameAck`` is counted before S's part of RELEASE ends, S's entry i
 The engine sees the end of RETIRE at its next poll of S, which follows the previous one by 8 to 16 cycles.
 The context stays busy until the completion has been handed over.
 It completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
+``BAD_ARG`` leaves the translation table as it was.
+It creates no entry and moves no victim, also when the page has no entry and its set is full.
 When a set is full and a victim qualifies, the victim page is first moved back to its original color in the same context, which frees its entry, and that move completes with ``VICTIM_MOVED``.
+The victim's entry is marked moving when it is picked, and stays marked until the victim move's RELEASE ends.
+In that time a ``MIGRATE`` of the victim page completes with ``BUSY_PAGE``, a core's ``TtLookup`` of it is answered with ``Retry``, ``TT_LOOKUP`` reports it moving ([9] = 1), and no other ``MIGRATE`` picks it as a victim.
 The freed entry is not reserved for that ``MIGRATE``, whose context takes the set again only after the victim move has completed.
 A ``MIGRATE`` accepted in between may take the entry, and the first ``MIGRATE`` then needs another victim move, which also completes with ``VICTIM_MOVED``, or completes with ``NO_VICTIM`` when no entry qualifies.
-A victim can be a page whose own previous move has ended RELEASE but not yet RETIRE, because its moving mark is cleared at the end of RELEASE; its victim move starts HOLD only once that previous move has completed.
+A victim can be a page whose own previous move has ended RELEASE but not yet RETIRE, because its moving mark is cleared at the end of RELEASE.
+Its victim move then waits before HOLD, with the entry marked moving from the pick, until that previous move has completed.
 The engine does not check partition masks.
 Software must only move a page to a color that every partition using it may access.
 

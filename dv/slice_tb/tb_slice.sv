@@ -149,9 +149,11 @@ module tb_slice;
 
   `include "tb_slice_env.svh"
   `include "tb_slice_backdoor.svh"
+  `include "tb_slice_tag_shadow.svh"
   `include "tb_slice_tests.svh"
   `include "tb_slice_mig_tests.svh"
   `include "tb_slice_issue_tests.svh"
+  `include "tb_slice_fwd_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -212,6 +214,14 @@ module tb_slice;
       "issue_pop_check":   test_issue_pop_check();
       "issue_hold_edge":   test_issue_hold_edge();
       "issue_retry_dn":    test_issue_retry_dn();
+      "fwd_pair":          test_fwd_pair();
+      "fwd_drain_read":    test_fwd_drain_read();
+      "fwd_two_rows":      test_fwd_two_rows();
+      "fwd_full":          test_fwd_full();
+      "fwd_slot_shift":    test_fwd_slot_shift();
+      "fwd_owner_snoop":   test_fwd_owner_snoop();
+      "fwd_ecc":           test_fwd_ecc();
+      "fwd_ue_twice":      test_fwd_ue_twice();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end

@@ -16,8 +16,6 @@ module tsp_slice_arb_props
     input  tsp_slice_op_t                                      in_next_op_i,
     input  logic                                               mig_next_valid_i,
     input  tsp_slice_op_t                                      mig_next_op_i,
-    input  logic          [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0]   tag_wq_valid_i,
-    input  tsp_set_t      [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0]   tag_wq_set_i,
     input  logic          [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0]   data_wq_valid_i,
     input  tsp_set_t      [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0]   data_wq_set_i,
     // seen by the testbench
@@ -108,8 +106,6 @@ module tsp_slice_arb_props
       .mig_next_valid_i(mig_next_valid_i),
       .mig_next_op_i  (mig_next_op_i),
       .tag_wq_count_i (tag_wq_count),
-      .tag_wq_valid_i (tag_wq_valid_i),
-      .tag_wq_set_i   (tag_wq_set_i),
       .data_wq_count_i(data_wq_count),
       .data_wq_valid_i(data_wq_valid_i),
       .data_wq_set_i  (data_wq_set_i),
@@ -164,7 +160,8 @@ module tsp_slice_arb_props
     end
   end
 
-  // an older op of the set still to queue its tag write, or its data write
+  // an older op of the set still to queue its tag write, or its data write,
+  // and a queued data write of the set
   always_comb begin
     set_in_flight = 1'b0;
     set_queued    = 1'b0;
@@ -173,9 +170,6 @@ module tsp_slice_arb_props
           (s <= TAG_WRITE_STAGE || stage_wr_q[s]);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        set_queued |= tag_wq_valid_i[b][e] && tag_wq_set_i[b][e] == issue_set;
-      end
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
         set_queued |= data_wq_valid_i[b][e] && data_wq_set_i[b][e] == issue_set;
       end
@@ -195,39 +189,29 @@ module tsp_slice_arb_props
   AsmResetFirst: assume property (@(posedge clk_i) started_q || !rst_ni);
 
   // ==========================================================================
-  // Write queues, fed only by the operations in flight
+  // Data write queues, fed only by the operations in flight
   // ==========================================================================
 
-  // A row enters its tag queue from D1 and a data write its data queue from
-  // E, so a set queued now was queued in the last cycle or left the flight
-  // there. The arbiter's checks taken a cycle ahead rely on this.
-  logic     [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_valid_q;
-  tsp_set_t [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_set_q;
+  // A data write enters its queue from E, so a set queued now was queued in
+  // the last cycle or left the flight there. The arbiter's checks taken a
+  // cycle ahead rely on this.
   logic     [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_valid_q;
   tsp_set_t [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_set_q;
-  logic                                        tag_from_q;
-  tsp_set_t                                    tag_from_set_q;
   logic                                        data_from_q;
   tsp_set_t                                    data_from_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_valid_q  <= '0;
       data_valid_q <= '0;
-      tag_from_q   <= 1'b0;
       data_from_q  <= 1'b0;
     end else begin
-      tag_valid_q  <= tag_wq_valid_i;
       data_valid_q <= data_wq_valid_i;
-      tag_from_q   <= stage_valid_q[TAG_WRITE_STAGE];
       data_from_q  <= stage_valid_q[NUM_STAGES-1] && stage_wr_q[NUM_STAGES-1];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    tag_set_q       <= tag_wq_set_i;
     data_set_q      <= data_wq_set_i;
-    tag_from_set_q  <= stage_set_q[TAG_WRITE_STAGE];
     data_from_set_q <= stage_set_q[NUM_STAGES-1];
   end
 
@@ -238,11 +222,6 @@ module tsp_slice_arb_props
   always_comb begin
     queues_fed = 1'b1;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        queues_fed &= !tag_wq_valid_i[b][e] ||
-            (tag_valid_q[b][e] && tag_set_q[b][e] == tag_wq_set_i[b][e]) ||
-            (tag_from_q && tag_from_set_q == tag_wq_set_i[b][e]);
-      end
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
         queues_fed &= !data_wq_valid_i[b][e] ||
             (data_valid_q[b][e] && data_set_q[b][e] == data_wq_set_i[b][e]) ||
@@ -258,7 +237,7 @@ module tsp_slice_arb_props
   // ==========================================================================
 
   // no op issues to a set with an older op that still has a write to queue, or
-  // with a queued write
+  // with a queued data write
   NoIssueInFlight: assert property (@(posedge clk_i) !rst_ni || !issue_valid_o || !set_in_flight);
   NoIssueQueued: assert property (@(posedge clk_i) !rst_ni || !issue_valid_o || !set_queued);
 `ifdef FORMAL
@@ -270,9 +249,6 @@ module tsp_slice_arb_props
       busy |= stage_valid_q[s] && stage_set_q[s] == set && (s <= TAG_WRITE_STAGE || stage_wr_q[s]);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        busy |= tag_wq_valid_i[b][e] && tag_wq_set_i[b][e] == set;
-      end
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
         busy |= data_wq_valid_i[b][e] && data_wq_set_i[b][e] == set;
       end

@@ -23,8 +23,6 @@ module tsp_slice_arb_props_tb;
 
   logic                                           valid[4];
   tsp_slice_op_t                                  op[4];
-  logic          [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_valid;
-  tsp_set_t      [NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_set;
   logic          [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_valid;
   tsp_set_t      [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_set;
   logic                                           issue_valid;
@@ -42,8 +40,6 @@ module tsp_slice_arb_props_tb;
       .in_next_op_i   (op[2]),
       .mig_next_valid_i(valid[3]),
       .mig_next_op_i  (op[3]),
-      .tag_wq_valid_i (tag_wq_valid),
-      .tag_wq_set_i   (tag_wq_set),
       .data_wq_valid_i(data_wq_valid),
       .data_wq_set_i  (data_wq_set),
       .issue_valid_o  (issue_valid),
@@ -79,23 +75,10 @@ module tsp_slice_arb_props_tb;
         op[s]    = random_op(s);
       end
     end
-    // queued writes stay a random while and come only from D1 and E
+    // queued data writes stay a random while and come only from E
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        if (!rst_n || ($urandom % 100) < 15) tag_wq_valid[b][e] = 1'b0;
-      end
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
         if (!rst_n || ($urandom % 100) < 25) data_wq_valid[b][e] = 1'b0;
-      end
-    end
-    if (rst_n && u_props.tag_from_q) begin
-      automatic int b = int'(u_props.tag_from_set_q[BANK_W-1:0]);
-      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        if (!tag_wq_valid[b][e]) begin
-          tag_wq_valid[b][e] = 1'b1;
-          tag_wq_set[b][e]   = u_props.tag_from_set_q;
-          break;
-        end
       end
     end
     if (rst_n && u_props.data_from_q) begin
@@ -120,7 +103,7 @@ module tsp_slice_arb_props_tb;
   always @(posedge clk) begin
     if (rst_n && issue_valid) begin
       if (u_props.stage_valid_q != '0) hit_count[0]++;
-      if ((tag_wq_valid != '0) || (data_wq_valid != '0)) hit_count[1]++;
+      if (data_wq_valid != '0) hit_count[1]++;
     end
   end
 
@@ -130,7 +113,6 @@ module tsp_slice_arb_props_tb;
     passed = 0;
     failed = 0;
     for (int s = 0; s < 4; s++) valid[s] = 1'b0;
-    tag_wq_valid  = '0;
     data_wq_valid = '0;
     wait (cycle == CYCLES);
     for (int p = 0; p < NUM_PROPS; p++) begin

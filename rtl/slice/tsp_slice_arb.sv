@@ -46,8 +46,6 @@ module tsp_slice_arb
     input  tsp_slice_op_t                                                       mig_next_op_i,
     // write queues of the arrays
     input  logic           [                  NUM_BANKS-1:0][ TAG_WQ_CNT_W-1:0] tag_wq_count_i,
-    input  logic           [                  NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_valid_i,
-    input  tsp_set_t       [                  NUM_BANKS-1:0][ TAG_WQ_DEPTH-1:0] tag_wq_set_i,
     input  logic           [                  NUM_BANKS-1:0][DATA_WQ_CNT_W-1:0] data_wq_count_i,
     input  logic           [                  NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_valid_i,
     input  tsp_set_t       [                  NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] data_wq_set_i,
@@ -69,6 +67,8 @@ module tsp_slice_arb
   localparam int unsigned LAST_TAG_STAGE = TAG_RD_LATENCY;
   // the row write leaves T3 through a register and reaches its queue in D1
   localparam int unsigned TAG_WRITE_STAGE = LAST_TAG_STAGE + 1;
+  // last stage in which an op keeps its set busy for its tag row
+  localparam int unsigned TAG_BUSY_STAGE = TAG_WRITE_STAGE;
   localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
   localparam int unsigned STAGE_CNT_W = $clog2(NUM_STAGES + 1);
 
@@ -444,31 +444,26 @@ module tsp_slice_arb
   // ==========================================================================
 
   // A set is busy from issue until its op has passed D1, whatever the op
-  // writes, then while a data write of the op or a row write of the set is
-  // still queued. The terms are taken for each candidate one cycle ahead, and
-  // the issue cycle adds the op issued at the last edge. An op that leaves
-  // meanwhile keeps its set busy one cycle longer.
+  // writes, then while a data write of the op is still queued. A queued tag
+  // row needs no wait, because the tag array hands the newest queued row of a
+  // set to a read of that set. The terms are taken for each candidate one
+  // cycle ahead, and the issue cycle adds the op issued at the last edge. An
+  // op that leaves meanwhile keeps its set busy one cycle longer.
   typedef struct packed {
     logic flight;
-    logic tag_queue;  // a row write of the set waits in its bank's tag queue
     logic data_queue;
   } hazard_t;
 
   function automatic hazard_t set_hazard(tsp_set_t set, flight_t [NUM_STAGES-1:0] flight,
-                                         logic [NUM_BANKS-1:0][TAG_WQ_DEPTH-1:0] tvalid,
-                                         tsp_set_t [NUM_BANKS-1:0][TAG_WQ_DEPTH-1:0] tset,
                                          logic [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dvalid,
                                          tsp_set_t [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dset);
     hazard_t hazard;
     hazard = '0;
     for (int s = 0; s < NUM_STAGES; s++) begin
       hazard.flight |= flight[s].valid && flight[s].set == set &&
-          (s <= TAG_WRITE_STAGE || flight[s].data_wr);
+          (s <= TAG_BUSY_STAGE || flight[s].data_wr);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < TAG_WQ_DEPTH; e++) begin
-        hazard.tag_queue |= tvalid[b][e] && tset[b][e] == set;
-      end
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
         hazard.data_queue |= dvalid[b][e] && dset[b][e] == set;
       end
@@ -529,24 +524,16 @@ module tsp_slice_arb
   assign mig_load = mig_ready_o || !mig_valid_i;
 
   always_comb begin
-    cmp_stay_hazard = set_hazard(line_set(cmp_op.line), flight_q, tag_wq_valid_i, tag_wq_set_i,
-                                 data_wq_valid_i, data_wq_set_i);
-    cmp_next_hazard = set_hazard(line_set(cmp_tail.line), flight_q, tag_wq_valid_i, tag_wq_set_i,
-                                 data_wq_valid_i, data_wq_set_i);
-    rq_stay_hazard = set_hazard(line_set(rq_op.line), flight_q, tag_wq_valid_i, tag_wq_set_i,
-                                data_wq_valid_i, data_wq_set_i);
-    rq_next_hazard = set_hazard(line_set(rq_tail.line), flight_q, tag_wq_valid_i, tag_wq_set_i,
-                                data_wq_valid_i, data_wq_set_i);
-    in_stay_hazard = set_hazard(line_set(in_op_i.line), flight_q, tag_wq_valid_i, tag_wq_set_i,
-                                data_wq_valid_i, data_wq_set_i);
-    in_next_hazard = set_hazard(line_set(in_next_op_i.line), flight_q, tag_wq_valid_i,
-                                tag_wq_set_i, data_wq_valid_i, data_wq_set_i);
-    mig_stay_hazard = set_hazard(line_set(mig_op_i.line), flight_q, tag_wq_valid_i, tag_wq_set_i,
-                                 data_wq_valid_i, data_wq_set_i);
-    mig_next_hazard = set_hazard(line_set(mig_next_op_i.line), flight_q, tag_wq_valid_i,
-                                 tag_wq_set_i, data_wq_valid_i, data_wq_set_i);
-    // a head that entered in the last cycle cannot leave now, so the copy for
-    // the entry behind it takes the head instead
+    cmp_stay_hazard = set_hazard(line_set(cmp_op.line), flight_q, data_wq_valid_i, data_wq_set_i);
+    cmp_next_hazard = set_hazard(line_set(cmp_tail.line), flight_q, data_wq_valid_i, data_wq_set_i);
+    rq_stay_hazard = set_hazard(line_set(rq_op.line), flight_q, data_wq_valid_i, data_wq_set_i);
+    rq_next_hazard = set_hazard(line_set(rq_tail.line), flight_q, data_wq_valid_i, data_wq_set_i);
+    in_stay_hazard = set_hazard(line_set(in_op_i.line), flight_q, data_wq_valid_i, data_wq_set_i);
+    in_next_hazard = set_hazard(line_set(in_next_op_i.line), flight_q, data_wq_valid_i,
+                                data_wq_set_i);
+    mig_stay_hazard = set_hazard(line_set(mig_op_i.line), flight_q, data_wq_valid_i, data_wq_set_i);
+    mig_next_hazard = set_hazard(line_set(mig_next_op_i.line), flight_q, data_wq_valid_i,
+                                 data_wq_set_i);
     rq_next_match = page_match(line_page(rq_checked_q ? rq_tail.line : rq_op.line), ent_valid_i,
                                ent_page_i);
     in_next_match = page_match(line_page(in_next_op_i.line), ent_valid_i, ent_page_i);
@@ -704,8 +691,7 @@ module tsp_slice_arb
     logic      ok;
     flight = op_flight(op);
     bank   = flight.set[BANK_W-1:0];
-    ok     = !(|set_hazard(flight.set, flight_q, tag_wq_valid_i, tag_wq_set_i,
-                            data_wq_valid_i, data_wq_set_i));
+    ok     = !(|set_hazard(flight.set, flight_q, data_wq_valid_i, data_wq_set_i));
     ok &= tag_queue_room(tag_wq_count_i[bank], tag_bank_ops[bank]);
     ok &= (32'(data_wq_count_i[bank]) + 32'(data_held[bank]) + 1) <= DATA_WQ_DEPTH;
     if (flight.dest == DEST_CORE) begin
