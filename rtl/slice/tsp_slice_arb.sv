@@ -414,13 +414,14 @@ module tsp_slice_arb
   end
 
   /* verilator lint_off UNUSEDSIGNAL */  // the checks read a few fields of each record
-  function automatic logic room_ok(flight_t cand, flight_t last, room_t [1:0] room);
+  function automatic logic room_ok(flight_t cand, flight_t last, room_t [1:0] room,
+                                   logic [NUM_BANKS-1:0] tag_room);
     tsp_bank_t bank;
     logic      same_bank;
     logic      ok;
     bank      = cand.set[BANK_W-1:0];
     same_bank = last.valid && last.set[BANK_W-1:0] == bank;
-    ok        = room[same_bank].tag[bank] && room[same_bank && last.data_wr].data[bank];
+    ok        = tag_room[bank] && room[same_bank && last.data_wr].data[bank];
     if (cand.dest == DEST_CORE) begin
       ok &= room[last.valid && last.dest == DEST_CORE].core;
     end
@@ -439,6 +440,15 @@ module tsp_slice_arb
     return ok;
   endfunction
 
+  // room of each bank's tag queue for an op issued now
+  logic [NUM_BANKS-1:0] tag_room;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      tag_room[b] = room_q[flight_q[0].valid && flight_q[0].set[BANK_W-1:0] == BANK_W'(b)].tag[b];
+    end
+  end
+
   // ==========================================================================
   // Set hazards for the next issue
   // ==========================================================================
@@ -447,21 +457,24 @@ module tsp_slice_arb
   // writes, then while a data write of the op is still queued. A queued tag
   // row needs no wait, because the tag array hands the newest queued row of a
   // set to a read of that set. The terms are taken for each candidate one
-  // cycle ahead, and the issue cycle adds the op issued at the last edge. An
-  // op that leaves meanwhile keeps its set busy one cycle longer.
+  // cycle ahead, for the stage each op will be in then, and the issue cycle
+  // adds the op issued at the last edge. A data write that leaves its queue
+  // meanwhile keeps its set busy one cycle longer.
   typedef struct packed {
     logic flight;
     logic data_queue;
   } hazard_t;
 
+  // ahead = 1 takes the hazard for the next cycle, 0 for this one
   function automatic hazard_t set_hazard(tsp_set_t set, flight_t [NUM_STAGES-1:0] flight,
                                          logic [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dvalid,
-                                         tsp_set_t [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dset);
+                                         tsp_set_t [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dset,
+                                         int unsigned ahead);
     hazard_t hazard;
     hazard = '0;
     for (int s = 0; s < NUM_STAGES; s++) begin
       hazard.flight |= flight[s].valid && flight[s].set == set &&
-          (s <= TAG_BUSY_STAGE || flight[s].data_wr);
+          (s + ahead <= TAG_BUSY_STAGE || flight[s].data_wr);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
@@ -524,16 +537,22 @@ module tsp_slice_arb
   assign mig_load = mig_ready_o || !mig_valid_i;
 
   always_comb begin
-    cmp_stay_hazard = set_hazard(line_set(cmp_op.line), flight_q, data_wq_valid_i, data_wq_set_i);
-    cmp_next_hazard = set_hazard(line_set(cmp_tail.line), flight_q, data_wq_valid_i, data_wq_set_i);
-    rq_stay_hazard = set_hazard(line_set(rq_op.line), flight_q, data_wq_valid_i, data_wq_set_i);
-    rq_next_hazard = set_hazard(line_set(rq_tail.line), flight_q, data_wq_valid_i, data_wq_set_i);
-    in_stay_hazard = set_hazard(line_set(in_op_i.line), flight_q, data_wq_valid_i, data_wq_set_i);
+    cmp_stay_hazard = set_hazard(line_set(cmp_op.line), flight_q, data_wq_valid_i,
+        data_wq_set_i, 1);
+    cmp_next_hazard = set_hazard(line_set(cmp_tail.line), flight_q, data_wq_valid_i,
+        data_wq_set_i, 1);
+    rq_stay_hazard = set_hazard(line_set(rq_op.line), flight_q, data_wq_valid_i,
+        data_wq_set_i, 1);
+    rq_next_hazard = set_hazard(line_set(rq_tail.line), flight_q, data_wq_valid_i,
+        data_wq_set_i, 1);
+    in_stay_hazard = set_hazard(line_set(in_op_i.line), flight_q, data_wq_valid_i,
+        data_wq_set_i, 1);
     in_next_hazard = set_hazard(line_set(in_next_op_i.line), flight_q, data_wq_valid_i,
-                                data_wq_set_i);
-    mig_stay_hazard = set_hazard(line_set(mig_op_i.line), flight_q, data_wq_valid_i, data_wq_set_i);
+        data_wq_set_i, 1);
+    mig_stay_hazard = set_hazard(line_set(mig_op_i.line), flight_q, data_wq_valid_i,
+        data_wq_set_i, 1);
     mig_next_hazard = set_hazard(line_set(mig_next_op_i.line), flight_q, data_wq_valid_i,
-                                 data_wq_set_i);
+        data_wq_set_i, 1);
     rq_next_match = page_match(line_page(rq_checked_q ? rq_tail.line : rq_op.line), ent_valid_i,
                                ent_page_i);
     in_next_match = page_match(line_page(in_next_op_i.line), ent_valid_i, ent_page_i);
@@ -605,12 +624,12 @@ module tsp_slice_arb
   // A request for a filtered page takes the slot without a pipeline pass,
   // whatever the hazards and credits, when the filter can hold or retry it.
   assign cmp_ok = init_done_i && cmp_valid && cmp_checked_q &&
-      set_free(cmp_hazard_q, cmp_flight.set, last) && room_ok(cmp_flight, last, room_q);
+      set_free(cmp_hazard_q, cmp_flight.set, last) && room_ok(cmp_flight, last, room_q, tag_room);
   assign req_ok = init_done_i && req_checked &&
       (hold_hit_i ? hold_ok_i :
-       set_free(req_hazard, req_flight.set, last) && room_ok(req_flight, last, room_q));
+       set_free(req_hazard, req_flight.set, last) && room_ok(req_flight, last, room_q, tag_room));
   assign mig_ok = init_done_i && mig_valid_i &&
-      set_free(mig_hazard_q, mig_flight.set, last) && room_ok(mig_flight, last, room_q);
+      set_free(mig_hazard_q, mig_flight.set, last) && room_ok(mig_flight, last, room_q, tag_room);
 
   assign req_cand_valid_o = rq_valid || in_valid_i;
   assign req_cand_op_o    = req_op;
@@ -691,7 +710,7 @@ module tsp_slice_arb
     logic      ok;
     flight = op_flight(op);
     bank   = flight.set[BANK_W-1:0];
-    ok     = !(|set_hazard(flight.set, flight_q, data_wq_valid_i, data_wq_set_i));
+    ok     = !(|set_hazard(flight.set, flight_q, data_wq_valid_i, data_wq_set_i, 0));
     ok &= tag_queue_room(tag_wq_count_i[bank], tag_bank_ops[bank]);
     ok &= (32'(data_wq_count_i[bank]) + 32'(data_held[bank]) + 1) <= DATA_WQ_DEPTH;
     if (flight.dest == DEST_CORE) begin
