@@ -136,7 +136,8 @@ Hold-buffer room         entries and line buffers, with the write still to come 
 =======================  ==========================================================  ===================================================
 
 The last stage that keeps a set busy for its tag row is one constant of the arbiter (``TAG_BUSY_STAGE``).
-Operations that leave meanwhile are not taken off, which can delay an issue by a cycle but never lets a stale check pass.
+The flight term of the set hazard is taken for the stage each operation will be in during the issue cycle, so a read of a set issues as early as with a check taken in that cycle.
+Credits freed and queued data writes drained at the edge are not counted, which can delay an issue by a cycle but never lets a stale check pass.
 A pick that enters an empty completion or replay stage is checked in its first cycle there, because the pick itself comes late, and can issue in the cycle after.
 A REQ message that reaches an empty ingress FIFO goes straight into the candidate register, so a request reaches the arbiter in the cycle after its acceptance and first data stays at ten cycles.
 The choice between the mesh and the I/O stream is made from flops, so an I/O request goes ahead of a REQ message that reaches an empty FIFO in the same cycle.

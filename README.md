@@ -187,6 +187,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | Top test `hit_rate` fails where one set comes twice within a few reads of a slice and both reads reach it one or two cycles apart: first data of 4 reads takes 14 or 15 cycles in that slice (target 12). This is seed 1 under Verilator (15 in slice 0, 14 in slice 2, 8 of 31,987 reads over 12) and `hit_rate_pairs` under the team simulator, with the same figures | each slice takes its sets from a fresh permutation on every pass over them, and at a permutation boundary a set can come again within 4 to 7 reads. The two simulators shuffle differently, so a seed gives each simulator its own set orders, and `hit_rate_pairs` runs Verilator's orders of seed 1 under the team simulator. A younger read of a set issues once the older op has left D1, where its row write joins the bank queue, and takes that row from the queue (the tag row forward). A pair accepted one cycle apart therefore waits five cycles and gives 15, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle. The forward brought seed 2 under the team simulator from 13 to 12 cycles, slice 3 of Verilator's seed 1 from 13 to 11, slice 0 from 16 to 15 and slice 2 from 15 to 14. That the remaining pairs reach the slice one and two cycles apart is taken from their first data (10 plus the wait), not traced. Only a bypass from T3 or from the tag write register would shorten the wait |
 | Full-size timing is not closed | `make synth` misses 2.60 ns by 159.1 ps with 8,508 failing endpoints, while `make synth-slice` meets it with +41.0 ps. In each slice of the top the worst paths run from the victim exclusion's copies of the filter entry tags through the T3 compare and the SRRIP choice into the writeback buffer's entry state and line (-159.1 ps, 6,912 endpoints), and from the migration engine's operation queue into the rename and fence vectors of the page filters (-124.2 ps, 1,584 endpoints); 12 endpoints of the I/O bridge's read path miss by up to 9.6 ps. The same exclusion path has +128.4 ps in `make synth-slice` of the revision before the last ingress change, so the slice kept in the top is synthesized with a spread of about 300 ps on one path. The arbiter and the hold buffer hold no failing endpoint since the issue checks are taken a cycle ahead. With the first form of that change, `make synth` missed by 102.2 ps with 113 endpoints (the advisor's cost adder, since added in carry-select chunks, and the exclusion path) and `make synth-slice` by 89.8 ps with 40 endpoints (T3's row write register from the tag array's error flags). The slack of one path moves by up to about 300 ps between runs after small changes elsewhere, so a single run ranks the paths only roughly |
 | The unloaded demand of the migration tests is lower than before the issue checks moved a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.278 requests per cycle to S and D against 1.465 before the change, `mig_bandwidth` 0.67 against 0.69 and `mig_one_slice` 0.42 against 0.46, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates. Trial runs that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request in the candidate register did not restore it, so the cause was not traced. The shares and move times still meet their targets |
+| Slice test `fwd_two_rows` no longer reaches its case | with the issue checks taken a cycle ahead, its 80 rounds of same-set reads under filler traffic reach no read that meets two queued tag rows of its set (seeds 1 and 2, and 600 rounds in a trial run), so the forward of the newer of two queued rows of a set is not exercised by any test. Taking the tag queue room from the current state or checking a new completion or replay head in its first cycle did not bring it back in trial runs, and the cause was not traced. The test is listed as a known issue in both slice test lists |
 | The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO (`u_io_rsp_fifo`, eight 528-bit entries) is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic is 1,433 cells, 426 of them registers: the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check. The count comes from one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
 | The hold repair after global routing spends its buffer cap on paths that already meet hold in the largest units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing (35 ps in `tsp_data_array` on this revision, at a fakeram write data pin behind a 42 ps wire). In `tsp_tag_array` it reached the flow's cap of 20% more buffers (20,054), raising the worst hold estimate only from 40.0 to 41.9 ps. In `tsp_page_filter` it now reaches 60.0 ps with 21,167 buffers (13.7% more area). Every unit meets hold, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
