@@ -101,10 +101,10 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none under Verilator (seed 7): 2,000 `MIGRATE` commands issued, 100 of them in 50 swaps, 1,928 moves and 212 victim moves completed, 7 of these a command's second victim move, 112 moves counted as swaps and 377 within one slice. The model left 356 outcomes open at the push (44 of them refusals) and the owner of 66 victim moves open at their rename. 1,180,970 checks passed and 0 failed (398,131 data checks, 219,573 snoops) in 267,204 cycles, 1,435 s of wall time on a build without coverage counters, on this revision's RTL before the I/O paths' address acceptance was moved into `tsp_io_accept` (the same counts as on the RTL before this revision's engine changes). The same test under the team simulator (seed 7, `+MIGRATIONS=2000`) on the final RTL of this revision passed 1,231,203 checks and failed 0, with 2,000 `MIGRATE` commands (126 in 63 swaps), 1,897 moves and 234 victim moves completed, 4 of these second victim moves, in 283,711 cycles and 397 s | `make mig-2000` |
-| Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 385 cycles; the completion, which waits for every RenameAck fence, 649 cycles after the push | `make test` (top bench, `mig_bandwidth`) |
-| Demand to S and D during that move, share of unloaded | at least 80% | 107.4% at 0.67 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
-| The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 385 cycles after the push, share 91.7% (1.171 of 1.278 requests per cycle), completion after 873 cycles; seed 2 (on the revision before the issue-cycle change): 382 cycles, share 90.0% (1.230 of 1.367), completion after 800 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
-| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 384 cycles, completion 739 cycles after the push, demand share 88.7% at 0.42 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
+| Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 384 cycles; the completion, which waits for every RenameAck fence, 536 cycles after the push | `make test` (top bench, `mig_bandwidth`) |
+| Demand to S and D during that move, share of unloaded | at least 80% | 104.8% at 0.81 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
+| The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 385 cycles after the push, share 96.1% (1.283 of 1.335 requests per cycle), completion after 1,048 cycles; seed 2 (on the revision before the issue-cycle change): 382 cycles, share 90.0% (1.230 of 1.367), completion after 800 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
+| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 386 cycles, completion 727 cycles after the push, demand share 91.0% at 0.47 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 96.0% of line points (1,002 of 1,044), 97.2% of branch points (1,594 of 1,640), 74 runs | `make coverage` |
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
@@ -186,7 +186,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 383 cycles with a demand share of 93.1% |
 | Top test `hit_rate` fails where one set comes twice within a few reads of a slice and both reads reach it one or two cycles apart: first data of 4 reads takes 14 or 15 cycles in that slice (target 12). This is seed 1 under Verilator (15 in slice 0, 14 in slice 2, 8 of 31,987 reads over 12) and `hit_rate_pairs` under the team simulator, with the same figures | each slice takes its sets from a fresh permutation on every pass over them, and at a permutation boundary a set can come again within 4 to 7 reads. The two simulators shuffle differently, so a seed gives each simulator its own set orders, and `hit_rate_pairs` runs Verilator's orders of seed 1 under the team simulator. A younger read of a set issues once the older op has left D1, where its row write joins the bank queue, and takes that row from the queue (the tag row forward). A pair accepted one cycle apart therefore waits five cycles and gives 15, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle. The forward brought seed 2 under the team simulator from 13 to 12 cycles, slice 3 of Verilator's seed 1 from 13 to 11, slice 0 from 16 to 15 and slice 2 from 15 to 14. That the remaining pairs reach the slice one and two cycles apart is taken from their first data (10 plus the wait), not traced. Only a bypass from T3 or from the tag write register would shorten the wait |
 | The layout estimate of the full top misses 2.60 ns by 33.0 ps | `make synth` meets 2.60 ns after synthesis (+21.7 ps, worst path from the I/O bridge's burst split into its lookup queue, then the slices' victim exclusion into the writeback buffer at +30.1 ps), but the synthesis estimate of the layout gives -33.0 ps, on a path from the writeback buffer's write valid register to the slice's memory write port. Runs of `make synth` on this change before the merge of the tag row forward gave -102.2, -196.1 and -159.1 ps, mostly on the victim exclusion path into the writeback buffer and on the migration engine's operation into the page filters' rename vectors, and `make synth-slice` gave -89.8, +128.4 and +41.0 ps, so the slack of one path moves by up to about 300 ps between runs after small changes elsewhere and a single run ranks the paths only roughly |
-| The unloaded demand of the migration tests is lower than before the issue checks moved a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.278 requests per cycle to S and D against 1.465 before the change, `mig_bandwidth` 0.67 against 0.69 and `mig_one_slice` 0.42 against 0.46, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates. Trial runs that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request in the candidate register did not restore it, so the cause was not traced. The shares and move times still meet their targets |
+| The unloaded demand of the migration tests is lower than without the issue checks taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.335 requests per cycle to S and D against 1.478 on the same revision without this change, `mig_bandwidth` 0.81 against 0.83 and `mig_one_slice` 0.47 against 0.51, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates. Trial runs that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request in the candidate register did not restore it, so the cause was not traced. The shares and move times still meet their targets |
 | Slice test `fwd_two_rows` no longer reaches its case | with the issue checks taken a cycle ahead, its 80 rounds of same-set reads under filler traffic reach no read that meets two queued tag rows of its set (seeds 1 and 2, and 600 rounds in a trial run), so the forward of the newer of two queued rows of a set is not exercised by any test. Taking the tag queue room from the current state or checking a new completion or replay head in its first cycle did not bring it back in trial runs, and the cause was not traced. The test is listed as a known issue in both slice test lists |
 | The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO (`u_io_rsp_fifo`, eight 528-bit entries) is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic is 1,433 cells, 426 of them registers: the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check. The count comes from one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
