@@ -33,6 +33,7 @@ module tsp_fifo #(
   logic [  PTR_W-1:0] wr_ptr_q;
   logic [  PTR_W-1:0] rd_ptr_q;
   logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] count_d;
   logic               push;
   logic               pop;
   logic               full;
@@ -50,6 +51,15 @@ module tsp_fifo #(
   // Pointers and count
   // ==========================================================================
 
+  always_comb begin
+    count_d = count_q;
+    if (push && !pop) begin
+      count_d = count_q + 1'b1;
+    end else if (pop && !push) begin
+      count_d = count_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q <= '0;
@@ -62,9 +72,7 @@ module tsp_fifo #(
       if (pop) begin
         rd_ptr_q <= (rd_ptr_q == LAST_PTR) ? '0 : rd_ptr_q + 1'b1;
       end
-      if (push != pop) begin
-        count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
-      end
+      count_q <= count_d;
     end
   end
 
