@@ -78,7 +78,7 @@ A unit bench is built under Verilator only for the copies of `make mutants` and 
 `make gl-top` runs the top smoke bench on the top netlist of `make synth SYNTH_NETLIST=1`, and `make gl-unit-tsp_mig_engine` and `make gl-unit-tsp_tt` run the engine and translation table benches on their netlists of `make synth-unit`, also from unknown values.
 Every gate-level bench fails on any cycle after reset with an unknown valid, ready or handshake output, and each has an RTL twin (`make gl-slice-rtl`, `make gl-top-rtl` and `make gl-rtl-unit-<module>`) that runs it on the RTL from unknown values.
 These also run outside CI.
-The layout slice has 412,333 cells after synthesis, past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
+The layout slice has 535,531 cells after synthesis (`make synth-slice`), past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
 A unit keeps the slice's clock and port delays at its own ports, timed from the clock at one of its own flops, which stands in for the register of the neighbouring unit on the same clock tree (`syn/constraints.sdc`).
 A module of `rtl/top` such as `tsp_tt` is built the same way at full size.
 The tools behind each step are listed in `tools/README.rst`.
@@ -108,12 +108,12 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -210.4 ps after synthesis, 249 failing endpoints (+14.2 ps by the synthesis estimate of the layout) | `make synth-slice` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -258.3 ps after synthesis, 1,475 failing endpoints (+1.9 ps by the synthesis estimate of the layout) | `make synth-slice` |
 | Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -199.5 ps after synthesis, 9,888 failing endpoints (-37.4 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
 | Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met by all 18, each in its own layout (table below) | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
 | Routed netlists of the 18 units above equal to their RTL | proved, exit status 0 | every one proved equivalent, with every unknown value of the RTL free (table below) | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s, on an older revision of the RTL (not run again on this one) | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
-| Gate-level test, netlist of synthesis of the layout slice (533,399 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,716 checks passed and 0 failed, control outputs known on all 4,953 cycles after reset (seed 1), 69 s, 1.2 GiB | `make synth-slice`, then `make gl-slice` |
+| Gate-level test, netlist of synthesis of the layout slice (535,531 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,716 checks passed and 0 failed, control outputs known on all 4,953 cycles after reset (seed 1). Its time and memory were not measured on this revision (69 s and 1.2 GiB on the previous one) | `make synth-slice`, then `make gl-slice` |
 | Gate-level test, top netlist of synthesis (8,691,412 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | not run: the simulator ran out of memory while building the netlist, under the run's limit of 10 GiB, after 5 min 22 s and 7.9 GiB resident, with no cycle simulated (a known issue). The same bench on the RTL from unknown values passes its 1,047 checks with control outputs known on every cycle after reset (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top` (fails) |
 | Gate-level test, netlist of `tsp_mig_engine` (34,800 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 5 s of CPU time for the list. The same list on the RTL from unknown values also passes (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
 | Gate-level test, netlist of `tsp_tt` (17,389 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 869,170 checks passed and 0 failed, 24,600 answers checked against the model, control outputs known on all 41,960 cycles after reset, without the RAM backdoor's error injection (seed 1), 10 s on a loaded machine | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
@@ -123,6 +123,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 
 Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`, on the RTL of this revision.
 Each layout routed every net with no router DRC violation, and recovery and removal were timed from clock tree synthesis on.
+The nine units that hold a `tsp_fifo` (`tsp_snoop_eng`, `tsp_slice_arb`, `tsp_slice_io_rsp`, `tsp_mshr`, `tsp_wbb`, `tsp_slice_ingress`, `tsp_page_filter`, `tsp_tt` and `tsp_mig_engine`) were laid out with the FIFO's count written as one enable and a two-way select on the push. In this revision the count is formed in a next-count block instead. Their routed netlists were proved equal to this revision's RTL (proof table below), while their cell counts after synthesis are those of the earlier form.
 Six units whose ports need more die edge than a 40% core gives have a square die set by their pins (`DIE_SIDE_<unit>` in `syn/config.mk`).
 The flow time is the wall time of `make pnr` with two cores on a machine shared with other jobs.
 
@@ -155,22 +156,22 @@ The other eight units (`tsp_slice_pipe_data`, `tsp_replay_q`, `tsp_slice_pipe_ta
 | --- | --- | --- |
 | `tsp_fault_merge` | 73 | 3 s |
 | `tsp_slice_pipe_data` | 3,568 | 9 s |
-| `tsp_snoop_eng` | 2,468 | 7 s |
+| `tsp_snoop_eng` | 2,468 | 6 s |
 | `tsp_replay_q` | 3,000 | 28 s |
-| `tsp_slice_arb` | 1,482 | 7 s |
+| `tsp_slice_arb` | 1,482 | 19 s |
 | `tsp_slice_io_rsp` | 533 | 8 s |
 | `tsp_slice_pipe_tag` | 3,817 | 51 s |
-| `tsp_mshr` | 5,279 | 32 s |
+| `tsp_mshr` | 5,279 | 69 s |
 | `tsp_color_mon` | 289 | 32 s |
-| `tsp_wbb` | 4,970 | 36 s |
-| `tsp_slice_ingress` | 2,040 | 14 s |
+| `tsp_wbb` | 4,970 | 29 s |
+| `tsp_slice_ingress` | 2,040 | 30 s |
 | `tsp_data_array` | 13,426 | 49 s |
 | `tsp_slice_egress` | 624 | 70 s |
 | `tsp_hot_tracker` | 162 | 65 s |
 | `tsp_tag_array` | 6,518 | 65 s |
-| `tsp_page_filter` | 2,520 | 78 s |
-| `tsp_tt` | 2,673 | 16 s |
-| `tsp_mig_engine` | 11,931 | 31 s |
+| `tsp_page_filter` | 2,520 | 93 s |
+| `tsp_tt` | 2,673 | 17 s |
+| `tsp_mig_engine` | 11,931 | 35 s |
 
 The move figures were measured by the team simulator, seed 1, at the reset settings, `TOKEN_RATE` 0x2D and `TOKEN_DEPTH` 16, which `doc/architecture.rst` (move budget) derives from the budget and from runs of `mig_bandwidth` at other settings.
 The Murphi figures are from the models of the rename protocol on this revision, run single-threaded on a machine shared with other jobs.
@@ -184,11 +185,11 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 383 cycles with a demand share of 93.1% |
 | Top test `hit_rate` fails on seed 2: first data of 4 reads takes 13 cycles in slice 14 (target 12) | two reads of one set from different cores reach the slice four cycles apart where it starts a new permutation of its sets. The younger may read the tag row only after the older's row write has left its bank queue, so it waits three cycles, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle. Handing the newest queued row of a set to a read of that set (a forward from the tag write queue) brought seed 2 to 12 cycles under the team simulator, but under Verilator it tripped its own check that a forwarded queue slot stays in place for a cycle, which was not traced, so it is not in this revision |
 | Top test `hit_rate` fails on seed 1 under Verilator: first data of 12 reads takes over 12 cycles, up to 16 in slice 0 and also in slices 2 and 3 (target 12) | not traced. The twelve-entry tag queues left it unchanged, so it is not the tag queue overflow that delayed seed 1 under the team simulator. A set conflict like that of seed 2 would give such delays, but this was not checked. The forward of the newest queued tag row (see seed 2) does not cure it: with that forward and its slot check made non-fatal, seed 1 under Verilator passed every data and coherence check but still took 15 cycles in slice 0, while the slot check fired 717 times |
-| Full-size timing is not closed | `make synth` misses 2.60 ns by 199.5 ps with 9,888 failing endpoints, all inside the slices. In each slice the worst paths run from the page filter's move FIFO count into the hold buffer's link registers (-199.5 ps, 160 endpoints), and from the slice arbiter's issue choice into the tag pipe's T1 request register (388 endpoints), the hold buffer's size count, the arbiter's held request and the page filter's drain and pending stages. In the layout slice (`make synth-slice`, -210.4 ps, 249 failing endpoints) the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (head, link, release and size registers, 238 endpoints) and from the arbiter into the tag pipe's T1 request register (11 endpoints). The translation table, the migration engine, the I/O bridge, the advisor and the MSHRs have no failing endpoint: the table now takes every request into an input register, the engine queues its operations in two entries, and the advisor forms its products in a stage of its own. The tag pipe no longer reaches the replay queue's order matrices from its T3 decision. Registering the slice arbiter's new requests and what the page filter takes at its check met 2.60 ns in `make synth-slice` (+17.1 ps), but it adds a cycle to every request, `make synth` still missed by 232.1 ps with it, and `mig_one_slice` then fell to a demand share of 77%, so it is not in this revision. A register in front of the MSHRs' completion choice was taken out again for the same reason (`mig_one_slice` 75% with it), because the full top showed no failing MSHR path without it. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere, so a single run ranks the paths only roughly |
-| The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO (`u_io_rsp_fifo`, eight 528-bit entries) is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic is 1,433 cells, 426 of them registers: the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check. The count comes from one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
+| Full-size timing is not closed | `make synth` misses 2.60 ns by 199.5 ps with 9,888 failing endpoints, all inside the slices. In each slice the worst paths run from the page filter's move FIFO count into the hold buffer's link registers (-199.5 ps, 160 endpoints), and from the slice arbiter's issue choice into the tag pipe's T1 request register (388 endpoints), the hold buffer's size count, the arbiter's held request and the page filter's drain and pending stages. In the layout slice (`make synth-slice`, -258.3 ps, 1,475 failing endpoints) the worst paths run from the hold buffer's release register into the tag pipe's T1 request register (621 endpoints) and into the page filter's DN queue and hold buffer (head, link and size registers), and from the page filter's entry tags into the writeback buffer's snoop queue and entry states (517 endpoints, -64.1 ps at worst). The previous revision missed by 210.4, 159.6 and 209.9 ps at `SYNTH_SEED` 0, 1 and 2 (249, 347 and 230 failing endpoints), and this one by 258.3 and 156.6 ps at seeds 0 and 1 (1,475 and 940). The difference was not traced beyond the FIFO count: written as one enable with the push as select, it missed by 314.1, 270.0 and 313.5 ps at seeds 0 to 2, so the count is formed in a next-count block instead. The translation table, the migration engine, the I/O bridge, the advisor and the MSHRs have no failing endpoint: the table now takes every request into an input register, the engine queues its operations in two entries, and the advisor forms its products in a stage of its own. The tag pipe no longer reaches the replay queue's order matrices from its T3 decision. Registering the slice arbiter's new requests and what the page filter takes at its check met 2.60 ns in `make synth-slice` (+17.1 ps), but it adds a cycle to every request, `make synth` still missed by 232.1 ps with it, and `mig_one_slice` then fell to a demand share of 77%, so it is not in this revision. A register in front of the MSHRs' completion choice was taken out again for the same reason (`mig_one_slice` 75% with it), because the full top showed no failing MSHR path without it. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere, so a single run ranks the paths only roughly |
+| The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 535,531 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO (`u_io_rsp_fifo`, eight 528-bit entries) is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic is 1,433 cells, 426 of them registers: the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check. The count comes from one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
 | The hold repair after global routing spends its buffer cap on paths that already meet hold in the largest units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing (35 ps in `tsp_data_array` on this revision, at a fakeram write data pin behind a 42 ps wire). In `tsp_tag_array` it reached the flow's cap of 20% more buffers (20,054), raising the worst hold estimate only from 40.0 to 41.9 ps. In `tsp_page_filter` it now reaches 60.0 ps with 21,167 buffers (13.7% more area). Every unit meets hold, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
-| The references of `tsp_page_filter` and `tsp_tt` still hold an x constant | synthesis of the reference builds a select with an x default for a register that only two branches of an if and else-if, or of a case, count up or down. In `tsp_page_filter` this is the size count of each list of `tsp_hold_buf.sv` (lines 170 to 177, a case whose third arm holds the count), and in `tsp_tt` the credit count of each slice (`tsp_tt.sv`, lines 655 to 658). The x is never read, because the register loads the select only when one of the two counting branches is taken. Both routed netlists were proved with every x free, and both x leave the reference when the count is written as one enable and one two-way select, as in `tsp_fifo` and `tsp_mshr`. `tsp_advisor`, `tsp_ctrl_regs`, `tsp_io_accept`, `tsp_io_burst_q`, `tsp_io_rd_path` and `tsp_io_wr_path`, which are not laid out alone, also give an x whose source was not traced |
+| The references of `tsp_page_filter` and `tsp_tt` still hold an x constant | synthesis of the reference builds a select with an x default for a register that only two branches of an if and else-if, or of a case, count up or down. In `tsp_page_filter` this is the size count of each list of `tsp_hold_buf.sv` (lines 170 to 177, a case whose third arm holds the count), and in `tsp_tt` the credit count of each slice (`tsp_tt.sv`, lines 655 to 658). The x is never read, because the register loads the select only when one of the two counting branches is taken. Both routed netlists were proved with every x free, and both x leave the reference when the count is formed in a block that starts from the present count, as in `tsp_fifo`, or loaded under one enable, as in `tsp_mshr`. `tsp_advisor`, `tsp_ctrl_regs`, `tsp_io_accept`, `tsp_io_burst_q`, `tsp_io_rd_path` and `tsp_io_wr_path`, which are not laid out alone, also give an x whose source was not traced |
 | The I/O write path is not proved equal to its form before the shared address acceptance (`tsp_io_accept`) was taken out of it | the read path was proved equal to its previous RTL by the equivalence checker, but the write path's check ran out of its 1,500 s budget without an answer. The I/O bridge's unit bench and the top tests of I/O bursts pass on the new form, and a side-by-side simulation of the old and new write paths on random inputs over 200,000 cycles (two seeds, about 4,100 bursts each) found no difference at their outputs. That proof is outside the make targets |
 | The RRPV that a snoop completion writes into a way rebuilt after an uncorrectable tag error is not checked | the replay of the snoop's own request follows in the next pass of the set and promotes the line to 0 whatever the completion wrote, so `tag_ue_snoop` passes with either value (seed 1 also passed on the revision that wrote 3). The RRPV of a rebuilt fill is checked by `tag_ue_fill` and by the slice bench's `ecc_tag_busy` |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
