@@ -115,8 +115,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s, on an older revision of the RTL (not run again on this one) | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Gate-level test, netlist of synthesis of the layout slice (535,531 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,716 checks passed and 0 failed, control outputs known on all 4,953 cycles after reset (seed 1). Its time and memory were not measured on this revision (69 s and 1.2 GiB on the previous one) | `make synth-slice`, then `make gl-slice` |
 | Gate-level test, top netlist of synthesis (8,691,412 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | not run: the simulator ran out of memory while building the netlist, under the run's limit of 10 GiB, after 5 min 22 s and 7.9 GiB resident, with no cycle simulated (a known issue). The same bench on the RTL from unknown values passes its 1,047 checks with control outputs known on every cycle after reset (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top` (fails) |
-| Gate-level test, netlist of `tsp_mig_engine` (34,800 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 5 s of CPU time for the list. The same list on the RTL from unknown values also passes (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
-| Gate-level test, netlist of `tsp_tt` (17,389 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 869,170 checks passed and 0 failed, 24,600 answers checked against the model, control outputs known on all 41,960 cycles after reset, without the RAM backdoor's error injection (seed 1), 10 s on a loaded machine | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
+| Gate-level test, netlist of `tsp_mig_engine` (35,087 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 1 s of CPU time for the list. The same list on the RTL from unknown values also passes (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
+| Gate-level test, netlist of `tsp_tt` (17,534 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 869,170 checks passed and 0 failed, 24,600 answers checked against the model, control outputs known on all 41,960 cycles after reset, without the RAM backdoor's error injection (seed 1), 4 s | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 46 rows: 42 killed, M38 and M73 proved, M12 and M13 waived | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 154 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,224,469 in 106 s, safety and deadlock only | `make model` |
