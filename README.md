@@ -121,7 +121,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 154 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,224,469 in 106 s, safety and deadlock only | `make model` |
 
-Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`, on the RTL of this revision.
+Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`, on the RTL of this revision except where noted below.
 Each layout routed every net with no router DRC violation, and recovery and removal were timed from clock tree synthesis on.
 The nine units that hold a `tsp_fifo` (`tsp_snoop_eng`, `tsp_slice_arb`, `tsp_slice_io_rsp`, `tsp_mshr`, `tsp_wbb`, `tsp_slice_ingress`, `tsp_page_filter`, `tsp_tt` and `tsp_mig_engine`) were laid out with the FIFO's count written as one enable and a two-way select on the push. In this revision the count is formed in a next-count block instead. Their routed netlists were proved equal to this revision's RTL (proof table below), while their cell counts after synthesis are those of the earlier form.
 Six units whose ports need more die edge than a 40% core gives have a square die set by their pins (`DIE_SIDE_<unit>` in `syn/config.mk`).
@@ -150,7 +150,7 @@ The flow time is the wall time of `make pnr` with two cores on a machine shared 
 
 Each routed netlist above was proved equal to its RTL by `make equiv EQUIV_TOP=<unit>`, which exits 0 only on a proof.
 Every unknown value of the RTL was left free (`EQUIV_X_DONT_CARE` at its default of 0), so each proof holds whatever value such an x takes.
-The other eight units (`tsp_slice_pipe_data`, `tsp_replay_q`, `tsp_slice_pipe_tag`, `tsp_color_mon`, `tsp_data_array`, `tsp_slice_egress`, `tsp_hot_tracker` and `tsp_tag_array`) did not change in this revision and were not laid out or proved again. Their references have no x, so their proofs too ran with every x free.
+The eight units that did not change in this revision (`tsp_slice_pipe_data`, `tsp_replay_q`, `tsp_slice_pipe_tag`, `tsp_color_mon`, `tsp_data_array`, `tsp_slice_egress`, `tsp_hot_tracker` and `tsp_tag_array`) were not laid out or proved again. Their references have no x, so their proofs too ran with every x free.
 
 | Unit | Compare points | Time |
 | --- | --- | --- |
