@@ -5,6 +5,9 @@ rtl/pkg/tsp_ctrl_pkg.sv
 rtl/pkg/tsp_mig_pkg.sv
 rtl/top/tsp_mem_master.sv
 rtl/top/tsp_tt_arb.sv
+rtl/top/tsp_tt_in.sv
+rtl/top/tsp_tt_compare.sv
+rtl/top/tsp_tt_answer.sv
 rtl/top/tsp_tt.sv
 rtl/top/tsp_io_burst_q.sv
 rtl/top/tsp_io_relook.sv

@@ -51,8 +51,6 @@ module tsp_tt
     output tsp_fault_t                          fault_o
 );
 
-  localparam int unsigned CREDIT_W = $clog2(ANSWER_DEPTH + 1);
-  localparam logic [CREDIT_W-1:0] FULL_CREDIT = CREDIT_W'(ANSWER_DEPTH);
   localparam tsp_tt_set_t LAST_SET = TT_SET_W'(TT_SETS - 1);
   // a record for each op in flight and the one issuing, and one waiting for the log
   localparam int unsigned FAULT_DEPTH = 5;
@@ -60,12 +58,6 @@ module tsp_tt
   localparam int unsigned NUM_STAGES  = 3;
   localparam int unsigned STAGE_W     = $clog2(NUM_STAGES + 1);
   localparam int unsigned NUM_HAZARDS = 2;
-
-  typedef struct packed {
-    logic         permit;
-    tsp_pa_page_t page;
-    logic         permitted;
-  } tt_cmd_t;
 
   // ==========================================================================
   // Initialization sweep
@@ -92,108 +84,55 @@ module tsp_tt
   // Input registers
   // ==========================================================================
 
-  // Every requester is taken into a register first, so that each ready is
-  // driven from flops and the arbitration starts from flops. Nothing is taken
-  // before the sweep has ended, and a slice only while it has a credit, which
-  // covers its answer FIFO from here on.
-  logic                             io_room;
-  logic                             cmd_room;
-  logic                             upd_room;
-  logic            [NUM_SLICES-1:0] core_credit;
-  logic            [NUM_SLICES-1:0] core_held_valid;
-  logic            [NUM_SLICES-1:0] core_held_ready;
-  tsp_tt_lookup_t  [NUM_SLICES-1:0] core_held;
-  logic            [NUM_SLICES-1:0] core_room;
-  logic                             io_held_valid;
-  logic                             io_held_ready;
-  tsp_pa_page_t                     io_held_page;
-  logic                             cmd_held_valid;
-  logic                             cmd_held_ready;
-  tt_cmd_t                          cmd_in;
-  tt_cmd_t                          cmd_held;
-  logic                             upd_held_valid;
-  logic                             upd_held_ready;
-  tsp_tt_update_t                   upd_held;
+  logic           [NUM_SLICES-1:0] core_credit;
+  logic           [NUM_SLICES-1:0] core_held_valid;
+  logic           [NUM_SLICES-1:0] core_held_ready;
+  tsp_tt_lookup_t [NUM_SLICES-1:0] core_held;
+  logic                            io_held_valid;
+  logic                            io_held_ready;
+  tsp_pa_page_t                    io_held_page;
+  logic                            cmd_held_valid;
+  logic                            cmd_held_ready;
+  logic                            cmd_held_permit;
+  tsp_pa_page_t                    cmd_held_page;
+  logic                            cmd_held_permitted;
+  logic                            upd_held_valid;
+  logic                            upd_held_ready;
+  tsp_tt_update_t                  upd_held;
 
-  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_core_in
-    assign core_ready_o[k] = init_done_q && core_room[k] && core_credit[k];
-
-    tsp_fifo #(
-        .T    (tsp_tt_lookup_t),
-        .DEPTH(1)
-    ) u_core_in (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (core_valid_i[k] && core_ready_o[k]),
-        .in_ready_o (core_room[k]),
-        .in_data_i  (core_lookup_i[k]),
-        .out_valid_o(core_held_valid[k]),
-        .out_ready_i(core_held_ready[k]),
-        .out_data_o (core_held[k]),
-        /* verilator lint_off PINCONNECTEMPTY */  // one entry, valid tells it
-        .count_o    ()
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
-  end
-
-  assign io_req_ready_o = init_done_q && io_room;
-  assign cmd_ready_o    = init_done_q && cmd_room;
-  assign upd_ready_o    = init_done_q && upd_room;
-
-  // two entries, so that bursts can look up in every cycle
-  tsp_fifo #(
-      .T    (tsp_pa_page_t),
-      .DEPTH(2)
-  ) u_io_in (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (io_req_valid_i && io_req_ready_o),
-      .in_ready_o (io_room),
-      .in_data_i  (io_req_page_i),
-      .out_valid_o(io_held_valid),
-      .out_ready_i(io_held_ready),
-      .out_data_o (io_held_page),
-      /* verilator lint_off PINCONNECTEMPTY */  // valid and ready tell it
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign cmd_in.permit    = cmd_permit_i;
-  assign cmd_in.page      = cmd_page_i;
-  assign cmd_in.permitted = cmd_permitted_i;
-
-  tsp_fifo #(
-      .T    (tt_cmd_t),
-      .DEPTH(1)
-  ) u_cmd_in (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (cmd_valid_i && cmd_ready_o),
-      .in_ready_o (cmd_room),
-      .in_data_i  (cmd_in),
-      .out_valid_o(cmd_held_valid),
-      .out_ready_i(cmd_held_ready),
-      .out_data_o (cmd_held),
-      /* verilator lint_off PINCONNECTEMPTY */  // one entry, valid tells it
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  tsp_fifo #(
-      .T    (tsp_tt_update_t),
-      .DEPTH(1)
-  ) u_upd_in (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (upd_valid_i && upd_ready_o),
-      .in_ready_o (upd_room),
-      .in_data_i  (upd_i),
-      .out_valid_o(upd_held_valid),
-      .out_ready_i(upd_held_ready),
-      .out_data_o (upd_held),
-      /* verilator lint_off PINCONNECTEMPTY */  // one entry, valid tells it
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  tsp_tt_in u_in (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .init_done_i         (init_done_q),
+      .core_credit_i       (core_credit),
+      .core_valid_i        (core_valid_i),
+      .core_ready_o        (core_ready_o),
+      .core_lookup_i       (core_lookup_i),
+      .io_req_valid_i      (io_req_valid_i),
+      .io_req_ready_o      (io_req_ready_o),
+      .io_req_page_i       (io_req_page_i),
+      .cmd_valid_i         (cmd_valid_i),
+      .cmd_ready_o         (cmd_ready_o),
+      .cmd_permit_i        (cmd_permit_i),
+      .cmd_page_i          (cmd_page_i),
+      .cmd_permitted_i     (cmd_permitted_i),
+      .upd_valid_i         (upd_valid_i),
+      .upd_ready_o         (upd_ready_o),
+      .upd_i               (upd_i),
+      .core_held_valid_o   (core_held_valid),
+      .core_held_ready_i   (core_held_ready),
+      .core_held_o         (core_held),
+      .io_held_valid_o     (io_held_valid),
+      .io_held_ready_i     (io_held_ready),
+      .io_held_page_o      (io_held_page),
+      .cmd_held_valid_o    (cmd_held_valid),
+      .cmd_held_ready_i    (cmd_held_ready),
+      .cmd_held_permit_o   (cmd_held_permit),
+      .cmd_held_page_o     (cmd_held_page),
+      .cmd_held_permitted_o(cmd_held_permitted),
+      .upd_held_valid_o    (upd_held_valid),
+      .upd_held_ready_i    (upd_held_ready),
+      .upd_held_o          (upd_held)
   );
 
   // ==========================================================================
@@ -264,9 +203,9 @@ module tsp_tt
       .io_page_i      (io_held_page),
       .cmd_valid_i    (cmd_held_valid),
       .cmd_ready_o    (cmd_held_ready),
-      .cmd_permit_i   (cmd_held.permit),
-      .cmd_page_i     (cmd_held.page),
-      .cmd_permitted_i(cmd_held.permitted),
+      .cmd_permit_i   (cmd_held_permit),
+      .cmd_page_i     (cmd_held_page),
+      .cmd_permitted_i(cmd_held_permitted),
       .upd_valid_i    (upd_held_valid),
       .upd_ready_o    (upd_held_ready),
       .upd_i          (upd_held),
@@ -387,143 +326,33 @@ module tsp_tt
   end
 
   // ==========================================================================
-  // Compare
+  // Compare and row update
   // ==========================================================================
 
-  tsp_tt_tag_t                 c_tag;
-  tsp_tt_set_t                 c_set;
-  tsp_color_t                  c_orig_color;
-  logic          [TT_WAYS-1:0] hit_ways;
-  logic          [TT_WAYS-1:0] free_ways;
-  logic          [TT_WAYS-1:0] victim_ways;
-  tsp_tt_way_t                 hit_way;
-  tsp_tt_way_t                 free_way;
-  tsp_tt_way_t                 victim_way;
-  logic                        hit;
-  logic                        free_found;
-  logic                        victim_found;
-  logic                        hit_moving;
-  tsp_color_t                  hit_color;
-  tsp_tt_entry_t               victim_entry;
-  tsp_color_t                  c_color;
-  logic                        c_moving;
-
-  assign c_tag        = page_tt_tag(c_op_q.page);
-  assign c_set        = page_tt_set(c_op_q.page);
-  assign c_orig_color = page_orig_color(c_op_q.page);
-
-  for (genvar w = 0; w < TT_WAYS; w++) begin : g_way
-    assign hit_ways[w]    = c_row_q[w].valid && (c_row_q[w].tag == c_tag);
-    assign free_ways[w]   = !c_row_q[w].valid;
-    assign victim_ways[w] = c_row_q[w].valid && !c_row_q[w].moving && c_row_q[w].permitted;
-  end
-
-  // lowest-numbered way of each kind
-  always_comb begin
-    hit_way    = '0;
-    free_way   = '0;
-    victim_way = '0;
-    for (int w = TT_WAYS - 1; w >= 0; w--) begin
-      if (hit_ways[w]) hit_way = TT_WAY_W'(w);
-      if (free_ways[w]) free_way = TT_WAY_W'(w);
-      if (victim_ways[w]) victim_way = TT_WAY_W'(w);
-    end
-  end
-
-  assign hit          = |hit_ways;
-  assign free_found   = |free_ways;
-  assign victim_found = |victim_ways;
-  assign hit_moving   = c_row_q[hit_way].moving;
-  assign hit_color    = c_row_q[hit_way].color;
-  assign victim_entry = c_row_q[victim_way];
-  assign c_color      = hit ? hit_color : c_orig_color;
-  assign c_moving     = hit && hit_moving;
-
-  // ==========================================================================
-  // Commands and updates
-  // ==========================================================================
-
-  // A set with an uncorrectable entry is never written, so the entry stays
-  // as found until reset. A corrected row goes back with the next write.
+  tsp_tt_set_t        c_set;
+  tsp_color_t         c_color;
+  logic               c_moving;
   tsp_tt_row_t        new_row;
   logic               row_write;
   logic               cmd_present;
   tsp_tt_update_rsp_t upd_rsp;
 
-  always_comb begin
-    new_row       = c_row_q;
-    row_write     = 1'b0;
-    cmd_present   = hit;
-    upd_rsp       = '0;
-    upd_rsp.color = c_color;
+  assign c_set = page_tt_set(c_op_q.page);
 
-    if (c_op_q.src == TT_SRC_CTRL && c_op_q.permit && hit) begin
-      new_row[hit_way].permitted = c_op_q.permitted;
-      row_write                  = 1'b1;
-    end
-
-    if (c_op_q.src == TT_SRC_ENGINE) begin
-      unique case (c_op_q.upd_op)
-        // a new entry starts at the original color, as the page has not moved
-        TT_UPD_SET_MOVING: begin
-          if (hit && hit_moving) begin
-            upd_rsp.busy = 1'b1;
-          end else if (hit) begin
-            new_row[hit_way].moving = 1'b1;
-            row_write               = 1'b1;
-            upd_rsp.ok              = 1'b1;
-          end else if (free_found) begin
-            new_row[free_way].valid     = 1'b1;
-            new_row[free_way].moving    = 1'b1;
-            new_row[free_way].permitted = 1'b0;
-            new_row[free_way].tag       = c_tag;
-            new_row[free_way].color     = c_orig_color;
-            row_write                   = 1'b1;
-            upd_rsp.ok                  = 1'b1;
-          end
-        end
-        TT_UPD_COMMIT: begin
-          if (hit && hit_moving) begin
-            new_row[hit_way].color = c_op_q.color;
-            row_write              = 1'b1;
-            upd_rsp.ok             = 1'b1;
-          end
-        end
-        // A page back at its original color needs no entry, so it is freed
-        // here rather than at COMMIT, which keeps it moving until now.
-        TT_UPD_CLEAR_MOVING: begin
-          if (hit && hit_moving) begin
-            new_row[hit_way].moving = 1'b0;
-            if (hit_color == c_orig_color) begin
-              new_row[hit_way] = '0;
-            end
-            row_write  = 1'b1;
-            upd_rsp.ok = 1'b1;
-          end
-        end
-        // The victim is marked moving so that no other move can take it.
-        default: begin
-          if (hit || free_found) begin
-            upd_rsp.ok = 1'b1;
-          end else if (victim_found) begin
-            new_row[victim_way].moving = 1'b1;
-            row_write                  = 1'b1;
-            upd_rsp.ok                 = 1'b1;
-            upd_rsp.victim_valid       = 1'b1;
-            upd_rsp.victim_page        = {victim_entry.tag, c_set};
-            upd_rsp.victim_color       = victim_entry.color;
-          end
-        end
-      endcase
-    end
-
-    if (c_ue_q) begin
-      row_write   = 1'b0;
-      cmd_present = 1'b0;
-      upd_rsp     = '0;
-      upd_rsp.err = 1'b1;
-    end
-  end
+  tsp_tt_compare u_compare (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (c_valid_q),
+      .op_i       (c_op_q),
+      .row_i      (c_row_q),
+      .ue_i       (c_ue_q),
+      .color_o    (c_color),
+      .moving_o   (c_moving),
+      .present_o  (cmd_present),
+      .row_write_o(row_write),
+      .row_o      (new_row),
+      .upd_rsp_o  (upd_rsp)
+  );
 
   // ==========================================================================
   // Write back and answers
@@ -626,14 +455,8 @@ module tsp_tt
   // Core answers
   // ==========================================================================
 
-  // A lookup is only taken while its slice's answer FIFO has room for every
-  // lookup of that slice from the input register on, so answers never stall
-  // the pipeline.
-  tsp_tt_answer_t                                c_answer;
-  logic           [NUM_SLICES-1:0]               answer_push;
-  logic           [NUM_SLICES-1:0]               answer_pop;
-  logic           [NUM_SLICES-1:0]               answer_room;
-  logic           [NUM_SLICES-1:0][CREDIT_W-1:0] credit_q;
+  tsp_tt_answer_t                  c_answer;
+  logic           [NUM_SLICES-1:0] answer_push;
 
   assign c_answer.core   = c_op_q.core;
   assign c_answer.txn_id = c_op_q.txn_id;
@@ -641,58 +464,32 @@ module tsp_tt
   assign c_answer.err    = c_ue_q;
   assign c_answer.color  = c_answer_color;
 
-  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_answer
-    logic [CREDIT_W-1:0] count;
-
+  for (genvar k = 0; k < NUM_SLICES; k++) begin : g_answer_push
     assign answer_push[k] = c_valid_q && (c_op_q.src == TT_SRC_CORE) &&
         (c_op_q.slice == tsp_slice_id_t'(k));
-    assign answer_pop[k] = core_answer_valid_o[k] && core_answer_ready_i[k];
-    assign core_credit[k] = (credit_q[k] != '0);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        credit_q[k] <= FULL_CREDIT;
-      end else if (core_ready_o[k] && core_valid_i[k] && !answer_pop[k]) begin
-        credit_q[k] <= credit_q[k] - 1'b1;
-      end else if (answer_pop[k] && !(core_ready_o[k] && core_valid_i[k])) begin
-        credit_q[k] <= credit_q[k] + 1'b1;
-      end
-    end
-
-    tsp_fifo #(
-        .T    (tsp_tt_answer_t),
-        .DEPTH(ANSWER_DEPTH)
-    ) u_answer_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (answer_push[k]),
-        .in_ready_o (answer_room[k]),
-        .in_data_i  (c_answer),
-        .out_valid_o(core_answer_valid_o[k]),
-        .out_ready_i(core_answer_ready_i[k]),
-        .out_data_o (core_answer_o[k]),
-        .count_o    (count)
-    );
-
-    `TSP_ASSERT(AnswerRoom_A, answer_push[k] |-> answer_room[k])
-    `TSP_ASSERT(CreditCoversFifo_A, 32'(credit_q[k]) + 32'(count) <= ANSWER_DEPTH)
-    `TSP_ASSERT_HANDSHAKE(AnswerHandshake_A, core_answer_valid_o[k], core_answer_ready_i[k],
-                          core_answer_o[k])
   end
+
+  tsp_tt_answer #(
+      .ANSWER_DEPTH(ANSWER_DEPTH)
+  ) u_answer (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .take_i             (core_valid_i & core_ready_o),
+      .credit_o           (core_credit),
+      .push_i             (answer_push),
+      .answer_i           (c_answer),
+      .core_answer_valid_o(core_answer_valid_o),
+      .core_answer_ready_i(core_answer_ready_i),
+      .core_answer_o      (core_answer_o)
+  );
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `TSP_ASSERT_ONEHOT0(OneHit_A, (c_valid_q && !c_ue_q) ? hit_ways : '0)
   `TSP_ASSERT(NoReadDuringWrite_A, w_write_q |-> !r_valid_q)
   `TSP_ASSERT(NoIssueBeforeInit_A,
               !init_done_q |-> !(r_valid_q || d_valid_q || c_valid_q || w_write_q))
-  `TSP_ASSERT(WriterOnly_A, c_valid_q && row_write |-> op_writes(c_op_q))
-  `TSP_ASSERT(NoWriteOfDamagedSet_A, c_valid_q && c_ue_q |-> !row_write)
-  `TSP_ASSERT(
-      VictimQualifies_A,
-      c_valid_q && upd_rsp.victim_valid |-> victim_entry.valid && !victim_entry.moving && victim_entry.permitted)
   `TSP_ASSERT(FaultRoom_A, fault_push |-> fault_push_ready)
   `TSP_ASSERT_HANDSHAKE(FaultHandshake_A, fault_valid_o, fault_ready_i, fault_o)
   `TSP_ASSERT(InitDoneStays_A, init_done_q |=> init_done_q)
