@@ -25,5 +25,8 @@ rtl/top/tsp_token_bucket.sv
 rtl/top/tsp_mig_ctx.sv
 rtl/top/tsp_mig_out_reg.sv
 rtl/top/tsp_mig_fwd.sv
+rtl/top/tsp_mig_line_buf.sv
+rtl/top/tsp_mig_op_stage.sv
+rtl/top/tsp_mig_tt_port.sv
 rtl/top/tsp_mig_engine.sv
 rtl/top/tsp_llc_top.sv

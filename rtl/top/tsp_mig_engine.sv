@@ -58,7 +58,6 @@ module tsp_mig_engine
 
   localparam int unsigned RATE_W = 9;
   localparam int unsigned DEPTH_W = 7;
-  localparam int unsigned TT_CNT_W = $clog2(NUM_MIG_CTX + 1);
 
   // ==========================================================================
   // Contexts
@@ -213,105 +212,39 @@ module tsp_mig_engine
   // Line buffer
   // ==========================================================================
 
-  // An entry is claimed when its take is issued, so a take response always
-  // finds room, and is freed when D has installed the line.
-  tsp_line_buf_e       [NUM_LINE_BUF-1:0] lb_state_q;
-  tsp_mig_ctx_t        [NUM_LINE_BUF-1:0] lb_ctx_q;
-  tsp_line_index_t     [NUM_LINE_BUF-1:0] lb_line_q;
-  tsp_mig_line_state_t [NUM_LINE_BUF-1:0] lb_line_state_q;
-  tsp_poison_t         [NUM_LINE_BUF-1:0] lb_poison_q;
-  tsp_line_data_t                         lb_data;
+  logic                                  lb_free_any;
+  tsp_mig_ctx_t                          take_ctx;
+  tsp_line_index_t                       take_pick_line;
+  logic                                  install_want;
+  logic                                  install_fire;
+  tsp_mig_ctx_t                          install_ctx;
+  tsp_line_index_t                       install_line;
+  tsp_mig_line_state_t                   install_state;
+  tsp_poison_t                           install_poison;
+  tsp_line_data_t                        install_data;
+  logic                [NUM_MIG_CTX-1:0] ctx_moving;
 
-  logic                                   lb_free_any;
-  logic                [  LINE_BUF_W-1:0] lb_free_idx;
-  logic                [NUM_LINE_BUF-1:0] lb_wait;
-  logic                [NUM_LINE_BUF-1:0] lb_pick_req;
-  /* verilator lint_off UNUSEDSIGNAL */  // the read choice is used by its index
-  logic                [NUM_LINE_BUF-1:0] lb_pick_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                [  LINE_BUF_W-1:0] lb_pick_idx;
-  logic                                   lb_read;
-  logic                                   lb_read_q;
-  logic                [  LINE_BUF_W-1:0] lb_read_idx_q;
-  logic                [NUM_LINE_BUF-1:0] lb_ready;
-  logic                [  LINE_BUF_W-1:0] lb_install_idx;
-  logic                [NUM_LINE_BUF-1:0] lb_rsp_hit;
-  logic                [  LINE_BUF_W-1:0] lb_rsp_idx;
-  logic                                   lb_data_we;
-  logic                                   install_fire;
-
-  always_comb begin
-    lb_free_any = 1'b0;
-    lb_free_idx = '0;
-    for (int e = NUM_LINE_BUF - 1; e >= 0; e--) begin
-      if (lb_state_q[e] == LB_FREE) begin
-        lb_free_any = 1'b1;
-        lb_free_idx = LINE_BUF_W'(e);
-      end
-    end
+  for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_ctx_moving
+    assign ctx_moving[k] = (phase[k] == MC_MOVE);
   end
 
-  for (genvar e = 0; e < NUM_LINE_BUF; e++) begin : g_lb_match
-    assign lb_wait[e] = (lb_state_q[e] == LB_READY);
-    assign lb_ready[e] = lb_wait[e] && lb_read_q && (lb_read_idx_q == LINE_BUF_W'(e));
-    assign lb_rsp_hit[e] = (lb_ctx_q[e] == rsp_ctx) && (lb_line_q[e] == rsp.line_index) &&
-        (((rsp.op == MIG_LINE_TAKE) && (lb_state_q[e] == LB_TAKING)) ||
-         ((rsp.op == MIG_LINE_INSTALL) && (lb_state_q[e] == LB_INSTALLING)));
-  end
-
-  always_comb begin
-    lb_rsp_idx = '0;
-    for (int e = 0; e < NUM_LINE_BUF; e++) begin
-      if (lb_rsp_hit[e]) begin
-        lb_rsp_idx = LINE_BUF_W'(e);
-      end
-    end
-  end
-
-  // line data
-  // The data of a taken line waits in a register-file RAM. A waiting entry is
-  // read one cycle ahead of its install, and only the entry read in the last
-  // cycle may install, so the op register loads the data from the RAM output.
-  // That entry is not read again in the same cycle, which keeps the slice's
-  // ready out of the read address at the cost of a cycle when it stalls.
-  assign lb_pick_req = lb_wait & ~lb_ready;
-
-  tsp_rr_arb #(
-      .N(NUM_LINE_BUF)
-  ) u_install_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (lb_pick_req),
-      .accept_i   (lb_read),
-      .grant_o    (lb_pick_grant),
-      .grant_idx_o(lb_pick_idx)
-  );
-
-  assign lb_read        = |lb_pick_req;
-  assign lb_install_idx = lb_read_idx_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lb_read_q     <= 1'b0;
-      lb_read_idx_q <= '0;
-    end else begin
-      lb_read_q     <= lb_read;
-      lb_read_idx_q <= lb_pick_idx;
-    end
-  end
-
-  tsp_ram_2p #(
-      .DEPTH(NUM_LINE_BUF),
-      .WIDTH($bits(tsp_line_data_t))
-  ) u_data_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (lb_data_we),
-      .waddr_i(lb_rsp_idx),
-      .wdata_i(rsp.data),
-      .re_i   (lb_read),
-      .raddr_i(lb_pick_idx),
-      .rdata_o(lb_data)
+  tsp_mig_line_buf u_line_buf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .free_any_o      (lb_free_any),
+      .take_i          (take_fire),
+      .take_ctx_i      (take_ctx),
+      .take_line_i     (take_pick_line),
+      .install_want_o  (install_want),
+      .install_i       (install_fire),
+      .install_ctx_o   (install_ctx),
+      .install_line_o  (install_line),
+      .install_state_o (install_state),
+      .install_poison_o(install_poison),
+      .install_data_o  (install_data),
+      .rsp_valid_i     (rsp_take),
+      .rsp_i           (rsp),
+      .ctx_moving_i    (ctx_moving)
   );
 
   // ==========================================================================
@@ -353,113 +286,35 @@ module tsp_mig_engine
   // Operation stage
   // ==========================================================================
 
-  // One operation leaves per cycle on a bus shared by the 16 ports. Installs
-  // go first, because they free line buffer entries, then the contexts in
-  // turn. The chosen op waits in a two-entry queue whose room comes from its
-  // own count, so the choice never waits for the target slice's ready, which
-  // depends on the op and arrives late.
-  typedef struct packed {
-    tsp_slice_id_t slice;
-    tsp_mig_op_t   op;
-  } op_entry_t;
-
-  logic                            op_valid;
-  op_entry_t                       op_head;
-  op_entry_t                       op_in;
-  logic                            op_free;
-  logic                            op_load;
-  tsp_mig_op_t                     op_d;
-  tsp_slice_id_t                   op_slice_d;
-  logic          [NUM_MIG_CTX-1:0] ctx_req;
-  logic          [NUM_MIG_CTX-1:0] ctx_grant;
-  logic          [  MIG_CTX_W-1:0] ctx_grant_idx;
-  logic                            ctx_fire;
-  logic                            take_ok;
-
-  assign take_ok = token && lb_free_any;
-  assign ctx_req = ctl_want | (take_want & {NUM_MIG_CTX{take_ok}});
-
-  tsp_rr_arb #(
-      .N(NUM_MIG_CTX)
-  ) u_ctx_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (ctx_req),
-      .accept_i   (ctx_fire),
-      .grant_o    (ctx_grant),
-      .grant_idx_o(ctx_grant_idx)
+  tsp_mig_op_stage u_op_stage (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ctl_want_i      (ctl_want),
+      .ctl_i           (ctl_req),
+      .ctl_grant_o     (ctl_grant),
+      .take_want_i     (take_want),
+      .take_line_i     (take_line),
+      .take_ok_i       (token && lb_free_any),
+      .take_grant_o    (take_grant),
+      .take_o          (take_fire),
+      .take_ctx_o      (take_ctx),
+      .take_line_o     (take_pick_line),
+      .src_slice_i     (src_slice),
+      .dst_slice_i     (dst_slice),
+      .src_page_i      (src_page),
+      .dst_page_i      (dst_page),
+      .new_color_i     (new_color),
+      .install_want_i  (install_want),
+      .install_o       (install_fire),
+      .install_ctx_i   (install_ctx),
+      .install_line_i  (install_line),
+      .install_state_i (install_state),
+      .install_poison_i(install_poison),
+      .install_data_i  (install_data),
+      .mig_valid_o     (mig_valid_o),
+      .mig_ready_i     (mig_ready_i),
+      .mig_o           (mig_o)
   );
-
-  assign install_fire = op_free && (|lb_ready);
-  assign ctx_fire     = op_free && !(|lb_ready) && (|ctx_req);
-  assign ctl_grant    = ctx_fire ? (ctx_grant & ctl_want) : '0;
-  assign take_grant   = ctx_fire ? (ctx_grant & ~ctl_want) : '0;
-  assign take_fire    = |take_grant;
-  assign op_load      = install_fire || ctx_fire;
-
-  always_comb begin
-    tsp_mig_ctx_t lb_ctx;
-    tsp_mig_ctl_t ctl;
-
-    op_d       = '0;
-    op_slice_d = '0;
-    lb_ctx     = lb_ctx_q[lb_install_idx];
-    ctl        = ctl_req[ctx_grant_idx];
-
-    if (|lb_ready) begin
-      op_d.op         = MIG_LINE_INSTALL;
-      op_d.ctx        = lb_ctx;
-      op_d.role_dest  = 1'b1;
-      op_d.page       = dst_page[lb_ctx];
-      op_d.new_color  = new_color[lb_ctx];
-      op_d.line_index = lb_line_q[lb_install_idx];
-      op_d.state      = lb_line_state_q[lb_install_idx];
-      op_d.poison     = lb_poison_q[lb_install_idx];
-      op_d.data       = lb_data;
-      op_slice_d      = dst_slice[lb_ctx];
-    end else if (ctl_want[ctx_grant_idx]) begin
-      op_d.op        = ctl.op;
-      op_d.ctx       = ctx_grant_idx;
-      op_d.role_dest = ctl.role_dest;
-      op_d.page      = ctl.page;
-      op_d.new_color = ctl.new_color;
-      op_slice_d     = ctl.slice;
-    end else begin
-      op_d.op         = MIG_LINE_TAKE;
-      op_d.ctx        = ctx_grant_idx;
-      op_d.page       = src_page[ctx_grant_idx];
-      op_d.new_color  = new_color[ctx_grant_idx];
-      op_d.line_index = take_line[ctx_grant_idx];
-      op_slice_d      = src_slice[ctx_grant_idx];
-    end
-  end
-
-  assign op_in.slice = op_slice_d;
-  assign op_in.op    = op_d;
-
-  // The head's slice field has no reset, so the ready is gated by the head's
-  // valid to stay known before the first operation is queued.
-  tsp_fifo #(
-      .T    (op_entry_t),
-      .DEPTH(2)
-  ) u_op_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (op_load),
-      .in_ready_o (op_free),
-      .in_data_i  (op_in),
-      .out_valid_o(op_valid),
-      .out_ready_i(op_valid && mig_ready_i[op_head.slice]),
-      .out_data_o (op_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // room is taken from its ready
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_op_port
-    assign mig_valid_o[s] = op_valid && (op_head.slice == tsp_slice_id_t'(s));
-    assign mig_o[s]       = op_head.op;
-  end
 
   // ==========================================================================
   // Slice responses
@@ -469,11 +324,11 @@ module tsp_mig_engine
   // forward the answer register may hold, so forwards cross at one per cycle.
   // Every other response is always taken, so a waiting forward never blocks
   // D's answers.
-  logic [NUM_SLICES-1:0] rsp_req;
-  logic [NUM_SLICES-1:0] rsp_grant;
-  logic                  rsp_is_line;
-  logic                  rsp_valid_q;
-  tsp_mig_rsp_t          rsp_q;
+  logic         [NUM_SLICES-1:0] rsp_req;
+  logic         [NUM_SLICES-1:0] rsp_grant;
+  logic                          rsp_is_line;
+  logic                          rsp_valid_q;
+  tsp_mig_rsp_t                  rsp_q;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rsp_req
     assign rsp_req[s] = mig_rsp_valid_i[s] && !((mig_rsp_i[s].op == MIG_FORWARD) && fwd_full);
@@ -522,11 +377,11 @@ module tsp_mig_engine
     end
   end
 
-  assign rsp_take        = rsp_valid_q;
-  assign rsp             = rsp_q;
-  assign rsp_ctx         = rsp.ctx;
-  assign rsp_is_line     = rsp.op inside {MIG_LINE_TAKE, MIG_LINE_INSTALL};
-  assign fwd_load        = rsp_take && (rsp.op == MIG_FORWARD);
+  assign rsp_take    = rsp_valid_q;
+  assign rsp         = rsp_q;
+  assign rsp_ctx     = rsp.ctx;
+  assign rsp_is_line = rsp.op inside {MIG_LINE_TAKE, MIG_LINE_INSTALL};
+  assign fwd_load    = rsp_take && (rsp.op == MIG_FORWARD);
 
   for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_rsp_route
     assign ctl_answer[k] = rsp_take && !rsp_is_line && (rsp.op != MIG_FORWARD) &&
@@ -537,115 +392,21 @@ module tsp_mig_engine
   end
 
   // ==========================================================================
-  // Line buffer state
-  // ==========================================================================
-
-  logic lb_rsp;
-
-  assign lb_rsp = rsp_take && rsp_is_line && (|lb_rsp_hit);
-  assign lb_data_we = lb_rsp && (rsp.op == MIG_LINE_TAKE) && rsp.state.valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lb_state_q <= '{default: LB_FREE};
-    end else begin
-      if (take_fire) begin
-        lb_state_q[lb_free_idx] <= LB_TAKING;
-      end
-      if (install_fire) begin
-        lb_state_q[lb_install_idx] <= LB_INSTALLING;
-      end
-      if (lb_rsp) begin
-        if (rsp.op == MIG_LINE_TAKE) begin
-          lb_state_q[lb_rsp_idx] <= rsp.state.valid ? LB_READY : LB_FREE;
-        end else begin
-          lb_state_q[lb_rsp_idx] <= rsp.done ? LB_FREE : LB_READY;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (take_fire) begin
-      lb_ctx_q[lb_free_idx]  <= ctx_grant_idx;
-      lb_line_q[lb_free_idx] <= take_line[ctx_grant_idx];
-    end
-    if (lb_data_we) begin
-      lb_line_state_q[lb_rsp_idx] <= rsp.state;
-      lb_poison_q[lb_rsp_idx]     <= rsp.poison;
-    end
-  end
-
-  // ==========================================================================
   // Translation table port
   // ==========================================================================
 
-  logic                             tt_valid_q;
-  tsp_tt_update_t                   tt_upd_q;
-  logic                             tt_free;
-  logic                             tt_load;
-  logic           [NUM_MIG_CTX-1:0] tt_arb_grant;
-  logic           [  MIG_CTX_W-1:0] tt_grant_idx;
-  logic           [  MIG_CTX_W-1:0] tt_issue_ctx_q;
-  logic                             tt_order_ready;
-  logic                             tt_order_valid;
-  tsp_mig_ctx_t                     tt_answer_ctx;
-  logic           [   TT_CNT_W-1:0] tt_order_count;
-
-  assign tt_free  = !tt_valid_q || tt_upd_ready_i;
-  assign tt_load  = tt_free && (|tt_want);
-  assign tt_grant = tt_load ? tt_arb_grant : '0;
-
-  tsp_rr_arb #(
-      .N(NUM_MIG_CTX)
-  ) u_tt_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (tt_want),
-      .accept_i   (tt_load),
-      .grant_o    (tt_arb_grant),
-      .grant_idx_o(tt_grant_idx)
+  tsp_mig_tt_port u_tt_port (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .want_i            (tt_want),
+      .upd_i             (tt_req),
+      .grant_o           (tt_grant),
+      .answer_o          (tt_answer),
+      .tt_upd_valid_o    (tt_upd_valid_o),
+      .tt_upd_ready_i    (tt_upd_ready_i),
+      .tt_upd_o          (tt_upd_o),
+      .tt_upd_rsp_valid_i(tt_upd_rsp_valid_i)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tt_valid_q     <= 1'b0;
-      tt_issue_ctx_q <= '0;
-    end else if (tt_free) begin
-      tt_valid_q <= tt_load;
-      if (tt_load) begin
-        tt_issue_ctx_q <= tt_grant_idx;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tt_load) begin
-      tt_upd_q <= tt_req[tt_grant_idx];
-    end
-  end
-
-  assign tt_upd_valid_o = tt_valid_q;
-  assign tt_upd_o       = tt_upd_q;
-
-  tsp_fifo #(
-      .T    (tsp_mig_ctx_t),
-      .DEPTH(NUM_MIG_CTX)
-  ) u_tt_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (tt_valid_q && tt_upd_ready_i),
-      .in_ready_o (tt_order_ready),
-      .in_data_i  (tt_issue_ctx_q),
-      .out_valid_o(tt_order_valid),
-      .out_ready_i(tt_upd_rsp_valid_i),
-      .out_data_o (tt_answer_ctx),
-      .count_o    (tt_order_count)
-  );
-
-  for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_tt_route
-    assign tt_answer[k] = tt_upd_rsp_valid_i && (tt_answer_ctx == tsp_mig_ctx_t'(k));
-  end
 
   // ==========================================================================
   // Rename notice and completions
@@ -695,7 +456,6 @@ module tsp_mig_engine
   // ==========================================================================
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_port_assert
-    `TSP_ASSERT_HANDSHAKE(OpHandshake_A, mig_valid_o[s], mig_ready_i[s], mig_o[s])
     `TSP_ASSERT_HANDSHAKE(RspHandshake_A, mig_rsp_valid_i[s], mig_rsp_ready_o[s], mig_rsp_i[s])
   end
 
@@ -715,32 +475,16 @@ module tsp_mig_engine
     end
   end
 
-  // line buffer entries belong to contexts in MOVE
-  for (genvar e = 0; e < NUM_LINE_BUF; e++) begin : g_lb_assert
-    `TSP_ASSERT(LineInMove_A, (lb_state_q[e] != LB_FREE) |-> (phase[lb_ctx_q[e]] == MC_MOVE))
-  end
-
   `TSP_ASSERT_HANDSHAKE(CplHandshake_A, cpl_valid_o, cpl_ready_i, cpl_o)
-  `TSP_ASSERT_HANDSHAKE(TtUpdHandshake_A, tt_upd_valid_o, tt_upd_ready_i, tt_upd_o)
   `TSP_ASSERT_HANDSHAKE(RenameHandshake_A, rename_valid_o, rename_ready_i, {rename_slice_o,
                                                                             rename_ctx_o})
   `TSP_ASSUME(CmdHandshake_M, (cmd_valid_i && !cmd_ready_o) |=> (cmd_valid_i && $stable(cmd_i)))
   `TSP_ASSERT(StartOne_A, $onehot0(ctx_start))
   `TSP_ASSERT(StartAccepted_A, (|ctx_start) |-> (cmd_valid_i && cmd_ready_o))
-  `TSP_ASSERT(OneOpSource_A, $onehot0({install_fire, ctx_fire}))
-  `TSP_ASSERT(NoForwardOp_A, op_valid |-> (op_head.op.op != MIG_FORWARD))
-  `TSP_ASSERT(TakeHasEntry_A, take_fire |-> (lb_free_any && token))
-  `TSP_ASSERT(InstallDataRead_A, install_fire |-> (lb_read_q && lb_wait[lb_install_idx]))
-  `TSP_ASSERT(LineRspMatches_A, (rsp_take && rsp_is_line) |-> $onehot(lb_rsp_hit))
-  `TSP_ASSERT(TtOrderRoom_A, (tt_valid_q && tt_upd_ready_i) |-> tt_order_ready)
-  `TSP_ASSERT(TtAnswerExpected_A, tt_upd_rsp_valid_i |-> tt_order_valid)
-  `TSP_ASSERT(TtOneEach_A, 32'(tt_order_count) + 32'(tt_valid_q) <= NUM_MIG_CTX)
   // a forward in the engine belongs to a context between its releases in S and D
   for (genvar k = 0; k < NUM_MIG_CTX; k++) begin : g_fwd_assert
     `TSP_ASSERT(FwdForMoving_A, fwd_busy[k] |-> (phase[k] inside {MC_RELEASE_S_WAIT, MC_RELEASE_D}))
   end
-  `TSP_ASSERT(OpKnown_A, op_valid |-> !$isunknown({op_head.slice, op_head.op.op, op_head.op.ctx,
-                                                    op_head.op.page}))
   `TSP_ASSERT_KNOWN(ValidKnown_A, {mig_valid_o, mig_fwd_valid_o, mig_rsp_ready_o, tt_upd_valid_o,
                                    cpl_valid_o, rename_valid_o, cmd_ready_o})
 

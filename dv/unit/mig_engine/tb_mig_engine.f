@@ -12,5 +12,8 @@ rtl/top/tsp_token_bucket.sv
 rtl/top/tsp_mig_ctx.sv
 rtl/top/tsp_mig_out_reg.sv
 rtl/top/tsp_mig_fwd.sv
+rtl/top/tsp_mig_line_buf.sv
+rtl/top/tsp_mig_op_stage.sv
+rtl/top/tsp_mig_tt_port.sv
 rtl/top/tsp_mig_engine.sv
 dv/unit/mig_engine/tb_mig_engine.sv

@@ -1,0 +1,180 @@
+// ============================================================================
+// tsp_mig_op_stage.sv : migration engine operation choice and queue
+// ============================================================================
+
+`include "tsp_assert.svh"
+
+module tsp_mig_op_stage
+  import tsp_pkg::*;
+  import tsp_mig_pkg::*;
+(
+    input  logic                                  clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
+    input  logic                                  rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // context operations and takes
+    input  logic                [NUM_MIG_CTX-1:0] ctl_want_i,
+    input  tsp_mig_ctl_t        [NUM_MIG_CTX-1:0] ctl_i,
+    output logic                [NUM_MIG_CTX-1:0] ctl_grant_o,
+    input  logic                [NUM_MIG_CTX-1:0] take_want_i,
+    input  tsp_line_index_t     [NUM_MIG_CTX-1:0] take_line_i,
+    input  logic                                  take_ok_i,
+    output logic                [NUM_MIG_CTX-1:0] take_grant_o,
+    // take issued to the line buffer
+    output logic                                  take_o,
+    output tsp_mig_ctx_t                          take_ctx_o,
+    output tsp_line_index_t                       take_line_o,
+    // move of each context
+    input  tsp_slice_id_t       [NUM_MIG_CTX-1:0] src_slice_i,
+    input  tsp_slice_id_t       [NUM_MIG_CTX-1:0] dst_slice_i,
+    input  tsp_page_t           [NUM_MIG_CTX-1:0] src_page_i,
+    input  tsp_page_t           [NUM_MIG_CTX-1:0] dst_page_i,
+    input  tsp_color_t          [NUM_MIG_CTX-1:0] new_color_i,
+    // install from the line buffer
+    input  logic                                  install_want_i,
+    output logic                                  install_o,
+    input  tsp_mig_ctx_t                          install_ctx_i,
+    input  tsp_line_index_t                       install_line_i,
+    input  tsp_mig_line_state_t                   install_state_i,
+    input  tsp_poison_t                           install_poison_i,
+    input  tsp_line_data_t                        install_data_i,
+    // migration class of every slice
+    output logic                [ NUM_SLICES-1:0] mig_valid_o,
+    input  logic                [ NUM_SLICES-1:0] mig_ready_i,
+    output tsp_mig_op_t         [ NUM_SLICES-1:0] mig_o
+);
+
+  // One operation leaves per cycle on a bus shared by the 16 ports. Installs
+  // go first, because they free line buffer entries, then the contexts in
+  // turn. The chosen op waits in a two-entry queue whose room comes from its
+  // own count, so the choice never waits for the target slice's ready, which
+  // depends on the op and arrives late.
+  typedef struct packed {
+    tsp_slice_id_t slice;
+    tsp_mig_op_t   op;
+  } op_entry_t;
+
+  logic                            op_valid;
+  op_entry_t                       op_head;
+  op_entry_t                       op_in;
+  logic                            op_free;
+  logic                            op_load;
+  tsp_mig_op_t                     op_d;
+  tsp_slice_id_t                   op_slice_d;
+  logic          [NUM_MIG_CTX-1:0] ctx_req;
+  logic          [NUM_MIG_CTX-1:0] ctx_grant;
+  logic          [  MIG_CTX_W-1:0] ctx_grant_idx;
+  logic                            ctx_fire;
+  logic                            install_fire;
+
+  // ==========================================================================
+  // Choice
+  // ==========================================================================
+
+  assign ctx_req = ctl_want_i | (take_want_i & {NUM_MIG_CTX{take_ok_i}});
+
+  tsp_rr_arb #(
+      .N(NUM_MIG_CTX)
+  ) u_ctx_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (ctx_req),
+      .accept_i   (ctx_fire),
+      .grant_o    (ctx_grant),
+      .grant_idx_o(ctx_grant_idx)
+  );
+
+  assign install_fire = op_free && install_want_i;
+  assign ctx_fire     = op_free && !install_want_i && (|ctx_req);
+  assign ctl_grant_o  = ctx_fire ? (ctx_grant & ctl_want_i) : '0;
+  assign take_grant_o = ctx_fire ? (ctx_grant & ~ctl_want_i) : '0;
+  assign op_load      = install_fire || ctx_fire;
+
+  assign install_o    = install_fire;
+  assign take_o       = |take_grant_o;
+  assign take_ctx_o   = ctx_grant_idx;
+  assign take_line_o  = take_line_i[ctx_grant_idx];
+
+  always_comb begin
+    tsp_mig_ctl_t ctl;
+
+    op_d       = '0;
+    op_slice_d = '0;
+    ctl        = ctl_i[ctx_grant_idx];
+
+    if (install_want_i) begin
+      op_d.op         = MIG_LINE_INSTALL;
+      op_d.ctx        = install_ctx_i;
+      op_d.role_dest  = 1'b1;
+      op_d.page       = dst_page_i[install_ctx_i];
+      op_d.new_color  = new_color_i[install_ctx_i];
+      op_d.line_index = install_line_i;
+      op_d.state      = install_state_i;
+      op_d.poison     = install_poison_i;
+      op_d.data       = install_data_i;
+      op_slice_d      = dst_slice_i[install_ctx_i];
+    end else if (ctl_want_i[ctx_grant_idx]) begin
+      op_d.op        = ctl.op;
+      op_d.ctx       = ctx_grant_idx;
+      op_d.role_dest = ctl.role_dest;
+      op_d.page      = ctl.page;
+      op_d.new_color = ctl.new_color;
+      op_slice_d     = ctl.slice;
+    end else begin
+      op_d.op         = MIG_LINE_TAKE;
+      op_d.ctx        = ctx_grant_idx;
+      op_d.page       = src_page_i[ctx_grant_idx];
+      op_d.new_color  = new_color_i[ctx_grant_idx];
+      op_d.line_index = take_line_i[ctx_grant_idx];
+      op_slice_d      = src_slice_i[ctx_grant_idx];
+    end
+  end
+
+  assign op_in.slice = op_slice_d;
+  assign op_in.op    = op_d;
+
+  // ==========================================================================
+  // Queue and ports
+  // ==========================================================================
+
+  // The head's slice field has no reset, so the ready is gated by the head's
+  // valid to stay known before the first operation is queued.
+  tsp_fifo #(
+      .T    (op_entry_t),
+      .DEPTH(2)
+  ) u_op_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (op_load),
+      .in_ready_o (op_free),
+      .in_data_i  (op_in),
+      .out_valid_o(op_valid),
+      .out_ready_i(op_valid && mig_ready_i[op_head.slice]),
+      .out_data_o (op_head),
+      /* verilator lint_off PINCONNECTEMPTY */  // room is taken from its ready
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_op_port
+    assign mig_valid_o[s] = op_valid && (op_head.slice == tsp_slice_id_t'(s));
+    assign mig_o[s]       = op_head.op;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_port_assert
+    `TSP_ASSERT_HANDSHAKE(OpHandshake_A, mig_valid_o[s], mig_ready_i[s], mig_o[s])
+  end
+
+  `TSP_ASSERT(OneOpSource_A, $onehot0({install_fire, ctx_fire}))
+  `TSP_ASSERT(NoForwardOp_A, op_valid |-> (op_head.op.op != MIG_FORWARD))
+  `TSP_ASSERT(TakeAllowed_A, take_o |-> take_ok_i)
+  `TSP_ASSERT(OneGrant_A, $onehot0({ctl_grant_o, take_grant_o}))
+  `TSP_ASSERT(OpKnown_A, op_valid |-> !$isunknown({op_head.slice, op_head.op.op, op_head.op.ctx,
+                                                   op_head.op.page}))
+  `TSP_ASSERT_KNOWN(ValidKnown_A, mig_valid_o)
+
+endmodule
