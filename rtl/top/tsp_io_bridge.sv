@@ -78,31 +78,6 @@ module tsp_io_bridge
     output tsp_fault_t fault_o
 );
 
-  localparam int unsigned LK_CNT_W = $clog2(IO_TT_OUTSTANDING + 1);
-  localparam logic [LK_CNT_W-1:0] LK_MAX = LK_CNT_W'(IO_TT_OUTSTANDING);
-
-  localparam int unsigned REF_IDX_W = (IO_SLOT_W > IO_BURST_IDX_W) ? IO_SLOT_W : IO_BURST_IDX_W;
-  localparam int unsigned NUM_SLOTS = IO_RD_SLOTS + IO_WR_SLOTS;
-
-  // slot: a retried line request's lookup, idx its slot; else a burst's
-  typedef struct packed {
-    logic                 slot;
-    logic                 write;
-    logic [REF_IDX_W-1:0] idx;
-  } lookup_ref_t;
-
-  typedef struct packed {
-    lookup_ref_t  owner;
-    tsp_pa_page_t page;
-  } lookup_t;
-
-  typedef enum logic [1:0] {
-    LK_RD_SLOT  = 2'd0,
-    LK_WR_SLOT  = 2'd1,
-    LK_RD_BURST = 2'd2,
-    LK_WR_BURST = 2'd3
-  } lookup_src_e;
-
   // ==========================================================================
   // Unsupported burst records
   // ==========================================================================
@@ -157,7 +132,8 @@ module tsp_io_bridge
   logic                                wr_lk_take;
   logic                                rd_answer;
   logic                                wr_answer;
-  lookup_ref_t                         answer_ref;
+  tsp_io_burst_idx_t                   answer_idx;
+  tsp_io_slot_t                        answer_slot;
   logic                                rd_slk_want;
   tsp_io_slot_t                        rd_slk_slot;
   tsp_pa_page_t                        rd_slk_page;
@@ -220,7 +196,7 @@ module tsp_io_bridge
       .lookup_page_o      (rd_lk_page),
       .lookup_take_i      (rd_lk_take),
       .answer_valid_i     (rd_answer),
-      .answer_idx_i       (tsp_io_burst_idx_t'(answer_ref.idx)),
+      .answer_idx_i       (answer_idx),
       .answer_moving_i    (tt_rsp_moving_i),
       .answer_err_i       (tt_rsp_err_i),
       .answer_color_i     (tt_rsp_color_i),
@@ -229,7 +205,7 @@ module tsp_io_bridge
       .slot_lookup_page_o (rd_slk_page),
       .slot_lookup_take_i (rd_slk_take),
       .slot_answer_valid_i(rd_slot_answer),
-      .slot_answer_slot_i (tsp_io_slot_t'(answer_ref.idx)),
+      .slot_answer_slot_i (answer_slot),
       .renamed_i          (renamed),
       .renamed_slice_i    (rename_slice_i),
       .cand_pa_o          (rd_cand_pa),
@@ -276,7 +252,7 @@ module tsp_io_bridge
       .lookup_page_o      (wr_lk_page),
       .lookup_take_i      (wr_lk_take),
       .answer_valid_i     (wr_answer),
-      .answer_idx_i       (tsp_io_burst_idx_t'(answer_ref.idx)),
+      .answer_idx_i       (answer_idx),
       .answer_moving_i    (tt_rsp_moving_i),
       .answer_err_i       (tt_rsp_err_i),
       .answer_color_i     (tt_rsp_color_i),
@@ -285,7 +261,7 @@ module tsp_io_bridge
       .slot_lookup_page_o (wr_slk_page),
       .slot_lookup_take_i (wr_slk_take),
       .slot_answer_valid_i(wr_slot_answer),
-      .slot_answer_slot_i (tsp_io_slot_t'(answer_ref.idx)),
+      .slot_answer_slot_i (answer_slot),
       .renamed_i          (renamed),
       .renamed_slice_i    (rename_slice_i),
       .cand_pa_o          (wr_cand_pa),
@@ -319,126 +295,36 @@ module tsp_io_bridge
   // Page lookups
   // ==========================================================================
 
-  // Retried requests, reads and writes take turns for the one lookup port.
-  // Chosen lookups wait in a two-entry queue, so the choice depends on the
-  // queue's room and not on the table's ready, which arrives late.
-  logic                        lk_valid;
-  logic                        lk_room;
-  lookup_t                     lk_in;
-  lookup_t                     lk_out;
-  logic         [LK_CNT_W-1:0] lk_inuse_q;
-  logic                        lk_fire;
-  logic                        lk_load;
-  logic         [         3:0] lk_want;
-  logic         [         3:0] lk_grant;
-  logic         [         1:0] lk_grant_idx;
-  lookup_src_e                 lk_src;
-  lookup_ref_t                 lk_ref_d;
-  tsp_pa_page_t                lk_page_d;
-  logic                        order_valid;
-  logic                        order_push_ready;
-
-  assign lk_want = {wr_lk_want, rd_lk_want, wr_slk_want, rd_slk_want};
-  assign lk_fire = lk_valid && tt_req_ready_i;
-  assign lk_load = lk_room && (lk_inuse_q < LK_MAX) && (|lk_want);
-  assign lk_src  = lookup_src_e'(lk_grant_idx);
-
-  tsp_rr_arb #(
-      .N(4)
-  ) u_lookup_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (lk_want),
-      .accept_i   (lk_load),
-      .grant_o    (lk_grant),
-      .grant_idx_o(lk_grant_idx)
+  tsp_io_lookup u_lookup (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rd_slot_want_i    (rd_slk_want),
+      .rd_slot_i         (rd_slk_slot),
+      .rd_slot_page_i    (rd_slk_page),
+      .rd_slot_take_o    (rd_slk_take),
+      .wr_slot_want_i    (wr_slk_want),
+      .wr_slot_i         (wr_slk_slot),
+      .wr_slot_page_i    (wr_slk_page),
+      .wr_slot_take_o    (wr_slk_take),
+      .rd_burst_want_i   (rd_lk_want),
+      .rd_burst_idx_i    (rd_lk_idx),
+      .rd_burst_page_i   (rd_lk_page),
+      .rd_burst_take_o   (rd_lk_take),
+      .wr_burst_want_i   (wr_lk_want),
+      .wr_burst_idx_i    (wr_lk_idx),
+      .wr_burst_page_i   (wr_lk_page),
+      .wr_burst_take_o   (wr_lk_take),
+      .tt_req_valid_o    (tt_req_valid_o),
+      .tt_req_ready_i    (tt_req_ready_i),
+      .tt_req_page_o     (tt_req_page_o),
+      .tt_rsp_valid_i    (tt_rsp_valid_i),
+      .rd_slot_answer_o  (rd_slot_answer),
+      .wr_slot_answer_o  (wr_slot_answer),
+      .rd_burst_answer_o (rd_answer),
+      .wr_burst_answer_o (wr_answer),
+      .answer_slot_o     (answer_slot),
+      .answer_burst_idx_o(answer_idx)
   );
-
-  assign rd_slk_take = lk_load && lk_grant[LK_RD_SLOT];
-  assign wr_slk_take = lk_load && lk_grant[LK_WR_SLOT];
-  assign rd_lk_take  = lk_load && lk_grant[LK_RD_BURST];
-  assign wr_lk_take  = lk_load && lk_grant[LK_WR_BURST];
-
-  always_comb begin
-    lk_ref_d  = '0;
-    lk_page_d = rd_lk_page;
-    unique case (lk_src)
-      LK_RD_SLOT: begin
-        lk_ref_d  = '{slot: 1'b1, write: 1'b0, idx: REF_IDX_W'(rd_slk_slot)};
-        lk_page_d = rd_slk_page;
-      end
-      LK_WR_SLOT: begin
-        lk_ref_d  = '{slot: 1'b1, write: 1'b1, idx: REF_IDX_W'(wr_slk_slot)};
-        lk_page_d = wr_slk_page;
-      end
-      LK_RD_BURST: begin
-        lk_ref_d  = '{slot: 1'b0, write: 1'b0, idx: REF_IDX_W'(rd_lk_idx)};
-        lk_page_d = rd_lk_page;
-      end
-      default: begin
-        lk_ref_d  = '{slot: 1'b0, write: 1'b1, idx: REF_IDX_W'(wr_lk_idx)};
-        lk_page_d = wr_lk_page;
-      end
-    endcase
-  end
-
-  assign lk_in.owner = lk_ref_d;
-  assign lk_in.page  = lk_page_d;
-
-  tsp_fifo #(
-      .T    (lookup_t),
-      .DEPTH(2)
-  ) u_lookup_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (lk_load),
-      .in_ready_o (lk_room),
-      .in_data_i  (lk_in),
-      .out_valid_o(lk_valid),
-      .out_ready_i(tt_req_ready_i),
-      .out_data_o (lk_out),
-      /* verilator lint_off PINCONNECTEMPTY */  // the lookup count is kept in lk_inuse_q
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lk_inuse_q <= '0;
-    end else begin
-      if (lk_load && !tt_rsp_valid_i) begin
-        lk_inuse_q <= lk_inuse_q + 1'b1;
-      end else if (!lk_load && tt_rsp_valid_i) begin
-        lk_inuse_q <= lk_inuse_q - 1'b1;
-      end
-    end
-  end
-
-  assign tt_req_valid_o = lk_valid;
-  assign tt_req_page_o  = lk_out.page;
-
-  // answers come back in request order
-  tsp_fifo #(
-      .T    (lookup_ref_t),
-      .DEPTH(IO_TT_OUTSTANDING)
-  ) u_lookup_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (lk_fire),
-      .in_ready_o (order_push_ready),
-      .in_data_i  (lk_out.owner),
-      .out_valid_o(order_valid),
-      .out_ready_i(tt_rsp_valid_i),
-      .out_data_o (answer_ref),
-      /* verilator lint_off PINCONNECTEMPTY */  // the lookup count is kept in lk_inuse_q
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign rd_answer      = tt_rsp_valid_i && !answer_ref.slot && !answer_ref.write;
-  assign wr_answer      = tt_rsp_valid_i && !answer_ref.slot && answer_ref.write;
-  assign rd_slot_answer = tt_rsp_valid_i && answer_ref.slot && !answer_ref.write;
-  assign wr_slot_answer = tt_rsp_valid_i && answer_ref.slot && answer_ref.write;
 
   // ==========================================================================
   // Same-line check
@@ -474,55 +360,25 @@ module tsp_io_bridge
   // Output stages
   // ==========================================================================
 
-  logic          rd_stall_q;
-  logic          wr_stall_q;
-  logic          out_prio_wr_q;
-  tsp_slice_id_t rd_target;
-  tsp_slice_id_t wr_target;
-  logic          same_target;
-  logic          rd_offer;
-  logic          wr_offer;
-
-  assign rd_target = line_slice(rd_out_name);
-  assign wr_target = line_slice(wr_out_name);
-  assign same_target = rd_out_valid && wr_out_valid && (rd_target == wr_target);
-
-  // a request offered and not taken stays on its port until it is taken
-  assign rd_offer = rd_out_valid && (!same_target || rd_stall_q || (!wr_stall_q && !out_prio_wr_q));
-  assign wr_offer = wr_out_valid && !(same_target && rd_offer);
-  assign rd_out_fire = rd_offer && io_req_ready_i[rd_target];
-  assign wr_out_fire = wr_offer && io_req_ready_i[wr_target];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_stall_q    <= 1'b0;
-      wr_stall_q    <= 1'b0;
-      out_prio_wr_q <= 1'b0;
-    end else begin
-      rd_stall_q <= rd_offer && !io_req_ready_i[rd_target];
-      wr_stall_q <= wr_offer && !io_req_ready_i[wr_target];
-      if (rd_out_fire) begin
-        out_prio_wr_q <= 1'b1;
-      end else if (wr_out_fire) begin
-        out_prio_wr_q <= 1'b0;
-      end
-    end
-  end
-
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_out
-    logic rd_here;
-    logic wr_here;
-    assign rd_here           = rd_offer && (rd_target == tsp_slice_id_t'(s));
-    assign wr_here           = wr_offer && (wr_target == tsp_slice_id_t'(s));
-    assign io_req_valid_o[s] = rd_here || wr_here;
-    assign io_req_o[s].write = wr_here;
-    assign io_req_o[s].tag   = wr_here ? io_tag(1'b1, wr_out_slot) : io_tag(1'b0, rd_out_slot);
-    assign io_req_o[s].part  = wr_here ? wr_out_part : rd_out_part;
-    assign io_req_o[s].line  = wr_here ? wr_out_name : rd_out_name;
-    assign io_req_o[s].strb  = wr_here ? wr_out_strb : '0;
-    // reads ignore data, so every port shares the write path's data
-    assign io_req_o[s].data  = wr_out_data;
-  end
+  tsp_io_req_out u_req_out (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rd_valid_i    (rd_out_valid),
+      .rd_slot_i     (rd_out_slot),
+      .rd_name_i     (rd_out_name),
+      .rd_part_i     (rd_out_part),
+      .rd_fire_o     (rd_out_fire),
+      .wr_valid_i    (wr_out_valid),
+      .wr_slot_i     (wr_out_slot),
+      .wr_name_i     (wr_out_name),
+      .wr_part_i     (wr_out_part),
+      .wr_strb_i     (wr_out_strb),
+      .wr_data_i     (wr_out_data),
+      .wr_fire_o     (wr_out_fire),
+      .io_req_valid_o(io_req_valid_o),
+      .io_req_ready_i(io_req_ready_i),
+      .io_req_o      (io_req_o)
+  );
 
   // ==========================================================================
   // Slice responses
@@ -558,94 +414,43 @@ module tsp_io_bridge
     end
   end
 
-  assign rsp_write = tag_write(rsp_q.tag);
-  assign rsp_slot  = tag_slot(rsp_q.tag);
-  assign rsp_retry = (rsp_q.status == IO_RSP_RETRY);
-  assign rsp_err   = (rsp_q.status != IO_RSP_OKAY);
+  assign rsp_write      = tag_write(rsp_q.tag);
+  assign rsp_slot       = tag_slot(rsp_q.tag);
+  assign rsp_retry      = (rsp_q.status == IO_RSP_RETRY);
+  assign rsp_err        = (rsp_q.status != IO_RSP_OKAY);
 
   // ==========================================================================
   // Rename notices
   // ==========================================================================
 
-  // A notice is answered once every line request that was sent to the old
-  // slice before it has its response. Its wait set is taken one cycle late,
-  // so that a line loaded in the notice's own cycle, before its burst was
-  // sent back for a lookup, is counted too. A request still waiting in the
-  // output stage counts as sent, because it already carries the old name.
-  logic                                           notice_valid_q;
-  tsp_slice_id_t                                  notice_slice_q;
-  logic          [  MIG_CTX_W-1:0]                notice_ctx_q;
-  logic          [  NUM_SLOTS-1:0]                to_renamed;
-  logic          [  NUM_SLOTS-1:0]                rsp_clear;
-  logic          [NUM_MIG_CTX-1:0][NUM_SLOTS-1:0] notice_wait_q;
-  logic          [NUM_MIG_CTX-1:0]                notice_open_q;
-  logic          [NUM_MIG_CTX-1:0]                rename_ack_q;
-
-  for (genvar i = 0; i < IO_RD_SLOTS; i++) begin : g_rd_renamed
-    assign to_renamed[i] = (rd_state[i] == SLOT_SENT) && (line_slice(rd_name[i]) == notice_slice_q);
-  end
-
-  for (genvar i = 0; i < IO_WR_SLOTS; i++) begin : g_wr_renamed
-    assign to_renamed[IO_RD_SLOTS+i] = (wr_state[i] == SLOT_SENT) && (line_slice(
-        wr_name[i]
-    ) == notice_slice_q);
-  end
-
-  always_comb begin
-    rsp_clear = '0;
-    if (rsp_valid_q) begin
-      rsp_clear[rsp_write?(IO_RD_SLOTS+32'(rsp_slot)) : 32'(rsp_slot)] = 1'b1;
-    end
-  end
-
   assign rename_ready_o = 1'b1;
   assign renamed        = rename_valid_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      notice_valid_q <= 1'b0;
-      notice_slice_q <= '0;
-      notice_ctx_q   <= '0;
-      notice_wait_q  <= '0;
-      notice_open_q  <= '0;
-      rename_ack_q   <= '0;
-    end else begin
-      notice_valid_q <= rename_valid_i;
-      if (rename_valid_i) begin
-        notice_slice_q <= rename_slice_i;
-        notice_ctx_q   <= rename_ctx_i;
-      end
-      for (int k = 0; k < NUM_MIG_CTX; k++) begin
-        rename_ack_q[k] <= 1'b0;
-        if (notice_valid_q && (notice_ctx_q == MIG_CTX_W'(k))) begin
-          notice_open_q[k] <= 1'b1;
-          notice_wait_q[k] <= to_renamed & ~rsp_clear;
-        end else if (notice_open_q[k]) begin
-          notice_wait_q[k] <= notice_wait_q[k] & ~rsp_clear;
-          if (notice_wait_q[k] == '0) begin
-            notice_open_q[k] <= 1'b0;
-            rename_ack_q[k]  <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  assign rename_ack_o = rename_ack_q;
+  tsp_io_notice u_notice (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rename_valid_i(rename_valid_i),
+      .rename_slice_i(rename_slice_i),
+      .rename_ctx_i  (rename_ctx_i),
+      .rename_ack_o  (rename_ack_o),
+      .rd_state_i    (rd_state),
+      .rd_name_i     (rd_name),
+      .wr_state_i    (wr_state),
+      .wr_name_i     (wr_name),
+      .rsp_valid_i   (rsp_valid_q),
+      .rsp_write_i   (rsp_write),
+      .rsp_slot_i    (rsp_slot)
+  );
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `TSP_ASSUME(TtAnswerExpected_M, tt_rsp_valid_i |-> (lk_inuse_q != '0))
   `TSP_ASSERT_HANDSHAKE(RHandshake_A, s_axi_rvalid_o, s_axi_rready_i, {
                         s_axi_rid_o, s_axi_rdata_o, s_axi_rresp_o, s_axi_rlast_o, s_axi_ruser_o})
   `TSP_ASSERT_HANDSHAKE(BHandshake_A, s_axi_bvalid_o, s_axi_bready_i, {s_axi_bid_o, s_axi_bresp_o})
-  `TSP_ASSERT_HANDSHAKE(TtReqHandshake_A, tt_req_valid_o, tt_req_ready_i, tt_req_page_o)
   `TSP_ASSERT_HANDSHAKE(FaultHandshake_A, fault_valid_o, fault_ready_i, fault_o)
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_req_assert
-    `TSP_ASSERT_HANDSHAKE(IoReqHandshake_A, io_req_valid_o[s], io_req_ready_i[s], {
-                          io_req_o[s].write, io_req_o[s].tag, io_req_o[s].line, io_req_o[s].part})
     `TSP_ASSERT(IoRspTagSent_A,
                 (io_rsp_valid_i[s] && io_rsp_ready_o[s]) |-> (tag_write(
                     io_rsp_i[s].tag
@@ -656,16 +461,10 @@ module tsp_io_bridge
                 )] == SLOT_SENT)))
   end
   `TSP_ASSERT(NothingBeforeInit_A, !init_done_i |-> !(s_axi_awready_o || s_axi_arready_o))
-  `TSP_ASSERT(LookupOrderRoom_A, lk_fire |-> order_push_ready)
-  `TSP_ASSERT(AnswerExpected_A, tt_rsp_valid_i |-> order_valid)
-  `TSP_ASSERT(LookupInUse_A, lk_inuse_q <= LK_MAX)
-  `TSP_ASSERT(NoticeWhileClosed_A, rename_valid_i |-> !notice_open_q[rename_ctx_i])
-  `TSP_ASSERT(AckAfterNotice_A, |rename_ack_o |-> $past(|notice_open_q))
   `TSP_ASSERT(
       RspWhileSent_A,
       rsp_valid_q |-> (rsp_write ? (wr_state[rsp_slot] == SLOT_SENT) : (rd_state[rsp_slot] == SLOT_SENT)))
   `TSP_ASSERT_ONEHOT0(RspGrantOnehot_A, io_rsp_ready_o)
-  `TSP_ASSERT_KNOWN(IoReqValidKnown_A, io_req_valid_o)
   `TSP_ASSERT_KNOWN(AxiValidKnown_A, {s_axi_rvalid_o, s_axi_bvalid_o, s_axi_awready_o,
                                       s_axi_arready_o, s_axi_wready_o})
 

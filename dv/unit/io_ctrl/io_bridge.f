@@ -11,5 +11,8 @@ rtl/top/tsp_io_burst_num.sv
 rtl/top/tsp_io_accept.sv
 rtl/top/tsp_io_rd_path.sv
 rtl/top/tsp_io_wr_path.sv
+rtl/top/tsp_io_lookup.sv
+rtl/top/tsp_io_req_out.sv
+rtl/top/tsp_io_notice.sv
 rtl/top/tsp_io_bridge.sv
 dv/unit/io_ctrl/tb_io_bridge.sv
