@@ -246,10 +246,11 @@ One TT lookup per burst gives the page's current color, and so the names of its 
 Line requests enter the home slice's request class on an ordered path per slice, and responses are returned in acceptance order.
 A line request answered with Retry keeps its slot and is named again from a new TT lookup before it is resent, and the lookup is repeated every 16 cycles while the page is moving.
 If that lookup meets an uncorrectable set, the slot completes as a failed beat and is not resent.
-Retried requests, read bursts and write bursts take turns at the one lookup port.
+Retried requests, read bursts and write bursts take turns at the one lookup port (``tsp_io_lookup``).
+A read and a write bound for one slice take turns at its request port (``tsp_io_req_out``).
 
 At COMMIT the migration engine sends a rename notice with the old slice and the context.
-The bridge answers it once every line request that was sent to that slice before the notice has its response, counting a request that waits in the output stage as sent.
+The bridge answers it (``tsp_io_notice``) once every line request that was sent to that slice before the notice has its response, counting a request that waits in the output stage as sent.
 The notice also sends back for a new lookup every burst bound for that slice that has lines left to split, and every retried request for that slice that waits to be resent.
 Without this, a name looked up before the move began could reach S after S has let the page go.
 A burst whose new lookup meets an uncorrectable set stops splitting at that beat.
@@ -279,14 +280,15 @@ C      tag compare, victim choice, new row, answers and fault record
 W      answers leave, a changed row is written with new check bits
 =====  ======================================================================================
 
-Each slice, the I/O bridge, the command port and the migration engine has its own input register, one entry deep and two for the I/O bridge, and its ready is driven from that register's count alone.
+Each slice, the I/O bridge, the command port and the migration engine has its own input register (``tsp_tt_in``), one entry deep and two for the I/O bridge, and its ready is driven from that register's count alone.
 Arbitration starts from these registers, so no requester's late valid or payload reaches the arbiter, and no requester sees a ready that depends on the arbitration.
-A slice's lookup is taken only while the slice has a credit, and a credit covers one entry of its answer FIFO from stage I until the answer leaves the FIFO.
+A slice's lookup is taken only while the slice has a credit, and a credit covers one entry of its answer FIFO (``tsp_tt_answer``) from stage I until the answer leaves the FIFO.
 An answer leaves W five cycles after its request was taken in I when nothing waits at arbitration, one cycle later than without the input registers, and answers keep the order in which the table port read the rows.
 Each slice can have one lookup taken every other cycle, and the I/O bridge one in every cycle.
 The set hazard of every input register is compared beside the arbitration, and the winner's result only selects whether anything issues.
 A writer in C owns the port in the next cycle, and nothing issues in that cycle.
 An operation whose set has a writer in R or D waits at arbitration, so no row is read before an older write has reached the SRAM.
+The tag compare, victim choice and new row of stage C are built in ``tsp_tt_compare``.
 The migration engine's ``SET_MOVING`` is answered with ``busy`` when the page is already moving and carries the page's current color in both cases.
 
 A corrected entry is used at its corrected value, and the whole row goes back corrected with the next write of its set.
@@ -411,14 +413,14 @@ current color equals the destination                ``BAD_ARG``     ``TT_UPD_CLE
 ==================================================  ==============  ============================================
 
 Line moves overlap, within a move and across contexts.
-A take claims one of 16 entries of a shared line buffer when it is issued, so that its answer always finds room.
+A take claims one of 16 entries of a shared line buffer (``tsp_mig_line_buf``) when it is issued, so that its answer always finds room.
 A taken line with valid state waits in its entry for the install and leaves when D answers ``done`` = 1, and an absent line frees its entry at once.
 An entry keeps the line's state and poison in flops and its 512 data bits in a register-file RAM of 16 words.
 A waiting entry is read from the RAM one cycle before its install leaves, and the operation queue takes it from the RAM output.
 The entry read in the previous cycle is not read again, so a stalled install costs one more cycle but the slice's ready stays out of the read address.
 With take and install answers about 10 cycles after issue, 16 entries carry about 0.7 line moves per cycle, above a token rate of 0.5.
 
-One operation leaves the engine per cycle, from the head of a two-entry operation queue that drives all 16 ports with valid raised for the target slice only.
+One operation leaves the engine per cycle, from the head of a two-entry operation queue (``tsp_mig_op_stage``) that drives all 16 ports with valid raised for the target slice only.
 The queue takes an install chosen round-robin among the waiting buffer entries, or else an operation or take of a context, chosen round-robin among the contexts.
 Installs go before takes because they free buffer entries.
 The choice is made whenever the queue has room, which its own count gives, so it never waits for the target slice's ready, which depends on the operation and reaches the engine late.
@@ -433,7 +435,7 @@ A forward is taken while the forward buffer has room for it beside a forward the
 With three entries the buffer takes one forward per cycle while D takes them, where a buffer that had to be empty took one per three cycles.
 A count of forwards per context, from the answer register to D's handshake, holds back ``MIG_RELEASE`` to D.
 The rename notice and the completion leave through one arbitrated output register module (``tsp_mig_out_reg``) with different payloads.
-TT updates are chosen round-robin among the contexts, with at most one in flight per context, and a FIFO of context numbers routes the in-order answers.
+TT updates are chosen round-robin among the contexts, with at most one in flight per context, and a FIFO of context numbers routes the in-order answers (``tsp_mig_tt_port``).
 
 Token bucket
 ------------
