@@ -40,13 +40,13 @@ module tsp_tt_answer
     assign answer_pop[k] = core_answer_valid_o[k] && core_answer_ready_i[k];
     assign credit_o[k]   = (credit_q[k] != '0);
 
+    // One select of the new count, so that synthesis builds no select with
+    // an unknown default.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         credit_q[k] <= FULL_CREDIT;
-      end else if (take_i[k] && !answer_pop[k]) begin
-        credit_q[k] <= credit_q[k] - 1'b1;
-      end else if (answer_pop[k] && !take_i[k]) begin
-        credit_q[k] <= credit_q[k] + 1'b1;
+      end else if (take_i[k] != answer_pop[k]) begin
+        credit_q[k] <= take_i[k] ? credit_q[k] - 1'b1 : credit_q[k] + 1'b1;
       end
     end
 
