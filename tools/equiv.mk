@@ -12,8 +12,6 @@ EQUIV_DEFINES  = SYNTHESIS $(call unit_defines,$(EQUIV_TOP))
 EQUIV_FILES    = $(call unit_files,$(EQUIV_TOP))
 EQUIV_WALL_S  ?= 1800
 EQUIV_THREADS ?= $(SYNTH_THREADS)
-# free or dont_care overrides the choice from the findings below
-EQUIV_GOLDEN_X ?=
 
 # Where the findings of the reference name an x, an x of the reference may
 # take any value. In tsp_fifo the x is the default of the select that the
@@ -50,8 +48,7 @@ equiv:
 	  || { tail -n 20 $(EQUIV_DIR)/ref.log; exit 1; }
 	cp $(EQUIV_NETLIST) $(EQUIV_DIR)/in/net.v
 	cp -r $(EQUIV_STAGES) $(EQUIV_DIR)/in/stages
-	if [ -n "$(EQUIV_GOLDEN_X)" ]; then golden_x=$(EQUIV_GOLDEN_X); \
-	elif grep -q '^x ' $(EQUIV_DIR)/in/findings.txt; then golden_x=dont_care; else golden_x=free; fi; \
+	if grep -q '^x ' $(EQUIV_DIR)/in/findings.txt; then golden_x=dont_care; else golden_x=free; fi; \
 	echo "$$equiv_job" | sed 's/,\]/]/; s/@GOLDEN_X@/'$$golden_x'/' > $(EQUIV_DIR)/job.yaml
 	cd $(EQUIV_DIR) && $(TEAM_EQUIV) --config job.yaml > run.log 2>&1; status=$$?; \
 	tail -n 15 run.log; echo "eqcheck exit $$status (0 is equivalent)"; exit $$status
