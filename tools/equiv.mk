@@ -14,8 +14,8 @@ EQUIV_WALL_S  ?= 1800
 EQUIV_THREADS ?= $(SYNTH_THREADS)
 
 # Where the findings of the reference name an x, an x of the reference may
-# take any value. In tsp_fifo the x is the default of the select that the
-# reference builds for the count's if and else-if update, which is never taken.
+# take any value, unless EQUIV_X_DONT_CARE=0, which keeps every x free.
+EQUIV_X_DONT_CARE ?= 1
 define equiv_job
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -48,7 +48,8 @@ equiv:
 	  || { tail -n 20 $(EQUIV_DIR)/ref.log; exit 1; }
 	cp $(EQUIV_NETLIST) $(EQUIV_DIR)/in/net.v
 	cp -r $(EQUIV_STAGES) $(EQUIV_DIR)/in/stages
-	if grep -q '^x ' $(EQUIV_DIR)/in/findings.txt; then golden_x=dont_care; else golden_x=free; fi; \
+	if [ "$(EQUIV_X_DONT_CARE)" != 0 ] && grep -q '^x ' $(EQUIV_DIR)/in/findings.txt; then golden_x=dont_care; else golden_x=free; fi; \
+	echo "golden_x: $$golden_x"; \
 	echo "$$equiv_job" | sed 's/,\]/]/; s/@GOLDEN_X@/'$$golden_x'/' > $(EQUIV_DIR)/job.yaml
 	cd $(EQUIV_DIR) && $(TEAM_EQUIV) --config job.yaml > run.log 2>&1; status=$$?; \
 	tail -n 15 run.log; echo "eqcheck exit $$status (0 is equivalent)"; exit $$status
