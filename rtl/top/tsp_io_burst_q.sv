@@ -66,6 +66,7 @@ module tsp_io_burst_q
   tsp_color_t                    color_q      [DEPTH];
   tsp_io_lookup_e    [DEPTH-1:0] lookup_q;
   logic              [DEPTH-1:0] moved_q;
+  logic              [DEPTH-1:0] bad_q;
   logic              [PTR_W-1:0] tail_q;
   logic              [PTR_W-1:0] split_q;
   logic              [PTR_W-1:0] resp_q;
@@ -112,14 +113,12 @@ module tsp_io_burst_q
   // ==========================================================================
 
   assign split_valid_o     = unsplit && (lookup_q[split_idx] == LOOKUP_READY);
-  assign split_burst_o     = burst_q[split_idx];
   assign split_color_o     = color_q[split_idx];
   assign split_idx_o       = split_idx;
   assign next_page_o       = burst_q[split_idx+1'b1].page;
   assign next_first_o      = burst_q[split_idx+1'b1].first;
 
   assign resp_valid_o      = occupied && (lookup_q[resp_idx] == LOOKUP_READY);
-  assign resp_burst_o      = burst_q[resp_idx];
   assign resp_split_done_o = (resp_q != split_q);
   assign resp_idx_o        = resp_idx;
 
@@ -139,7 +138,7 @@ module tsp_io_burst_q
     for (int k = 0; k < DEPTH; k++) begin
       idx = split_idx + tsp_io_burst_idx_t'(k);
       if (renamed_i && (PTR_W'(k) < PTR_W'(tail_q - split_q)) &&
-          (lookup_q[idx] == LOOKUP_READY) && !burst_q[idx].bad &&
+          (lookup_q[idx] == LOOKUP_READY) && !bad_q[idx] &&
           (color_q[idx][COLOR_W-1-:SLICE_W] == renamed_slice_i) && !((k == 0) && split_pop_i)) begin
         relook[idx] = 1'b1;
       end
@@ -194,16 +193,26 @@ module tsp_io_burst_q
   // Payload
   // ==========================================================================
 
+  // A burst that turns bad is marked in bad_q, not in its payload word. A
+  // write of one field of a word leaves synthesis an unknown for the others.
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
       burst_q[tail_idx] <= alloc_burst_i;
+      bad_q[tail_idx]   <= alloc_burst_i.bad;
     end
     if (answer_valid_i && !answer_moving_i && !answer_err_i) begin
       color_q[answer_idx_i] <= answer_color_i;
     end
     if (answer_valid_i && answer_err_i) begin
-      burst_q[answer_idx_i].bad <= 1'b1;
+      bad_q[answer_idx_i] <= 1'b1;
     end
+  end
+
+  always_comb begin
+    split_burst_o     = burst_q[split_idx];
+    split_burst_o.bad = bad_q[split_idx];
+    resp_burst_o      = burst_q[resp_idx];
+    resp_burst_o.bad  = bad_q[resp_idx];
   end
 
   // ==========================================================================
@@ -222,9 +231,9 @@ module tsp_io_burst_q
   `TSP_ASSERT(RelookNotPending_A, answer_valid_i |-> !relook[answer_idx_i])
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_err_entry
-    `TSP_ASSERT(ErrMarksBad_A,
-                (answer_valid_i && answer_err_i && (answer_idx_i == tsp_io_burst_idx_t'(i))) |=>
-                burst_q[i].bad)
+    `TSP_ASSERT(
+        ErrMarksBad_A,
+        (answer_valid_i && answer_err_i && (answer_idx_i == tsp_io_burst_idx_t'(i))) |=> bad_q[i])
   end
 
   `TSP_ASSERT_KNOWN(AllocKnown_A, alloc_i)

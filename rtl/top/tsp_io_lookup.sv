@@ -163,10 +163,8 @@ module tsp_io_lookup
     if (!rst_ni) begin
       lk_inuse_q <= '0;
     end else begin
-      if (lk_load && !tt_rsp_valid_i) begin
-        lk_inuse_q <= lk_inuse_q + 1'b1;
-      end else if (!lk_load && tt_rsp_valid_i) begin
-        lk_inuse_q <= lk_inuse_q - 1'b1;
+      if (lk_load != tt_rsp_valid_i) begin
+        lk_inuse_q <= lk_load ? lk_inuse_q + 1'b1 : lk_inuse_q - 1'b1;
       end
     end
   end

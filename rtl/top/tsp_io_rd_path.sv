@@ -270,12 +270,9 @@ module tsp_io_rd_path
       beat_q      <= '0;
       cand_pa_q   <= '0;
     end else begin
-      if (load_resend) begin
+      if (load_resend || load_new) begin
         out_valid_q <= 1'b1;
-        out_slot_q  <= resend_slot;
-      end else if (load_new) begin
-        out_valid_q <= 1'b1;
-        out_slot_q  <= alloc_slot;
+        out_slot_q  <= load_resend ? resend_slot : alloc_slot;
       end else if (out_fire_i) begin
         out_valid_q <= 1'b0;
       end
