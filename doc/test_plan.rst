@@ -30,7 +30,8 @@ Test               Seeds        Checks
 =================  ===========  ==================================================================================
 smoke              1, 2         Register reset values, and one miss and one hit in every slice
 rand_coherence     1, 2, 3      16 cores on shared lines with backpressure, every grant and snoop against the model
-hit_rate           1, 2         Lookups per cycle and first-data latency of plain read hits, 16 cores
+hit_rate           1, 2, 3, 4   Lookups per cycle and first-data latency of plain read hits, 16 cores
+hit_rate_pairs     1            The same, on set orders read from a file, with one set twice within a few reads
 mem_stream         1            Reads in flight and data rate per memory port, clean and with dirty victims
 isolation          1            A victim's hits and misses do not depend on aggressors on their own colors
 rand_hot           1, 2         Many cores on few lines, long mesh delays and heavy backpressure
@@ -44,6 +45,20 @@ adv_empty          1            ADVISE with no candidate and with no tracker ent
 trk_window         1, 2         Tracker windows read under traffic and at rest
 trk_snap_cycle     1            A tracker snapshot in the cycle of a count increment
 =================  ===========  ==================================================================================
+
+Each slice of ``hit_rate`` takes its sets from a fresh random permutation on every pass over them, and a set that comes twice within a few reads across two permutations makes the younger read wait for the older's tag row write.
+The two simulators shuffle differently, so one seed gives each simulator its own set orders, and a seed can pass under one and fail under the other.
+``hit_rate_pairs`` reads the orders that Verilator drew for seed 1 from ``dv/tests/cases/hit_rate_pairs.sets``, so that both simulators run one stimulus.
+The log gives, for every slice, the slowest first data of the window with its core, set and cycle, and the count of reads over 12 cycles.
+The plusargs below serve the tracing of a late read.
+
+==================  ======================================================================
+Plusarg             Effect
+==================  ======================================================================
+``+LATE_READS``     Logs every read of the window whose first data takes over 12 cycles
+``+SETS_OUT=file``  Writes the set orders of the uniform stream to the file
+``+SETS_IN=file``   Reads the set orders of the uniform stream from the file
+==================  ======================================================================
 
 Errors, Resources and Reset
 ---------------------------
@@ -62,7 +77,8 @@ ecc_snoop          1, 2         A poisoned word in a line that a core made M rea
 mem_err            1            Memory read and write error responses
 mshr_full          1, 2         More misses to one slice than it has MSHRs, on few sets
 busy_victim        1            A miss chooses a way whose line is being snooped for a hit
-reset_mid          1, 2         Reset under traffic, and an access from the first cycle after reset
+reset_mid          1, 2         Reset under traffic with a memory read held unanswered, every port agent emptied
+                                with the block, and an access from the first cycle after reset
 reset_cmd          1            Reset with commands queued, just after a SNAPSHOT, and an APB access in the
                                 first cycle after reset
 tag_ue_fill        1, 2         An uncorrectable tag error on a way with a fill in flight, with and without a
@@ -121,6 +137,18 @@ mig_release_load         1      16 cores loading the page at full rate through R
 mig_release_hold_full    1      A move with a full hold buffer, RELEASE time reported and bounded
 mig_mask_after_cpl       1      The old color cleared from the mask at the completion while an old-name request
                                 is still queued to S, and BUSY_PAGE while the old slice's entry retires
+mig_victim_marked        1, 2   A victim picked while its previous move retires: until its own RELEASE ends a
+                                MIGRATE of it gets BUSY_PAGE, a TtLookup gets Retry, TT_LOOKUP reports it moving and
+                                a second MIGRATE that needs an entry of the full set gets NO_VICTIM
+mig_cpl_order            1, 2   A MIGRATE with two victim moves, the freed entry taken by another MIGRATE in
+                                between, among TT_LOOKUP commands: one completion per TT_LOOKUP in command order, two
+                                VICTIM_MOVED with a TT_LOOKUP between them, then the MIGRATE's own completion
+mig_bad_arg_full         1      MIGRATE of a page without an entry to its own color, its TT set full with one
+                                permitted entry: one BAD_ARG, no VICTIM_MOVED, no entry left for the page and the
+                                permitted page keeps its color
+mig_io_moving            1, 2   An I/O read and write to a page moved back and forth 20 times, each next MIGRATE
+                                queued while the other three contexts are busy, each burst complete within two
+                                moves of the page after its issue
 =======================  =====  ====================================================================================
 
 Cover Points

@@ -13,9 +13,9 @@ EQUIV_FILES    = $(call unit_files,$(EQUIV_TOP))
 EQUIV_WALL_S  ?= 1800
 EQUIV_THREADS ?= $(SYNTH_THREADS)
 
-# Where the findings of the reference name an x, an x of the reference may
-# take any value, unless EQUIV_X_DONT_CARE=0, which keeps every x free.
-EQUIV_X_DONT_CARE ?= 1
+# Every x of the reference is free. EQUIV_X_DONT_CARE=1 lets it take any value
+# where the findings of the reference name an x.
+EQUIV_X_DONT_CARE ?= 0
 define equiv_job
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -53,3 +53,5 @@ equiv:
 	echo "$$equiv_job" | sed 's/,\]/]/; s/@GOLDEN_X@/'$$golden_x'/' > $(EQUIV_DIR)/job.yaml
 	cd $(EQUIV_DIR) && $(TEAM_EQUIV) --config job.yaml > run.log 2>&1; status=$$?; \
 	tail -n 15 run.log; echo "eqcheck exit $$status (0 is equivalent)"; exit $$status
+
+include tools/equiv_old.mk

@@ -270,8 +270,6 @@ module tsp_slice
       .mig_ready_o     (mig_cand_ready),
       .mig_op_i        (mig_cand_op),
       .tag_wq_count_i  (tag_wq_count),
-      .tag_wq_valid_i  (tag_wq_valid),
-      .tag_wq_set_i    (tag_wq_set),
       .data_wq_count_i (data_wq_count),
       .data_wq_valid_i (data_wq_valid),
       .data_wq_set_i   (data_wq_set),
@@ -467,16 +465,10 @@ module tsp_slice
     end
   end
 
-  tsp_fifo #(
-      .T    (tsp_io_rsp_t),
-      .DEPTH(IO_RSP_FIFO_DEPTH)
-  ) u_io_rsp_fifo (
+  tsp_slice_io_rsp u_io_rsp_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (io_fifo_valid),
-      /* verilator lint_off PINCONNECTEMPTY */  // writers hold credits, the FIFO never refuses
-      .in_ready_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
       .in_data_i  (io_fifo_in),
       .out_valid_o(io_rsp_valid_o),
       .out_ready_i(io_rsp_ready_i),
