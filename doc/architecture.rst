@@ -408,7 +408,8 @@ RETIRE     ``MIG_DRAIN_POLL`` to S, repeated 8 cycles after each answer with ``d
 =========  ==========================================================================================================
 
 The TT answers ``TT_UPD_SET_MOVING`` with ``ok`` = 0, ``busy`` = 0 and ``err`` = 0 when the page needs a new entry in a full set.
-The context then sends ``TT_UPD_PICK_VICTIM``, which marks the chosen victim moving.
+The answer then carries the page's original color, and when that is the destination the command completes with ``BAD_ARG`` before any victim is picked.
+Otherwise the context sends ``TT_UPD_PICK_VICTIM``, which marks the chosen victim moving.
 The context moves the victim back to its original color through the same phases, completes it with ``VICTIM_MOVED`` and sends ``TT_UPD_SET_MOVING`` for its own page again.
 The table clears a page's moving mark at the end of RELEASE, while the context of that move still holds S's retiring entry, so the page can be picked as a victim before its move has completed.
 The victim move then waits before HOLD until that context has left RETIRE, because two filter entries of one page in a slice would both match its requests; the engine asserts that two contexts share a page only in that case or while one of them hands over its completion.
@@ -420,7 +421,8 @@ Condition                                           Status          Context acti
 page held by another busy context, also while       ``BUSY_PAGE``   none
 its S entry retires
 ``TT_UPD_SET_MOVING`` answers ``busy``              ``BUSY_PAGE``   none
-current color equals the destination                ``BAD_ARG``     ``TT_UPD_CLEAR_MOVING`` of the new mark
+current color equals the destination                ``BAD_ARG``     ``TT_UPD_CLEAR_MOVING`` of the new mark,
+                                                                    none when the set was full
 ``TT_UPD_PICK_VICTIM`` finds no victim              ``NO_VICTIM``   none
 ``SET_MOVING`` or ``PICK_VICTIM`` answers ``err``   ``TT_ERROR``    none
 ==================================================  ==============  ============================================

@@ -157,6 +157,11 @@ module tsp_mig_ctx
             set_cpl = 1'b1;
             cpl_d   = mig_cpl(cmd_q.tag, CPL_BUSY_PAGE, '0, '0);
             phase_d = MC_CPL;
+          end else if (tt_rsp_i.color == cmd_q.color && !tt_rsp_i.ok) begin
+            // no entry and a full set: the answered color is the original one
+            set_cpl = 1'b1;
+            cpl_d   = mig_cpl(cmd_q.tag, CPL_BAD_ARG, '0, '0);
+            phase_d = MC_CPL;
           end else if (!tt_rsp_i.ok) begin
             phase_d = MC_PICK;
           end else if (tt_rsp_i.color == cmd_q.color) begin

@@ -328,7 +328,10 @@ module tb_mig_engine;
     end
     w = tt_hit(u.page);
     unique case (u.op)
+      // the answer carries the page's current color, also when it is busy or
+      // needs an entry in a full set
       TT_UPD_SET_MOVING: begin
+        r.color = tt_color(u.page);
         if (w >= 0 && tt[set][w].moving) begin
           r.busy = 1'b1;
         end else if (w >= 0 || tt_free(set) >= 0) begin
@@ -915,6 +918,37 @@ module tb_mig_engine;
     tt_err_set.delete();
   endtask
 
+  // A page without an entry, moved to its own color while its set is full
+  // with one return-permitted entry, completes BAD_ARG before any victim is
+  // picked, and the table keeps every entry as it was.
+  task automatic test_bad_arg_full();
+    logic [35:0] page;
+    logic [35:0] other[$];
+    page = pick_page(7, 8'h5a);
+    for (int w = 0; w < TT_WAYS_MODEL; w++) begin
+      logic [35:0] p;
+      p = {page[35:10] + 26'(w + 1), page[9:0]};
+      tt_put(p, 8'h6a + 8'(w * 16), w == 2);
+      other.push_back(p);
+    end
+    push(8'h49, page, page[7:0]);
+    wait_cpls(1);
+    repeat (500) @(posedge clk);
+    check(cpls.size() == 1, $sformatf("%0d completions, expected 1", cpls.size()));
+    expect_cpl(8'h49, CPL_BAD_ARG, 0);
+    check(find_cpl(8'h49, CPL_VICTIM_MOVED) < 0, "a victim was moved");
+    check(tt_hit(page) < 0, "BAD_ARG left an entry");
+    foreach (other[i]) begin
+      int w;
+      w = tt_hit(other[i]);
+      check(w >= 0, $sformatf("entry of page %h lost", other[i]));
+      if (w >= 0) begin
+        check(tt[page[9:0]][w].color == 8'h6a + 8'(i * 16) && !tt[page[9:0]][w].moving,
+              $sformatf("entry of page %h changed", other[i]));
+      end
+    end
+  endtask
+
   task automatic test_tt_busy();
     logic [35:0] page;
     page = pick_page(6, 8'h12);
@@ -1061,6 +1095,7 @@ module tb_mig_engine;
       "swap":       test_swap();
       "one_slice":  test_one_slice();
       "victim":     test_victim();
+      "bad_arg_full": test_bad_arg_full();
       "errors": begin
         test_errors();
         cpls.delete();

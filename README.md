@@ -202,7 +202,6 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The slice's handling of I/O requests to a moving page (Retry instead of holding) and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | The testbench's model keeps some `MIGRATE` outcomes, and the owner of some victim moves, open until a completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and takes the set again for that command after each of its victim moves has completed, so a `MIGRATE` accepted in between can take the freed entry and the first one then needs another victim move. The ports show these takes and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps a take, the model allows each outcome that the specification gives for either order. When the victim moves of two open `MIGRATE` commands may pick the same page, a SnpRename or Retry of that page is kept with both until a completion names the owner (`VICTIM_MOVED` with its tag, or another status of the other command) or the context in the SnpRename's `snp_tag` rules one out, and the owner's outcomes are not narrowed in that time. `mig_random` prints how many outcomes and victim owners were left open. A command's context is learned only from a SnpRename whose owner is settled, and a SnpRename whose page only a victim move of a command of another known context may move is reported as having no page move, even where an exchange with a victim move whose owner is still open would fit (not seen in any run). The model opens a second victim move only when software reads the first one's completion, so a hold or Retry of the second victim's page between the hand-over and that read would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught. The sequence that failed seed 7 under the team simulator before (tags 5b and 5c, whose victim moves could both take page 19d9a) is not reached by that seed on this model, whose state the test uses to pick its pages, so this handling was exercised only by the like cases of other runs (66 open owners in `make mig-2000`, up to 5 in the 120-move runs of seeds 1 to 9) |
 | The top netlist's gate-level run only just fits the machine, and only with a plainer model of the flops without reset | the top netlist keeps `tsp_slice` as one module of 531,621 cells, but the simulator builds each of its 16 instances apart (`tools/README.rst`). `make gl-top` took 11.6 GiB over the simulator's two processes, each within 11 MB of the run's 12 GiB limit of virtual memory, and the machine's free memory fell to 1.0 GiB beside the other jobs, so the run needs about 12 GiB free and fails again if the netlist grows. One run of the same setup was killed by the machine's out-of-memory killer when another job needed memory. The run fits only with `dff.v`, the ASAP7 platform's plain model of the flops without reset, in place of the library's UDP model: with the library's model every start of the simulator ran out of memory, on one thread and on its default threads (9.4 and 9.3 GiB resident at the end). Every such flop is clocked by `clk_i`, which is known after time 0, so both models give the same values, but the library's model of these flops is not run at the top level |
-| Top test `mig_bad_arg_full` fails: a `MIGRATE` to the page's own color moves a translation-table victim first | the page has no entry and its set is full with one return-permitted entry. The engine moves that entry's page back to its original color, which completes with `VICTIM_MOVED` and the command's tag, and only then completes the command with `BAD_ARG`, where `doc/interface.rst` asks for `BAD_ARG` with the table unchanged. No entry is left for the page itself. The test is listed as a known issue |
 | Top test `mig_io_moving` fails: I/O bursts to a page that software keeps moving wait through several moves | with three contexts held in RETIRE and each next `MIGRATE` of the page queued behind them, 4-beat read and write bursts issued while the first of 20 moves is open complete only after 3 and 4 of the page's moves have ended COMMIT (bound 2), about 1,110 and 1,490 cycles after their issue. Each burst ended 47 to 60 cycles after the COMMIT of a move, near that move's completion. `doc/interface.rst` delays such a burst until the page's entry stops moving but gives no bound, and what the port does in each gap between two moves was not traced. The test is listed as a known issue |
 | A gate-level run from unknown values starts some register bits known | synthesis removes register bits that never change, 12,157 in the top, 11,600 in the layout slice, 127 in the engine and 130 in the translation table, and takes a bit that no reset sets at the one value that is ever written to it. Such a bit starts unknown in the RTL but is a constant in the netlist, so the gate-level runs cannot show an unknown value that comes from it |
 | The gate-level runs leave out what needs the inside of a block | the translation table bench plants no ECC errors at gate level, because that needs the RAM backdoor, and it reads the order of service from the flops of the R stage, so its check of one access per cycle cannot fail there. The engine bench does not count how long a victim move waits for a retiring move, which needs the context phases. The slice smoke bench leaves out its ECC error injection and its count of replay paths |
