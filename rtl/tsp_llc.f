@@ -5,6 +5,9 @@ rtl/pkg/tsp_ctrl_pkg.sv
 rtl/pkg/tsp_mig_pkg.sv
 rtl/top/tsp_mem_master.sv
 rtl/top/tsp_tt_arb.sv
+rtl/top/tsp_tt_in.sv
+rtl/top/tsp_tt_compare.sv
+rtl/top/tsp_tt_answer.sv
 rtl/top/tsp_tt.sv
 rtl/top/tsp_io_burst_q.sv
 rtl/top/tsp_io_relook.sv
@@ -12,6 +15,9 @@ rtl/top/tsp_io_burst_num.sv
 rtl/top/tsp_io_accept.sv
 rtl/top/tsp_io_rd_path.sv
 rtl/top/tsp_io_wr_path.sv
+rtl/top/tsp_io_lookup.sv
+rtl/top/tsp_io_req_out.sv
+rtl/top/tsp_io_notice.sv
 rtl/top/tsp_io_bridge.sv
 rtl/top/tsp_advisor.sv
 rtl/top/tsp_cmd_queue.sv
@@ -22,5 +28,8 @@ rtl/top/tsp_token_bucket.sv
 rtl/top/tsp_mig_ctx.sv
 rtl/top/tsp_mig_out_reg.sv
 rtl/top/tsp_mig_fwd.sv
+rtl/top/tsp_mig_line_buf.sv
+rtl/top/tsp_mig_op_stage.sv
+rtl/top/tsp_mig_tt_port.sv
 rtl/top/tsp_mig_engine.sv
 rtl/top/tsp_llc_top.sv
