@@ -78,7 +78,7 @@ A unit bench is built under Verilator only for the copies of `make mutants` and 
 `make gl-top` runs the top smoke bench on the top netlist of `make synth SYNTH_NETLIST=1`, and `make gl-unit-tsp_mig_engine` and `make gl-unit-tsp_tt` run the engine and translation table benches on their netlists of `make synth-unit`, also from unknown values.
 Every gate-level bench fails on any cycle after reset with an unknown valid, ready or handshake output, and each has an RTL twin (`make gl-slice-rtl`, `make gl-top-rtl` and `make gl-rtl-unit-<module>`) that runs it on the RTL from unknown values.
 These also run outside CI.
-The layout slice has 412,333 cells after synthesis, past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
+The layout slice has 535,531 cells after synthesis (`make synth-slice`), past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
 A unit keeps the slice's clock and port delays at its own ports, timed from the clock at one of its own flops, which stands in for the register of the neighbouring unit on the same clock tree (`syn/constraints.sdc`).
 A module of `rtl/top` such as `tsp_tt` is built the same way at full size.
 The tools behind each step are listed in `tools/README.rst`.
@@ -92,10 +92,10 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Read hits per cycle per slice, every slice fed each cycle | at least 0.9 | 1.000 | `make test` (slice bench, `measure`) |
-| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 on seeds 1 to 4 (0.999 and 1.000 under Verilator on seeds 1 and 2), 0.999 on `hit_rate_pairs` | `make test` (top bench, `hit_rate`, `hit_rate_pairs`) |
+| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 on seeds 1 to 4 (0.999, 1.000, 0.999 and 1.000 under Verilator), 0.999 on `hit_rate_pairs` under both simulators | `make test` (top bench, `hit_rate`, `hit_rate_pairs`) |
 | First data after REQ acceptance, read hit, slice bench | at most 12 cycles | 10 cycles | `make test` (slice bench, `measure`) |
 | First data of the younger of two read hits of one set, accepted 1 to 6 cycles after the older, slice bench | at most 12 cycles | 15, 14, 13, 12, 11 and 10 cycles (the older 10) | `make test` (slice bench, `fwd_pair`) |
-| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | most in any slice on seeds 1 to 4: 10, 12 (slice 14, none over 12), 10 and 10; under Verilator on seeds 1 and 2: 15 (slice 0, 8 of 31,987 reads over 12, also 14 in slice 2) and 10; `hit_rate_pairs` gives the figures of Verilator's seed 1 | `make test` (top bench, `hit_rate`, `hit_rate_pairs`) |
+| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | most in any slice on seeds 1 to 4: 10, 12 (slice 14, none over 12), 10 and 10; under Verilator 15 (slice 0, 8 of 31,987 reads over 12, also 14 in slice 2), 10, 10 and 10; `hit_rate_pairs` gives the figures of Verilator's seed 1 under both simulators | `make test` (top bench, `hit_rate`, `hit_rate_pairs`) |
 | Snooping read hit, first data, slice bench | reported only | 33 cycles | `make test` (slice bench, `measure`) |
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle on every port | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
@@ -115,16 +115,17 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Routed netlists of the 18 units above equal to their RTL | proved, exit status 0 | every one proved equivalent, with every unknown value of the RTL free (table below) | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s, on an older revision of the RTL (not run again on this one) | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to their RTL, and to their RTL before the address acceptance moved into `tsp_io_accept` | proved, exit status 0 | all four proved equivalent: the write path with 2,203 compare points (1,673 outputs and 530 RAM pins) in 7 s against this revision's RTL and 16 s against the old RTL, the read path with 1,616 compare points in 22 s and 35 s | `make synth-unit SYNTH_UNIT=<unit>`, then `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` and `make equiv-old EQUIV_TOP=<unit>` |
-| Gate-level test, netlist of synthesis of the layout slice (533,399 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,716 checks passed and 0 failed, control outputs known on all 4,953 cycles after reset (seed 1), 69 s, 1.2 GiB | `make synth-slice`, then `make gl-slice` |
+| Gate-level test, netlist of synthesis of the layout slice (535,531 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,716 checks passed and 0 failed, control outputs known on all 4,953 cycles after reset (seed 1). Its time and memory were not measured on this revision (69 s and 1.2 GiB on the previous one) | `make synth-slice`, then `make gl-slice` |
 | Gate-level test, top netlist of synthesis (8,698,233 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | passes: the top smoke bench passed 1,047 checks and failed 0, with control outputs known on all 1,207 cycles after reset (seed 1), in 84 s and 63 s in two runs (11.6 GiB in the second), on one thread and with the platform's plain model of the flops without reset (a known issue). The same bench on the RTL from unknown values passes its 1,047 checks with control outputs known on every cycle after reset (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top` |
-| Gate-level test, netlist of `tsp_mig_engine` (34,800 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 5 s of CPU time for the list. The same list on the RTL from unknown values also passes (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
-| Gate-level test, netlist of `tsp_tt` (17,389 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 869,170 checks passed and 0 failed, 24,600 answers checked against the model, control outputs known on all 41,960 cycles after reset, without the RAM backdoor's error injection (seed 1), 10 s on a loaded machine | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
+| Gate-level test, netlist of `tsp_mig_engine` (35,087 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 1 s of CPU time for the list. The same list on the RTL from unknown values also passes (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
+| Gate-level test, netlist of `tsp_tt` (17,534 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 869,170 checks passed and 0 failed, 24,600 answers checked against the model, control outputs known on all 41,960 cycles after reset, without the RAM backdoor's error injection (seed 1), 4 s | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 48 rows: 44 killed, M38 and M73 proved, M12 and M13 waived. On this branch the 21 rows then drawn for the slice, page_filter, advisor and wbb_snoop units were run before the merge of the tag row forward, M79 among them, which has since left the table (`dv/mutants/run.sh`), with M38 proved by the task m38_equal run alone; the other rows were last run on the revision before | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 154 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 2,224,469 in 106 s, safety and deadlock only | `make model` |
 
-Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`, on the RTL of this revision.
+Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`, on the RTL of this revision except where noted below.
 Each layout routed every net with no router DRC violation, and recovery and removal were timed from clock tree synthesis on.
+The nine units that hold a `tsp_fifo` (`tsp_snoop_eng`, `tsp_slice_arb`, `tsp_slice_io_rsp`, `tsp_mshr`, `tsp_wbb`, `tsp_slice_ingress`, `tsp_page_filter`, `tsp_tt` and `tsp_mig_engine`) were laid out with the FIFO's count written as one enable and a two-way select on the push. In this revision the count is formed in a next-count block instead. Their routed netlists were proved equal to this revision's RTL (proof table below), while their cell counts after synthesis are those of the earlier form.
 Six units whose ports need more die edge than a 40% core gives have a square die set by their pins (`DIE_SIDE_<unit>` in `syn/config.mk`).
 The flow time is the wall time of `make pnr` with two cores on a machine shared with other jobs.
 
@@ -151,28 +152,28 @@ The flow time is the wall time of `make pnr` with two cores on a machine shared 
 
 Each routed netlist above was proved equal to its RTL by `make equiv EQUIV_TOP=<unit>`, which exits 0 only on a proof.
 Every unknown value of the RTL was left free (`EQUIV_X_DONT_CARE` at its default of 0), so each proof holds whatever value such an x takes.
-The other eight units (`tsp_slice_pipe_data`, `tsp_replay_q`, `tsp_slice_pipe_tag`, `tsp_color_mon`, `tsp_data_array`, `tsp_slice_egress`, `tsp_hot_tracker` and `tsp_tag_array`) did not change in this revision and were not laid out or proved again. Their references have no x, so their proofs too ran with every x free.
+The eight units that did not change in this revision (`tsp_slice_pipe_data`, `tsp_replay_q`, `tsp_slice_pipe_tag`, `tsp_color_mon`, `tsp_data_array`, `tsp_slice_egress`, `tsp_hot_tracker` and `tsp_tag_array`) were not laid out or proved again. Their references have no x, so their proofs too ran with every x free.
 
 | Unit | Compare points | Time |
 | --- | --- | --- |
 | `tsp_fault_merge` | 73 | 3 s |
 | `tsp_slice_pipe_data` | 3,568 | 9 s |
-| `tsp_snoop_eng` | 2,468 | 7 s |
+| `tsp_snoop_eng` | 2,468 | 6 s |
 | `tsp_replay_q` | 3,000 | 28 s |
-| `tsp_slice_arb` | 1,482 | 7 s |
+| `tsp_slice_arb` | 1,482 | 19 s |
 | `tsp_slice_io_rsp` | 533 | 8 s |
 | `tsp_slice_pipe_tag` | 3,817 | 51 s |
-| `tsp_mshr` | 5,279 | 32 s |
+| `tsp_mshr` | 5,279 | 69 s |
 | `tsp_color_mon` | 289 | 32 s |
-| `tsp_wbb` | 4,970 | 36 s |
-| `tsp_slice_ingress` | 2,040 | 14 s |
+| `tsp_wbb` | 4,970 | 29 s |
+| `tsp_slice_ingress` | 2,040 | 30 s |
 | `tsp_data_array` | 13,426 | 49 s |
 | `tsp_slice_egress` | 624 | 70 s |
 | `tsp_hot_tracker` | 162 | 65 s |
 | `tsp_tag_array` | 6,518 | 65 s |
-| `tsp_page_filter` | 2,520 | 78 s |
-| `tsp_tt` | 2,673 | 16 s |
-| `tsp_mig_engine` | 11,931 | 31 s |
+| `tsp_page_filter` | 2,520 | 93 s |
+| `tsp_tt` | 2,673 | 17 s |
+| `tsp_mig_engine` | 11,931 | 35 s |
 
 The move figures were measured by the team simulator, seed 1, at the reset settings, `TOKEN_RATE` 0x2D and `TOKEN_DEPTH` 16, which `doc/architecture.rst` (move budget) derives from the budget and from runs of `mig_bandwidth` at other settings.
 The Murphi figures are from the models of the rename protocol on this revision, run single-threaded on a machine shared with other jobs.
@@ -184,14 +185,14 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
 | A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 383 cycles with a demand share of 93.1% |
-| Top test `hit_rate` fails where one set comes twice within a few reads of a slice and both reads reach it one or two cycles apart: first data of 4 reads takes 14 or 15 cycles in that slice (target 12). This is seed 1 under Verilator (15 in slice 0, 14 in slice 2, 8 of 31,987 reads over 12) and `hit_rate_pairs` under the team simulator, with the same figures | each slice takes its sets from a fresh permutation on every pass over them, and at a permutation boundary a set can come again within 4 to 7 reads. The two simulators shuffle differently, so a seed gives each simulator its own set orders, and `hit_rate_pairs` runs Verilator's orders of seed 1 under the team simulator. A younger read of a set issues once the older op has left D1, where its row write joins the bank queue, and takes that row from the queue (the tag row forward). A pair accepted one cycle apart therefore waits five cycles and gives 15, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle. The forward brought seed 2 under the team simulator from 13 to 12 cycles, slice 3 of Verilator's seed 1 from 13 to 11, slice 0 from 16 to 15 and slice 2 from 15 to 14. That the remaining pairs reach the slice one and two cycles apart is taken from their first data (10 plus the wait), not traced. Only a bypass from T3 or from the tag write register would shorten the wait |
+| Top test `hit_rate` fails where one set comes twice within a few reads of a slice and both reads reach it one or two cycles apart: first data of 4 reads takes 14 or 15 cycles in that slice (target 12). This is seed 1 under Verilator (15 in slice 0, 14 in slice 2, 8 of 31,987 reads over 12) and `hit_rate_pairs` under both simulators, with the same figures | each slice takes its sets from a fresh permutation on every pass over them, and at a permutation boundary a set can come again within 4 to 7 reads. The two simulators shuffle differently, so a seed gives each simulator its own set orders, and `hit_rate_pairs` runs Verilator's orders of seed 1 under both. A younger read of a set issues once the older op has left D1, where its row write joins the bank queue, and takes that row from the queue (the tag row forward). A pair accepted one cycle apart therefore waits five cycles and gives 15, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle. The forward brought seed 2 under the team simulator from 13 to 12 cycles, slice 3 of Verilator's seed 1 from 13 to 11, slice 0 from 16 to 15 and slice 2 from 15 to 14. A trace of the arbiter in `hit_rate_pairs` under the team simulator shows the pair of slice 0 accepted one cycle apart and held five cycles, and that of slice 2 accepted two cycles apart and held four, in each held cycle by the older op in T1..D1 alone, with tag queue room, data write queues, credits and the other classes all clear. Only a bypass from T3 or from the tag write register would shorten the wait |
 | The layout estimate of the full top misses 2.60 ns by 33.0 ps | `make synth` meets 2.60 ns after synthesis (+21.7 ps, worst path from the I/O bridge's burst split into its lookup queue, then the slices' victim exclusion into the writeback buffer at +30.1 ps), but the synthesis estimate of the layout gives -33.0 ps, on a path from the writeback buffer's write valid register to the slice's memory write port. Runs of `make synth` on this change before the merge of the tag row forward gave -102.2, -196.1 and -159.1 ps, mostly on the victim exclusion path into the writeback buffer and on the migration engine's operation into the page filters' rename vectors, and `make synth-slice` gave -89.8, +128.4 and +41.0 ps, so the slack of one path moves by up to about 300 ps between runs after small changes elsewhere and a single run ranks the paths only roughly |
 | The unloaded demand of the migration tests is lower than without the issue checks taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.335 requests per cycle to S and D against 1.478 on the same revision without this change, `mig_bandwidth` 0.81 against 0.83 and `mig_one_slice` 0.47 against 0.51, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates. Trial runs that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request in the candidate register did not restore it, so the cause was not traced. The shares and move times still meet their targets |
 | Slice test `fwd_two_rows` no longer reaches its case | with the issue checks taken a cycle ahead, its 80 rounds of same-set reads under filler traffic reach no read that meets two queued tag rows of its set (seeds 1 and 2, and 600 rounds in a trial run), so the forward of the newer of two queued rows of a set is not exercised by any test. Taking the tag queue room from the current state or checking a new completion or replay head in its first cycle did not bring it back in trial runs, and the cause was not traced. The test is listed as a known issue in both slice test lists |
-| The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO (`u_io_rsp_fifo`, eight 528-bit entries) is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic is 1,433 cells, 426 of them registers: the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check. The count comes from one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
+| The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 535,531 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO (`u_io_rsp_fifo`, eight 528-bit entries) is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic is 1,433 cells, 426 of them registers: the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check. The count comes from one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
 | The hold repair after global routing spends its buffer cap on paths that already meet hold in the largest units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing (35 ps in `tsp_data_array` on this revision, at a fakeram write data pin behind a 42 ps wire). In `tsp_tag_array` it reached the flow's cap of 20% more buffers (20,054), raising the worst hold estimate only from 40.0 to 41.9 ps. In `tsp_page_filter` it now reaches 60.0 ps with 21,167 buffers (13.7% more area). Every unit meets hold, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
-| The references of `tsp_page_filter` and `tsp_tt` still hold an x constant | synthesis of the reference builds a select with an x default for a register that only two branches of an if and else-if, or of a case, count up or down. In `tsp_page_filter` this is the size count of each list of `tsp_hold_buf.sv` (lines 170 to 177, a case whose third arm holds the count), and in `tsp_tt` the credit count of each slice (`tsp_tt.sv`, lines 655 to 658). The x is never read, because the register loads the select only when one of the two counting branches is taken. Both routed netlists were proved with every x free, and both x leave the reference when the count is written as one enable and one two-way select, as in `tsp_fifo` and `tsp_mshr`. `tsp_advisor`, `tsp_ctrl_regs`, `tsp_io_accept`, `tsp_io_burst_q`, `tsp_io_rd_path` and `tsp_io_wr_path`, which are not laid out alone, also give an x whose source was not traced |
+| The references of `tsp_page_filter` and `tsp_tt` still hold an x constant | synthesis of the reference builds a select with an x default for a register that only two branches of an if and else-if, or of a case, count up or down. In `tsp_page_filter` this is the size count of each list of `tsp_hold_buf.sv` (lines 170 to 177, a case whose third arm holds the count), and in `tsp_tt` the credit count of each slice (`tsp_tt.sv`, lines 655 to 658). The x is never read, because the register loads the select only when one of the two counting branches is taken. Both routed netlists were proved with every x free, and both x leave the reference when the count is formed in a block that starts from the present count, as in `tsp_fifo`, or loaded under one enable, as in `tsp_mshr`. `tsp_advisor`, `tsp_ctrl_regs`, `tsp_io_accept`, `tsp_io_burst_q`, `tsp_io_rd_path` and `tsp_io_wr_path`, which are not laid out alone, also give an x whose source was not traced |
 | The I/O paths are proved equal to their form before `tsp_io_accept` only through the netlist of the new form | `make equiv-old` proves the netlists of synthesis of this revision's `tsp_io_wr_path` and `tsp_io_rd_path` against the RTL before the change, and `make equiv` proves the same netlists against this revision's RTL. Mode replace checks one way, that every power-up of the netlist acts as some power-up of the RTL, so the two forms of the RTL are not compared with each other directly. The check the other way round, of a netlist of the old write path against this revision's RTL (synthesized by hand, outside the make targets), ended without an answer (exit status 2) after 129 s, because the old register names lack the instance `u_accept` and the registers paired by behaviour with the wrong bits. With the names aligned by hand it again ended without an answer, after 463 s, because the old form counts its burst numbers in registers of its own (`split_num_q` and `resp_num_q`) that the new form takes from the burst table's pointers, and a power-up of the old netlist with those counters apart from the pointers is no power-up of the new RTL |
 | The RRPV that a snoop completion writes into a way rebuilt after an uncorrectable tag error is not checked | the replay of the snoop's own request follows in the next pass of the set and promotes the line to 0 whatever the completion wrote, so `tag_ue_snoop` passes with either value (seed 1 also passed on the revision that wrote 3). The RRPV of a rebuilt fill is checked by `tag_ue_fill` and by the slice bench's `ecc_tag_busy` |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
@@ -204,7 +205,6 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The slice's handling of I/O requests to a moving page (Retry instead of holding) and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | The testbench's model keeps some `MIGRATE` outcomes, and the owner of some victim moves, open until a completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and takes the set again for that command after each of its victim moves has completed, so a `MIGRATE` accepted in between can take the freed entry and the first one then needs another victim move. The ports show these takes and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps a take, the model allows each outcome that the specification gives for either order. When the victim moves of two open `MIGRATE` commands may pick the same page, a SnpRename or Retry of that page is kept with both until a completion names the owner (`VICTIM_MOVED` with its tag, or another status of the other command) or the context in the SnpRename's `snp_tag` rules one out, and the owner's outcomes are not narrowed in that time. `mig_random` prints how many outcomes and victim owners were left open. A command's context is learned only from a SnpRename whose owner is settled, and a SnpRename whose page only a victim move of a command of another known context may move is reported as having no page move, even where an exchange with a victim move whose owner is still open would fit (not seen in any run). The model opens a second victim move only when software reads the first one's completion, so a hold or Retry of the second victim's page between the hand-over and that read would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught. The sequence that failed seed 7 under the team simulator before (tags 5b and 5c, whose victim moves could both take page 19d9a) is not reached by that seed on this model, whose state the test uses to pick its pages, so this handling was exercised only by the like cases of other runs (66 open owners in `make mig-2000`, up to 5 in the 120-move runs of seeds 1 to 9) |
 | The top netlist's gate-level run only just fits the machine, and only with a plainer model of the flops without reset | the top netlist keeps `tsp_slice` as one module of 531,621 cells, but the simulator builds each of its 16 instances apart (`tools/README.rst`). `make gl-top` took 11.6 GiB over the simulator's two processes, each within 11 MB of the run's 12 GiB limit of virtual memory, and the machine's free memory fell to 1.0 GiB beside the other jobs, so the run needs about 12 GiB free and fails again if the netlist grows. One run of the same setup was killed by the machine's out-of-memory killer when another job needed memory. The run fits only with `dff.v`, the ASAP7 platform's plain model of the flops without reset, in place of the library's UDP model: with the library's model every start of the simulator ran out of memory, on one thread and on its default threads (9.4 and 9.3 GiB resident at the end). Every such flop is clocked by `clk_i`, which is known after time 0, so both models give the same values, but the library's model of these flops is not run at the top level |
-| Top test `mig_bad_arg_full` fails: a `MIGRATE` to the page's own color moves a translation-table victim first | the page has no entry and its set is full with one return-permitted entry. The engine moves that entry's page back to its original color, which completes with `VICTIM_MOVED` and the command's tag, and only then completes the command with `BAD_ARG`, where `doc/interface.rst` asks for `BAD_ARG` with the table unchanged. No entry is left for the page itself. The test is listed as a known issue |
 | Top test `mig_io_moving` fails: I/O bursts to a page that software keeps moving wait through several moves | with three contexts held in RETIRE and each next `MIGRATE` of the page queued behind them, 4-beat read and write bursts issued while the first of 20 moves is open complete only after 3 and 4 of the page's moves have ended COMMIT (bound 2), about 1,110 and 1,490 cycles after their issue. Each burst ended 47 to 60 cycles after the COMMIT of a move, near that move's completion. `doc/interface.rst` delays such a burst until the page's entry stops moving but gives no bound, and what the port does in each gap between two moves was not traced. The test is listed as a known issue |
 | A gate-level run from unknown values starts some register bits known | synthesis removes register bits that never change, 12,157 in the top, 11,600 in the layout slice, 127 in the engine and 130 in the translation table, and takes a bit that no reset sets at the one value that is ever written to it. Such a bit starts unknown in the RTL but is a constant in the netlist, so the gate-level runs cannot show an unknown value that comes from it |
 | The gate-level runs leave out what needs the inside of a block | the translation table bench plants no ECC errors at gate level, because that needs the RAM backdoor, and it reads the order of service from the flops of the R stage, so its check of one access per cycle cannot fail there. The engine bench does not count how long a victim move waits for a retiring move, which needs the context phases. The slice smoke bench leaves out its ECC error injection and its count of replay paths |
