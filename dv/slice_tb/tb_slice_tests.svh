@@ -1361,6 +1361,8 @@
     end
   endtask
 
+  int        read_back_errors;
+
   // every core gives its lines back, then every line is read and compared
   task automatic drain_and_read_back();
     wait_idle();
@@ -1377,7 +1379,16 @@
     wait_idle();
     foreach (pool[i]) begin
       tsp_dn_msg_t rsp;
+      bit          armed;
+      armed = rd_err_once.exists(pa_of(pool[i]));
       do_req(0, REQ_RD_SHARED, pool[i], rsp);
+      // A read error left armed after the spend step (its line held by the
+      // spending core) may meet the read back's own miss. That Error is taken
+      // only when this read spent the armed error, and the line is read again.
+      if (rsp.op == DN_ERROR && armed && !rd_err_once.exists(pa_of(pool[i]))) begin
+        read_back_errors++;
+        do_req(0, REQ_RD_SHARED, pool[i], rsp);
+      end
       check(rsp.op == DN_DATA, $sformatf("read back: %s", rsp.op.name()));
       if (l1_get(0, pool[i]) == L1_E) do_req(0, REQ_EVICT, pool[i], rsp);
       else core_drop_shared(0, pool[i]);
@@ -1470,7 +1481,8 @@
     end
     $display("random_stress: %0d stores, %0d read errors planned, %0d records, %0d Error responses, %0d retries",
              store_count, rd_err_planned, rd_errors, error_count, retry_count);
-    $display("random_stress: %0d planned errors armed, %0d never met a miss", rd_err_armed, rd_err_wait.size());
+    $display("random_stress: %0d planned errors armed, %0d met in the read back, %0d never met a miss",
+             rd_err_armed, read_back_errors, rd_err_wait.size());
     check(rd_errors == rd_err_armed - rd_err_once.size(),
           $sformatf("%0d MEM_RD_ERR records for %0d failed reads", rd_errors,
                     rd_err_armed - rd_err_once.size()));

@@ -194,7 +194,6 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The Murphi models run cut-down configurations without their liveness properties | rumur's liveness pass cannot end within five minutes on this machine, so both models check safety and deadlock only, and a move that stays open while agents keep retrying is not found. The message model leaves out I/O reads, a two-line page, TLB refills, a second or victim move and the replay queue, and the pipeline model leaves out SRRIP state, I/O requests, more than one core, TT lookups, partition checks, ECC and queue pressure (`doc/protocol_models.rst`). Two deliberate model bugs, an I/O request held instead of retried and a drain that ignores the writeback buffer, are not caught by `make model-mutants` within its time limit |
 | The pipeline model has no tag row forward | `model/pipe.m` still keeps a set busy while a tag write to it is queued and checks that no tag read meets a queued row, where the design issues such a read and hands it the newest queued row of its set (`doc/architecture.rst`, Arrays). The forward is checked by the tag shadow and the `fwd_*` cases of the slice bench and by the array unit bench, not by the model |
 | Two read hits of one set accepted less than four cycles apart miss the 12-cycle first data target | the younger issues once the older has left D1, six cycles after it, so its first data comes 13 to 15 cycles after its acceptance (`fwd_pair`). This is the cause of the late reads of `hit_rate` above |
-| Slice bench `random_rd_err` fails on seed 2 | a memory read error is armed on a line that core 15 holds in M when the traffic ends. The step that spends planned errors reads only lines that core 15 does not hold, so the read back misses on the line, meets the error and gets Error, which the reference model allows but the read back does not. The design answered as the memory did. The seed passed before the tag row forward changed the timing |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding) and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | The testbench's model keeps some `MIGRATE` outcomes, and the owner of some victim moves, open until a completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and takes the set again for that command after each of its victim moves has completed, so a `MIGRATE` accepted in between can take the freed entry and the first one then needs another victim move. The ports show these takes and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps a take, the model allows each outcome that the specification gives for either order. When the victim moves of two open `MIGRATE` commands may pick the same page, a SnpRename or Retry of that page is kept with both until a completion names the owner (`VICTIM_MOVED` with its tag, or another status of the other command) or the context in the SnpRename's `snp_tag` rules one out, and the owner's outcomes are not narrowed in that time. `mig_random` prints how many outcomes and victim owners were left open. A command's context is learned only from a SnpRename whose owner is settled, and a SnpRename whose page only a victim move of a command of another known context may move is reported as having no page move, even where an exchange with a victim move whose owner is still open would fit (not seen in any run). The model opens a second victim move only when software reads the first one's completion, so a hold or Retry of the second victim's page between the hand-over and that read would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught. The sequence that failed seed 7 under the team simulator before (tags 5b and 5c, whose victim moves could both take page 19d9a) is not reached by that seed on this model, whose state the test uses to pick its pages, so this handling was exercised only by the like cases of other runs (66 open owners in `make mig-2000`, up to 5 in the 120-move runs of seeds 1 to 9) |
 | The top netlist's gate-level run only just fits the machine, and only with a plainer model of the flops without reset | the top netlist keeps `tsp_slice` as one module of 531,621 cells, but the simulator builds each of its 16 instances apart (`tools/README.rst`). `make gl-top` took 11.6 GiB over the simulator's two processes, each within 11 MB of the run's 12 GiB limit of virtual memory, and the machine's free memory fell to 1.0 GiB beside the other jobs, so the run needs about 12 GiB free and fails again if the netlist grows. One run of the same setup was killed by the machine's out-of-memory killer when another job needed memory. The run fits only with `dff.v`, the ASAP7 platform's plain model of the flops without reset, in place of the library's UDP model: with the library's model every start of the simulator ran out of memory, on one thread and on its default threads (9.4 and 9.3 GiB resident at the end). Every such flop is clocked by `clk_i`, which is known after time 0, so both models give the same values, but the library's model of these flops is not run at the top level |
