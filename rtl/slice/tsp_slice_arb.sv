@@ -59,6 +59,10 @@ module tsp_slice_arb
   localparam int unsigned LAST_TAG_STAGE = TAG_RD_LATENCY;
   // the row write leaves T3 through a register and reaches its queue in D1
   localparam int unsigned TAG_WRITE_STAGE = LAST_TAG_STAGE + 1;
+  // An older op holds its set only until its row write can still reach a
+  // younger op's read of the set by T2, where the tag array takes it in place
+  // of the read row.
+  localparam int unsigned SET_HOLD_STAGE = TAG_WRITE_STAGE - LAST_TAG_STAGE - 1;
   localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
   localparam int unsigned STAGE_CNT_W = $clog2(NUM_STAGES + 1);
   localparam int unsigned CAND_STAGE_DEPTH = 2;
@@ -348,21 +352,19 @@ module tsp_slice_arb
   // Issue check per candidate
   // ==========================================================================
 
-  // A set is busy until the writes of its ops have left for the SRAM: while an
-  // op to it is in T1..D1, or in DP..E with a data write to queue, or while a
-  // data write to it is queued. A queued tag row needs no wait, because the tag
-  // array hands the newest queued row of a set to a read of that set. An op
-  // that queues no data write frees its set after D1, as a younger op reads
-  // its tag row after the row write and writes no data row before the older
-  // op's read. The younger op's first DN message leaves at its T3, after the
-  // older op's response at E.
+  // A set is busy while an op to it is in T1, or in TP..E with a data write to
+  // queue, or while a data write to it is queued. A tag row needs no wait,
+  // because the tag array hands the newest queued row of a set, or a row
+  // written up to the read's T2, to a read of that set. The younger op's
+  // first snoop reaches egress two cycles after its T3 at the earliest, behind
+  // the older op's response at E.
   function automatic logic set_busy(tsp_set_t set, flight_t [NUM_STAGES-1:0] flight,
                                     logic [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dvalid,
                                     tsp_set_t [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dset);
     logic busy;
     busy = 1'b0;
     for (int s = 0; s < NUM_STAGES; s++) begin
-      busy |= flight[s].valid && flight[s].set == set && (s <= TAG_WRITE_STAGE || flight[s].data_wr);
+      busy |= flight[s].valid && flight[s].set == set && (s <= SET_HOLD_STAGE || flight[s].data_wr);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
@@ -522,22 +524,18 @@ module tsp_slice_arb
   `TSP_ASSERT(MigReadyWithValid_A, mig_ready_o |-> mig_valid_i)
   `TSP_ASSERT_ONEHOT0(OneClass_A, class_grant)
 
-  // The set rule itself: no younger op of a set is in flight while an older
-  // one still has its tag or data write to queue, and a younger op reaches T3
-  // only once the older one has left D1..D2.
+  // The set rule itself: an older op of a set has its tag row written by the
+  // younger op's T2, and no younger op of a set is in flight while an older
+  // one still has its data write to queue.
   for (genvar older = 1; older < NUM_STAGES; older++) begin : g_set_rule
     for (genvar younger = 0; younger < older; younger++) begin : g_pair
       logic same_set;
       assign same_set = flight_q[older].valid && flight_q[younger].valid &&
           flight_q[older].set == flight_q[younger].set;
-      if (older <= TAG_WRITE_STAGE) begin : g_tag_write
+      if (older - younger <= SET_HOLD_STAGE + 1) begin : g_tag_write
         `TSP_ASSERT(NoYoungerBeforeTagWrite_A, !same_set)
-      end else begin : g_data_write
-        `TSP_ASSERT(NoYoungerBeforeDataWrite_A, same_set |-> !flight_q[older].data_wr)
       end
-      if (younger == LAST_TAG_STAGE && older < NUM_STAGES - 1) begin : g_order
-        `TSP_ASSERT(ResponseBeforeYoungerT3_A, !same_set)
-      end
+      `TSP_ASSERT(NoYoungerBeforeDataWrite_A, same_set |-> !flight_q[older].data_wr)
     end
   end
 

@@ -295,6 +295,54 @@ module tsp_tag_array
   assign rd_bank_hit_q = rd_bank_pipe_q[RAM_DELAY-1];
   assign fwd_hit_q     = fwd_pipe_q[RAM_DELAY-1];
 
+  // A row write of the read's set that joins its queue in the read's T1 or
+  // later is missed by the queue compare. Its row is kept beside the read and
+  // replaces the corrected row in front of the T3 register, so the select
+  // comes from a set compare of flops and stays off the decoders' path.
+  tsp_set_t     [RAM_DELAY-1:0] rd_set_pipe_q;
+  logic         [RAM_DELAY-1:0] late_pipe_q;
+  tsp_tag_row_t [RAM_DELAY-1:0] late_row_pipe_q;
+  logic                         late_t1;
+  logic         [RAM_DELAY-1:0] late_meet;
+
+  assign late_t1 = rd_valid_i && wr_valid_i && (wr_set_i == rd_set_i);
+
+  for (genvar s = 0; s < RAM_DELAY; s++) begin : g_late_meet
+    assign late_meet[s] = rd_valid_pipe_q[s] && wr_valid_i && (wr_set_i == rd_set_pipe_q[s]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_pipe_q <= '0;
+    end else begin
+      late_pipe_q[0] <= late_t1;
+      for (int s = 1; s < RAM_DELAY; s++) begin
+        late_pipe_q[s] <= late_pipe_q[s-1] || late_meet[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_set_pipe_q[0] <= rd_set_i;
+    if (late_t1) begin
+      late_row_pipe_q[0] <= wr_row_i;
+    end
+    for (int s = 1; s < RAM_DELAY; s++) begin
+      rd_set_pipe_q[s] <= rd_set_pipe_q[s-1];
+      if (late_meet[s-1]) begin
+        late_row_pipe_q[s] <= wr_row_i;
+      end else if (late_pipe_q[s-1]) begin
+        late_row_pipe_q[s] <= late_row_pipe_q[s-1];
+      end
+    end
+  end
+
+  logic         late_hit;
+  tsp_tag_row_t late_row;
+
+  assign late_hit = late_pipe_q[RAM_DELAY-1] || late_meet[RAM_DELAY-1];
+  assign late_row = late_meet[RAM_DELAY-1] ? wr_row_i : late_row_pipe_q[RAM_DELAY-1];
+
   // last cycle: correct every way
   ram_word_t                   read_code;
   tsp_tag_row_t                read_row;
@@ -333,14 +381,14 @@ module tsp_tag_array
       rd_ue_q        <= '0;
     end else begin
       rd_out_valid_q <= rd_valid_q;
-      rd_ce_q        <= rd_valid_q ? read_ce : '0;
-      rd_ue_q        <= rd_valid_q ? read_ue : '0;
+      rd_ce_q        <= (rd_valid_q && !late_hit) ? read_ce : '0;
+      rd_ue_q        <= (rd_valid_q && !late_hit) ? read_ue : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rd_valid_q) begin
-      rd_row_q <= read_row;
+      rd_row_q <= late_hit ? late_row : read_row;
     end
   end
 
