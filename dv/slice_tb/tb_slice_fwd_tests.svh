@@ -6,9 +6,13 @@
   // Common steps
   // ==========================================================================
 
-  // A younger op of a set issues once the older has left D1, the stage where
-  // its row joins the bank queue: TAG_RD_LATENCY + 3 cycles after the older.
-  localparam int unsigned SameSetGap = tsp_slice_pkg::TAG_RD_LATENCY + 3;
+  // A younger op of a set issues once the older has left T1, two cycles after
+  // it, so that the older row write in D1 comes by the younger read's T2. An
+  // older row that joined its queue before the younger read's T1 is forwarded
+  // from the queue, or has drained.
+  localparam int unsigned SameSetGap = 2;
+  localparam int unsigned LastLateGap = tsp_slice_pkg::TAG_RD_LATENCY + 1;
+  localparam int unsigned DrainGap = tsp_slice_pkg::TAG_RD_LATENCY + 3;
   localparam int unsigned RowsPerBank = NUM_SETS / NUM_BANKS;
 
   function automatic tsp_set_t bank_set(tsp_bank_t bank, int index);
@@ -59,6 +63,15 @@
 
   // Two reads of lines of one set from cores 1 and 2, accepted about gap
   // cycles apart. Both lines are held by no core, so both are plain hits.
+  // Where the younger read of an idle pair, issued issue_gap cycles after the
+  // older, finds the older row: written in its T1..T2, queued, or just drained
+  function automatic void fwd_check_source(longint issue_gap, int late, int forwarded, int drained);
+    check(late == int'(issue_gap <= LastLateGap) && forwarded == int'(issue_gap == LastLateGap + 1) &&
+          drained == int'(issue_gap == DrainGap),
+          $sformatf("issue gap %0d: %0d rows written during the read, %0d forwarded, %0d drained before it",
+                    issue_gap, late, forwarded, drained));
+  endfunction
+
   task automatic fwd_read_pair(tsp_line_t a, tsp_line_t b, int gap, output longint lat_a,
                                output longint lat_b, output longint accept_gap);
     tsp_txn_id_t id_a;
@@ -84,10 +97,12 @@
   // ==========================================================================
 
   // In an idle slice the younger read waits only for the older op to leave
-  // D1, so its first data comes max(0, SameSetGap - gap) cycles later than
-  // the older's, and within 12 cycles from a gap of 4 on. Its row drained in
-  // the cycle before its read and reaches the SRAM in that read's cycle. With
-  // the bank kept busy the row is still queued and is forwarded.
+  // T1, so its first data comes max(0, SameSetGap - gap) cycles later than
+  // the older's, and within 12 cycles at every gap. Issued up to LastLateGap
+  // cycles after the older, it takes the older row as written in D1. One
+  // cycle later its own read holds the row in the queue, so it is forwarded,
+  // and one more cycle later the row drained in the cycle before the read.
+  // With the bank kept busy the row is still queued and is forwarded.
   task automatic test_fwd_pair();
     tsp_bank_t bank = tsp_bank_t'($urandom_range(NUM_BANKS - 1));
     tsp_set_t  set = bank_set(bank, 3);
@@ -107,9 +122,14 @@
 
     for (int gap = 1; gap <= 6; gap++) begin
       longint expect_delay;
+      longint issue_gap;
+      int     late_before;
       drained_before = shadow_read_after_drain;
+      late_before    = shadow_late;
+      fwd_before     = shadow_fwd;
       fwd_read_pair(a, b, gap, lat_a, lat_b, accept_gap);
       expect_delay = (accept_gap < SameSetGap) ? SameSetGap - accept_gap : 0;
+      issue_gap    = accept_gap + expect_delay;
       $display("fwd_pair: idle, accepted %0d cycles apart, first data after %0d and %0d cycles",
                accept_gap, lat_a, lat_b);
       check(accept_gap == gap, $sformatf("testbench: reads accepted %0d cycles apart, sent %0d",
@@ -118,12 +138,11 @@
       check(lat_b == lat_a + expect_delay,
             $sformatf("younger read %0d cycles after the older: first data after %0d cycles, expected %0d",
                       accept_gap, lat_b, lat_a + expect_delay));
-      check(accept_gap < 4 || lat_b <= 12,
+      check(lat_b <= 12,
             $sformatf("younger read %0d cycles after the older: first data after %0d cycles, target 12",
                       accept_gap, lat_b));
-      check(shadow_read_after_drain == drained_before + 1,
-            $sformatf("gap %0d: %0d reads met the row that drained in the cycle before, expected 1",
-                      accept_gap, shadow_read_after_drain - drained_before));
+      fwd_check_source(issue_gap, shadow_late - late_before, shadow_fwd - fwd_before,
+                       shadow_read_after_drain - drained_before);
       wait_idle();
       repeat (20) @(posedge clk);
     end
@@ -149,9 +168,10 @@
   // ==========================================================================
 
   // The older op's row drains in the cycle after its D1 when nothing reads
-  // the bank. A younger read issued as early as the set rule allows reads in
-  // the next cycle, while the row is in the flops of the macro pins, and must
-  // see it. A later younger read no longer meets the drain.
+  // the bank. A younger read DrainGap cycles after the older reads in the
+  // next cycle, while the row is in the flops of the macro pins, and must see
+  // it. Earlier reads take the row as written or queued, later ones no longer
+  // meet the drain.
   task automatic test_fwd_drain_read();
     tsp_bank_t bank = tsp_bank_t'($urandom_range(NUM_BANKS - 1));
     tsp_set_t  set = bank_set(bank, 7);
@@ -169,15 +189,14 @@
     wait_idle();
     repeat (20) @(posedge clk);
     for (int round = 0; round < 4; round++) begin
-      for (int gap = 1; gap <= SameSetGap + 2; gap++) begin
+      for (int gap = 1; gap <= DrainGap + 2; gap++) begin
+        int late_before;
         drained_before = shadow_read_after_drain;
-        fwd_before = shadow_fwd;
+        fwd_before     = shadow_fwd;
+        late_before    = shadow_late;
         fwd_read_pair(a, b, gap, lat_a, lat_b, accept_gap);
-        check(shadow_fwd == fwd_before,
-              $sformatf("gap %0d: an idle bank forwarded a row", accept_gap));
-        check(shadow_read_after_drain - drained_before == int'(accept_gap <= SameSetGap),
-              $sformatf("gap %0d: %0d reads met the row that drained in the cycle before, expected %0d",
-                        accept_gap, shadow_read_after_drain - drained_before, accept_gap <= SameSetGap));
+        fwd_check_source(accept_gap < SameSetGap ? SameSetGap : accept_gap, shadow_late - late_before,
+                         shadow_fwd - fwd_before, shadow_read_after_drain - drained_before);
         wait_idle();
         repeat ($urandom_range(30, 12)) @(posedge clk);
       end

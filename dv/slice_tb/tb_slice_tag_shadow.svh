@@ -40,6 +40,7 @@
 
   int shadow_rows;              // rows compared at T3
   int shadow_fwd;               // reads given a queued row
+  int shadow_late;              // reads given a row written between their T1 and T2
   int shadow_fwd_two;           // ... while two or more rows of the set were queued
   int shadow_fwd_behind;        // ... from a slot behind the head
   int shadow_fwd_then_drain;    // ... whose bank drained in the next cycle
@@ -347,8 +348,20 @@
     shadow_last_fwd_bank = fwd_bank;
     shadow_last_fwd_slot = fwd_slot;
 
-    // the row write of D1 joins its queue
-    if (wr === 1'b1) shadow_queue[wr_set[BANK_W-1:0]].push_back('{wr_set, wr_row, '0});
+    // The row write of D1 joins its queue, and a read of its set between T1
+    // and T2 takes it as the current row.
+    if (wr === 1'b1) begin
+      foreach (shadow_reads[i]) begin
+        if (shadow_reads[i].set == wr_set) begin
+          shadow_reads[i].row       = wr_row;
+          shadow_reads[i].flips     = '0;
+          shadow_reads[i].resolved  = 1'b1;
+          shadow_reads[i].forwarded = 1'b1;
+          shadow_late++;
+        end
+      end
+      shadow_queue[wr_set[BANK_W-1:0]].push_back('{wr_set, wr_row, '0});
+    end
   endfunction
 
   // The shadow starts in the first cycle after initialization, when every

@@ -220,6 +220,7 @@ module tb_arrays_check #(
   typedef struct {
     bit                        valid;
     bit                        data_valid;
+    tsp_set_t                  set;
     tsp_tag_row_t              row;
     logic [NUM_WAYS-1:0]       tag_ce;
     logic [NUM_WAYS-1:0]       tag_ue;
@@ -256,6 +257,7 @@ module tb_arrays_check #(
   // ==========================================================================
 
   int fwd_reads;           // read that takes a queued row
+  int late_rows;           // read that takes a row written in its T1..T2
   int fwd_two_rows;        // ... while the queue holds two or more rows of the set
   int fwd_from_later_slot; // ... from a slot other than the head
   int fwd_then_drain;      // ... and its bank drains in the next cycle
@@ -322,8 +324,9 @@ module tb_arrays_check #(
     return data_queue_model[bank].size() < DATA_DEPTH;
   endfunction
 
-  // A read takes the newest queued row of its set, else the SRAM's row. Data
-  // has no forward, so a set with a queued data write is not read for data.
+  // A read takes the newest queued row of its set, else the SRAM's row, and
+  // a row of its set written up to its T2 replaces either. Data has no
+  // forward, so a set with a queued data write is not read for data.
   function automatic expect_t expected_read(tsp_set_t set, tsp_way_t way);
     expect_t   item;
     tag_copy_t copy;
@@ -331,6 +334,7 @@ module tb_arrays_check #(
     slot            = tag_newest_slot(set);
     copy            = (slot >= 0) ? tag_queue[set[BANK_W-1:0]][slot] : tag_sram[set];
     item.valid      = 1'b1;
+    item.set        = set;
     item.data_valid = data_written[set][way] && !data_set_queued(set) &&
         data_room(set[BANK_W-1:0]);
     item.row        = copy.row;
@@ -505,6 +509,23 @@ module tb_arrays_check #(
       data_err_ce[req.data_set][req.data_way]  = '0;
       data_err_ue[req.data_set][req.data_way]  = '0;
       data_written[req.data_set][req.data_way] = 1'b1;
+    end
+    // the write of this cycle reaches the reads of its set in T1..T2
+    if (req.tag_write) begin
+      if (issued.valid && issued.set == req.tag_set) begin
+        issued.row    = req.tag_row;
+        issued.tag_ce = '0;
+        issued.tag_ue = '0;
+        late_rows++;
+      end
+      for (int i = 0; i < RD_LATENCY - 1; i++) begin
+        if (expect_pipe[i].valid && expect_pipe[i].set == req.tag_set) begin
+          expect_pipe[i].row    = req.tag_row;
+          expect_pipe[i].tag_ce = '0;
+          expect_pipe[i].tag_ue = '0;
+          late_rows++;
+        end
+      end
     end
     expect_out = expect_pipe[RD_LATENCY-2];
     for (int i = RD_LATENCY - 2; i > 0; i--) expect_pipe[i] = expect_pipe[i-1];
@@ -755,6 +776,7 @@ module tb_arrays_check #(
     data_wr_data = '0;
     data_wr_poison = '0;
     fwd_reads = 0;
+    late_rows = 0;
     fwd_two_rows = 0;
     fwd_from_later_slot = 0;
     fwd_then_drain = 0;
@@ -970,12 +992,13 @@ module tb_arrays_check #(
     check(read_after_full > 0, "no forward just after a full queue");
     check(fwd_ce > 0 && fwd_ue > 0, "no forwarded row with an error");
     check(sram_error_hidden > 0, "no SRAM error under a queued row");
+    check(late_rows > 0, "no row written during a read of its set");
     $display("%s: %0d single and %0d double errors, %0d data reads", NAME, count_ce, count_ue,
              data_reads);
     $display("%s: %0d forwards, %0d with two rows of the set, %0d behind the head, %0d before a drain",
              NAME, fwd_reads, fwd_two_rows, fwd_from_later_slot, fwd_then_drain);
-    $display("%s: %0d reads just after a drain, %0d forwards after a full queue", NAME,
-             read_after_drain, read_after_full);
+    $display("%s: %0d reads just after a drain, %0d forwards after a full queue, %0d rows written during a read",
+             NAME, read_after_drain, read_after_full, late_rows);
     $display("%s: %0d forwards with a correctable and %0d with an uncorrectable way, %0d over an SRAM error",
              NAME, fwd_ce, fwd_ue, sram_error_hidden);
     $display("%s: %0d passed, %0d failed", NAME, passed, failed);
