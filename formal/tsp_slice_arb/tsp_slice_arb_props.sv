@@ -103,7 +103,9 @@ module tsp_slice_arb_props
     endcase
   endfunction
 
-  localparam int unsigned TAG_WRITE_STAGE = TAG_RD_LATENCY + 1;
+  // An older op holds its set in T1 only, because the tag array hands a
+  // younger read of the set the older row write up to the read's T2.
+  localparam int unsigned SET_HOLD_STAGE = 0;
 
   logic     [NUM_STAGES-1:0] stage_valid_q;
   tsp_set_t [NUM_STAGES-1:0] stage_set_q;
@@ -126,14 +128,14 @@ module tsp_slice_arb_props
     end
   end
 
-  // an older op of the set still to queue its tag write, or its data write,
-  // and a queued data write of the set
+  // an older op of the set in T1 or still to queue its data write, and a
+  // queued data write of the set
   always_comb begin
     set_in_flight = 1'b0;
     set_queued    = 1'b0;
     for (int s = 0; s < NUM_STAGES; s++) begin
       set_in_flight |= stage_valid_q[s] && stage_set_q[s] == issue_set &&
-          (s <= TAG_WRITE_STAGE || stage_wr_q[s]);
+          (s <= SET_HOLD_STAGE || stage_wr_q[s]);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
@@ -158,8 +160,8 @@ module tsp_slice_arb_props
   // Properties, one-expression form for the proofs
   // ==========================================================================
 
-  // no op issues to a set with an older op that still has a write to queue, or
-  // with a queued data write
+  // no op issues to a set with an older op in T1 or with a data write still to
+  // queue, or with a queued data write
   NoIssueInFlight: assert property (@(posedge clk_i) !rst_ni || !issue_valid_o || !set_in_flight);
   NoIssueQueued: assert property (@(posedge clk_i) !rst_ni || !issue_valid_o || !set_queued);
 `ifdef FORMAL
