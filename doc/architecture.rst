@@ -97,15 +97,20 @@ The request class carries replays of waiting requests ahead of new mesh and I/O 
 The migration class carries line moves, requests forwarded from S and D's held requests.
 A class whose head cannot issue yields its turn.
 
-A set is busy from the issue of an operation until the operation has passed D1, where its tag row write, if it has one, enters the bank queue.
+A set is busy while an operation to it is in T1.
 An operation that may write a data row keeps its set busy until that write has left the data queue.
 No operation is issued to a busy set.
-A queued tag row does not hold its set, because a tag read of the set takes the newest queued row in place of the SRAM's row (section `Arrays`_).
+A younger operation of a set can therefore issue two cycles after the older one, and the older row write, held in the tag write register during its D1, comes no later than the younger read's T2.
+The tag array hands the younger read that row, or the newest queued row of the set, in place of the SRAM's row (section `Arrays`_).
 Data has no such forward, so a set with a queued data write stays busy.
 A write that has left its bank queue is in the flops at the macro pins and reaches the SRAM one cycle later, ahead of any read that follows it through the same flops.
-A younger operation of a set can therefore issue ``TAG_RD_LATENCY + 3`` cycles (six) after the older one, and two read hits of one set accepted one cycle apart give first data 10 and 15 cycles after their acceptance (``make test``, slice bench ``fwd_pair``).
-An operation issued when an older one of its set is in DP reaches T3 after the older one has passed E, so the older response enters egress before any DN message of the younger operation.
-This holds while ``TAG_RD_LATENCY + 1`` is at least ``DATA_RD_LATENCY``, which the arbiter asserts for every pair of operations in flight.
+Two read hits of one set accepted one cycle apart give first data 10 and 11 cycles after their acceptance, and 10 and 10 from two cycles apart on (``make test``, slice bench ``fwd_pair``).
+
+The younger operation reads at T2 the MSHR, writeback buffer, replay queue and epoch-valid state that the older one wrote at the end of its T3, and these lookups are combinational on those registers.
+It reaches T3 while the older one is in DP, two cycles before the older response enters egress at E.
+Its first DN message is a snoop, which takes two cycles from T3 to egress through the MSHR or writeback buffer FIFO and the snoop engine's FIFO.
+Egress takes a snoop behind a response of the same cycle, so the older response still comes first.
+This holds while ``DATA_RD_LATENCY`` is at most three, which nothing asserts.
 The arbiter also holds credits, so that nothing after stage A ever stalls.
 Every valid/ready offer into the arbiter (completions, replays, new requests, the migration class) and into egress holds its payload while it waits, and ``tsp_slice`` asserts this for each with ``TSP_ASSERT_HANDSHAKE``, beside the assertions of the units at their own ports.
 Its counts of operations in flight are kept in flops and moved by the operation that enters T1 and the one that leaves the counted stages.
@@ -144,6 +149,9 @@ The word follows the SRAM read through TP and replaces the bank's read word at T
 The word is taken at T1 and not as an entry number, because a drain in TP shifts the queue and the number would then name the next younger row.
 The SRAM is read for a forwarded read too, and its word is dropped, so the forward does not change when a queue drains.
 A row that left its queue before the read's T1 is in the flops at the macro pins and reaches the SRAM ahead of the read.
+A row write of the read's set that enters its queue in the read's T1, TP or T2 is missed by that compare.
+Its row, as written, is kept beside the read, the newest such row replaces the corrected row in front of the T3 register, and its error flags read as clear.
+The select is a compare of registered sets, so it adds one multiplexer after the decoders and stays off the T3 decision.
 A forwarded row passes the same decoders as an SRAM row, so an error in a queued row is corrected, logged and handled exactly as it would be after the drain.
 An SRAM row in error under a newer queued row of its set is never read, and the drain overwrites it.
 

@@ -284,7 +284,7 @@ The properties are listed below.
 ===============  ======================================================================================
 Property         Meaning
 ===============  ======================================================================================
-NoIssueInFlight  no op issues to a set with an older op in T1..T3, or in D1..E with a data write to queue
+NoIssueInFlight  no op issues to a set with an older op in T1, or in TP..E with a data write to queue
 NoIssueQueued    no op issues to a set with a data write in a bank queue
 ===============  ======================================================================================
 

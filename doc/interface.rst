@@ -299,7 +299,7 @@ I/O requests with different IDs                               free order
 A request to a set with an older waiting request              waits behind it, in arrival order
 Two requests for lines of one set in one slice                looked up in order, each after the directory update
                                                               of the one before; the later lookup starts at least
-                                                              six cycles after the earlier
+                                                              two cycles after the earlier
 Fault records from several slices in one cycle                logged in a free order
 ============================================================  ======================================================
 
