@@ -92,10 +92,10 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Read hits per cycle per slice, every slice fed each cycle | at least 0.9 | 1.000 | `make test` (slice bench, `measure`) |
-| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 on seeds 1 to 4 (0.999 and 1.000 under Verilator on seeds 1 and 2), 0.999 on `hit_rate_pairs` | `make test` (top bench, `hit_rate`, `hit_rate_pairs`) |
+| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 on seeds 1 to 4 and on `hit_rate_pairs` under the team simulator. Verilator has not run these tests since the tag row bypass | `make test-top-team` (top bench, `hit_rate`, `hit_rate_pairs`) |
 | First data after REQ acceptance, read hit, slice bench | at most 12 cycles | 10 cycles | `make test` (slice bench, `measure`) |
-| First data of the younger of two read hits of one set, accepted 1 to 6 cycles after the older, slice bench | at most 12 cycles | 15, 14, 13, 12, 11 and 10 cycles (the older 10) | `make test` (slice bench, `fwd_pair`) |
-| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | most in any slice on seeds 1 to 4: 10, 12 (slice 14, none over 12), 10 and 10; under Verilator on seeds 1 and 2: 15 (slice 0, 8 of 31,987 reads over 12, also 14 in slice 2) and 10; `hit_rate_pairs` gives the figures of Verilator's seed 1 | `make test` (top bench, `hit_rate`, `hit_rate_pairs`) |
+| First data of the younger of two read hits of one set, accepted 1 to 6 cycles after the older, slice bench | at most 12 cycles | 11, 10, 10, 10, 10 and 10 cycles (the older 10) | `make test` (slice bench, `fwd_pair`) |
+| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | most in any slice under the team simulator: 10 in every slice on seeds 1 to 4, and on `hit_rate_pairs`, which runs the set orders that Verilator drew on seed 1, 11 in slice 0 and 10 elsewhere. Verilator has not run these tests since the tag row bypass | `make test-top-team` (top bench, `hit_rate`, `hit_rate_pairs`) |
 | Snooping read hit, first data, slice bench | reported only | 31 cycles | `make test` (slice bench, `measure`) |
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle on every port | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
@@ -180,7 +180,6 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
 | A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 383 cycles with a demand share of 93.1% |
-| Top test `hit_rate` fails where one set comes twice within a few reads of a slice and both reads reach it one or two cycles apart: first data of 4 reads takes 14 or 15 cycles in that slice (target 12). This is seed 1 under Verilator (15 in slice 0, 14 in slice 2, 8 of 31,987 reads over 12) and `hit_rate_pairs` under the team simulator, with the same figures | each slice takes its sets from a fresh permutation on every pass over them, and at a permutation boundary a set can come again within 4 to 7 reads. The two simulators shuffle differently, so a seed gives each simulator its own set orders, and `hit_rate_pairs` runs Verilator's orders of seed 1 under the team simulator. A younger read of a set issues once the older op has left D1, where its row write joins the bank queue, and takes that row from the queue (the tag row forward). A pair accepted one cycle apart therefore waits five cycles and gives 15, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle. The forward brought seed 2 under the team simulator from 13 to 12 cycles, slice 3 of Verilator's seed 1 from 13 to 11, slice 0 from 16 to 15 and slice 2 from 15 to 14. That the remaining pairs reach the slice one and two cycles apart is taken from their first data (10 plus the wait), not traced. Only a bypass from T3 or from the tag write register would shorten the wait |
 | Full-size timing is not closed | `make synth` misses 2.60 ns by 199.5 ps with 9,888 failing endpoints, all inside the slices. In each slice the worst paths run from the page filter's move FIFO count into the hold buffer's link registers (-199.5 ps, 160 endpoints), and from the slice arbiter's issue choice into the tag pipe's T1 request register (388 endpoints), the hold buffer's size count, the arbiter's held request and the page filter's drain and pending stages. In the layout slice (`make synth-slice`, -210.4 ps, 249 failing endpoints) the worst paths run from the slice arbiter's in-flight counts into the page filter's hold buffer (head, link, release and size registers, 238 endpoints) and from the arbiter into the tag pipe's T1 request register (11 endpoints). The translation table, the migration engine, the I/O bridge, the advisor and the MSHRs have no failing endpoint: the table now takes every request into an input register, the engine queues its operations in two entries, and the advisor forms its products in a stage of its own. The tag pipe no longer reaches the replay queue's order matrices from its T3 decision. Registering the slice arbiter's new requests and what the page filter takes at its check met 2.60 ns in `make synth-slice` (+17.1 ps), but it adds a cycle to every request, `make synth` still missed by 232.1 ps with it, and `mig_one_slice` then fell to a demand share of 77%, so it is not in this revision. A register in front of the MSHRs' completion choice was taken out again for the same reason (`mig_one_slice` 75% with it), because the full top showed no failing MSHR path without it. The slack of one path moves by up to about 200 ps between runs after small changes elsewhere, so a single run ranks the paths only roughly |
 | The layout slice is laid out unit by unit, not as one block | it has 412,333 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 15 units were laid out and proved one at a time. The wiring between them and the slice's I/O response FIFO (`u_io_rsp_fifo`, a `tsp_fifo` of eight 528-bit entries, 14,897 cells after synthesis), which sits in `tsp_slice` outside every unit, are in no layout. A trial layout of that FIFO alone, through a one-module wrapper that is not in the repository, met both corners (setup +1,136.9 and +1,445.3 ps, hold +95.9 and +46.2 ps, die 78.4 um) and its routed netlist was proved equal, but no make target reproduces it |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
@@ -192,8 +191,8 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
 | `cover_data_grant_m` is not hit and is listed in `dv/coverage/cover_waivers.tsv` | `doc/interface.rst` grants only S or E with Data, because a core makes an E line M by writing it, so no grant of M exists to be covered. `ecc_snoop` hits `cover_srsp_poison`, and `mig_tt_full_victim` hits `cover_victim_l1_data`, now written for a line held in M that the victim move renames and that its core later writes back under the new name |
 | The Murphi models run cut-down configurations without their liveness properties | rumur's liveness pass cannot end within five minutes on this machine, so both models check safety and deadlock only, and a move that stays open while agents keep retrying is not found. The message model leaves out I/O reads, a two-line page, TLB refills, a second or victim move and the replay queue, and the pipeline model leaves out SRRIP state, I/O requests, more than one core, TT lookups, partition checks, ECC and queue pressure (`doc/protocol_models.rst`). Two deliberate model bugs, an I/O request held instead of retried and a drain that ignores the writeback buffer, are not caught by `make model-mutants` within its time limit |
-| The pipeline model has no tag row forward | `model/pipe.m` still keeps a set busy while a tag write to it is queued and checks that no tag read meets a queued row, where the design issues such a read and hands it the newest queued row of its set (`doc/architecture.rst`, Arrays). The forward is checked by the tag shadow and the `fwd_*` cases of the slice bench and by the array unit bench, not by the model |
-| Two read hits of one set accepted less than four cycles apart miss the 12-cycle first data target | the younger issues once the older has left D1, six cycles after it, so its first data comes 13 to 15 cycles after its acceptance (`fwd_pair`). This is the cause of the late reads of `hit_rate` above |
+| Top test `hit_rate` seed 1 stays a listed known issue | under Verilator its set orders held one set twice within a few reads of slices 0 and 2 and gave first data after 15 cycles. The tag row bypass brings `hit_rate_pairs`, which runs those orders under the team simulator, to 11 cycles at most, but the Verilator run of the seed has not been repeated since |
+| The pipeline model has no tag row forward | `model/pipe.m` still keeps a set busy while a tag write to it is queued and checks that no tag read meets a queued row, where the design issues such a read and hands it the newest queued row of its set, or a row written up to the read's T2 (`doc/architecture.rst`, Arrays). The forward is checked by the tag shadow and the `fwd_*` cases of the slice bench and by the array unit bench, not by the model |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding) and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | The testbench's model keeps some `MIGRATE` outcomes, and the owner of some victim moves, open until a completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and takes the set again for that command after each of its victim moves has completed, so a `MIGRATE` accepted in between can take the freed entry and the first one then needs another victim move. The ports show these takes and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps a take, the model allows each outcome that the specification gives for either order. When the victim moves of two open `MIGRATE` commands may pick the same page, a SnpRename or Retry of that page is kept with both until a completion names the owner (`VICTIM_MOVED` with its tag, or another status of the other command) or the context in the SnpRename's `snp_tag` rules one out, and the owner's outcomes are not narrowed in that time. `mig_random` prints how many outcomes and victim owners were left open. A command's context is learned only from a SnpRename whose owner is settled, and a SnpRename whose page only a victim move of a command of another known context may move is reported as having no page move, even where an exchange with a victim move whose owner is still open would fit (not seen in any run). The model opens a second victim move only when software reads the first one's completion, so a hold or Retry of the second victim's page between the hand-over and that read would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught. The sequence that failed seed 7 under the team simulator before (tags 5b and 5c, whose victim moves could both take page 19d9a) is not reached by that seed on this model, whose state the test uses to pick its pages, so this handling was exercised only by the like cases of other runs (66 open owners in `make mig-2000`, up to 5 in the 120-move runs of seeds 1 to 9) |
 | The top netlist's gate-level run only just fits the machine, and only with a plainer model of the flops without reset | the top netlist keeps `tsp_slice` as one module of 531,621 cells, but the simulator builds each of its 16 instances apart (`tools/README.rst`). `make gl-top` took 11.6 GiB over the simulator's two processes, each within 11 MB of the run's 12 GiB limit of virtual memory, and the machine's free memory fell to 1.0 GiB beside the other jobs, so the run needs about 12 GiB free and fails again if the netlist grows. One run of the same setup was killed by the machine's out-of-memory killer when another job needed memory. The run fits only with `dff.v`, the ASAP7 platform's plain model of the flops without reset, in place of the library's UDP model: with the library's model every start of the simulator ran out of memory, on one thread and on its default threads (9.4 and 9.3 GiB resident at the end). Every such flop is clocked by `clk_i`, which is known after time 0, so both models give the same values, but the library's model of these flops is not run at the top level |
