@@ -67,8 +67,10 @@ module tsp_slice_arb
   localparam int unsigned LAST_TAG_STAGE = TAG_RD_LATENCY;
   // the row write leaves T3 through a register and reaches its queue in D1
   localparam int unsigned TAG_WRITE_STAGE = LAST_TAG_STAGE + 1;
-  // last stage in which an op keeps its set busy for its tag row
-  localparam int unsigned TAG_BUSY_STAGE = TAG_WRITE_STAGE;
+  // An older op holds its set only until its row write can still reach a
+  // younger op's read of the set by T2, where the tag array takes it in place
+  // of the read row, so the tag row keeps a set busy only while its op is in T1.
+  localparam int unsigned TAG_BUSY_STAGE = TAG_WRITE_STAGE - LAST_TAG_STAGE - 1;
   localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
   localparam int unsigned STAGE_CNT_W = $clog2(NUM_STAGES + 1);
 
@@ -453,10 +455,10 @@ module tsp_slice_arb
   // Set hazards for the next issue
   // ==========================================================================
 
-  // A set is busy from issue until its op has passed D1, whatever the op
-  // writes, then while a data write of the op is still queued. A queued tag
-  // row needs no wait, because the tag array hands the newest queued row of a
-  // set to a read of that set. The terms are taken for each candidate one
+  // A set is busy while an op to it is in T1, whatever the op writes, then
+  // while a data write of the op is still to queue or queued. A tag row needs
+  // no wait, because the tag array hands a read of the set the row written up
+  // to its T2, or the newest queued row. The terms are taken for each candidate one
   // cycle ahead, for the stage each op will be in then, and the issue cycle
   // adds the op issued at the last edge. A data write that leaves its queue
   // meanwhile keeps its set busy one cycle longer.
@@ -786,22 +788,18 @@ module tsp_slice_arb
   `TSP_ASSERT(MigReadyWithValid_A, mig_ready_o |-> mig_valid_i)
   `TSP_ASSERT_ONEHOT0(OneClass_A, class_grant)
 
-  // The set rule itself: no younger op of a set is in flight while an older
-  // one still has its tag or data write to queue, and a younger op reaches T3
-  // only once the older one has left D1..D2.
+  // The set rule itself: an older op of a set has its tag row written by the
+  // younger op's T2, and no younger op of a set is in flight while an older
+  // one still has its data write to queue.
   for (genvar older = 1; older < NUM_STAGES; older++) begin : g_set_rule
     for (genvar younger = 0; younger < older; younger++) begin : g_pair
       logic same_set;
       assign same_set = flight_q[older].valid && flight_q[younger].valid &&
           flight_q[older].set == flight_q[younger].set;
-      if (older <= TAG_WRITE_STAGE) begin : g_tag_write
+      if (older - younger <= TAG_BUSY_STAGE + 1) begin : g_tag_write
         `TSP_ASSERT(NoYoungerBeforeTagWrite_A, !same_set)
-      end else begin : g_data_write
-        `TSP_ASSERT(NoYoungerBeforeDataWrite_A, same_set |-> !flight_q[older].data_wr)
       end
-      if (younger == LAST_TAG_STAGE && older < NUM_STAGES - 1) begin : g_order
-        `TSP_ASSERT(ResponseBeforeYoungerT3_A, !same_set)
-      end
+      `TSP_ASSERT(NoYoungerBeforeDataWrite_A, same_set |-> !flight_q[older].data_wr)
     end
   end
 
