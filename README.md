@@ -109,8 +109,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | +112.4 ps after synthesis, no failing endpoint (+24.1 ps by the synthesis estimate of the layout) | `make synth-slice` |
-| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | +21.7 ps after synthesis, no failing endpoint (-33.0 ps by the layout estimate, which leaves out paths between modules) | `make synth` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | +112.4 ps after synthesis, no failing endpoint (+24.1 ps by the synthesis estimate of the layout), on the revision before the last merge of main, whose slices differ only in the FIFO count | `make synth-slice` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -106.6 ps after synthesis, 23,247 failing endpoints (-31.0 ps by the layout estimate, which leaves out paths between modules); +21.7 ps with no failing endpoint on the revision before the last merge of main, whose slices differ only in the FIFO count | `make synth` |
 | Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met by all 18, each in its own layout (table below) | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
 | Routed netlists of the 18 units above equal to their RTL | proved, exit status 0 | every one proved equivalent, with every unknown value of the RTL free (table below) | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s, on an older revision of the RTL (not run again on this one) | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
@@ -186,7 +186,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
 | A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 383 cycles with a demand share of 93.1% |
 | Top test `hit_rate` fails where one set comes twice within a few reads of a slice and both reads reach it one or two cycles apart: first data of 4 reads takes 14 or 15 cycles in that slice (target 12). This is seed 1 under Verilator (15 in slice 0, 14 in slice 2, 8 of 31,987 reads over 12) and `hit_rate_pairs` under both simulators, with the same figures | each slice takes its sets from a fresh permutation on every pass over them, and at a permutation boundary a set can come again within 4 to 7 reads. The two simulators shuffle differently, so a seed gives each simulator its own set orders, and `hit_rate_pairs` runs Verilator's orders of seed 1 under both. A younger read of a set issues once the older op has left D1, where its row write joins the bank queue, and takes that row from the queue (the tag row forward). A pair accepted one cycle apart therefore waits five cycles and gives 15, and every read behind it in the ingress FIFO waits too while requests keep arriving at one per cycle. The forward brought seed 2 under the team simulator from 13 to 12 cycles, slice 3 of Verilator's seed 1 from 13 to 11, slice 0 from 16 to 15 and slice 2 from 15 to 14. A trace of the arbiter in `hit_rate_pairs` under the team simulator shows the pair of slice 0 accepted one cycle apart and held five cycles, and that of slice 2 accepted two cycles apart and held four, in each held cycle by the older op in T1..D1 alone, with tag queue room, data write queues, credits and the other classes all clear. Only a bypass from T3 or from the tag write register would shorten the wait |
-| The layout estimate of the full top misses 2.60 ns by 33.0 ps | `make synth` meets 2.60 ns after synthesis (+21.7 ps, worst path from the I/O bridge's burst split into its lookup queue, then the slices' victim exclusion into the writeback buffer at +30.1 ps), but the synthesis estimate of the layout gives -33.0 ps, on a path from the writeback buffer's write valid register to the slice's memory write port. Runs of `make synth` on this change before the merge of the tag row forward gave -102.2, -196.1 and -159.1 ps, mostly on the victim exclusion path into the writeback buffer and on the migration engine's operation into the page filters' rename vectors, and `make synth-slice` gave -89.8, +128.4 and +41.0 ps, so the slack of one path moves by up to about 300 ps between runs after small changes elsewhere and a single run ranks the paths only roughly |
+| Full-size timing is not closed | `make synth` misses 2.60 ns by 106.6 ps with 23,247 failing endpoints. All but 15 start at the victim exclusion's copies of the filter entry tags in each slice and run through the T3 compare and the SRRIP choice into the writeback buffer's line and part, the tag write register, the MSHRs and the replay queue; 15 run in the I/O bridge's write path (-75.1 ps). On the revision before the last merge of main, whose slices differ only in the FIFO count, `make synth` met 2.60 ns with +21.7 ps (estimate of the layout -33.0 ps) and `make synth-slice` with +112.4 ps. Earlier runs of this change gave -102.2, -196.1 and -159.1 ps for the top and -89.8, +128.4 and +41.0 ps for the layout slice, so the slack of the exclusion path moves by about 300 ps between runs after small changes elsewhere, and a single run ranks the paths only roughly |
 | The unloaded demand of the migration tests is lower than without the issue checks taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.335 requests per cycle to S and D against 1.478 on the same revision without this change, `mig_bandwidth` 0.81 against 0.83 and `mig_one_slice` 0.47 against 0.51, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates. Trial runs that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request in the candidate register did not restore it, so the cause was not traced. The shares and move times still meet their targets |
 | Slice test `fwd_two_rows` no longer reaches its case | with the issue checks taken a cycle ahead, its 80 rounds of same-set reads under filler traffic reach no read that meets two queued tag rows of its set (seeds 1 and 2, and 600 rounds in a trial run), so the forward of the newer of two queued rows of a set is not exercised by any test. Taking the tag queue room from the current state or checking a new completion or replay head in its first cycle did not bring it back in trial runs, and the cause was not traced. The test is listed as a known issue in both slice test lists |
 | The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 535,531 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO (`u_io_rsp_fifo`, eight 528-bit entries) is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic is 1,433 cells, 426 of them registers: the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check. The count comes from one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
