@@ -400,8 +400,12 @@ module tsp_slice_pipe_tag
   assign tag_wr_set_o            = tag_wr_set_q;
   assign tag_wr_row_o            = tag_wr_row_q;
 
+  tsp_line_t victim_line;
+
+  assign victim_line             = tag_set_to_line(victim_entry.tag, slice_id_i, set);
+
   assign wbb_alloc_valid_o       = wbb_take;
-  assign wbb_alloc_o.line        = tag_set_to_line(victim_entry.tag, slice_id_i, set);
+  assign wbb_alloc_o.line        = victim_line;
   assign wbb_alloc_o.dirty       = victim_entry.dirty;
   assign wbb_alloc_o.sharers     = victim_entry.sharers;
   assign wbb_alloc_o.owner_valid = victim_entry.owner_valid;
@@ -417,6 +421,9 @@ module tsp_slice_pipe_tag
       req_is_checked(op.req_op);
   assign first_lookup_op_o       = op;
 
+  // A victim is counted in its own color, not in the color of the line that
+  // replaces it. With 256 sets two local color bits lie in the tag, so the
+  // ways of one set can hold lines of four colors.
   always_comb begin
     mon_evt_valid_o       = t3_valid_q && (evt_hit || evt_miss || evt_alloc || evt_evict);
     mon_evt_o             = '0;
@@ -429,7 +436,7 @@ module tsp_slice_pipe_tag
     mon_evt_o.alloc_color = line_local_color(op.line);
     mon_evt_o.alloc_part  = op.part;
     mon_evt_o.evict       = evt_evict;
-    mon_evt_o.evict_color = line_local_color(op.line);
+    mon_evt_o.evict_color = evt_alloc ? line_local_color(victim_line) : line_local_color(op.line);
     mon_evt_o.evict_part  = evict_part;
   end
 
