@@ -196,6 +196,7 @@ module tb_slice;
       "ecc_tag":           test_ecc_tag();
       "ecc_tag_busy":      test_ecc_tag_busy();
       "ecc_tag_occ":       test_ecc_tag_occ();
+      "victim_color":      test_victim_color();
       "ecc_data":          test_ecc_data();
       "reset_traffic":     test_reset_traffic();
       "tt_lookup":         test_tt_lookup();

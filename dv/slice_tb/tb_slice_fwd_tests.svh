@@ -654,8 +654,7 @@
             $sformatf("partition %0d occupancy %0d, model %0d", p, dut.u_color_mon.occ_part_q[p],
                       model.occ_part[slice_id][p]));
     end
-    // the count from the tag rows takes the color from the set, which only the full slice allows
-    if (SET_COLOR_W == LOCAL_COLOR_W) check_occ_against_tags("after an uncorrectable way read twice");
+    check_occ_against_tags("after an uncorrectable way read twice");
     req_expect(1, REQ_RD_SHARED, x, DN_DATA, GRANT_E, 1, 1'b0, "lost line read again");
     fwd_give_back(1, x);
     wait_idle();

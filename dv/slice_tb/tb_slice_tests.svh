@@ -962,7 +962,7 @@
       for (int w = 0; w < NUM_WAYS; w++) begin
         tsp_tag_entry_t entry = tsp_tag_entry_t'(row[w*TAG_CODE_W+:TAG_ENTRY_W]);
         if (entry.valid) begin
-          color_count[set >> (SET_W - LOCAL_COLOR_W)]++;
+          color_count[line_local_color(tag_set_to_line(entry.tag, slice_id, tsp_set_t'(set)))]++;
           part_count[entry.part]++;
         end
       end
@@ -1183,6 +1183,45 @@
     req_expect(6, REQ_RD_SHARED, lines[2], DN_DATA, GRANT_E, 1, 1'b0, "lost line read again");
     wait_idle();
     check_occ_against_tags("at the end");
+  endtask
+
+  // ==========================================================================
+  // Directed: a victim of another color than the miss
+  // ==========================================================================
+
+  // The layout slice keeps two local color bits in the tag, so the ways of a
+  // set hold lines of up to four colors, and an eviction must lower the color
+  // of the line it evicts.
+  task automatic test_victim_color();
+    tsp_set_t    set = pick_set(7);
+    tsp_line_t   line;
+    tsp_dn_msg_t rsp;
+    int unsigned colors[2];
+
+    colors[0] = int'(line_local_color(make_line(set, 1700)));
+    colors[1] = int'(line_local_color(make_line(set, 1701 + 4 * NUM_WAYS)));
+
+    // every way of the set in the first color
+    for (int i = 0; i < NUM_WAYS; i++) begin
+      line = make_line(set, 1700 + 4 * i);
+      do_req(i % 4, REQ_RD_SHARED, line, rsp);
+      expect_rsp(rsp, DN_DATA, GRANT_E, "fill of the first color");
+      do_req(i % 4, REQ_EVICT, line, rsp);
+    end
+    wait_idle();
+
+    // a miss of the second color replaces one of them
+    req_expect(4, REQ_RD_SHARED, make_line(set, 1701 + 4 * NUM_WAYS), DN_DATA, GRANT_E, 1, 1'b0,
+               "miss of the second color");
+    wait_idle();
+    repeat (10) @(posedge clk);
+    check(model.counters_exact[slice_id], "reference model lost exact counters");
+    foreach (colors[i]) begin
+      check(longint'(dut.u_color_mon.occ_color_q[colors[i]]) == model.occ_color[slice_id][colors[i]],
+            $sformatf("color %0d occupancy %0d, model %0d", colors[i],
+                      dut.u_color_mon.occ_color_q[colors[i]], model.occ_color[slice_id][colors[i]]));
+    end
+    check_occ_against_tags("after a victim of another color");
   endtask
 
   task automatic test_ecc_data();
