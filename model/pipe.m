@@ -69,6 +69,8 @@ type
     owner  : mshr_id_t;
   end;
 
+  row_t : array [way_t] of way_state_t;
+
   request_t : record
     state  : req_state_t;
     kind   : kind_t;      -- RD, RU or WB
@@ -87,6 +89,8 @@ type
     respond    : boolean;   -- E answers the request
     wbb        : wbb_id_t;  -- victim data captured in D1
     done       : boolean;   -- engine op succeeded
+    row        : row_t;     -- read at T1, decided at T3, queued at D1
+    tag_write  : boolean;   -- D1 queues the row
   end;
 
   replay_t : record
@@ -124,20 +128,30 @@ type
     set   : array [0..WQ_DEPTH-1] of set_t;
   end;
 
+  tag_queue_t : record
+    count : 0..WQ_DEPTH;
+    entry : array [0..WQ_DEPTH-1] of record set: set_t; row: row_t; end;
+  end;
+
 -- ============================================================================
 -- State
 -- ============================================================================
 
 var
-  tags       : array [set_t] of array [way_t] of way_state_t;
-  pipe       : array [stage_t] of op_t;
-  tag_queue  : array [bank_t] of write_queue_t;
+  tag_ram    : array [set_t] of row_t;
+  tag_queue  : array [bank_t] of tag_queue_t;   -- oldest first
   data_queue : array [bank_t] of write_queue_t;
+  pipe       : array [stage_t] of op_t;
+
+  -- The row of the last tag write to each set. Only the checks read it, so
+  -- a read that misses a queued row is caught.
+  last_row   : array [set_t] of row_t;
 
   request    : array [req_id_t] of request_t;
   ingress    : record count: 0..INGRESS_DEPTH; entry: array [0..INGRESS_DEPTH-1] of ingress_entry_t; end;
   replay     : array [0..REPLAY_DEPTH-1] of replay_t;   -- oldest first
   hold       : record count: 0..HOLD_DEPTH; entry: array [0..HOLD_DEPTH-1] of req_id_t; end;
+  hold_write : record valid: boolean; req: req_id_t; end;   -- held grant, into the hold buffer next cycle
 
   mshr       : array [mshr_id_t] of mshr_t;
   wbb        : array [wbb_id_t] of wbb_t;
@@ -289,6 +303,70 @@ begin
   q.count := q.count - 1;
 end;
 
+-- the newest queued row of the set, else the SRAM row
+function tag_row(s: set_t): row_t;
+var row: row_t;
+begin
+  row := tag_ram[s];
+  alias q: tag_queue[bank_of(s)] do
+    for i: 0..WQ_DEPTH-1 do
+      if i < q.count then
+        if q.entry[i].set = s then
+          row := q.entry[i].row;
+        end;
+      end;
+    end;
+  end;
+  return row;
+end;
+
+procedure tag_push(s: set_t; row: row_t);
+begin
+  alias q: tag_queue[bank_of(s)] do
+    assert q.count < WQ_DEPTH "write queue overflow";
+    q.entry[q.count].set := s;
+    q.entry[q.count].row := row;
+    q.count := q.count + 1;
+  end;
+  last_row[s] := row;
+end;
+
+-- the queue head reaches the SRAM
+procedure tag_drain(var q: tag_queue_t);
+var i: 0..WQ_DEPTH;
+begin
+  tag_ram[q.entry[0].set] := q.entry[0].row;
+  i := 1;
+  while i < q.count do
+    q.entry[i - 1] := q.entry[i];
+    i := i + 1;
+  end;
+  undefine q.entry[q.count - 1];
+  q.count := q.count - 1;
+end;
+
+-- fields of an invalid way, and the owner of a way that is not busy, are
+-- undefined and not compared
+function same_row(x: row_t; y: row_t): boolean;
+begin
+  for w: way_t do
+    if x[w].valid != y[w].valid then
+      return false;
+    end;
+    if x[w].valid then
+      if x[w].line != y[w].line | x[w].dirty != y[w].dirty | x[w].busy != y[w].busy then
+        return false;
+      end;
+      if x[w].busy then
+        if x[w].owner != y[w].owner then
+          return false;
+        end;
+      end;
+    end;
+  end;
+  return true;
+end;
+
 -- an answered request keeps no kind or line, so that its history is not state
 procedure finish(r: req_id_t);
 begin
@@ -383,17 +461,17 @@ begin
   end;
 end;
 
-function excluded(s: set_t; w: way_t): boolean;
+function excluded(row: row_t; w: way_t): boolean;
 begin
-  return filter_active() & tags[s][w].valid & is_page(tags[s][w].line);
+  return filter_active() & row[w].valid & is_page(row[w].line);
 end;
 
 -- SRRIP with every way at RRPV 3: the first way the filter does not exclude,
 -- busy or not
-function victim_way(s: set_t): way_t;
+function victim_way(row: row_t): way_t;
 begin
   for w: way_t do
-    if !excluded(s, w) then
+    if !excluded(row, w) then
       return w;
     end;
   end;
@@ -442,8 +520,8 @@ begin
   -- tag compare, busy ways count as hits
   hit := false;
   for k: way_t do
-    if tags[s][k].valid then
-      if tags[s][k].line = l then
+    if o.row[k].valid then
+      if o.row[k].line = l then
         hit := true;
         w := k;
       end;
@@ -451,13 +529,13 @@ begin
   end;
 
   if hit then
-    if tags[s][w].busy then
-      replay_wait(r, W_MSHR, tags[s][w].owner, 0);
+    if o.row[w].busy then
+      replay_wait(r, W_MSHR, o.row[w].owner, 0);
       o.data_write := false;
       return;
     end;
     replay_remove(r);
-    queue_push(tag_queue[bank_of(s)], s);
+    o.tag_write := true;
     if request[r].kind = RD then
       o.data_read := true;
       o.respond := true;
@@ -474,10 +552,10 @@ begin
       mshr[m].line := l;
       mshr[m].way := w;
       mshr[m].req := r;
-      tags[s][w].busy := true;
-      tags[s][w].owner := m;
+      o.row[w].busy := true;
+      o.row[w].owner := m;
     else
-      tags[s][w].dirty := true;
+      o.row[w].dirty := true;
       o.respond := true;
     end;
     return;
@@ -507,22 +585,22 @@ begin
     return;
   end;
 
-  v := victim_way(s);
-  if tags[s][v].valid & tags[s][v].busy then
-    replay_wait(r, W_MSHR, tags[s][v].owner, 0);
+  v := victim_way(o.row);
+  if o.row[v].valid & o.row[v].busy then
+    replay_wait(r, W_MSHR, o.row[v].owner, 0);
     return;
   end;
 
   replay_remove(r);
   check_allocation(l);
-  if tags[s][v].valid & tags[s][v].dirty then
+  if o.row[v].valid & o.row[v].dirty then
     b := 0;
     for k: wbb_id_t do
       if !wbb[k].active then b := k; end;
     end;
     assert !wbb[b].active "no WBB entry despite the credit";
     wbb[b].active := true;
-    wbb[b].line := tags[s][v].line;
+    wbb[b].line := o.row[v].line;
     wbb[b].captured := false;
     o.wbb := b;
     o.data_read := true;
@@ -538,28 +616,26 @@ begin
   mshr[m].line := l;
   mshr[m].way := v;
   mshr[m].req := r;
-  tags[s][v].valid := true;
-  tags[s][v].line := l;
-  tags[s][v].dirty := false;
-  tags[s][v].busy := true;
-  tags[s][v].owner := m;
-  queue_push(tag_queue[bank_of(s)], s);
+  o.row[v].valid := true;
+  o.row[v].line := l;
+  o.row[v].dirty := false;
+  o.row[v].busy := true;
+  o.row[v].owner := m;
+  o.tag_write := true;
 end;
 
 procedure decide_completion(var o: op_t);
-var s: set_t;
-    w: way_t;
+var w: way_t;
 begin
-  s := set_of(mshr[o.mshr].line);
   w := mshr[o.mshr].way;
-  assert tags[s][w].valid & tags[s][w].busy & tags[s][w].owner = o.mshr "MSHR lost its way";
-  tags[s][w].busy := false;
-  undefine tags[s][w].owner;
+  assert o.row[w].valid & o.row[w].busy & o.row[w].owner = o.mshr "MSHR lost its way";
+  o.row[w].busy := false;
+  undefine o.row[w].owner;
   if !mshr[o.mshr].fill then
-    tags[s][w].dirty := true;
+    o.row[w].dirty := true;
     o.data_read := true;
   end;
-  queue_push(tag_queue[bank_of(s)], s);
+  o.tag_write := true;
 end;
 
 procedure decide_move_out(var o: op_t);
@@ -567,19 +643,19 @@ var found: boolean;
 begin
   found := false;
   for k: way_t do
-    if tags[0][k].valid then
-      if tags[0][k].line = P_OLD then
-        assert !tags[0][k].busy "moved line still busy";
+    if o.row[k].valid then
+      if o.row[k].line = P_OLD then
+        assert !o.row[k].busy "moved line still busy";
         found := true;
-        carried_dirty := tags[0][k].dirty;
-        clear_way(tags[0][k]);
+        carried_dirty := o.row[k].dirty;
+        clear_way(o.row[k]);
       end;
     end;
   end;
   o.done := found;
   if found then
     o.data_read := true;
-    queue_push(tag_queue[bank_of(0)], 0);
+    o.tag_write := true;
   end;
 end;
 
@@ -587,62 +663,87 @@ procedure decide_install(var o: op_t);
 var v: way_t;
     b: wbb_id_t;
 begin
-  v := victim_way(1);
-  assert !exists k: way_t do tags[1][k].valid & tags[1][k].line = P_NEW end
+  v := victim_way(o.row);
+  assert !exists k: way_t do o.row[k].valid & o.row[k].line = P_NEW end
          "second copy of the moved line";
-  if tags[1][v].valid & tags[1][v].busy then
+  if o.row[v].valid & o.row[v].busy then
     -- busy victim: the engine issues the install again
     o.done := false;
     o.data_write := false;
     return;
   end;
-  if tags[1][v].valid & tags[1][v].dirty then
+  if o.row[v].valid & o.row[v].dirty then
     b := 0;
     for k: wbb_id_t do
       if !wbb[k].active then b := k; end;
     end;
     assert !wbb[b].active "no WBB entry despite the credit";
     wbb[b].active := true;
-    wbb[b].line := tags[1][v].line;
+    wbb[b].line := o.row[v].line;
     wbb[b].captured := false;
     o.wbb := b;
     o.data_read := true;
   end;
-  tags[1][v].valid := true;
-  tags[1][v].line := P_NEW;
-  tags[1][v].dirty := carried_dirty;
-  tags[1][v].busy := false;
-  undefine tags[1][v].owner;
+  o.row[v].valid := true;
+  o.row[v].line := P_NEW;
+  o.row[v].dirty := carried_dirty;
+  o.row[v].busy := false;
+  undefine o.row[v].owner;
   o.done := true;
-  queue_push(tag_queue[bank_of(1)], 1);
+  o.tag_write := true;
 end;
 
 -- ============================================================================
 -- Stage A: arbitration and issue
 -- ============================================================================
 
--- set busy for an op entering T1 next cycle
+-- A set is busy for an op entering T1 next cycle until every op to it has
+-- queued its row at D1 and its data write, if any, has left the data queue.
+-- A queued row needs no wait, because T1 takes it from the queue.
 function set_busy(s: set_t): boolean;
 begin
-  return (exists st: T1..D2 do pipe[st].valid & pipe[st].set = s end)
-         | queue_has(tag_queue[bank_of(s)], s)
+  return (exists st: T1..D1 do pipe[st].valid & pipe[st].set = s end)
+         | (pipe[D2].valid & pipe[D2].set = s & pipe[D2].data_write)
          | queue_has(data_queue[bank_of(s)], s);
 end;
 
--- tag and data writes that ops issued but not yet queued will make
+-- Every op in T1 to T3 may still queue a row at its D1, and the queue drains
+-- in each cycle without a read of its bank. The check follows the queue to
+-- the D1 of an op issued now, as if no later op read the bank, and refuses
+-- the op if a read or a write on the way meets a full queue.
+function tag_room(b: bank_t): boolean;
+var level: 0..WQ_DEPTH;
+    write: boolean;
+    st: stage_t;
+begin
+  level := tag_queue[b].count;
+
+  -- new op's T1 read, then the rows of the ops in flight, T3 first
+  for c: 0..T3 do
+    st := T3 - c;
+    write := pipe[st].valid & bank_of(pipe[st].set) = b;
+    if (c = 0 | write) & level = WQ_DEPTH then
+      return false;
+    end;
+    if c != 0 & level > 0 then
+      level := level - 1;
+    end;
+    if write then
+      level := level + 1;
+    end;
+  end;
+
+  -- new op's row
+  return level < WQ_DEPTH;
+end;
+
+-- room for the row write and the data write of an op issued now
 function write_credit(s: set_t; writes_data: boolean): boolean;
-var tag_writers: 0..NUM_STAGES;
-    data_writers: 0..NUM_STAGES;
+var data_writers: 0..NUM_STAGES;
     b: bank_t;
 begin
   b := bank_of(s);
-  tag_writers := 0;
   data_writers := 0;
-  for st: T1..T2 do
-    if pipe[st].valid then
-      if bank_of(pipe[st].set) = b then tag_writers := tag_writers + 1; end;
-    end;
-  end;
   for st: T1..D2 do
     if pipe[st].valid then
       if bank_of(pipe[st].set) = b & pipe[st].data_write then
@@ -650,7 +751,7 @@ begin
       end;
     end;
   end;
-  return tag_queue[b].count + tag_writers + 1 <= WQ_DEPTH
+  return tag_room(b)
          & (!writes_data | data_queue[b].count + data_writers + 1 <= WQ_DEPTH);
 end;
 
@@ -733,6 +834,7 @@ begin
   o.set := set_of(request[r].line);
   o.data_read := false;
   o.data_write := (request[r].kind = WB);
+  o.tag_write := false;
   o.respond := false;
   return o;
 end;
@@ -756,10 +858,11 @@ begin
   end;
 end;
 
--- a diverted request is held only while the entries hold
+-- A diverted request is held only while the entries hold. The room counts a
+-- held grant still in the write register.
 function hold_open(r: req_id_t): boolean;
 begin
-  return holding() & hold.count < HOLD_DEPTH;
+  return holding() & hold.count + (hold_write.valid ? 1 : 0) < HOLD_DEPTH;
 end;
 
 -- can the head of class c issue this cycle (the filter diverts page requests)
@@ -848,8 +951,9 @@ begin
   completion.count := completion.count - 1;
 end;
 
--- grant class c and return the op for T1 (invalid when the filter took it)
-procedure issue(c: class_t; var o: op_t);
+-- Grant class c and return the op for T1 (invalid when the filter took it)
+-- and a held request for the write register.
+procedure issue(c: class_t; var o: op_t; var held: req_id_t);
 var r: req_id_t;
     m: mshr_id_t;
     from_replay: boolean;
@@ -865,6 +969,7 @@ begin
     o.set := set_of(mshr[m].line);
     o.data_read := false;
     o.data_write := true;
+    o.tag_write := false;
     o.respond := true;
 
   elsif c = REQUEST & fence_head() then
@@ -885,8 +990,7 @@ begin
       -- page filter: hold, or Retry
       replay_remove(r);
       if hold_open(r) then
-        hold.entry[hold.count] := r;
-        hold.count := hold.count + 1;
+        held := r;
         request[r].state := R_HELD;
       else
         request[r].state := R_RETRY;
@@ -906,6 +1010,7 @@ begin
       if engine_op = MOVE_OUT then o.set := 0; else o.set := 1; end;
       o.data_read := false;
       o.data_write := (engine_op = INSTALL);
+      o.tag_write := false;
       o.respond := false;
       undefine engine_op;
     else
@@ -925,17 +1030,13 @@ end;
 
 startstate
 begin
-  undefine tags;
-  for s: set_t do
-    for w: way_t do
-      tags[s][w].valid := false;
-    end;
-  end;
+  undefine tag_ram;
   -- both sets full, the page line dirty in set 0 and the install victim dirty in set 1
-  tags[0][0].valid := true;  tags[0][0].line := A0;    tags[0][0].dirty := true;  tags[0][0].busy := false;
-  tags[0][1].valid := true;  tags[0][1].line := P_OLD; tags[0][1].dirty := true;  tags[0][1].busy := false;
-  tags[1][0].valid := true;  tags[1][0].line := A1;    tags[1][0].dirty := true;  tags[1][0].busy := false;
-  tags[1][1].valid := true;  tags[1][1].line := B1;    tags[1][1].dirty := false; tags[1][1].busy := false;
+  tag_ram[0][0].valid := true;  tag_ram[0][0].line := A0;    tag_ram[0][0].dirty := true;  tag_ram[0][0].busy := false;
+  tag_ram[0][1].valid := true;  tag_ram[0][1].line := P_OLD; tag_ram[0][1].dirty := true;  tag_ram[0][1].busy := false;
+  tag_ram[1][0].valid := true;  tag_ram[1][0].line := A1;    tag_ram[1][0].dirty := true;  tag_ram[1][0].busy := false;
+  tag_ram[1][1].valid := true;  tag_ram[1][1].line := B1;    tag_ram[1][1].dirty := false; tag_ram[1][1].busy := false;
+  last_row := tag_ram;
 
   undefine pipe;
   for st: stage_t do
@@ -960,6 +1061,8 @@ begin
   end;
   undefine hold;
   hold.count := 0;
+  undefine hold_write;
+  hold_write.valid := false;
 
   undefine mshr;
   for m: mshr_id_t do
@@ -993,6 +1096,7 @@ rule "clock"
   true
 ==>
 var o: op_t;
+    held: req_id_t;
     tag_read: array [bank_t] of boolean;
     data_read: array [bank_t] of boolean;
     grant: 0..3;
@@ -1005,7 +1109,8 @@ begin
   end;
   if pipe[T1].valid then
     alias x: pipe[T1] do
-      assert !queue_has(tag_queue[bank_of(x.set)], x.set) "tag read of a row with a queued write";
+      x.row := tag_row(x.set);
+      assert same_row(x.row, last_row[x.set]) "tag read of a stale row";
       assert tag_queue[bank_of(x.set)].count < WQ_DEPTH "tag read of a bank with a full write queue";
       tag_read[bank_of(x.set)] := true;
     end;
@@ -1026,10 +1131,21 @@ begin
   -- write queues drain when their bank is not read
   for b: bank_t do
     if !tag_read[b] & tag_queue[b].count > 0 then
-      queue_pop(tag_queue[b]);
+      tag_drain(tag_queue[b]);
     end;
     if !data_read[b] & data_queue[b].count > 0 then
       queue_pop(data_queue[b]);
+    end;
+  end;
+
+  -- D1: row write queued
+  if pipe[D1].valid then
+    alias x: pipe[D1] do
+      if x.tag_write then
+        tag_push(x.set, x.row);
+      end;
+      undefine x.row;
+      undefine x.tag_write;
     end;
   end;
 
@@ -1068,7 +1184,7 @@ begin
     end;
   end;
 
-  -- T3: tag decision, tag write queued
+  -- T3: tag decision on the row read at T1
   if pipe[T3].valid then
     alias x: pipe[T3] do
       if is_request_op(x.kind) then
@@ -1092,9 +1208,23 @@ begin
     end;
   end;
   clear_op(o);
+  undefine held;
   if grant != 3 then
     last_grant := grant;
-    issue(grant, o);
+    issue(grant, o, held);
+  end;
+
+  -- hold buffer write from the register
+  if hold_write.valid then
+    assert hold.count < HOLD_DEPTH "hold buffer overflow";
+    hold.entry[hold.count] := hold_write.req;
+    hold.count := hold.count + 1;
+  end;
+  undefine hold_write;
+  hold_write.valid := false;
+  if !isundefined(held) then
+    hold_write.valid := true;
+    hold_write.req := held;
   end;
 
   -- advance
@@ -1209,9 +1339,12 @@ end;
 
 -- The core renames its requests, answers on SRSP and sends its fence behind
 -- every earlier request, and RELEASE follows in the same step. S's list is
--- forwarded under the new name, and D takes the list as it is now.
+-- forwarded under the new name, and D takes the list as it is now. A request
+-- granted as held in the last cycle is still in the write register outside
+-- the list, so RELEASE waits a cycle for it.
 rule "engine: rename and RELEASE"
   phase = PH_COMMIT & ingress.count < INGRESS_DEPTH
+  & !hold_write.valid
 ==>
 begin
   renamed := true;
@@ -1260,21 +1393,24 @@ end;
 -- Invariants
 -- ============================================================================
 
-invariant "one op per set in flight"
+-- An op of a set issues only behind one that has passed D1 and writes no
+-- data, so two ops of a set in flight are in T1 and E.
+invariant "one op per set from T1 to D1"
   forall i: stage_t do
     forall j: stage_t do
-      i < j & pipe[i].valid & pipe[j].valid -> pipe[i].set != pipe[j].set
+      i < j & pipe[i].valid & pipe[j].valid & pipe[i].set = pipe[j].set
+      -> i = T1 & j = E & !pipe[j].data_write
     end
   end;
 
 invariant "no line twice in a set"
   forall s: set_t do
-    !(tags[s][0].valid & tags[s][1].valid & tags[s][0].line = tags[s][1].line)
+    !(last_row[s][0].valid & last_row[s][1].valid & last_row[s][0].line = last_row[s][1].line)
   end;
 
 invariant "one name per line"
-  !((exists w: way_t do tags[0][w].valid & tags[0][w].line = P_OLD end)
-    & ((exists w: way_t do tags[1][w].valid & tags[1][w].line = P_NEW end)
+  !((exists w: way_t do last_row[0][w].valid & last_row[0][w].line = P_OLD end)
+    & ((exists w: way_t do last_row[1][w].valid & last_row[1][w].line = P_NEW end)
        | (!isundefined(carried) & carried)));
 
 invariant "no old-name request behind a counted fence"
@@ -1297,12 +1433,16 @@ invariant "no old-name request after completion"
 invariant "D's list is bounded at RELEASE"
   releasing -> hold.count <= release_left;
 
+-- nothing that reads or ends a list acts while a held grant is outside it
+invariant "held grant in the write register only while holding"
+  hold_write.valid -> holding();
+
 invariant "busy ways belong to active MSHRs"
   forall s: set_t do
     forall w: way_t do
-      tags[s][w].valid & tags[s][w].busy
-      -> mshr[tags[s][w].owner].active & mshr[tags[s][w].owner].way = w
-         & set_of(mshr[tags[s][w].owner].line) = s
+      last_row[s][w].valid & last_row[s][w].busy
+      -> mshr[last_row[s][w].owner].active & mshr[last_row[s][w].owner].way = w
+         & set_of(mshr[last_row[s][w].owner].line) = s
     end
   end;
 
