@@ -7,8 +7,8 @@ them are checked with two Murphi models before the protocol RTL is final. The
 message model (``model/msg.m``) follows every message between two cores, the
 I/O bridge, two slices and memory while one page moves between the slices. The
 pipeline model (``model/pipe.m``) follows one slice cycle by cycle, with its
-arbitration, set hazards, write queues, MSHRs, writeback buffer, replay queue
-and page filter. Both are checked with rumur.
+arbitration, set hazards, write queues and the tag row forward, MSHRs,
+writeback buffer, replay queue and page filter. Both are checked with rumur.
 
 1 Running the models
 ====================
@@ -29,15 +29,15 @@ quarter of an hour. A stuck move while agents keep sending and retrying
 requests is a livelock, which the deadlock check does not see (section 6).
 
 The figures below were measured with rumur 2025.02.02 on the shared 8-core
-machine, whose load average was between 20 and 70 during the runs. The times
+machine, whose load average was between 3 and 22 during the run. The times
 are the wall seconds that ``make model`` reports, and they vary with that
 load.
 
 =====  =========  ===========  ========  ===============
 Model  States     Rules fired  Wall (s)  Result
 =====  =========  ===========  ========  ===============
-msg    4,749,184  21,270,869   154       no error found
-pipe   2,224,469  7,338,612    106       no error found
+msg    4,749,184  21,270,869   128       no error found
+pipe   2,420,103  7,889,205    99        no error found
 =====  =========  ===========  ========  ===============
 
 ``make model-mutants`` runs the deliberate model bugs of section 6.
@@ -245,8 +245,10 @@ that has its final response.
 ------------
 
 The slice issues at most one operation per cycle at stage A. An operation then
-passes T1 (tag read), T2, T3 (decision, tag write queued), D1 (data read), D2
-and E (response, data write queued). The model's contents are listed below.
+passes T1 (tag read), T2, T3 (decision), D1 (row write queued, data read), D2
+and E (response, data write queued). The tag read at T1 takes the newest
+queued row of its set, or the SRAM row when none is queued, and T3 decides on
+the row that T1 read. The model's contents are listed below.
 
 ==================  ==========================================================
 Part                Content
@@ -254,15 +256,22 @@ Part                Content
 Arrays              Two sets of two ways, both in one tag bank and one data
                     bank. Each way holds a line, valid, dirty (dirty or
                     shared, so its eviction needs the writeback buffer), busy
-                    and the owning MSHR.
-Write queues        Two entries per bank for tags and two for data. A queue
-                    drains one entry in a cycle in which its bank is not read.
+                    and the owning MSHR. The tag array is the SRAM rows and
+                    the rows in the write queue. Data values are not
+                    modelled.
+Write queues        Two entries per bank for tags and two for data. A tag
+                    entry holds its set and the whole row, a data entry only
+                    its set. A queue drains one entry in a cycle in which its
+                    bank is not read, and a drained row is written to the
+                    SRAM.
+Check state         The row of the last tag write to each set, which only
+                    the checks read.
 Classes             Completion (fills and snoop completions), request
                     (replays ahead of the ingress FIFO) and migration (engine
                     operations and held requests at RELEASE), round robin.
 Resources           2 MSHRs, 2 writeback buffer entries, a replay queue of 2,
-                    a hold buffer of 1, an ingress FIFO that takes one request
-                    and the fence behind it.
+                    a hold buffer of 1 with its write register, an ingress
+                    FIFO that takes one request and the fence behind it.
 Lines               Set 0 holds A0 (dirty) and the page line P under its old
                     name, B0 misses. Set 1 holds A1 (dirty) and B1, and takes
                     P under its new name. The page moves between two colors
@@ -290,9 +299,12 @@ Each property below is checked in every reachable state or at the step named.
 ==================================  ==========================================
 Property                            Form
 ==================================  ==========================================
-No issue to a busy set              At most one operation per set in T1 to E.
-                                    No tag read at T1 and no data read at D1
-                                    of a row with a queued write.
+No issue to a busy set              Two operations of one set are in flight
+                                    together only in T1 and E, and the one in
+                                    E writes no data. No data read at D1 of a
+                                    row with a queued write.
+Tag read                            The row read at T1 equals the row of the
+                                    last tag write to its set.
 Queues                              No write enters a full queue, and no bank
                                     is read while its queue is full.
 Credits                             An MSHR, writeback entry or replay slot
@@ -308,6 +320,9 @@ Fence order                         Once the fence is counted, no old-name
                                     request is at ingress or in the pipeline.
 RELEASE bound                       The held requests never outnumber those
                                     left of the list taken at RELEASE.
+Held grant                          A request granted as held is in the
+                                    write register, outside the list, only
+                                    while the filter entries hold.
 Completion                          Once the move has completed, the old-name
                                     entry has ended, no fence is at ingress
                                     and no old-name request is at ingress,
@@ -321,11 +336,16 @@ Deadlock                            No reachable state without progress.
 
 The model fixes the following points, which the specification must state.
 
-1. A tag write is queued at T3 and a data write at E. An entry can drain from
-   the cycle after it was queued.
-2. At A, a set is busy while an operation to it is in T1 to E or a write to it
-   is queued. The tag credit counts operations in T1 and T2, the data credit
-   counts operations in T1 to D2 that will write data.
+1. A row write is decided at T3 and queued at D1, and a data write is queued
+   at E. An entry can drain from the cycle after it was queued. A tag read
+   takes the newest queued row of its set. Data reads have no forward.
+2. At A, a set is busy while an operation to it is in T1 to D1, while an
+   operation to it in D2 will write data, and while a data write to it is
+   queued. A queued row write does not make its set busy. The tag credit
+   follows the bank's queue to the D1 of the new operation, with the read of
+   the new operation and the row writes of the operations in T1 to T3, and
+   assumes no later read. The data credit counts operations in T1 to D2 that
+   will write data.
 3. A request operation issues only when a free MSHR, a free writeback buffer
    entry and a free replay slot exist for it and for every request operation
    in T1 and T2. An install claims a writeback buffer entry in the same way.
@@ -335,9 +355,11 @@ The model fixes the following points, which the specification must state.
    oldest entry of its set. The request class head is the oldest woken entry,
    else the ingress head, and a newer request never passes a head that cannot
    issue.
-5. The filter check at A takes the issue slot and sends a request for the page
-   to the hold buffer, or answers it with Retry when the buffer is full,
-   without a pipeline pass and regardless of hazards and credits.
+5. The filter check at A takes the issue slot and grants a request for the
+   page as held, or answers it with Retry when the hold buffer is full,
+   without a pipeline pass and regardless of hazards and credits. A held
+   request is placed in a write register and enters the hold buffer in the
+   next cycle. The room check counts the request in the register as written.
 6. From RELEASE on the filter takes only requests from ingress. A replay of a
    released request passes, because holding it again would undo its release.
    An ingress request of the page meets the retiring entry (old name) or the
@@ -354,6 +376,11 @@ The model fixes the following points, which the specification must state.
 11. No operation clears a filter entry. The releasing entry ends when it
     has issued its list, and asserts then that the hold buffer is empty.
 12. An answered request keeps no kind or line in the model state.
+13. RELEASE, which forwards S's list and takes D's, waits while a held
+    request is in the write register. The other readers of the list, the
+    releasing entry's issue and the fence that ends the retiring entry, never
+    act in that cycle, because no request is held from RELEASE on. The held
+    grant check shows this.
 
 3.4 Left out
 ------------
@@ -382,11 +409,22 @@ The checked configuration leaves out the following.
 * TT lookups, partition checks, ECC, egress backpressure, and the internals
   of the snoop engine and the writeback buffer, which appear as single
   events.
-* Queue pressure. With one operation per set in flight and two sets per bank,
-  a bank is read in at most two cycles in a row, so a queue of two always
-  drains. A run with a third set in the bank did not fill a queue either.
-  The write credits and the queue part of the busy rule are therefore not
-  exercised, and the model still passes with either removed.
+* Queue pressure. Both sets share one bank, and an operation of a set issues
+  only once the one before it has passed D1, so a queue of two never fills.
+  Without the tag credit, or without the data credit, the model explores
+  exactly the states of ``make model`` with no error, so neither credit
+  refuses an operation here. A run with a third set in the bank, on an
+  earlier revision, did not fill a queue either. The tag row forward is
+  exercised, because a read of the other set can hold back the drain, so
+  that a read meets a queued row of its own set (mutant
+  ``pipe_read_misses_queue``, section 6).
+* The precompute of the issue checks. The design computes every check that
+  gates a candidate (filter match, set hazard, credits, hold buffer room) in
+  the cycle before from registered state and corrects it at issue for the
+  changes made at the last clock edge. The model computes each check from the
+  state at the start of the cycle, which gives the same answer. It keeps only
+  the part that changes the protocol, the held request's cycle in the write
+  register (decisions 5 and 13).
 
 4 Findings
 ==========
@@ -422,8 +460,8 @@ section 6 and T12), which is why decision 2 is needed. The forwarding order is
 kept for different lines of one page, which these models do not cover.
 
 **F4 The write queues cannot fill in a small model.** See section 3.4. Queue
-overflow and a read of a full queue must be covered at full size by the
-testbench and by assertions in the arrays.
+overflow, a read of a full queue and the tag credit must be covered at full
+size by the testbench and by assertions in the arrays.
 
 **F5 The rename answer, fence and retiring entry rules.** With the rules of
 section 2.3 (decisions 9 to 14) and 3.3 (decisions 6, 10 and 11), without a
@@ -507,8 +545,8 @@ second does not issue before the first has taken its MSHR and one is free
 again. No MSHR is allocated twice, and both are answered.
 
 **T11 Set hazard.** Stimulus: send two requests to one set in consecutive
-cycles, the first a miss. Expected: the second issues only after the first's
-tag and data writes have reached the SRAM, and it sees the first's tag.
+cycles, the first a miss. Expected: the second issues only after the first
+has passed D1, and its tag read sees the first's row.
 
 **T12 Two I/O writes to one line across a move.** Stimulus: the I/O bridge
 receives two writes with one AXI ID to one line of page P, and MIGRATE P
@@ -540,6 +578,19 @@ on its way to S when COMMIT starts. Expected: S answers it with Retry, the
 bridge acknowledges the rename only after that response, and the write is
 sent again to D once the page has stopped moving.
 
+**T17 Tag row forward.** Stimulus: a RdUnique hit that must snoop the L1s,
+to set s, whose snoop answers return at once, followed in the next cycle by a
+request to another set of the same tag bank. Expected: the snoop completion
+issues as soon as the RdUnique has passed D1. Its tag read takes the
+RdUnique's row from the write queue, whose drain the other read held back,
+and finds the way busy and owned by the RdUnique's MSHR.
+
+**T18 Held request at RELEASE.** Stimulus: a request for page P meets S's
+filter entry in the last cycle of COMMIT, with room in the hold buffer, so
+that it is granted as held just before RELEASE. Expected: S forwards it with
+its list and D issues it during its RELEASE. The request is never left out of
+both lists, and D issues no more than its list.
+
 6 Deliberate model bugs
 =======================
 
@@ -549,52 +600,51 @@ model in ``build/model/mutants/`` and shows that the named check can fail.
 them survives. It therefore fails while ``msg_io_held`` and
 ``msg_drain_ignores_wbb`` are not caught (see the end of this section).
 
-The rows were run on the models of this revision, single-threaded, one at a
-time. The verifiers were compiled at ``-O0`` (``MODEL_CFLAGS="-O0 -mcx16"``)
-to shorten the builds on the loaded machine, and the ``pipe`` rows marked
-``-O2`` were compiled with the flags of ``make model`` from the same edited
-copy, because at ``-O0`` ``pipe_drain_without_replay`` reached the limit of
-300 s without an error. The rows without a mutant name were run once by hand
-on earlier revisions and are kept to record what the models cannot see at
-their size. ``msg_drain_ignores_wbb`` and ``msg_io_held`` each reached the
-limit after at least 3.57 million states without an error. The edit of ``pipe_no_mshr_credit`` also turns on
-requests to B1 (section 3.4).
+The rows with a mutant name were run by ``make model-mutants`` on the models
+of this revision, single-threaded, with the compiler flags of ``make model``
+and two verifiers at a time. The rows without a mutant name were run by hand
+and are kept to record what the models cannot see at their size. The two
+``pipe`` credit rows were run on this revision, the others on earlier ones.
+The edit of ``pipe_no_mshr_credit`` also turns on requests to B1 (section
+3.4).
 
 The deliberate bugs and their results are listed below.
 
-============================  ==========================================  ================================================================
-Mutant                        Edit                                        Result
-============================  ==========================================  ================================================================
-msg_release_early             RELEASE without every rename answer         caught: no old name after RELEASE (T2)
-msg_fence_at_ingress          Fence counted ahead of older requests       caught: no old-name request behind a counted fence (T13)
-msg_retiring_ends_early       Retiring entry ends without every fence     caught: no old name after RELEASE (T14)
-msg_complete_early            Move completes while S still retires        caught: no old-name request after completion (T14)
-msg_releasing_holds           Releasing D entry holds late requests       caught: D's list is bounded at RELEASE (T15)
-msg_io_held                   I/O request held by the filter              not caught, limit of 300 s (livelock)
-msg_io_ack_early              Bridge acknowledges with a request out      caught: I/O request to S after its rename answer (T16)
-msg_tt_no_retry               TT answers TtLookup while moving            caught: TLB and L1 disagree on the name (T3)
-msg_refill_not_renamed        SnpRename leaves a pending TtLookup         caught: no old-name request behind a counted fence (T4)
-msg_no_drain                  HOLD ends at once                           caught: source line in a transaction during MOVE
-msg_drain_ignores_wbb         HOLD ignores the writeback buffer           not caught, limit of 300 s (T5)
-msg_stale_writeback           WriteBack or Evict from a non-owner taken   caught: directory covers the L1s (T6)
-msg_upgrade_ack_nonsharer     Upgrade from a non-sharer acknowledged      caught: owner beside a sharer (T7)
-msg_snoop_misses_wbuf         Snoop ignores the writeback buffer          caught: SnpShr to a core that holds nothing (T8)
-pipe_drain_without_replay     Original HOLD drain rule                    caught at -O2: no old-name request behind a counted fence (T1)
-pipe_fill_behind_replay       Fills wait behind a woken replay            caught at -O2: deadlock (T9)
-pipe_no_mshr_credit           No MSHR credit at issue                     caught at -O2 with B1 requests: no MSHR despite the credit (T10)
-pipe_busy_ignores_pipe        Busy rule ignores operations in flight      caught at -O2: one op per set in flight (T11)
-pipe_fence_at_ingress         Fence counted as it enters ingress          caught: no old-name request behind a counted fence (T13)
-pipe_retiring_ends_early      Retiring entry ends without the fence       caught: no old-name request after completion (T14)
-pipe_complete_early           Move completes while the old entry retires  caught: no old-name request after completion (T14)
-pipe_releasing_holds          Releasing entry holds late requests         caught: D's list is bounded at RELEASE (T15)
-msg, IO_WINDOW 2              Bridge sends a second write to a line       caught by hand: I/O write order (T12)
-msg, D's held never issued    D never issues its own held requests        caught by hand: liveness, not deadlock
-msg, D's held first           D issues its own held requests first        survived (F3), not rerun
-pipe, replay skips filter     Replays bypass the filter                   survived (F2)
-pipe, busy ignores tag queue  Busy rule ignores queued tag writes         survived (F4)
-pipe, no tag write credit     No tag write-queue credit                   survived (F4)
-pipe, no victim exclusion     Filter does not exclude victims             survived (section 3.4)
-============================  ==========================================  ================================================================
+=============================  =============================================  =================================================================
+Mutant                         Edit                                           Result
+=============================  =============================================  =================================================================
+msg_release_early              RELEASE without every rename answer            caught: no old name after RELEASE (T2)
+msg_fence_at_ingress           Fence counted ahead of older requests          caught: no old-name request behind a counted fence (T13)
+msg_retiring_ends_early        Retiring entry ends without every fence        caught: no old name after RELEASE (T14)
+msg_complete_early             Move completes while S still retires           caught: no old-name request after completion (T14)
+msg_releasing_holds            Releasing D entry holds late requests          caught: D's list is bounded at RELEASE (T15)
+msg_io_held                    I/O request held by the filter                 survived, full search of 5,028,936 states (livelock)
+msg_io_ack_early               Bridge acknowledges with a request out         caught: I/O request to S after its rename answer (T16)
+msg_tt_no_retry                TT answers TtLookup while moving               caught: TLB and L1 disagree on the name (T3)
+msg_refill_not_renamed         SnpRename leaves a pending TtLookup            caught: no old-name request behind a counted fence (T4)
+msg_no_drain                   HOLD ends at once                              caught: source line in a transaction during MOVE
+msg_drain_ignores_wbb          HOLD ignores the writeback buffer              survived, full search of 6,725,060 states (T5)
+msg_stale_writeback            WriteBack or Evict from a non-owner taken      caught: directory covers the L1s (T6)
+msg_upgrade_ack_nonsharer      Upgrade from a non-sharer acknowledged         caught: owner beside a sharer (T7)
+msg_snoop_misses_wbuf          Snoop ignores the writeback buffer             caught: SnpShr to a core that holds nothing (T8)
+pipe_drain_without_replay      Original HOLD drain rule                       caught: no old-name request behind a counted fence (T1)
+pipe_fill_behind_replay        Fills wait behind a woken replay               caught: deadlock (T9)
+pipe_no_mshr_credit            No MSHR credit at issue                        caught with B1 requests: no MSHR despite the credit (T10)
+pipe_busy_ignores_pipe         Busy rule ignores operations in flight         caught: one op per set from T1 to D1 (T11)
+pipe_fence_at_ingress          Fence counted as it enters ingress             caught: no old-name request behind a counted fence (T13)
+pipe_retiring_ends_early       Retiring entry ends without the fence          caught: no old-name request after completion (T14)
+pipe_complete_early            Move completes while the old entry retires     caught: no old-name request after completion (T14)
+pipe_releasing_holds           Releasing entry holds late requests            caught: held grant in the write register only while holding (T15)
+pipe_read_misses_queue         Tag read takes the SRAM row over a queued row  caught: tag read of a stale row (T17)
+pipe_release_skips_hold_write  RELEASE with a held grant in the register      caught: held grant in the write register only while holding (T18)
+msg, IO_WINDOW 2               Bridge sends a second write to a line          caught by hand: I/O write order (T12)
+msg, D's held never issued     D never issues its own held requests           caught by hand: liveness, not deadlock
+msg, D's held first            D issues its own held requests first           survived (F3), not rerun
+pipe, replay skips filter      Replays bypass the filter                      survived (F2)
+pipe, no tag credit            No tag write-queue credit                      survived, same states as ``make model`` (F4)
+pipe, no data credit           No data write-queue credit                     survived, same states as ``make model`` (F4)
+pipe, no victim exclusion      Filter does not exclude victims                survived (section 3.4)
+=============================  =============================================  =================================================================
 
 Without a liveness property, a bug that leaves the move stuck while the
 agents keep sending and retrying requests is not caught. ``msg_io_held`` is
@@ -603,3 +653,10 @@ rename, so COMMIT never ends, and the cores keep retrying. It has never been
 run with a liveness property. The hand run in
 which D never issues its own held requests is of the same kind, and was
 caught by the liveness pass of an earlier revision.
+
+``msg_drain_ignores_wbb`` also survived a full search. The likely reason is
+that the model writes memory in the step that takes a writeback buffer
+entry's last snoop answer (section 2.4), so no writeback of S is still on its
+way to memory when D reads the line, and the overtaking that the drain
+prevents cannot occur. This reason has not been checked, and T5 must cover
+the rule in the design.
