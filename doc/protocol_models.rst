@@ -29,15 +29,15 @@ quarter of an hour. A stuck move while agents keep sending and retrying
 requests is a livelock, which the deadlock check does not see (section 6).
 
 The figures below were measured with rumur 2025.02.02 on the shared 8-core
-machine, whose load average was between 3 and 22 during the run. The times
+machine, whose load average was between 7 and 19 during the run. The times
 are the wall seconds that ``make model`` reports, and they vary with that
 load.
 
 =====  =========  ===========  ========  ===============
 Model  States     Rules fired  Wall (s)  Result
 =====  =========  ===========  ========  ===============
-msg    4,749,184  21,270,869   128       no error found
-pipe   2,420,103  7,889,205    99        no error found
+msg    4,749,184  21,270,869   126       no error found
+pipe   3,277,246  10,245,104   134       no error found
 =====  =========  ===========  ========  ===============
 
 ``make model-mutants`` runs the deliberate model bugs of section 6.
@@ -247,8 +247,9 @@ that has its final response.
 The slice issues at most one operation per cycle at stage A. An operation then
 passes T1 (tag read), T2, T3 (decision), D1 (row write queued, data read), D2
 and E (response, data write queued). The tag read at T1 takes the newest
-queued row of its set, or the SRAM row when none is queued, and T3 decides on
-the row that T1 read. The model's contents are listed below.
+queued row of its set, or the SRAM row when none is queued. A row of the set
+that is queued while the read is in T1 or T2 replaces the row read (the
+bypass), and T3 decides on the result. The model's contents are listed below.
 
 ==================  ==========================================================
 Part                Content
@@ -299,12 +300,12 @@ Each property below is checked in every reachable state or at the step named.
 ==================================  ==========================================
 Property                            Form
 ==================================  ==========================================
-No issue to a busy set              Two operations of one set are in flight
-                                    together only in T1 and E, and the one in
-                                    E writes no data. No data read at D1 of a
-                                    row with a queued write.
-Tag read                            The row read at T1 equals the row of the
-                                    last tag write to its set.
+No issue to a busy set              Two operations of one set in flight are
+                                    at least two stages apart, and the older
+                                    one writes no data. No data read at D1 of
+                                    a row with a queued write.
+Tag row                             The row that T3 decides on equals the row
+                                    of the last tag write to its set.
 Queues                              No write enters a full queue, and no bank
                                     is read while its queue is full.
 Credits                             An MSHR, writeback entry or replay slot
@@ -338,14 +339,16 @@ The model fixes the following points, which the specification must state.
 
 1. A row write is decided at T3 and queued at D1, and a data write is queued
    at E. An entry can drain from the cycle after it was queued. A tag read
-   takes the newest queued row of its set. Data reads have no forward.
-2. At A, a set is busy while an operation to it is in T1 to D1, while an
-   operation to it in D2 will write data, and while a data write to it is
-   queued. A queued row write does not make its set busy. The tag credit
-   follows the bank's queue to the D1 of the new operation, with the read of
-   the new operation and the row writes of the operations in T1 to T3, and
-   assumes no later read. The data credit counts operations in T1 to D2 that
-   will write data.
+   takes the newest queued row of its set, and a row of the set queued while
+   the read is in T1 or T2 replaces it. Data reads have no forward.
+2. At A, a set is busy while an operation to it is in T1, while an operation
+   to it in T2 to D2 will write data, and while a data write to it is queued.
+   A younger operation of a set can therefore issue two cycles after the
+   older one, and a queued row write does not make its set busy. The tag
+   credit follows the bank's queue to the D1 of the new operation, with the
+   read of the new operation and the row writes of the operations in T1 to
+   T3, and assumes no later read. The data credit counts operations in T1 to
+   D2 that will write data.
 3. A request operation issues only when a free MSHR, a free writeback buffer
    entry and a free replay slot exist for it and for every request operation
    in T1 and T2. An install claims a writeback buffer entry in the same way.
@@ -409,15 +412,14 @@ The checked configuration leaves out the following.
 * TT lookups, partition checks, ECC, egress backpressure, and the internals
   of the snoop engine and the writeback buffer, which appear as single
   events.
-* Queue pressure. Both sets share one bank, and an operation of a set issues
-  only once the one before it has passed D1, so a queue of two never fills.
-  Without the tag credit, or without the data credit, the model explores
-  exactly the states of ``make model`` with no error, so neither credit
-  refuses an operation here. A run with a third set in the bank, on an
-  earlier revision, did not fill a queue either. The tag row forward is
+* Data queue pressure. Without the data credit the model explores exactly
+  the states of ``make model`` with no error, so that credit never refuses
+  an operation here. The tag credit is needed, because without it a tag read
+  meets a full queue (mutant ``pipe_no_tag_credit``). The tag row forward is
   exercised, because a read of the other set can hold back the drain, so
   that a read meets a queued row of its own set (mutant
-  ``pipe_read_misses_queue``, section 6).
+  ``pipe_read_misses_queue``), and so is the bypass (mutant
+  ``pipe_no_bypass``).
 * The precompute of the issue checks. The design computes every check that
   gates a candidate (filter match, set hazard, credits, hold buffer room) in
   the cycle before from registered state and corrects it at issue for the
@@ -459,9 +461,11 @@ a line before the first has its final response, the order check fails (see
 section 6 and T12), which is why decision 2 is needed. The forwarding order is
 kept for different lines of one page, which these models do not cover.
 
-**F4 The write queues cannot fill in a small model.** See section 3.4. Queue
-overflow, a read of a full queue and the tag credit must be covered at full
-size by the testbench and by assertions in the arrays.
+**F4 The data write queue cannot fill in a small model.** See section 3.4.
+Data queue overflow and a data read of a full queue must be covered at full
+size by the testbench and by assertions in the arrays. The tag queue of two
+does fill once a younger operation of a set can issue two cycles after the
+older one, and the tag credit keeps every read and write off a full queue.
 
 **F5 The rename answer, fence and retiring entry rules.** With the rules of
 section 2.3 (decisions 9 to 14) and 3.3 (decisions 6, 10 and 11), without a
@@ -544,9 +548,10 @@ two RdUnique hits that must snoop, to lines of different sets. Expected: the
 second does not issue before the first has taken its MSHR and one is free
 again. No MSHR is allocated twice, and both are answered.
 
-**T11 Set hazard.** Stimulus: send two requests to one set in consecutive
-cycles, the first a miss. Expected: the second issues only after the first
-has passed D1, and its tag read sees the first's row.
+**T11 Set hazard and bypass.** Stimulus: send two requests to one set in
+consecutive cycles, the first a miss. Expected: the second issues two cycles
+after the first. The first's row reaches it through the bypass while it is in
+T2, so it finds the way busy and waits in the replay queue.
 
 **T12 Two I/O writes to one line across a move.** Stimulus: the I/O bridge
 receives two writes with one AXI ID to one line of page P, and MIGRATE P
@@ -579,11 +584,10 @@ bridge acknowledges the rename only after that response, and the write is
 sent again to D once the page has stopped moving.
 
 **T17 Tag row forward.** Stimulus: a RdUnique hit that must snoop the L1s,
-to set s, whose snoop answers return at once, followed in the next cycle by a
-request to another set of the same tag bank. Expected: the snoop completion
-issues as soon as the RdUnique has passed D1. Its tag read takes the
-RdUnique's row from the write queue, whose drain the other read held back,
-and finds the way busy and owned by the RdUnique's MSHR.
+to set s, whose snoop answers return at once, with requests to another set of
+the same tag bank around it. Expected: the snoop completion's tag read takes
+the RdUnique's row from the write queue, whose drain the other reads held
+back, and finds the way busy and owned by the RdUnique's MSHR.
 
 **T18 Held request at RELEASE.** Stimulus: a request for page P meets S's
 filter entry in the last cycle of COMMIT, with room in the hold buffer, so
@@ -600,13 +604,15 @@ model in ``build/model/mutants/`` and shows that the named check can fail.
 them survives. It therefore fails while ``msg_io_held`` and
 ``msg_drain_ignores_wbb`` are not caught (see the end of this section).
 
-The rows with a mutant name were run by ``make model-mutants`` on the models
-of this revision, single-threaded, with the compiler flags of ``make model``
-and two verifiers at a time. The rows without a mutant name were run by hand
-and are kept to record what the models cannot see at their size. The two
-``pipe`` credit rows were run on this revision, the others on earlier ones.
-The edit of ``pipe_no_mshr_credit`` also turns on requests to B1 (section
-3.4).
+The rows with a mutant name were run by the rules of ``make model-mutants``
+on the models of this revision, single-threaded, with the compiler flags of
+``make model`` and two or three verifiers at a time. The ``msg`` rows come
+from one full run of the target, and the ``pipe`` rows from runs of their own
+targets on the final rules of ``model/pipe.m``. The rows without a mutant
+name were run by hand and are kept to record what the models cannot see at
+their size. The ``pipe`` data credit row was run on this revision, the others
+on earlier ones. The edit of ``pipe_no_mshr_credit`` also turns on requests
+to B1 (section 3.4).
 
 The deliberate bugs and their results are listed below.
 
@@ -630,18 +636,19 @@ msg_snoop_misses_wbuf          Snoop ignores the writeback buffer             ca
 pipe_drain_without_replay      Original HOLD drain rule                       caught: no old-name request behind a counted fence (T1)
 pipe_fill_behind_replay        Fills wait behind a woken replay               caught: deadlock (T9)
 pipe_no_mshr_credit            No MSHR credit at issue                        caught with B1 requests: no MSHR despite the credit (T10)
-pipe_busy_ignores_pipe         Busy rule ignores operations in flight         caught: one op per set from T1 to D1 (T11)
+pipe_busy_ignores_pipe         Busy rule ignores operations in flight         caught: set hazard (T11)
 pipe_fence_at_ingress          Fence counted as it enters ingress             caught: no old-name request behind a counted fence (T13)
 pipe_retiring_ends_early       Retiring entry ends without the fence          caught: no old-name request after completion (T14)
 pipe_complete_early            Move completes while the old entry retires     caught: no old-name request after completion (T14)
 pipe_releasing_holds           Releasing entry holds late requests            caught: held grant in the write register only while holding (T15)
-pipe_read_misses_queue         Tag read takes the SRAM row over a queued row  caught: tag read of a stale row (T17)
+pipe_read_misses_queue         Tag read takes the SRAM row over a queued row  caught: tag decision on a stale row (T17)
+pipe_no_bypass                 No bypass to reads in T1 and T2                caught: tag decision on a stale row (T11)
+pipe_no_tag_credit             No tag write-queue credit                      caught: tag read of a bank with a full write queue (F4)
 pipe_release_skips_hold_write  RELEASE with a held grant in the register      caught: held grant in the write register only while holding (T18)
 msg, IO_WINDOW 2               Bridge sends a second write to a line          caught by hand: I/O write order (T12)
 msg, D's held never issued     D never issues its own held requests           caught by hand: liveness, not deadlock
 msg, D's held first            D issues its own held requests first           survived (F3), not rerun
 pipe, replay skips filter      Replays bypass the filter                      survived (F2)
-pipe, no tag credit            No tag write-queue credit                      survived, same states as ``make model`` (F4)
 pipe, no data credit           No data write-queue credit                     survived, same states as ``make model`` (F4)
 pipe, no victim exclusion      Filter does not exclude victims                survived (section 3.4)
 =============================  =============================================  =================================================================

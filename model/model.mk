@@ -90,13 +90,15 @@ MODEL_EDIT_msg_snoop_misses_wbuf     := s/elsif r\.active & r\.op = WRITE_BACK t
 MODEL_EDIT_pipe_drain_without_replay := s/  & !exists i: 0\.\.REPLAY_DEPTH-1 do replay\[i\]\.valid & is_page(request\[replay\[i\]\.req\]\.line) end/  \& true/
 MODEL_EDIT_pipe_fill_behind_replay   := s/    return !set_busy(set_of(mshr\[completion\.entry\[0\]\]\.line))/    return oldest_ready_replay() = REPLAY_DEPTH \& !set_busy(set_of(mshr[completion.entry[0]].line))/
 MODEL_EDIT_pipe_no_mshr_credit       := s/  return free_mshrs() >= undecided + 1/  return true/;$(MODEL_B1_ON)
-MODEL_EDIT_pipe_busy_ignores_pipe    := s/  return (exists st: T1\.\.D1 do pipe\[st\]\.valid & pipe\[st\]\.set = s end)/  return false/
+MODEL_EDIT_pipe_busy_ignores_pipe    := s/  return (pipe\[T1\]\.valid & pipe\[T1\]\.set = s)/  return false/
 MODEL_EDIT_pipe_fence_at_ingress     := s/  push_fence();/  fence_counted := true;/
 MODEL_EDIT_pipe_retiring_ends_early  := s/^  retiring & fence_counted$$/  retiring/
 MODEL_EDIT_pipe_complete_early       := s/  if !retiring then/  if true then/
 MODEL_EDIT_pipe_releasing_holds      := s/  return holding() & hold\.count/  return (holding() | releasing) \& hold.count/
 MODEL_EDIT_pipe_read_misses_queue    := s/          row := q\.entry\[i\]\.row;/          row := tag_ram[s];/
 MODEL_EDIT_pipe_release_skips_hold_write := s/^  & !hold_write\.valid$$/  \& true/
+MODEL_EDIT_pipe_no_bypass            := s/              pipe\[st\]\.row := x\.row;/              pipe[st].row := pipe[st].row;/
+MODEL_EDIT_pipe_no_tag_credit        := s/^  return tag_room(b)$$/  return true/
 
 MODEL_MUTANTS    := $(patsubst MODEL_EDIT_%,%,$(filter MODEL_EDIT_%,$(.VARIABLES)))
 MODEL_MUTANT_DIR := $(MODEL_BUILD_DIR)/mutants

@@ -697,13 +697,14 @@ end;
 -- Stage A: arbitration and issue
 -- ============================================================================
 
--- A set is busy for an op entering T1 next cycle until every op to it has
--- queued its row at D1 and its data write, if any, has left the data queue.
--- A queued row needs no wait, because T1 takes it from the queue.
+-- A set is busy for an op entering T1 next cycle while an op to it is in T1,
+-- and until every data write to it has left the data queue. The younger op
+-- gets the older one's row from the queue at T1, or from the bypass in T1
+-- and T2 when the older one queues it then.
 function set_busy(s: set_t): boolean;
 begin
-  return (exists st: T1..D1 do pipe[st].valid & pipe[st].set = s end)
-         | (pipe[D2].valid & pipe[D2].set = s & pipe[D2].data_write)
+  return (pipe[T1].valid & pipe[T1].set = s)
+         | (exists st: T2..D2 do pipe[st].valid & pipe[st].set = s & pipe[st].data_write end)
          | queue_has(data_queue[bank_of(s)], s);
 end;
 
@@ -1110,7 +1111,6 @@ begin
   if pipe[T1].valid then
     alias x: pipe[T1] do
       x.row := tag_row(x.set);
-      assert same_row(x.row, last_row[x.set]) "tag read of a stale row";
       assert tag_queue[bank_of(x.set)].count < WQ_DEPTH "tag read of a bank with a full write queue";
       tag_read[bank_of(x.set)] := true;
     end;
@@ -1143,6 +1143,15 @@ begin
     alias x: pipe[D1] do
       if x.tag_write then
         tag_push(x.set, x.row);
+
+        -- bypass to reads of the set in T1 and T2
+        for st: T1..T2 do
+          if pipe[st].valid then
+            if pipe[st].set = x.set then
+              pipe[st].row := x.row;
+            end;
+          end;
+        end;
       end;
       undefine x.row;
       undefine x.tag_write;
@@ -1184,9 +1193,10 @@ begin
     end;
   end;
 
-  -- T3: tag decision on the row read at T1
+  -- T3: tag decision
   if pipe[T3].valid then
     alias x: pipe[T3] do
+      assert same_row(x.row, last_row[x.set]) "tag decision on a stale row";
       if is_request_op(x.kind) then
         decide_request(x);
       elsif x.kind = FILL | x.kind = SNOOP_DONE then
@@ -1393,13 +1403,13 @@ end;
 -- Invariants
 -- ============================================================================
 
--- An op of a set issues only behind one that has passed D1 and writes no
--- data, so two ops of a set in flight are in T1 and E.
-invariant "one op per set from T1 to D1"
+-- An op of a set issues only once the one before it has left T1, and only
+-- while no data write to the set is in flight.
+invariant "set hazard"
   forall i: stage_t do
     forall j: stage_t do
       i < j & pipe[i].valid & pipe[j].valid & pipe[i].set = pipe[j].set
-      -> i = T1 & j = E & !pipe[j].data_write
+      -> j >= i + 2 & !pipe[j].data_write
     end
   end;
 

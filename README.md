@@ -119,8 +119,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Gate-level test, netlist of `tsp_mig_engine` (35,080 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 27 s of CPU time for the list. The same list on the RTL from unknown values also passes (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
 | Gate-level test, netlist of `tsp_tt` (17,550 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 869,170 checks passed and 0 failed, 24,600 answers checked against the model, control outputs known on all 41,960 cycles after reset, without the RAM backdoor's error injection (seed 1), 5 s | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 46 rows: 42 killed, M38 and M73 proved, M12 and M13 waived | `make formal`, then `make mutants` |
-| Message model, states explored without error | within 5 minutes | 4,749,184 in 128 s, safety and deadlock only | `make model` |
-| Pipeline model, states explored without error | within 5 minutes | 2,420,103 in 99 s, safety and deadlock only | `make model` |
+| Message model, states explored without error | within 5 minutes | 4,749,184 in 126 s, safety and deadlock only | `make model` |
+| Pipeline model, states explored without error | within 5 minutes | 3,277,246 in 134 s, safety and deadlock only | `make model` |
 
 Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`, on the RTL of this revision.
 Each layout routed every net with no router DRC violation, and recovery and removal were timed from clock tree synthesis on.
@@ -191,7 +191,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
 | The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
 | `cover_data_grant_m` is not hit and is listed in `dv/coverage/cover_waivers.tsv` | `doc/interface.rst` grants only S or E with Data, because a core makes an E line M by writing it, so no grant of M exists to be covered. `ecc_snoop` hits `cover_srsp_poison`, and `mig_tt_full_victim` hits `cover_victim_l1_data`, now written for a line held in M that the victim move renames and that its core later writes back under the new name |
-| The Murphi models run cut-down configurations without their liveness properties | rumur's liveness pass cannot end within five minutes on this machine, so both models check safety and deadlock only, and a move that stays open while agents keep retrying is not found. The message model leaves out I/O reads, a two-line page, TLB refills, a second or victim move and the replay queue, and the pipeline model leaves out SRRIP state, I/O requests, more than one core, TT lookups, partition checks, ECC and queue pressure (`doc/protocol_models.rst`). Two deliberate model bugs, an I/O request held instead of retried and a drain that ignores the writeback buffer, survive a full search in `make model-mutants` |
+| The Murphi models run cut-down configurations without their liveness properties | rumur's liveness pass cannot end within five minutes on this machine, so both models check safety and deadlock only, and a move that stays open while agents keep retrying is not found. The message model leaves out I/O reads, a two-line page, TLB refills, a second or victim move and the replay queue, and the pipeline model leaves out SRRIP state, I/O requests, more than one core, TT lookups, partition checks, ECC and data queue pressure (`doc/protocol_models.rst`). Two deliberate model bugs, an I/O request held instead of retried and a drain that ignores the writeback buffer, survive a full search in `make model-mutants` |
 | The slice's handling of I/O requests to a moving page (Retry instead of holding) and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | The testbench's model keeps some `MIGRATE` outcomes, and the owner of some victim moves, open until a completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and takes the set again for that command after each of its victim moves has completed, so a `MIGRATE` accepted in between can take the freed entry and the first one then needs another victim move. The ports show these takes and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps a take, the model allows each outcome that the specification gives for either order. When the victim moves of two open `MIGRATE` commands may pick the same page, a SnpRename or Retry of that page is kept with both until a completion names the owner (`VICTIM_MOVED` with its tag, or another status of the other command) or the context in the SnpRename's `snp_tag` rules one out, and the owner's outcomes are not narrowed in that time. `mig_random` prints how many outcomes and victim owners were left open. A command's context is learned only from a SnpRename whose owner is settled, and a SnpRename whose page only a victim move of a command of another known context may move is reported as having no page move, even where an exchange with a victim move whose owner is still open would fit (not seen in any run). The model opens a second victim move only when software reads the first one's completion, so a hold or Retry of the second victim's page between the hand-over and that read would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught. The sequence that failed seed 7 under the team simulator before (tags 5b and 5c, whose victim moves could both take page 19d9a) is not reached by that seed on this model, whose state the test uses to pick its pages, so this handling was exercised only by the like cases of other runs (66 open owners in `make mig-2000`, up to 5 in the 120-move runs of seeds 1 to 9) |
 | The top netlist's gate-level run only just fits the machine, and only with a plainer model of the flops without reset | the top netlist keeps `tsp_slice` as one module of 531,621 cells, but the simulator builds each of its 16 instances apart (`tools/README.rst`). `make gl-top` took 11.6 GiB over the simulator's two processes, each within 11 MB of the run's 12 GiB limit of virtual memory, and the machine's free memory fell to 1.0 GiB beside the other jobs, so the run needs about 12 GiB free and fails again if the netlist grows. One run of the same setup was killed by the machine's out-of-memory killer when another job needed memory. The run fits only with `dff.v`, the ASAP7 platform's plain model of the flops without reset, in place of the library's UDP model: with the library's model every start of the simulator ran out of memory, on one thread and on its default threads (9.4 and 9.3 GiB resident at the end). Every such flop is clocked by `clk_i`, which is known after time 0, so both models give the same values, but the library's model of these flops is not run at the top level |
