@@ -89,8 +89,8 @@ Row    Failing case                                                 Severity  Fi
 Third round
 ===========
 
-The issue cycle was reviewed again when its checks moved one cycle ahead of the grant and held requests began to enter the hold buffer from a register.
-The rows below carry the numbers of that round of the plan's review (rows 20 to 22).
+The issue cycle was reviewed again when its checks moved one cycle ahead of the grant and held requests began to enter the hold buffer from a register, and the tag row forward was added.
+Rows 20 to 22 carry the numbers of that round of the plan's review.
 
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
 Row    Failing case                                                 Severity  Fix                                                          Test or run
@@ -102,6 +102,65 @@ Row    Failing case                                                 Severity  Fi
 21     The engine sets one entry while a fence ends another, and a  high      The issue cycle corrects the filter match for every entry    slice ``issue_same_edge`` and ``issue_hold_edge``, the arbiter's direct-check assertions
        check taken before the set lets a request of the new page              that was set, made releasing or retiring, or ended at the
        issue in S during HOLD                                                 last edge
-22     An operation that queues no tag row keeps its set busy for   low       A set is busy until its operation passes D1, whether or not  slice ``issue_set_free``
+22     An operation that queues no tag row keeps its set busy for   low       A set is busy while its operation is in T1, whether or not   slice ``issue_set_free``
        good when busy lasts until its row enters the queue                    it writes, and a held or retried grant makes no set busy
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+
+A reviewer who had no part in the change worked cases through the changed issue cycle and the tag row forward from the requirements, the plan and the specification, and found the faults of rows 23 to 27.
+Each was fixed in the specification and the RTL as listed.
+
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+Row    Failing case                                                 Severity  Fix                                                          Test or run
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+23     A request granted as held in the same cycle as a list        high      As row 20, extended to the grant cycle itself: a list stays  slice ``issue_hold_release`` and ``issue_hold_edge`` (a hold at S's walk end, at D's
+       reader's last decision (S's forward walk ending on an empty            open while a hold granted in its last cycle is still on its  take with an empty list and before the last fence), the hold buffer's list assertions
+       list, D taking MIG_RELEASE with an empty list, the last                way into the buffer, and a release or retirement ends only
+       fence of a retiring entry) is written into a list that is              in a cycle in which no hold joins it. D's list holds every
+       never walked again, so it is never answered and its entry              request held up to the cycle in which it takes MIG_RELEASE
+       leaks
+24     After a pop, the next candidate of a class uses the checks   medium    Every check is taken for the head and for the entry that     slice ``issue_pop_check`` and ``issue_hold_edge``, the arbiter's
+       taken for the operation that left, so a request of a moving            replaces it, and the issue cycle corrects for the operation  ``IssuePassesDirectCheck_A`` and ``MatchIsDirect_A`` in every slice and top test
+       page or of a busy set issues past the filter or the set                issued at the last edge. A simulation assertion compares
+       rule                                                                   every issued operation with the checks taken from the
+                                                                              current state
+25     The specification freed a set at D1 or E while its writes    medium    A set is busy while an operation to it is in T1 and while a  slice ``fwd_pair``, ``fwd_drain_read``, ``fwd_slot_shift``, ``fwd_owner_snoop``,
+       were still queued and described no forward, so a younger               data write to it is in flight or queued. A tag read takes    ``fwd_ue_twice`` and ``fwd_ecc``, the slice bench's tag shadow on every run, unit
+       read of the set could take a stale tag row (two owners of              the row written to its set during its T1 to T2, or the       ``arrays``, Murphi pipeline model
+       one line) or a stale data row                                          newest queued row of the set (Arrays). Data has no forward
+26     A request that meets a retiring entry while DN is held back  medium    A Retry outcome needs room in the filter's Retry queue,      slice ``issue_retry_dn`` (DN ready low while agents resend to a retiring entry)
+       gets a Retry that has no room in the Retry queue                       taken with the other checks, and a SnpRename leaves behind
+                                                                              exactly the Retries granted before its rename was taken
+27     The specification did not say that the agents on the ports   low       Every agent on the mesh, memory and DMA ports shares the     top ``reset_mid`` (a memory read held across the reset, every agent checked empty
+       share the block's reset, so a read response from before a              block's reset, every transaction in flight at the reset is   after it)
+       reset could fill a reused MSHR and a core could keep a                 dropped, and memory returns no response of a transfer
+       moved page's name                                                      issued before it
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+
+Fourth round
+============
+
+The rules decided while building migration were reviewed from the requirements and ``doc/interface.rst`` alone by a reviewer who had not written them: the Retry of I/O requests to a moving page, the Retry at a releasing D entry, the victim-move outcomes of ``MIGRATE``, the uncorrectable tag rules of owned ways and the rename answer with its fence.
+The cases of a DMA burst across COMMIT, the Retry at a releasing D entry, ``BUSY_PAGE``, ``NO_VICTIM`` and second victim moves, a victim dirty in an L1, an uncorrectable tag error on a way that an MSHR owns and a fence counted before its rename answer held.
+The faults found are listed below.
+
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+Row    Failing case                                                 Severity  Fix                                                          Test or run
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+28     A page picked as the victim of one MIGRATE while its own     medium    A victim's entry is moving from its pick until its own       top ``mig_victim_marked``
+       previous move still retires was not yet moving by the                  RELEASE ends: MIGRATE of it completes with BUSY_PAGE,
+       specification, so a second MIGRATE could pick it again and             TtLookup gets Retry, TT_LOOKUP reports it moving and no
+       a TtLookup could be answered with its color                            other MIGRATE picks it. The engine already did so
+29     An I/O burst to a page that software keeps moving is         medium    None in this revision, listed among the known issues         top ``mig_io_moving`` (fails, listed as a known issue)
+       retried through several moves, and the specification gives
+       no bound
+30     A request checked in the cycle in which D takes MIG_RELEASE  high      The same fault as row 23 at the ports. D's list holds every  slice ``issue_hold_release`` and ``issue_hold_edge``, top ``mig_release_load``
+       is neither in D's list nor retried                                     request held up to the cycle in which it takes MIG_RELEASE,
+                                                                              and a request that reaches D's entry after it gets Retry
+31     The rule of one completion per command in command order is   low       Every command other than MIGRATE gives one completion in     top ``mig_cpl_order``, unit ``ctrl``
+       wrong for MIGRATE, whose victim moves complete with                    command order among those commands. A MIGRATE gives one
+       VICTIM_MOVED and whose completions come between those of               VICTIM_MOVED per victim move and then its own completion,
+       later commands                                                         all with its tag
+32     A MIGRATE of a page without an entry to its own color, in a  low       The engine completes BAD_ARG as soon as the color that       top ``mig_bad_arg_full``, unit ``mig_engine`` ``bad_arg_full``
+       full translation-table set, moved a permitted victim back              SET_MOVING answers equals the destination, before any
+       before completing with BAD_ARG                                         victim is picked, and the table is left as it was
 =====  ===========================================================  ========  ===========================================================  ======================================================================================

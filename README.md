@@ -27,6 +27,8 @@ The target is ASAP7 at 384 MHz on one clock.
 - 16 slices of 1,024 sets x 16 ways with 64-byte lines, one in-order pipeline per slice.
 - Inclusive MESI directory with a 16-bit sharer vector and an exact owner, snoops with acknowledgement counting, back-invalidation of evicted lines.
 - 32 MSHRs and a 32-entry writeback buffer per slice, a replay queue that keeps each set's requests in order.
+- An issue cycle whose checks (page filter, set hazard, credits, hold-buffer room) are taken a cycle ahead from registered state and corrected for what changed at the last edge, with held requests written into the hold buffer from a register.
+- A tag read of a set takes the row written to that set during its T1 to T2, or the newest row queued for that set, so an operation holds its set for its tag row only while it is in T1.
 - SRRIP replacement whose decisions depend only on the order of a set's requests.
 - Partition check of every read and I/O request against a 256-bit color mask per partition.
 - SECDED on every tag way and every 64-bit data word, with poison carried through the arrays, the mesh and memory.
@@ -191,7 +193,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 535,531 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO (`u_io_rsp_fifo`, eight 528-bit entries) is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic is 1,433 cells, 426 of them registers: the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check. The count comes from one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
 | The hold repair after global routing spends its buffer cap on paths that already meet hold in the largest units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing (35 ps in `tsp_data_array` on this revision, at a fakeram write data pin behind a 42 ps wire). In `tsp_tag_array` it reached the flow's cap of 20% more buffers (20,054), raising the worst hold estimate only from 40.0 to 41.9 ps. In `tsp_page_filter` it now reaches 60.0 ps with 21,167 buffers (13.7% more area). Every unit meets hold, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
-| The references of `tsp_page_filter` and `tsp_tt` still hold an x constant | synthesis of the reference builds a select with an x default for a register that only two branches of an if and else-if, or of a case, count up or down. In `tsp_page_filter` this is the size count of each list of `tsp_hold_buf.sv` (lines 170 to 177, a case whose third arm holds the count), and in `tsp_tt` the credit count of each slice (`tsp_tt.sv`, lines 655 to 658). The x is never read, because the register loads the select only when one of the two counting branches is taken. Both routed netlists were proved with every x free, and both x leave the reference when the count is formed in a block that starts from the present count, as in `tsp_fifo`, or loaded under one enable, as in `tsp_mshr`. `tsp_advisor`, `tsp_ctrl_regs`, `tsp_io_accept`, `tsp_io_burst_q`, `tsp_io_rd_path` and `tsp_io_wr_path`, which are not laid out alone, also give an x whose source was not traced |
+| The equivalence references of the units changed after their layouts were not checked again for unknown constants | the x constants of `tsp_tt`, `tsp_mig_engine` and the I/O bridge's units are gone (`gatesyn ref` in `make equiv` reports none), and the hold buffer's list size count of `tsp_page_filter` now has the form that removed its x on a trial copy. The reference step was not run again on the new units of the issue cycle (`tsp_arb_stage`, `tsp_filter_check`, `tsp_filter_exclude`) or on the changed arbiter, ingress, writeback buffer, tag array and tag pipe. `tsp_advisor` and `tsp_ctrl_regs` report an x of their own, not traced, and are not laid out alone |
 | The I/O paths are proved equal to their form before `tsp_io_accept` only through the netlist of the new form | `make equiv-old` proves the netlists of synthesis of this revision's `tsp_io_wr_path` and `tsp_io_rd_path` against the RTL before the change, and `make equiv` proves the same netlists against this revision's RTL. Mode replace checks one way, that every power-up of the netlist acts as some power-up of the RTL, so the two forms of the RTL are not compared with each other directly. The check the other way round, of a netlist of the old write path against this revision's RTL (synthesized by hand, outside the make targets), ended without an answer (exit status 2) after 129 s, because the old register names lack the instance `u_accept` and the registers paired by behaviour with the wrong bits. With the names aligned by hand it again ended without an answer, after 463 s, because the old form counts its burst numbers in registers of its own (`split_num_q` and `resp_num_q`) that the new form takes from the burst table's pointers, and a power-up of the old netlist with those counters apart from the pointers is no power-up of the new RTL |
 | The RRPV that a snoop completion writes into a way rebuilt after an uncorrectable tag error is not checked | the replay of the snoop's own request follows in the next pass of the set and promotes the line to 0 whatever the completion wrote, so `tag_ue_snoop` passes with either value (seed 1 also passed on the revision that wrote 3). The RRPV of a rebuilt fill is checked by `tag_ue_fill` and by the slice bench's `ecc_tag_busy` |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
@@ -199,7 +201,6 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | `cover_data_grant_m` is not hit and is listed in `dv/coverage/cover_waivers.tsv` | `doc/interface.rst` grants only S or E with Data, because a core makes an E line M by writing it, so no grant of M exists to be covered. `ecc_snoop` hits `cover_srsp_poison`, and `mig_tt_full_victim` hits `cover_victim_l1_data`, now written for a line held in M that the victim move renames and that its core later writes back under the new name |
 | The Murphi models run cut-down configurations without their liveness properties | rumur's liveness pass cannot end within five minutes on this machine, so both models check safety and deadlock only, and a move that stays open while agents keep retrying is not found. The message model leaves out I/O reads, a two-line page, TLB refills, a second or victim move and the replay queue, and the pipeline model leaves out SRRIP state, I/O requests, more than one core, TT lookups, partition checks, ECC and data queue pressure (`doc/protocol_models.rst`). Two deliberate model bugs, an I/O request held instead of retried and a drain that ignores the writeback buffer, survive a full search in `make model-mutants` |
 | Top test `hit_rate` seed 1 stays a listed known issue | under Verilator its set orders held one set twice within a few reads of slices 0 and 2 and gave first data after 15 cycles. The tag row bypass brings `hit_rate_pairs`, which runs those orders under the team simulator, to 11 cycles at most, but the Verilator run of the seed has not been repeated since |
-| The slice's handling of I/O requests to a moving page (Retry instead of holding) and the other rules decided while building migration have had no separate design review | they are written in `doc/interface.rst` and `doc/architecture.rst` |
 | The testbench's model keeps some `MIGRATE` outcomes, and the owner of some victim moves, open until a completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and takes the set again for that command after each of its victim moves has completed, so a `MIGRATE` accepted in between can take the freed entry and the first one then needs another victim move. The ports show these takes and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps a take, the model allows each outcome that the specification gives for either order. When the victim moves of two open `MIGRATE` commands may pick the same page, a SnpRename or Retry of that page is kept with both until a completion names the owner (`VICTIM_MOVED` with its tag, or another status of the other command) or the context in the SnpRename's `snp_tag` rules one out, and the owner's outcomes are not narrowed in that time. `mig_random` prints how many outcomes and victim owners were left open. A command's context is learned only from a SnpRename whose owner is settled, and a SnpRename whose page only a victim move of a command of another known context may move is reported as having no page move, even where an exchange with a victim move whose owner is still open would fit (not seen in any run). The model opens a second victim move only when software reads the first one's completion, so a hold or Retry of the second victim's page between the hand-over and that read would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught. The sequence that failed seed 7 under the team simulator before (tags 5b and 5c, whose victim moves could both take page 19d9a) is not reached by that seed on this model, whose state the test uses to pick its pages, so this handling was exercised only by the like cases of other runs (66 open owners in `make mig-2000`, up to 5 in the 120-move runs of seeds 1 to 9) |
 | The top netlist's gate-level run only just fits the machine, and only with a plainer model of the flops without reset | the top netlist keeps `tsp_slice` as one module of 531,621 cells, but the simulator builds each of its 16 instances apart (`tools/README.rst`). `make gl-top` took 11.6 GiB over the simulator's two processes, each within 11 MB of the run's 12 GiB limit of virtual memory, and the machine's free memory fell to 1.0 GiB beside the other jobs, so the run needs about 12 GiB free and fails again if the netlist grows. One run of the same setup was killed by the machine's out-of-memory killer when another job needed memory. The run fits only with `dff.v`, the ASAP7 platform's plain model of the flops without reset, in place of the library's UDP model: with the library's model every start of the simulator ran out of memory, on one thread and on its default threads (9.4 and 9.3 GiB resident at the end). Every such flop is clocked by `clk_i`, which is known after time 0, so both models give the same values, but the library's model of these flops is not run at the top level |
 | Top test `mig_io_moving` fails: I/O bursts to a page that software keeps moving wait through several moves | with three contexts held in RETIRE and each next `MIGRATE` of the page queued behind them, 4-beat read and write bursts issued while the first of 20 moves is open complete only after 3 and 4 of the page's moves have ended COMMIT (bound 2), about 1,110 and 1,490 cycles after their issue. Each burst ended 47 to 60 cycles after the COMMIT of a move, near that move's completion. `doc/interface.rst` delays such a burst until the page's entry stops moving but gives no bound, and what the port does in each gap between two moves was not traced. The test is listed as a known issue |
@@ -207,6 +208,12 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The gate-level runs leave out what needs the inside of a block | the translation table bench plants no ECC errors at gate level, because that needs the RAM backdoor, and it reads the order of service from the flops of the R stage, so its check of one access per cycle cannot fail there. The engine bench does not count how long a victim move waits for a retiring move, which needs the context phases. The slice smoke bench leaves out its ECC error injection and its count of replay paths |
 | The engine bench's budget case takes 415 cycles at the reset rate (limit 400) | its slice models answer every operation after 10 cycles, later than the slices, which end the same move in 381 to 385 cycles in `mig_bandwidth` and `mig_bandwidth_sat`. The case is listed as a known issue in its test list |
 | `make check` takes about 38 minutes on 8 cores, against the half hour aimed at | a clean-clone run took 2,260 s (13,725 s of CPU time). The top bench's Verilator build with coverage counters took about 22 minutes beside the other steps and its 75 Verilator runs followed it, four at a time, while formal (1,164 s) and the mutant rows (1,370 s) ran beside them |
+| The layouts and proofs of the units changed in this revision were not made again | the table of layouts and proofs above was made on the RTL before the issue cycle's checks were taken a cycle ahead, before the tag row forward and bypass, the split of the translation table, engine and I/O bridge, the engine's `BAD_ARG` fix and the victim color fix. `tsp_slice_arb`, `tsp_page_filter`, `tsp_slice_ingress`, `tsp_wbb`, `tsp_tag_array`, `tsp_slice_pipe_tag`, `tsp_tt` and `tsp_mig_engine` changed since and were not laid out or proved again, so their rows describe the earlier RTL |
+| The order of an older response ahead of a younger operation's snoop of the same set holds only by a margin of the pipeline latencies | with the tag row bypass a younger operation of a set reaches T3 two cycles before the older one's response enters egress at E. Its first snoop takes two cycles from T3 to egress through the MSHR or writeback buffer FIFO and the snoop engine's FIFO, and egress takes a snoop behind a response of the same cycle, so the response still goes first. This holds while `DATA_RD_LATENCY` is at most three and neither FIFO passes a word through in the cycle it is written, which no assertion checks. It was found by reading the RTL, and no test was shown to reach the exact margin |
+| Some cases of the issue checks taken a cycle ahead are covered only in part | a completion or replay that enters an empty candidate stage is checked in its first cycle instead of a cycle ahead, which costs that cycle. The slice cases for a full credit after a pop and for a pop in the replay and migration classes are not written. A SnpRename can wait behind Retries that were queued before its rename was taken. `issue_same_edge` reaches the correction of an ended entry with old-name reads after their core's fence, which the protocol does not produce. The arbiter's direct-check assertion shares the set-hazard function with the check taken ahead, so it is not fully independent of it |
+| `tsp_page_filter.sv` (859 lines) and `tsp_slice_arb.sv` (810 lines) are past the file size of about 600 lines of logic | the filter's check and victim exclusion were split out (`tsp_filter_check.sv`, `tsp_filter_exclude.sv`) and the arbiter's candidate stage (`tsp_arb_stage.sv`), but the rest was not split further |
+| Some migration rule checks leave a window untested | `mig_victim_marked` checks `BUSY_PAGE` while the victim's previous move is still open, where the old and new rules agree, and does not aim at the window between that move's completion and the victim move's HOLD. `reset_mid` had no memory write response in flight at its reset in any run, and no run returned a stale read after a reset. The scoreboard accepts either Retry or a color for a TtLookup of a moving page, except in `mig_victim_marked` |
+| A known issue of the top test list cannot be marked for one simulator, and the team simulator's draws depend on the order of the bench's processes | a seed that fails under one simulator is listed for both and reported as passing under the other. Adding an initial block ahead of the test's initial block in `tb_top` changes the team simulator's random draws, so unrelated edits to the bench can shift `hit_rate`'s set orders |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
 | In the layout slice, lost ways are lowered in the color of the line looked up | the color monitor takes one color for every lost way of a pass, the color of the op's line, as `doc/interface.rst` gives it (the set's color). With 256 sets two of the four local color bits lie in the tag, so a lost way of another color lowers the wrong color counter. The partition counters take each way's own field. `ecc_tag_busy` and `ecc_tag_occ` are not in the layout list, so no test reaches the case |
