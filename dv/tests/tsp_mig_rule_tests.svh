@@ -375,9 +375,12 @@
                        $sformatf("TT_LOOKUP tag %h of page %h: result %h, expected entry present, color %h", lookups[i],
                                  pages[0], result, color_of(pages[0])));
       end
-      for (int i = first; i < cpl_log.size(); i++)
+      for (int i = first; i < cpl_log.size(); i++) begin
+        tsp_cpl_status_e status;
+        status = tsp_cpl_status_e'(cpl_log[i][19:16]);
         tsp_log::info($sformatf("completion %0d: tag %h opcode %0d status %s", i - first, cpl_log[i][7:0], cpl_log[i][11:8],
-                                tsp_cpl_status_e'(cpl_log[i][19:16]).name()));
+                                status.name()));
+      end
     endtask
   endclass
 

@@ -248,7 +248,7 @@ module tsp_slice_arb_props
     logic busy;
     busy = 1'b0;
     for (int s = 0; s < NUM_STAGES; s++) begin
-      busy |= stage_valid_q[s] && stage_set_q[s] == set && (s <= TAG_WRITE_STAGE || stage_wr_q[s]);
+      busy |= stage_valid_q[s] && stage_set_q[s] == set && (s <= SET_HOLD_STAGE || stage_wr_q[s]);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
