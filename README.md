@@ -94,27 +94,27 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Read hits per cycle per slice, every slice fed each cycle | at least 0.9 | 1.000 | `make test` (slice bench, `measure`) |
-| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 on seeds 1 to 4 and on `hit_rate_pairs` under the team simulator. Verilator has not run these tests since the tag row bypass | `make test-top-team` (top bench, `hit_rate`, `hit_rate_pairs`) |
+| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 on seeds 1 to 4 and on `hit_rate_pairs`; under Verilator @VLRATE@ | `make test` (top bench, `hit_rate`, `hit_rate_pairs`) |
 | First data after REQ acceptance, read hit, slice bench | at most 12 cycles | 10 cycles | `make test` (slice bench, `measure`) |
 | First data of the younger of two read hits of one set, accepted 1 to 6 cycles after the older, slice bench | at most 12 cycles | 11, 10, 10, 10, 10 and 10 cycles (the older 10) | `make test` (slice bench, `fwd_pair`) |
-| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | most in any slice under the team simulator: 10 in every slice on seeds 1 to 4, and on `hit_rate_pairs`, which runs the set orders that Verilator drew on seed 1, 11 in slice 0 and 10 elsewhere. Verilator has not run these tests since the tag row bypass | `make test-top-team` (top bench, `hit_rate`, `hit_rate_pairs`) |
+| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | 10 most in every slice on seeds 1 to 4, and 11 most (slice 0) on `hit_rate_pairs`, which runs the set orders that Verilator drew on seed 1 before the tag row bypass; no read over 12. Under Verilator @VLLAT@ | `make test` (top bench, `hit_rate`, `hit_rate_pairs`) |
 | Snooping read hit, first data, slice bench | reported only | 33 cycles | `make test` (slice bench, `measure`) |
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle on every port | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
 | Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none under Verilator (seed 7): 2,000 `MIGRATE` commands issued, 100 of them in 50 swaps, 1,928 moves and 212 victim moves completed, 7 of these a command's second victim move, 112 moves counted as swaps and 377 within one slice. The model left 356 outcomes open at the push (44 of them refusals) and the owner of 66 victim moves open at their rename. 1,180,970 checks passed and 0 failed (398,131 data checks, 219,573 snoops) in 267,204 cycles, 1,435 s of wall time on a build without coverage counters, on this revision's RTL before the I/O paths' address acceptance was moved into `tsp_io_accept` (the same counts as on the RTL before this revision's engine changes). The same test under the team simulator (seed 7, `+MIGRATIONS=2000`) on the final RTL of this revision passed 1,231,203 checks and failed 0, with 2,000 `MIGRATE` commands (126 in 63 swaps), 1,897 moves and 234 victim moves completed, 4 of these second victim moves, in 283,711 cycles and 397 s | `make mig-2000` |
-| Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 384 cycles; the completion, which waits for every RenameAck fence, 536 cycles after the push | `make test` (top bench, `mig_bandwidth`) |
-| Demand to S and D during that move, share of unloaded | at least 80% | 104.8% at 0.81 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
-| The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 385 cycles after the push, share 96.1% (1.283 of 1.335 requests per cycle), completion after 1,048 cycles; seed 2 (on the revision before the issue-cycle change): 382 cycles, share 90.0% (1.230 of 1.367), completion after 800 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
-| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 386 cycles, completion 727 cycles after the push, demand share 91.0% at 0.47 requests per cycle unloaded, which does not saturate the slice | `make test` (top bench, `mig_one_slice`) |
+| Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 383 cycles; the completion, which waits for every RenameAck fence, 661 cycles after the push | `make test` (top bench, `mig_bandwidth`) |
+| Demand to S and D during that move, share of unloaded | at least 80% | 101.7% at 0.853 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
+| The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 384 cycles after the push, share 90.7% (1.224 of 1.350 requests per cycle), completion after 823 cycles; seed 2: 385 cycles, share 94.8% (1.247 of 1.315), completion after 1,174 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
+| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 386 cycles, completion 629 cycles after the push, demand share 76.8% at 0.627 requests per cycle unloaded, a listed known issue | `make test` (top bench, `mig_one_slice`) |
 | Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 96.0% of line points (1,002 of 1,044), 97.2% of branch points (1,594 of 1,640), 74 runs | `make coverage` |
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | +112.4 ps after synthesis, no failing endpoint (+24.1 ps by the synthesis estimate of the layout), on the revision before the last merge of main, whose slices differ only in the FIFO count | `make synth-slice` |
 | Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -106.6 ps after synthesis, 23,247 failing endpoints (-31.0 ps by the layout estimate, which leaves out paths between modules); +21.7 ps with no failing endpoint on the revision before the last merge of main, whose slices differ only in the FIFO count | `make synth` |
-| Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met by all 18, each in its own layout (table below) | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
-| Routed netlists of the 18 units above equal to their RTL | proved, exit status 0 | every one proved equivalent, with every unknown value of the RTL free (table below) | `make equiv EQUIV_TOP=<unit>` |
+| Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met by all 18, each in its own layout (table below), eight of them on RTL that has changed since (known issues) | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
+| Routed netlists of the 18 units above equal to their RTL | proved, exit status 0 | every one proved equivalent, with every unknown value of the RTL free (table below), eight of them against RTL that has changed since | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s, on an older revision of the RTL (not run again on this one) | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to their RTL, and to their RTL before the address acceptance moved into `tsp_io_accept` | proved, exit status 0 | all four proved equivalent: the write path with 2,203 compare points (1,673 outputs and 530 RAM pins) in 7 s against this revision's RTL and 16 s against the old RTL, the read path with 1,616 compare points in 22 s and 35 s | `make synth-unit SYNTH_UNIT=<unit>`, then `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` and `make equiv-old EQUIV_TOP=<unit>` |
 | Gate-level test, netlist of synthesis of the layout slice (535,531 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,716 checks passed and 0 failed, control outputs known on all 4,953 cycles after reset (seed 1). Its time and memory were not measured on this revision (69 s and 1.2 GiB on the previous one) | `make synth-slice`, then `make gl-slice` |
@@ -125,9 +125,9 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 126 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 3,277,246 in 134 s, safety and deadlock only | `make model` |
 
-Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`, on the RTL of this revision except where noted below.
+Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`, on the RTL of this revision except where noted below and for the eight units that the known issues name as changed since.
 Each layout routed every net with no router DRC violation, and recovery and removal were timed from clock tree synthesis on.
-The nine units that hold a `tsp_fifo` (`tsp_snoop_eng`, `tsp_slice_arb`, `tsp_slice_io_rsp`, `tsp_mshr`, `tsp_wbb`, `tsp_slice_ingress`, `tsp_page_filter`, `tsp_tt` and `tsp_mig_engine`) were laid out with the FIFO's count written as one enable and a two-way select on the push. In this revision the count is formed in a next-count block instead. Their routed netlists were proved equal to this revision's RTL (proof table below), while their cell counts after synthesis are those of the earlier form.
+The nine units that hold a `tsp_fifo` (`tsp_snoop_eng`, `tsp_slice_arb`, `tsp_slice_io_rsp`, `tsp_mshr`, `tsp_wbb`, `tsp_slice_ingress`, `tsp_page_filter`, `tsp_tt` and `tsp_mig_engine`) were laid out with the FIFO's count written as one enable and a two-way select on the push. In this revision the count is formed in a next-count block instead. Their routed netlists were proved equal to the RTL with the next-count block (proof table below), before the later changes of five of them, while their cell counts after synthesis are those of the earlier form.
 Six units whose ports need more die edge than a 40% core gives have a square die set by their pins (`DIE_SIDE_<unit>` in `syn/config.mk`).
 The flow time is the wall time of `make pnr` with two cores on a machine shared with other jobs.
 
@@ -188,7 +188,8 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
 | A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 383 cycles with a demand share of 93.1% |
 | Full-size timing is not closed | `make synth` misses 2.60 ns by 106.6 ps with 23,247 failing endpoints. All but 15 start at the victim exclusion's copies of the filter entry tags in each slice and run through the T3 compare and the SRRIP choice into the writeback buffer's line and part, the tag write register, the MSHRs and the replay queue; 15 run in the I/O bridge's write path (-75.1 ps). On the revision before the last merge of main, whose slices differ only in the FIFO count, `make synth` met 2.60 ns with +21.7 ps (estimate of the layout -33.0 ps) and `make synth-slice` with +112.4 ps. Earlier runs of this change gave -102.2, -196.1 and -159.1 ps for the top and -89.8, +128.4 and +41.0 ps for the layout slice, so the slack of the exclusion path moves by about 300 ps between runs after small changes elsewhere, and a single run ranks the paths only roughly |
-| The unloaded demand of the migration tests is lower than without the issue checks taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.335 requests per cycle to S and D against 1.478 on the same revision without this change, `mig_bandwidth` 0.81 against 0.83 and `mig_one_slice` 0.47 against 0.51, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates. Trial runs that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request in the candidate register did not restore it, so the cause was not traced. The shares and move times still meet their targets |
+| The saturating migration test accepts fewer requests unloaded than before the issue checks were taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.350 requests per cycle to S and D against 1.478 on the revision before that change, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates and `mig_bandwidth` rose from 0.83 to 0.853. Trials that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request did not change it, and the cause was not traced |
+| Top test `mig_one_slice` fails: a move between two colors of one slice leaves the demand 76.8% of its unloaded figure (target 80%) | with the tag row bypass the demand that the test offers to the two colors of slice 6 is accepted at 0.627 requests per cycle unloaded, up from 0.47, which is still below the 0.85 at which 128 passes of the move and an 80% share no longer fit in 400 cycles of one pipeline, yet only 0.482 per cycle is accepted until the end of RELEASE (386 cycles after the push). The cause of the lost share was not traced. The test is listed as a known issue |
 | Slice test `fwd_two_rows` no longer reaches its case | with the issue checks taken a cycle ahead, its 80 rounds of same-set reads under filler traffic reach no read that meets two queued tag rows of its set (seeds 1 and 2, and 600 rounds in a trial run), so the forward of the newer of two queued rows of a set is not exercised by any test. Taking the tag queue room from the current state or checking a new completion or replay head in its first cycle did not bring it back in trial runs, and the cause was not traced. The test is listed as a known issue in both slice test lists |
 | The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 535,531 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO (`u_io_rsp_fifo`, eight 528-bit entries) is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic is 1,433 cells, 426 of them registers: the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check. The count comes from one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
