@@ -127,7 +127,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 
 Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`, on the RTL of this revision except where noted below and for the eight units that the known issues name as changed since.
 Each layout routed every net with no router DRC violation, and recovery and removal were timed from clock tree synthesis on.
-The nine units that hold a `tsp_fifo` (`tsp_snoop_eng`, `tsp_slice_arb`, `tsp_slice_io_rsp`, `tsp_mshr`, `tsp_wbb`, `tsp_slice_ingress`, `tsp_page_filter`, `tsp_tt` and `tsp_mig_engine`) were laid out with the FIFO's count written as one enable and a two-way select on the push. In this revision the count is formed in a next-count block instead. Their routed netlists were proved equal to the RTL with the next-count block (proof table below), before the later changes of five of them, while their cell counts after synthesis are those of the earlier form.
+The nine units that hold a `tsp_fifo` (`tsp_snoop_eng`, `tsp_slice_arb`, `tsp_slice_io_rsp`, `tsp_mshr`, `tsp_wbb`, `tsp_slice_ingress`, `tsp_page_filter`, `tsp_tt` and `tsp_mig_engine`) were laid out with the FIFO's count written as one enable and a two-way select on the push. In this revision the count is formed in a next-count block instead. Their routed netlists were proved equal to the RTL with the next-count block (proof table below), before the later changes of six of them, while their cell counts after synthesis are those of the earlier form.
 Six units whose ports need more die edge than a 40% core gives have a square die set by their pins (`DIE_SIDE_<unit>` in `syn/config.mk`).
 The flow time is the wall time of `make pnr` with two cores on a machine shared with other jobs.
 
