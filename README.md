@@ -111,8 +111,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | +112.4 ps after synthesis, no failing endpoint (+24.1 ps by the synthesis estimate of the layout), on the revision before the last merge of main, whose slices differ only in the FIFO count | `make synth-slice` |
-| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -106.6 ps after synthesis, 23,247 failing endpoints (-31.0 ps by the layout estimate, which leaves out paths between modules); +21.7 ps with no failing endpoint on the revision before the last merge of main, whose slices differ only in the FIFO count | `make synth` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -90.7 ps after synthesis, 11 failing endpoints (+0.2 ps by the synthesis estimate of the layout). Best of the issue-cycle change: +128.4 ps on one of its earlier revisions | `make synth-slice` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -215.5 ps after synthesis, 2,848 failing endpoints (-19.3 ps by the layout estimate, which leaves out paths between modules). Best of the issue-cycle change: +21.7 ps with no failing endpoint on one of its earlier revisions, before the tag row forward was merged | `make synth` |
 | Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | met by all 18, each in its own layout (table below), eight of them on RTL that has changed since (known issues) | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
 | Routed netlists of the 18 units above equal to their RTL | proved, exit status 0 | every one proved equivalent, with every unknown value of the RTL free (table below), eight of them against RTL that has changed since | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_data_array` and `tsp_mshr` equal to their RTL | proved, exit status 0 | both proved equivalent, 13,426 and 5,279 compare points, 44 s and 79 s, on an older revision of the RTL (not run again on this one) | `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
@@ -187,7 +187,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
 | A move between two colors of one slice cannot meet 400 cycles and an 80% demand share at a saturating load | each line costs two passes of one pipeline (design review row 14). `mig_one_slice` runs a demand that does not saturate the slice, and there the move ends RELEASE in 383 cycles with a demand share of 93.1% |
-| Full-size timing is not closed | `make synth` misses 2.60 ns by 106.6 ps with 23,247 failing endpoints. All but 15 start at the victim exclusion's copies of the filter entry tags in each slice and run through the T3 compare and the SRRIP choice into the writeback buffer's line and part, the tag write register, the MSHRs and the replay queue; 15 run in the I/O bridge's write path (-75.1 ps). On the revision before the last merge of main, whose slices differ only in the FIFO count, `make synth` met 2.60 ns with +21.7 ps (estimate of the layout -33.0 ps) and `make synth-slice` with +112.4 ps. Earlier runs of this change gave -102.2, -196.1 and -159.1 ps for the top and -89.8, +128.4 and +41.0 ps for the layout slice, so the slack of the exclusion path moves by about 300 ps between runs after small changes elsewhere, and a single run ranks the paths only roughly |
+| Full-size timing is not closed | after the issue cycle's checks were taken a cycle ahead and held requests were written from a register, no failing endpoint is left in the arbiter or the hold buffer, and `make synth` met 2.60 ns once (+21.7 ps) on a revision of that change before the tag row forward and bypass. On this revision `make synth` misses by 215.5 ps with 2,848 failing endpoints: 896 run from the migration engine's operation queue read pointer (`u_op_stage.u_op_q`) into the page filters' fence, rename answer and rename-sent registers of every slice, and 1,952 from the victim exclusion's copies of the filter entry tags through the T3 compare and the SRRIP choice into the MSHR entries and the replay queue. `make synth-slice` misses by 90.7 ps with 11 endpoints, on the same exclusion path into the writeback buffer's entry state. With `SYNTH_SEED` 1 and 2 on the revision before the victim color fix it missed by 94.0 and 31.3 ps, and runs of the change's earlier revisions gave -89.8, +128.4, +41.0 and +112.4 ps, so the slack of the exclusion path moves by up to about 300 ps between runs. Computing the exclusion compare a stage earlier, on the row that enters the T3 register, and registering the engine's operation before the slices' filters are the changes left to make |
 | The saturating migration test accepts fewer requests unloaded than before the issue checks were taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.350 requests per cycle to S and D against 1.478 on the revision before that change, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates and `mig_bandwidth` rose from 0.83 to 0.853. Trials that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request did not change it, and the cause was not traced |
 | Top test `mig_one_slice` fails: a move between two colors of one slice leaves the demand 76.8% of its unloaded figure (target 80%) | with the tag row bypass the demand that the test offers to the two colors of slice 6 is accepted at 0.627 requests per cycle unloaded, up from 0.47, which is still below the 0.85 at which 128 passes of the move and an 80% share no longer fit in 400 cycles of one pipeline, yet only 0.482 per cycle is accepted until the end of RELEASE (386 cycles after the push). The cause of the lost share was not traced. The test is listed as a known issue |
 | Slice test `fwd_two_rows` no longer reaches its case | with the issue checks taken a cycle ahead, its 80 rounds of same-set reads under filler traffic reach no read that meets two queued tag rows of its set (seeds 1 and 2, and 600 rounds in a trial run), so the forward of the newer of two queued rows of a set is not exercised by any test. Taking the tag queue room from the current state or checking a new completion or replay head in its first cycle did not bring it back in trial runs, and the cause was not traced. The test is listed as a known issue in both slice test lists |
