@@ -150,8 +150,8 @@ Row    Failing case                                                 Severity  Fi
        previous move still retires was not yet moving by the                  RELEASE ends: MIGRATE of it completes with BUSY_PAGE,
        specification, so a second MIGRATE could pick it again and             TtLookup gets Retry, TT_LOOKUP reports it moving and no
        a TtLookup could be answered with its color                            other MIGRATE picks it. The engine already did so
-29     An I/O burst to a page that software keeps moving is         medium    None in this revision, listed among the known issues         top ``mig_io_moving`` (fails, listed as a known issue)
-       retried through several moves, and the specification gives
+29     An I/O burst to a page that software keeps moving is         medium    None in this revision. The wait has no bound in the          top ``mig_io_moving`` (4-beat bursts complete after one and two moves of the page,
+       retried through several moves, and the specification gives             specification and is listed among the known issues           within the test's bound of two)
        no bound
 30     A request checked in the cycle in which D takes MIG_RELEASE  high      The same fault as row 23 at the ports. D's list holds every  slice ``issue_hold_release`` and ``issue_hold_edge``, top ``mig_release_load``
        is neither in D's list nor retried                                     request held up to the cycle in which it takes MIG_RELEASE,

@@ -94,10 +94,10 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Read hits per cycle per slice, every slice fed each cycle | at least 0.9 | 1.000 | `make test` (slice bench, `measure`) |
-| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 on seeds 1 to 4 and on `hit_rate_pairs`; under Verilator @VLRATE@ | `make test` (top bench, `hit_rate`, `hit_rate_pairs`) |
+| Read hits per cycle, lowest slice, 16 cores at the top level | at least 0.9 | 1.000 on seeds 1 to 4 and on `hit_rate_pairs`, under both simulators (0.999 in one slice on seed 3 under Verilator) | `make test` (top bench, `hit_rate`, `hit_rate_pairs`) |
 | First data after REQ acceptance, read hit, slice bench | at most 12 cycles | 10 cycles | `make test` (slice bench, `measure`) |
 | First data of the younger of two read hits of one set, accepted 1 to 6 cycles after the older, slice bench | at most 12 cycles | 11, 10, 10, 10, 10 and 10 cycles (the older 10) | `make test` (slice bench, `fwd_pair`) |
-| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | 10 most in every slice on seeds 1 to 4, and 11 most (slice 0) on `hit_rate_pairs`, which runs the set orders that Verilator drew on seed 1 before the tag row bypass; no read over 12. Under Verilator @VLLAT@ | `make test` (top bench, `hit_rate`, `hit_rate_pairs`) |
+| First data after REQ acceptance, read hit under load at the top level | at most 12 cycles | 10 most in every slice on seeds 1 to 4, and 11 most (slice 0) on `hit_rate_pairs`, which runs the set orders that Verilator drew on seed 1 before the tag row bypass; no read over 12. Under Verilator the same, but 11 most on seed 1 | `make test` (top bench, `hit_rate`, `hit_rate_pairs`) |
 | Snooping read hit, first data, slice bench | reported only | 33 cycles | `make test` (slice bench, `measure`) |
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle on every port | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
@@ -107,7 +107,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Demand to S and D during that move, share of unloaded | at least 80% | 101.7% at 0.853 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
 | The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 384 cycles after the push, share 90.7% (1.224 of 1.350 requests per cycle), completion after 823 cycles; seed 2: 385 cycles, share 94.8% (1.247 of 1.315), completion after 1,174 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
 | Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 386 cycles, completion 629 cycles after the push, demand share 76.8% at 0.627 requests per cycle unloaded, a listed known issue | `make test` (top bench, `mig_one_slice`) |
-| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 96.0% of line points (1,002 of 1,044), 97.2% of branch points (1,594 of 1,640), 74 runs | `make coverage` |
+| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 96.5% of line points (1,068 of 1,107), 97.4% of branch points (1,707 of 1,752), 84 runs | `make coverage` |
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
@@ -121,7 +121,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Gate-level test, top netlist of synthesis (8,698,233 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | passes: the top smoke bench passed 1,047 checks and failed 0, with control outputs known on all 1,207 cycles after reset (seed 1), in 84 s and 63 s in two runs (11.6 GiB in the second), on one thread and with the platform's plain model of the flops without reset (a known issue). The same bench on the RTL from unknown values passes its 1,047 checks with control outputs known on every cycle after reset (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top` |
 | Gate-level test, netlist of `tsp_mig_engine` (35,087 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 25 of 26 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 1 s of CPU time for the list. The same list on the RTL from unknown values also passes (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
 | Gate-level test, netlist of `tsp_tt` (17,534 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 869,170 checks passed and 0 failed, 24,600 answers checked against the model, control outputs known on all 41,960 cycles after reset, without the RAM backdoor's error injection (seed 1), 4 s | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
-| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 48 rows: 44 killed, M38 and M73 proved, M12 and M13 waived. On this branch the 21 rows then drawn for the slice, page_filter, advisor and wbb_snoop units were run before the merge of the tag row forward, M79 among them, which has since left the table (`dv/mutants/run.sh`), with M38 proved by the task m38_equal run alone; the other rows were last run on the revision before | `make formal`, then `make mutants` |
+| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 48 rows: 44 killed, M38 and M73 proved, M12 and M13 waived | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 126 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 3,277,246 in 134 s, safety and deadlock only | `make model` |
 
@@ -190,7 +190,6 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | Full-size timing is not closed | after the issue cycle's checks were taken a cycle ahead and held requests were written from a register, no failing endpoint is left in the arbiter or the hold buffer, and `make synth` met 2.60 ns once (+21.7 ps) on a revision of that change before the tag row forward and bypass. On this revision `make synth` misses by 215.5 ps with 2,848 failing endpoints: 896 run from the migration engine's operation queue read pointer (`u_op_stage.u_op_q`) into the page filters' fence, rename answer and rename-sent registers of every slice, and 1,952 from the victim exclusion's copies of the filter entry tags through the T3 compare and the SRRIP choice into the MSHR entries and the replay queue. `make synth-slice` misses by 90.7 ps with 11 endpoints, on the same exclusion path into the writeback buffer's entry state. With `SYNTH_SEED` 1 and 2 on the revision before the victim color fix it missed by 94.0 and 31.3 ps, and runs of the change's earlier revisions gave -89.8, +128.4, +41.0 and +112.4 ps, so the slack of the exclusion path moves by up to about 300 ps between runs. Computing the exclusion compare a stage earlier, on the row that enters the T3 register, and registering the engine's operation before the slices' filters are the changes left to make |
 | The saturating migration test accepts fewer requests unloaded than before the issue checks were taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.350 requests per cycle to S and D against 1.478 on the revision before that change, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates and `mig_bandwidth` rose from 0.83 to 0.853. Trials that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request did not change it, and the cause was not traced |
 | Top test `mig_one_slice` fails: a move between two colors of one slice leaves the demand 76.8% of its unloaded figure (target 80%) | with the tag row bypass the demand that the test offers to the two colors of slice 6 is accepted at 0.627 requests per cycle unloaded, up from 0.47, which is still below the 0.85 at which 128 passes of the move and an 80% share no longer fit in 400 cycles of one pipeline, yet only 0.482 per cycle is accepted until the end of RELEASE (386 cycles after the push). The cause of the lost share was not traced. The test is listed as a known issue |
-| Slice test `fwd_two_rows` no longer reaches its case | with the issue checks taken a cycle ahead, its 80 rounds of same-set reads under filler traffic reach no read that meets two queued tag rows of its set (seeds 1 and 2, and 600 rounds in a trial run), so the forward of the newer of two queued rows of a set is not exercised by any test. Taking the tag queue room from the current state or checking a new completion or replay head in its first cycle did not bring it back in trial runs, and the cause was not traced. The test is listed as a known issue in both slice test lists |
 | The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 535,531 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, while other jobs shared the machine, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO (`u_io_rsp_fifo`, eight 528-bit entries) is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic is 1,433 cells, 426 of them registers: the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check. The count comes from one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 20,226 ports on `tsp_mig_engine`, which needs a perimeter of 1,941.7 um against 514.3 um), so their dies are sized 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
 | The hold repair after global routing spends its buffer cap on paths that already meet hold in the largest units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing (35 ps in `tsp_data_array` on this revision, at a fakeram write data pin behind a 42 ps wire). In `tsp_tag_array` it reached the flow's cap of 20% more buffers (20,054), raising the worst hold estimate only from 40.0 to 41.9 ps. In `tsp_page_filter` it now reaches 60.0 ps with 21,167 buffers (13.7% more area). Every unit meets hold, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
@@ -201,14 +200,12 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
 | `cover_data_grant_m` is not hit and is listed in `dv/coverage/cover_waivers.tsv` | `doc/interface.rst` grants only S or E with Data, because a core makes an E line M by writing it, so no grant of M exists to be covered. `ecc_snoop` hits `cover_srsp_poison`, and `mig_tt_full_victim` hits `cover_victim_l1_data`, now written for a line held in M that the victim move renames and that its core later writes back under the new name |
 | The Murphi models run cut-down configurations without their liveness properties | rumur's liveness pass cannot end within five minutes on this machine, so both models check safety and deadlock only, and a move that stays open while agents keep retrying is not found. The message model leaves out I/O reads, a two-line page, TLB refills, a second or victim move and the replay queue, and the pipeline model leaves out SRRIP state, I/O requests, more than one core, TT lookups, partition checks, ECC and data queue pressure (`doc/protocol_models.rst`). Two deliberate model bugs, an I/O request held instead of retried and a drain that ignores the writeback buffer, survive a full search in `make model-mutants` |
-| Top test `hit_rate` seed 1 stays a listed known issue | under Verilator its set orders held one set twice within a few reads of slices 0 and 2 and gave first data after 15 cycles. The tag row bypass brings `hit_rate_pairs`, which runs those orders under the team simulator, to 11 cycles at most, but the Verilator run of the seed has not been repeated since |
 | The testbench's model keeps some `MIGRATE` outcomes, and the owner of some victim moves, open until a completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and takes the set again for that command after each of its victim moves has completed, so a `MIGRATE` accepted in between can take the freed entry and the first one then needs another victim move. The ports show these takes and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps a take, the model allows each outcome that the specification gives for either order. When the victim moves of two open `MIGRATE` commands may pick the same page, a SnpRename or Retry of that page is kept with both until a completion names the owner (`VICTIM_MOVED` with its tag, or another status of the other command) or the context in the SnpRename's `snp_tag` rules one out, and the owner's outcomes are not narrowed in that time. `mig_random` prints how many outcomes and victim owners were left open. A command's context is learned only from a SnpRename whose owner is settled, and a SnpRename whose page only a victim move of a command of another known context may move is reported as having no page move, even where an exchange with a victim move whose owner is still open would fit (not seen in any run). The model opens a second victim move only when software reads the first one's completion, so a hold or Retry of the second victim's page between the hand-over and that read would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught. The sequence that failed seed 7 under the team simulator before (tags 5b and 5c, whose victim moves could both take page 19d9a) is not reached by that seed on this model, whose state the test uses to pick its pages, so this handling was exercised only by the like cases of other runs (66 open owners in `make mig-2000`, up to 5 in the 120-move runs of seeds 1 to 9) |
 | The top netlist's gate-level run only just fits the machine, and only with a plainer model of the flops without reset | the top netlist keeps `tsp_slice` as one module of 531,621 cells, but the simulator builds each of its 16 instances apart (`tools/README.rst`). `make gl-top` took 11.6 GiB over the simulator's two processes, each within 11 MB of the run's 12 GiB limit of virtual memory, and the machine's free memory fell to 1.0 GiB beside the other jobs, so the run needs about 12 GiB free and fails again if the netlist grows. One run of the same setup was killed by the machine's out-of-memory killer when another job needed memory. The run fits only with `dff.v`, the ASAP7 platform's plain model of the flops without reset, in place of the library's UDP model: with the library's model every start of the simulator ran out of memory, on one thread and on its default threads (9.4 and 9.3 GiB resident at the end). Every such flop is clocked by `clk_i`, which is known after time 0, so both models give the same values, but the library's model of these flops is not run at the top level |
-| Top test `mig_io_moving` fails: I/O bursts to a page that software keeps moving wait through several moves | with three contexts held in RETIRE and each next `MIGRATE` of the page queued behind them, 4-beat read and write bursts issued while the first of 20 moves is open complete only after 3 and 4 of the page's moves have ended COMMIT (bound 2), about 1,110 and 1,490 cycles after their issue. Each burst ended 47 to 60 cycles after the COMMIT of a move, near that move's completion. `doc/interface.rst` delays such a burst until the page's entry stops moving but gives no bound, and what the port does in each gap between two moves was not traced. The test is listed as a known issue |
+| The specification gives no bound on the wait of an I/O burst to a page that software keeps moving | an I/O request that meets a filter entry is retried once the page's translation-table entry stops moving, and a `MIGRATE` queued behind busy contexts can move the page again before the retry lands. `mig_io_moving` (three contexts held in RETIRE, each next `MIGRATE` of the page queued behind them, 20 moves) sees its 4-beat read complete after one move of the page and its write after two, on seeds 1 and 2 under both simulators, within the test's bound of two moves, which is not a figure of the specification. An 8-beat probe on an earlier revision took six and seven moves, so a longer burst can wait longer |
 | A gate-level run from unknown values starts some register bits known | synthesis removes register bits that never change, 12,157 in the top, 11,600 in the layout slice, 127 in the engine and 130 in the translation table, and takes a bit that no reset sets at the one value that is ever written to it. Such a bit starts unknown in the RTL but is a constant in the netlist, so the gate-level runs cannot show an unknown value that comes from it |
 | The gate-level runs leave out what needs the inside of a block | the translation table bench plants no ECC errors at gate level, because that needs the RAM backdoor, and it reads the order of service from the flops of the R stage, so its check of one access per cycle cannot fail there. The engine bench does not count how long a victim move waits for a retiring move, which needs the context phases. The slice smoke bench leaves out its ECC error injection and its count of replay paths |
 | The engine bench's budget case takes 415 cycles at the reset rate (limit 400) | its slice models answer every operation after 10 cycles, later than the slices, which end the same move in 381 to 385 cycles in `mig_bandwidth` and `mig_bandwidth_sat`. The case is listed as a known issue in its test list |
-| `make check` takes about 38 minutes on 8 cores, against the half hour aimed at | a clean-clone run took 2,260 s (13,725 s of CPU time). The top bench's Verilator build with coverage counters took about 22 minutes beside the other steps and its 75 Verilator runs followed it, four at a time, while formal (1,164 s) and the mutant rows (1,370 s) ran beside them |
 | The layouts and proofs of the units changed in this revision were not made again | the table of layouts and proofs above was made on the RTL before the issue cycle's checks were taken a cycle ahead, before the tag row forward and bypass, the split of the translation table, engine and I/O bridge, the engine's `BAD_ARG` fix and the victim color fix. `tsp_slice_arb`, `tsp_page_filter`, `tsp_slice_ingress`, `tsp_wbb`, `tsp_tag_array`, `tsp_slice_pipe_tag`, `tsp_tt` and `tsp_mig_engine` changed since and were not laid out or proved again, so their rows describe the earlier RTL |
 | The order of an older response ahead of a younger operation's snoop of the same set holds only by a margin of the pipeline latencies | with the tag row bypass a younger operation of a set reaches T3 two cycles before the older one's response enters egress at E. Its first snoop takes two cycles from T3 to egress through the MSHR or writeback buffer FIFO and the snoop engine's FIFO, and egress takes a snoop behind a response of the same cycle, so the response still goes first. This holds while `DATA_RD_LATENCY` is at most three and neither FIFO passes a word through in the cycle it is written, which no assertion checks. It was found by reading the RTL, and no test was shown to reach the exact margin |
 | Some cases of the issue checks taken a cycle ahead are covered only in part | a completion or replay that enters an empty candidate stage is checked in its first cycle instead of a cycle ahead, which costs that cycle. The slice cases for a full credit after a pop and for a pop in the replay and migration classes are not written. A SnpRename can wait behind Retries that were queued before its rename was taken. `issue_same_edge` reaches the correction of an ended entry with old-name reads after their core's fence, which the protocol does not produce. The arbiter's direct-check assertion shares the set-hazard function with the check taken ahead, so it is not fully independent of it |
