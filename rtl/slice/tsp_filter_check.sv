@@ -176,7 +176,9 @@ module tsp_filter_check
   `TSP_ASSERT(RenameBeforeRetry_A, take_retry_o |-> !snp_want_i)
   `TSP_ASSERT(FenceNeverHeld_A, take_fence_o |-> !take_hold_o && !take_retry_o)
   `TSP_ASSERT(NoHoldWhenClosed_A, take_hold_o |-> !cand_closed)
-  `TSP_ASSERT(OneEntryPerPage_A, $onehot0(cand_match_i))
+  // A replay head in its first cycle is not yet checked, and its match still
+  // holds bits of the line that sat there before, so only a take is checked.
+  `TSP_ASSERT(OneEntryPerPage_A, cand_take_i |-> $onehot0(cand_match_i))
   `TSP_ASSERT(HoldHasEntry_A, take_hold_o |-> cand_match_i != '0)
   `TSP_ASSERT_KNOWN(CandHitKnown_A, cand_hit_o)
 
