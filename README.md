@@ -102,7 +102,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Reads in flight per AXI port, clean streaming misses | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle on every port | `make test` (top bench, `mem_stream`) |
 | Reads in flight per AXI port, streaming misses with dirty victims | at least 58 | 59.0 average, 59 most, 1.000 lines per cycle read and 1.000 written on every port | `make test` (top bench, `mem_stream`) |
 | Isolation, victim accesses that differ with 15 aggressors | 0 | 0 of 2,000 | `make test` (top bench, `isolation`) |
-| Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none seen by the checks under the team simulator (seed 7, `+MIGRATIONS=2000`, this revision): 2,000 `MIGRATE` commands issued, 100 of them in 50 swaps, 1,907 moves and 239 victim moves completed, 10 of these a command's second victim move, 115 moves counted as swaps and 444 within one slice; 1,216,013 checks passed and 0 failed (410,772 data checks, 225,224 snoops) in 282,474 cycles. The page filter's assertion `OneEntryPerPage_A` fired once in this run on a replay candidate that was not yet checked, whose match still held a bit of the line before it, while every valid filter entry held its own page. The assertion now checks only a taken candidate, and the run of the same command after that change passed the same 1,216,013 checks with no assertion failing. The Verilator run of the same command on this revision is given in the known issues if it did not finish | `make mig-2000` |
+| Random page moves under traffic from 16 cores and DMA, line lost, duplicated, stale or at a wrong address | none in 2,000 moves | none seen by the checks under the team simulator (seed 7, `+MIGRATIONS=2000`, this revision): 2,000 `MIGRATE` commands issued, 100 of them in 50 swaps, 1,907 moves and 239 victim moves completed, 10 of these a command's second victim move, 115 moves counted as swaps and 444 within one slice; 1,216,013 checks passed and 0 failed (410,772 data checks, 225,224 snoops) in 282,474 cycles. The page filter's assertion `OneEntryPerPage_A` fired once in this run on a replay candidate that was not yet checked, whose match still held a bit of the line before it, while every valid filter entry held its own page. The assertion now checks only a taken candidate, and the run of the same command after that change passed the same 1,216,013 checks with no assertion failing. Under Verilator (seed 7, the coverage build of `make test`, on this revision before that change of the assertion): 2,000 `MIGRATE` commands, 154 of them in 77 swaps, 1,932 moves and 227 victim moves completed, 6 second victim moves, 160 swap moves and 365 within one slice; 1,170,742 checks passed and 0 failed (394,557 data checks, 217,187 snoops) in 266,464 cycles, 1,046 s of wall time, with no assertion failing | `make mig-2000` |
 | Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 383 cycles; the completion, which waits for every RenameAck fence, 661 cycles after the push | `make test` (top bench, `mig_bandwidth`) |
 | Demand to S and D during that move, share of unloaded | at least 80% | 101.7% at 0.853 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
 | The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 384 cycles after the push, share 90.7% (1.224 of 1.350 requests per cycle), completion after 823 cycles; seed 2: 385 cycles, share 94.8% (1.247 of 1.315), completion after 1,174 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
