@@ -157,12 +157,19 @@ coverage:
 # Long page migration run, outside CI
 # ============================================================================
 
-.PHONY: mig-2000
+.PHONY: mig-2000 mig-2000-team
 mig-2000: $(BUILD)/vl/top/Vtb_top
 	@mkdir -p $(BUILD)/results
 	$(BUILD)/vl/top/Vtb_top $(subst @TEST@,mig_random,$(subst @SEED@,7,$(VL_RUN))) +MIGRATIONS=2000 \
 	  +verilator+coverage+file+$(BUILD)/results/mig-2000.dat \
 	  > $(BUILD)/results/mig-2000.log 2>&1; status=$$?; tail -n 8 $(BUILD)/results/mig-2000.log; exit $$status
+
+# the same run under the team simulator
+mig-2000-team:
+	@mkdir -p $(BUILD)/results
+	$(subst @TEST@,mig_random,$(subst @SEED@,7,$(call team_sim_cmd,dv/tb/tb.f,tb_top,tsp_llc_top,mig-2000))) \
+	  +MIGRATIONS=2000 > $(BUILD)/results/mig-2000-team.log 2>&1; status=$$?; \
+	  tail -n 8 $(BUILD)/results/mig-2000-team.log; exit $$status
 
 # ============================================================================
 # Mutants (deliberate test bugs, applied to copies only)

@@ -73,7 +73,7 @@ A unit bench is built under Verilator only for the copies of `make mutants` and 
 `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and the simulation runs of their assertions.
 `make mutants` applies the deliberate test bugs of `dv/mutants/mutants.tsv` to copies and checks under Verilator that their tests catch them.
 `make coverage` merges the line, branch and cover point data of the top bench's Verilator runs in `make test`, compares line and branch coverage with the target and checks that every cover point of `doc/test_plan.rst` is hit or waived with its reason in `dv/coverage/cover_waivers.tsv`.
-`make mig-2000` runs 2,000 random page moves under traffic in the top bench, outside CI.
+`make mig-2000` runs 2,000 random page moves under traffic in the top bench under Verilator, and `make mig-2000-team` the same run under the team simulator, both outside CI.
 `make model` runs the Murphi models, and `make synth-slice` and `make synth` run synthesis; these three are outside CI.
 `make pnr` places and routes a netlist of synthesis under the stock OpenROAD flow at the slow (WC) and fast (BC) ASAP7 corners, with the settings of `syn/config.mk` and the constraints of `syn/constraints.sdc`, and reports routing, router DRC and the slack of each corner.
 `make equiv` proves a routed or synthesized netlist equal to its RTL whatever value an unknown (x) of the RTL holds, `make equiv-old` proves a unit's netlist of synthesis against the RTL of an older revision (by default the I/O paths before `tsp_io_accept` took their address acceptance), and `make gl-slice` runs the slice smoke bench without its backdoor error injection (`dv/gl/tb_slice_gl.f`) on the netlist of the layout slice from unknown values.
