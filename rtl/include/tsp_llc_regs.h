@@ -33,8 +33,8 @@
 #define TSP_REG_CPL0         0x0070u
 #define TSP_REG_CPL1         0x0074u
 #define TSP_REG_CPL_POP      0x0078u
-#define TSP_REG_MON_SEL      0x0080u
 #define TSP_REG_CPL2         0x007Cu
+#define TSP_REG_MON_SEL      0x0080u
 #define TSP_REG_MON_DATA     0x0084u
 #define TSP_REG_TRK_SEL      0x0088u
 #define TSP_REG_TRK_DATA     0x008Cu
@@ -52,7 +52,7 @@
 /* ========================================================================== */
 
 #define TSP_ID_VALUE             0x54535001u
-#define TSP_TOKEN_RATE_RESET     0x00000033u
+#define TSP_TOKEN_RATE_RESET     0x0000002Du
 #define TSP_TOKEN_DEPTH_RESET    0x00000010u
 #define TSP_ADV_WEIGHTS_RESET    0x10001000u
 #define TSP_ADV_MASK_RESET       0xFFFFFFFFu
