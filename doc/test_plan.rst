@@ -1,11 +1,49 @@
-=================================
-Transept-LLC Top-Level Test Plan
-=================================
+=======================
+Transept-LLC Test Plan
+=======================
 
 .. sectnum::
 
-Testbench
-=========
+Testbenches
+===========
+
+``make test`` runs every bench of ``dv/benches.mk`` on its own test list.
+Every bench runs under the team simulator.
+The top bench also runs under Verilator, whose runs give the line, branch and cover point figures, and a unit bench is built for Verilator only by ``make mutants`` or on request (``make test-NAME-vl``).
+The benches are listed below.
+
+============  ==============================  ============================================  ============================================
+Bench         Testbench                       Units under test                              Test list
+============  ==============================  ============================================  ============================================
+secded        ``tb_secded``                   ``tsp_secded_enc``, ``tsp_secded_dec``        ``dv/unit/default.list``
+common        ``tb_common``                   ``tsp_fifo``, ``tsp_rr_arb``,                 ``dv/unit/default.list``
+                                              ``tsp_rst_sync``, ``tsp_ram_1p``,
+                                              ``tsp_ram_2p``
+arrays        ``tb_arrays``                   ``tsp_tag_array``, ``tsp_data_array``         ``dv/unit/default.list``
+wbb_snoop     ``tb_wbb_snoop``                ``tsp_wbb``, ``tsp_snoop_eng``                ``dv/unit/miss_side/tb_wbb_snoop.list``
+color_mon     ``tb_color_mon``                ``tsp_color_mon``                             ``dv/unit/miss_side/tb_color_mon.list``
+egress        ``tb_egress``                   ``tsp_slice_egress``                          ``dv/unit/miss_side/tb_egress.list``
+page_filter   ``tb_page_filter``              ``tsp_page_filter``                           ``dv/unit/page_filter/tb_page_filter.list``
+fault_merge   ``tb_fault_merge``              ``tsp_fault_merge``                           ``dv/unit/miss_side/tb_fault_merge.list``
+hot_tracker   ``tb_hot_tracker``              ``tsp_hot_tracker``                           ``dv/unit/tracker/tb_hot_tracker.list``
+io_bridge     ``tb`` (``tb_io_bridge.sv``)    ``tsp_io_bridge``                             ``dv/unit/default.list``
+ctrl          ``tb`` (``tb_ctrl.sv``)         ``tsp_ctrl``                                  ``dv/unit/default.list``
+mem_master    ``tb_mem_master``               ``tsp_mem_master``                            ``dv/unit/default.list``
+tt            ``tb_tt``                       ``tsp_tt``                                    ``dv/unit/default.list``
+slice_smoke   ``tb_slice_smoke``              ``tsp_slice``                                 ``dv/unit/default.list``
+slice         ``tb_slice``                    ``tsp_slice``                                 ``dv/slice_tb/tests.list``
+slice_layout  ``tb_slice``                    ``tsp_slice`` with ``TSP_LAYOUT_SLICE``       ``dv/slice_tb/tests_layout.list``
+top           ``tb_top``                      ``tsp_llc_top``                               ``dv/tests/tests.list``
+top_smoke     ``tb_llc_top_smoke``            ``tsp_llc_top``                               ``dv/unit/default.list``
+advisor       ``tb_advisor``                  ``tsp_advisor``                               ``dv/unit/advisor/tb_advisor.list``
+mig_engine    ``tb_mig_engine``               ``tsp_mig_engine``                            ``dv/unit/mig_engine/tb_mig_engine.list``
+============  ==============================  ============================================  ============================================
+
+``dv/unit/default.list`` holds the single case ``default`` with seed 1.
+A list row may carry a known-issue reason, and such a case does not fail ``make test``.
+
+Top-Level Testbench
+-------------------
 
 The top-level testbench (``dv/tb/tb_top.sv``) drives ``tsp_llc_top`` from 16 L1 agents on the mesh ports, a memory model on the four AXI master ports, a DMA agent on the AXI slave port and an APB driver.
 The scoreboard and the data checker compare the design's answers with the reference model, and each test ends with its count of passed and failed checks.
@@ -98,7 +136,7 @@ The tests of page migration are listed below.
 =======================  =====  ====================================================================================
 Test                     Seeds  Checks
 =======================  =====  ====================================================================================
-mig_random               1 7    Random moves under traffic from every core and DMA
+mig_random               1, 7   Random moves under traffic from every core and DMA
 mig_bandwidth            1      Time of a move of 64 resident lines, 16 dirty, slice to slice, and demand during it
 mig_bandwidth_sat        1, 2   The same move and figures, with every core but the probe loading one line in each
                                 of 240 sets of S and of D, so that both slices are offered a request in every cycle
@@ -150,6 +188,229 @@ mig_io_moving            1, 2   An I/O read and write to a page moved back and f
                                 queued while the other three contexts are busy, each burst complete within two
                                 moves of the page after its issue
 =======================  =====  ====================================================================================
+
+Slice Tests
+===========
+
+The slice bench (``dv/slice_tb/tb_slice.sv``) drives one ``tsp_slice`` from core, memory, translation-table and I/O models and checks every answer against one slice of the reference model.
+A shadow of the tag array is compared with every tag row the slice reads.
+The bench ``slice_layout`` runs the same cases on the layout slice, except ``ecc_tag_busy`` and ``ecc_tag_occ``, with the same seeds.
+
+Service, Errors and Reset
+-------------------------
+
+The cases of normal service, errors and reset are listed below.
+
+====================  =========  ====================================================================================
+Case                  Seeds      Checks
+====================  =========  ====================================================================================
+miss_hit              1, 2       In each bank a miss, an Evict, a hit with no owner or sharer (Data E, no snoop) and
+                                 a hit with an owner (SnpShr, Data S)
+service_table         1, 2       Every row of the service table: RdShared on a miss, an owner and sharers, RdUnique
+                                 with three sharers, Upgrade from a sharer and from a core that is not one, WriteBack
+                                 and Evict from the owner
+stale_wb_evict        1, 2       A WriteBack crossing a SnpInv or SnpShr is answered from the writeback buffer and
+                                 then acknowledged as stale, and an Evict crossing a snoop changes nothing
+lost_upgrade          1, 2       An Upgrade whose S copy a RdUnique invalidated on the way is served as RdUnique
+busy_victim           1, 2, 3    A way held busy by a snoop for a hit is chosen as the victim, the miss waits, and
+                                 the lines that miss afterwards are those of the reference model
+mshr_full             1, 2       Misses to 48 sets, more than the slice has MSHRs, then a second request to every
+                                 line and a hit with a snoop, one memory read per line
+dirty_victim          1, 2       In each bank a miss whose victim is dirty writes memory once, and a dirty victim
+                                 owned in an L1 is back-invalidated and its L1 data reaches memory
+wb_read_order         1, 2       A line evicted dirty and asked for again at once is not read before its write
+                                 response
+io_partial_write      1, 2       Partial I/O writes to a dirty hit, to a line held in M (SnpInv first) and to a miss,
+                                 full writes and reads, and the partition check of I/O
+wb_stream             1          A miss stream from 16 cores in which every miss replaces a dirty line
+victim_latency        1, 2, 3    The same 80 requests to one set miss on exactly the reference model's lines at 4 to
+                                 6 and at 250 to 400 cycles of memory latency
+part_viol             1, 2       Error, fault record and no allocation on a partition violation, and WriteBack and
+                                 Evict never checked
+mem_error             1, 2       Memory read and write error responses, including a write error on a dirty victim
+poison                1, 2       Poison from memory kept in the cache and in memory, and a partial I/O write that
+                                 clears the poison of a covered word and keeps that of a partly covered one
+ecc_tag               1, 2, 3    A single tag error corrected and served as a hit, a double error answered with Error
+                                 and the way invalidated
+ecc_tag_busy          1, 2, 3    An uncorrectable way reserved for its MSHR, found by a miss to the set and by the
+                                 fill's own pass, and a snoop in flight on a line dirty only in the slice, with the
+                                 rebuilt entry and its RRPV checked against the model
+ecc_tag_occ           1, 2, 3    Occupancy lowered from a lost way's entry as read, for one way and for two ways of
+                                 one row in one pass
+victim_color          1, 2       A miss of one color that evicts a line of another color lowers the occupancy of the
+                                 evicted line's color in the layout slice, where one set holds lines of up to four
+                                 colors
+ecc_data              1, 2, 3    A single data error corrected, and a double error poisoned and still poisoned when
+                                 read again
+reset_traffic         1, 2, 3    Reset asserted away from the clock edge in mid traffic, and a request presented
+                                 through initialization and accepted in its first cycle
+tt_lookup             1          32 TtLookup requests passed to the translation table and answered with TtResp, with
+                                 backpressure on the table and on DN
+random                1 to 6     Random MESI traffic on a crowded set and three others with backpressure and SRSP
+                                 delays, the directory checked against the model, every line read back and no Error
+random_stress         1, 2, 3,   The same on two crowded sets, with deep queues, memory latency from 10 to 200 cycles
+                      4          and heavier backpressure
+random_rd_err         1, 2, 3    ``random_stress`` with a memory read error on 5% of the reads
+measure               1          First-data latency of unloaded read hits (at most 12 cycles) and the rate of uniform
+                                 read hits, with read hits that snoop an owner reported only
+====================  =========  ====================================================================================
+
+Page Moves and the Issue Cycle
+------------------------------
+
+The cases of the migration class, the issue cycle and the tag row forward are listed below.
+
+====================  =========  ====================================================================================
+Case                  Seeds      Checks
+====================  =========  ====================================================================================
+mig_move              1, 2       A one-slice move with requests held in HOLD, an I/O request answered with Retry, 48
+                                 of 64 lines moved without a memory read, a dirty victim of an install written back,
+                                 one SnpRename with the new color, four forwards, and the moved lines hit under the
+                                 new name
+mig_hold_full         1, 2       Ten WriteBacks for eight line buffers and 40 reads for 32 entries during HOLD, with
+                                 the surplus retried and every request served in D after the move
+mig_replay_drain      1, 2       HOLD waits for a request of the page in the replay queue
+mig_wbb_drain         1, 2       HOLD waits for the page's writeback entry
+issue_hold_release    1, 2       A hold still in the write register when D takes MIG_RELEASE and at the last fence of
+                                 a retiring entry is answered
+issue_same_edge       1, 2       Filter entries set, made retiring and ended at one edge, with reads of their pages
+                                 at that edge
+issue_hold_last       1, 2       Two holds at the last free hold entry in adjacent cycles
+issue_set_free        1, 2       A stale Evict and a read hit that write no tag row free their set, so a read of that
+                                 set within 12 cycles issues
+issue_pop_check       1, 2       Requests and completions of one set back to back, so that the head that replaces a
+                                 popped one is checked against the popped operation's set
+issue_hold_edge       1, 2       Holds granted in the last cycle of S's forward walk and in the cycle D takes
+                                 MIG_RELEASE with an empty list, and a filtered head behind a pop
+issue_retry_dn        1, 2       DN held for 200 cycles while reads of a retiring page are retried and a second
+                                 context's SnpRename waits, after which the SnpRename leaves behind at most the
+                                 Retries already queued and every read is answered
+fwd_pair              1, 2       Two read hits of one set at every gap: first data within 12 cycles, with the older
+                                 row taken as written, from the queue and after its drain
+fwd_drain_read        1, 2       A read in the cycle its set's row leaves the queue for the SRAM
+fwd_two_rows          1, 2       A read that meets two queued rows of its set takes the newer
+fwd_full              1, 2       A full tag queue stops issue to its bank until it drains, and a later read takes its
+                                 row from behind the rows of the burst
+fwd_slot_shift        1, 2       A forward from a queue slot followed by a drain that shifts the slot, with exactly
+                                 one row forwarded
+fwd_owner_snoop       1, 2       A RdShared right behind a RdUnique of the same line takes the new owner from the
+                                 queued row and snoops it
+fwd_ecc               1, 2, 3    Single and double errors in an SRAM row and in a queued row end alike, and an SRAM
+                                 row in error under a newer queued row is never seen
+fwd_ue_twice          1, 2       An uncorrectable way read twice in a row is logged and lowered once
+====================  =========  ====================================================================================
+
+Unit Tests
+==========
+
+Each unit bench drives one unit, or a small group of units, at its ports and compares its outputs with a model or with expected values written from the specification.
+The unit benches are listed below with their seeds.
+
+==============  ===========  ======================================================================================
+Bench           Seeds        Checks
+==============  ===========  ======================================================================================
+secded          1            The encoder and decoder of the data words and the tag ways against an independent
+                             Hsiao code: every single error corrected and every pair of errors of a 72-bit word
+                             detected
+common          1            The FIFO and the round-robin arbiter against models, the reset synchronizer released
+                             on the second edge and asserted without a clock, and every macro choice and flop shape
+                             of the two RAM wrappers
+arrays          1            Tag and data arrays against a model of the SRAM and its queues, at the product's queue
+                             depths and with two-entry queues, with single and double errors and the directed
+                             forward cases of the tag row
+wbb_snoop       1, 2, 3      Writeback buffer and snoop engine: back-invalidation, snoop data ahead of late victim
+                             data, victims with nothing to do, reallocation of a line whose old entry waits, write
+                             errors, a full buffer and reset in traffic
+color_mon       1, 2, 3      Counting rules of the color monitor against a model: the snapshot cycle, epoch-valid
+                             flops, allocation and eviction in one event, lost ways of three partitions, saturation
+                             and reset in traffic
+egress          1, 2, 3      DN order and fields of responses, snoops and TT answers, at least 0.9 responses per
+                             cycle, backpressure and reset with messages queued
+page_filter     see below    Holds, Retry answers, forwards, drains, victim exclusion and retirement of the page
+                             filter against a model
+fault_merge     1, 2, 3      Records of every source in source order, drops counted once the FIFO is full, and
+                             reset with records held
+hot_tracker     see below    Tracker counts, replacement, halving at snapshots, frees and lookups against a model
+io_bridge       1            Burst splitting, names and home slices, strobes, the current color and repeated
+                             lookups of a moving page, unsupported bursts, TT errors, response order, same-ID
+                             order, Retry resends, SLVERR, poison, rename notices and bursts cut by a failed lookup
+ctrl            1            Register reset values and access types, unmapped addresses, partition masks, fault
+                             records, counters and interrupt causes, the log's full and half-full rules, every
+                             command and completion rule, the epoch timer and the monitor and tracker windows
+mem_master      1            ID routing, addresses rebuilt from names, errors and poison under random backpressure,
+                             and round-robin fairness of reads and writes when every slice always requests
+tt              1            The reset sweep, lookups, victim choice and SET_MOVING answers against a model, one
+                             lookup per cycle, single and double errors in stored entries and random traffic from
+                             every port
+slice_smoke     1            A directed sequence from a miss to a writeback through the slice, I/O reads and
+                             writes, a memory error, a partition violation, a busy victim, ECC, hit latency and
+                             rate, and usage, with every control output known after reset
+top_smoke       1            The top's wiring: initialization, the table's clear sweep, a miss on every memory
+                             port, a TtLookup through a slice and a TT_LOOKUP command
+advisor         1, 2, 3      ADVISE against hand-worked values and a model of the cost: directed masks and counts,
+                             ties, random counter sets with random handshake delays, and a command right after a
+                             reset
+mig_engine      see below    The migration engine against slice, table and I/O bridge models
+==============  ===========  ======================================================================================
+
+The cases of the page filter bench are listed below.
+
+==============  ===========  ======================================================================================
+Case            Seeds        Checks
+==============  ===========  ======================================================================================
+default         1, 2, 3, 4   A short move with free flow, one that fills the hold buffer, and random moves with
+                             backpressure on every output
+exclude         1, 2         A way is excluded from victim choice exactly when it holds a line of a page with an
+                             entry
+drain_pipe      1, 2         The drain holds exactly when no operation of the page is in T1 to E
+retire          1, 2, 3      A retiring S entry retries new and replayed requests and excludes no way, D's
+                             releasing entry retries what reaches it, and the entry goes with the last fence
+release_stall   1, 2         A held request waiting in the release register keeps its offer while WriteBacks of
+                             another context take the line buffers
+==============  ===========  ======================================================================================
+
+The cases of the hot-page tracker bench are listed below.
+
+==============  ===========  ======================================================================================
+Case            Seeds        Checks
+==============  ===========  ======================================================================================
+directed        1            The lowest free entry, replacement of the least total, saturation at 255, halving with
+                             an increment in the snapshot cycle, and frees by halving and by a move in the same
+                             cycle as a request
+random          1, 2, 3, 4   Random traffic with snapshots and frees against the model, then reset in traffic and a
+                             request in the first cycle after it
+default         5            Both of the above
+==============  ===========  ======================================================================================
+
+The cases of the migration engine bench are listed below.
+Its slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, later than the slices do, so ``budget`` runs over the 400-cycle bound and is listed as a known issue, and the bound itself is measured by the top-level tests.
+
+==============  ===========  ======================================================================================
+Case            Seeds        Checks
+==============  ===========  ======================================================================================
+basic           1, 2         A move and the move back, which frees the table entry
+concurrent      1, 2, 3      Six rounds of four moves at once with random lines resident and dirty
+swap            1, 2         Two pages that swap colors at once
+one_slice       1, 2         A move between two colors of one slice
+victim          1, 2         A full set gives up its return-permitted entry with VICTIM_MOVED and its result words,
+                             then NO_VICTIM
+bad_arg_full    1, 2         A page without an entry moved to its own color in a full set completes BAD_ARG before
+                             any victim is picked
+errors          1            BAD_ARG, BUSY_PAGE for a page moving in the engine or in the table, and TT_ERROR
+rate            1            Line moves at a rate of 20 per 256 cycles after the bucket is spent
+rate_reset      1            Line moves at the reset rate and depth
+stop            1            A rate of 0 or a depth of 0 stops line moves
+budget          1            A page of 64 resident lines, 16 dirty, at the reset settings, with the models'
+                             latencies
+reset_mid       1, 2         Reset in mid-move, with every output idle after it
+drain_gap       1, 2         Refused drain polls repeated no sooner than 8 and no later than 16 cycles after their
+                             answer
+busy_retire     1, 2         A MIGRATE of a page that still retires completes BUSY_PAGE, and one after the
+                             completion moves the page
+fwd_rate        1, 2         24 forwards reach D in 24 cycles
+victim_retire   1, 2         A victim picked while its previous move retires waits before HOLD until that move has
+                             completed
+==============  ===========  ======================================================================================
 
 Cover Points
 ============
