@@ -39,6 +39,81 @@ RAMs are reached only through two wrappers, which keep arrays of up to 4,096 bit
 The one-port wrapper ``tsp_ram_1p`` uses the fakeram macros, and the one-read one-write wrapper ``tsp_ram_2p`` uses the fakeregfile register files.
 Both choose a macro and its tiling by the same cost rule, from one table of macro sizes and areas in ``tsp_pkg``.
 
+Units
+-----
+
+The files of a slice are listed in ``rtl/tsp_slice.f`` and those of the top in ``rtl/tsp_llc.f``, beside the common units of ``rtl/tsp_common.f`` (FIFO, round-robin arbiter, RAM wrappers and SECDED coder).
+The units of a slice are given below.
+
+========================  ========================================  ==================================================================
+Unit                      Instantiated in                           Function
+========================  ========================================  ==================================================================
+``tsp_slice_ingress``     ``tsp_slice``                             REQ and I/O intake, partition check, candidate register
+``tsp_slice_arb``         ``tsp_slice``                             class round robin, set hazards, credits and queue room
+``tsp_arb_stage``         ``tsp_slice_arb``                         two-entry stage of the completion class and of the replays
+``tsp_slice_pipe_tag``    ``tsp_slice``                             T1 to T3, tag lookup and directory decision
+``tsp_slice_tag_decide``  ``tsp_slice_pipe_tag``                    T3 directory decision and skipped-write check
+``tsp_slice_tag_row``     ``tsp_slice_tag_decide``                  T3 tag row update, resources and response
+``tsp_rrip``              ``tsp_slice_pipe_tag``                    SRRIP victim choice and aging
+``tsp_slice_pipe_data``   ``tsp_slice``                             D1 to E, data access, merge and responses
+``tsp_tag_array``         ``tsp_slice``                             banked tag RAM with write queues, row forward and SECDED
+``tsp_data_array``        ``tsp_slice``                             banked data RAM with write queues and SECDED
+``tsp_mshr``              ``tsp_slice``                             miss and snoop status registers and fill buffer
+``tsp_replay_q``          ``tsp_slice``                             waiting requests, set order and wakeups
+``tsp_wbb``               ``tsp_slice``                             writeback buffer with back-invalidation
+``tsp_snoop_eng``         ``tsp_slice``                             snoop issue, acknowledgement counting and data capture
+``tsp_slice_egress``      ``tsp_slice``                             ordered DN FIFO for responses and snoops
+``tsp_slice_io_rsp``      ``tsp_slice``                             I/O response FIFO toward the I/O bridge
+``tsp_page_filter``       ``tsp_slice``                             page filter entries and migration operations
+``tsp_filter_check``      ``tsp_page_filter``                       filter check at stage A, hold write register and I/O Retry slot
+``tsp_filter_exclude``    ``tsp_page_filter``                       victim exclusion of filtered pages at T3
+``tsp_filter_drain``      ``tsp_page_filter``                       drain and retire poll
+``tsp_filter_answers``    ``tsp_page_filter``                       answer FIFO and its reservations
+``tsp_filter_issue``      ``tsp_page_filter``                       move queue, forward queue and migration-class candidate
+``tsp_filter_dn``         ``tsp_page_filter``                       Retry and SnpRename queue
+``tsp_hold_buf``          ``tsp_page_filter``                       requests held by the filter, line buffers and lists
+``tsp_color_mon``         ``tsp_slice``                             per-color and per-partition counters
+``tsp_hot_tracker``       ``tsp_slice``                             hot-page access counts
+``tsp_fault_merge``       ``tsp_slice``                             fault records of the slice into one FIFO
+========================  ========================================  ==================================================================
+
+The shared units are given below.
+
+========================  ========================================  ==================================================================
+Unit                      Instantiated in                           Function
+========================  ========================================  ==================================================================
+``tsp_mem_master``        ``tsp_llc_top``                           AXI4 memory master for four slices
+``tsp_tt``                ``tsp_llc_top``                           translation table
+``tsp_tt_in``             ``tsp_tt``                                input registers of the requesters
+``tsp_tt_arb``            ``tsp_tt``                                arbitration and set hazard
+``tsp_tt_compare``        ``tsp_tt``                                tag compare, victim choice and new row of stage C
+``tsp_tt_answer``         ``tsp_tt``                                answer FIFOs and credits of the slices
+``tsp_io_bridge``         ``tsp_llc_top``                           I/O-coherent AXI4 slave to slice line requests
+``tsp_io_rd_path``        ``tsp_io_bridge``                         read bursts, line request slots and R channel
+``tsp_io_wr_path``        ``tsp_io_bridge``                         write bursts, line request slots and B channel
+``tsp_io_accept``         ``tsp_io_rd_path``, ``tsp_io_wr_path``    burst acceptance, burst table and slot pointers
+``tsp_io_burst_q``        ``tsp_io_accept``                         burst table with page lookup state
+``tsp_io_burst_num``      ``tsp_io_accept``                         burst numbers of the line request slots
+``tsp_io_relook``         ``tsp_io_rd_path``, ``tsp_io_wr_path``    Retry lookups and resend choice of the slots
+``tsp_io_lookup``         ``tsp_io_bridge``                         page lookup port
+``tsp_io_req_out``        ``tsp_io_bridge``                         line request ports to the slices
+``tsp_io_notice``         ``tsp_io_bridge``                         rename notice answer
+``tsp_ctrl``              ``tsp_llc_top``                           APB control block
+``tsp_ctrl_regs``         ``tsp_ctrl``                              register file, interrupts and epoch timer
+``tsp_fault_log``         ``tsp_ctrl``                              fault record intake, log FIFO and error counters
+``tsp_cmd_queue``         ``tsp_ctrl``                              command queue, executor and completion queue
+``tsp_advisor``           ``tsp_ctrl``                              ADVISE cost scan
+``tsp_mig_engine``        ``tsp_llc_top``                           page migration engine
+``tsp_mig_ctx``           ``tsp_mig_engine``                        one move through its phases
+``tsp_mig_op_stage``      ``tsp_mig_engine``                        operation choice and two-entry operation queue
+``tsp_mig_line_buf``      ``tsp_mig_engine``                        line buffer of taken lines
+``tsp_mig_fwd``           ``tsp_mig_engine``                        forward buffer, forward register and forward counts
+``tsp_mig_tt_port``       ``tsp_mig_engine``                        TT update port
+``tsp_mig_out_reg``       ``tsp_mig_engine``                        arbitrated output register of the rename notice and the completion
+``tsp_token_bucket``      ``tsp_mig_engine``                        line move pacing
+``tsp_rst_sync``          ``tsp_llc_top``                           reset synchronizer
+========================  ========================================  ==================================================================
+
 Geometry
 ========
 
@@ -87,7 +162,7 @@ E      merge, response to DN or to the I/O bridge, data write of a read-modify-w
 
 A hit that needs no snoop reaches DN ten cycles after it is accepted on REQ, inside the 12-cycle budget.
 The stages TP and DP are set by ``RAM_PIN_STAGES`` in ``tsp_slice_pkg``, from which the package derives the read latencies ``TAG_RD_LATENCY`` and ``DATA_RD_LATENCY`` (three cycles each, from the request to the corrected row).
-I/O requests are registered once more at ingress, before the partition-mask lookup, and fault records are registered before the slice's fault FIFO.
+I/O requests are registered once more at ingress, before the partition-mask lookup, and fault records are registered before the slice's fault FIFO (``tsp_fault_merge``).
 
 The three arbitration classes take turns round-robin, so no class waits more than two grants.
 Every class offers its candidate from a register: the head of the two-entry stage of the completion class or of the replays, the ingress candidate register, and the migration class's offer register.

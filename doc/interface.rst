@@ -991,7 +991,7 @@ Signal                  Dir     Type                  Description
 ``trk_rsp_valid_i``     in      logic                 the lookup's answer, one cycle or more after it is taken
 ``trk_rsp_found_i``     in      logic                 the page has an entry
 ``trk_rsp_counts_i``    in      ``tsp_trk_counts_t``  the entry's 16 counts, core k in element k
-``usage_i``             in      ``tsp_usage_row_t``   one row per slice, element i of row s is U(16s + i)
+``usage_i``             in      ``tsp_usage_row_t``   16 rows, one per slice, and element i of row s is U(16s + i)
 ``res_valid_o``         out     logic                 result, held until ``res_ready_i``
 ``res_ready_i``         in      logic
 ``res_status_o``        out     ``tsp_cpl_status_e``  ``OK``, ``NO_ENTRY`` or ``NO_CANDIDATE``
