@@ -124,17 +124,17 @@ Field          Bits      Content
 
 The request operations are given in the following table.
 
-==================  ===========================================================================================
-Operation           Meaning
-==================  ===========================================================================================
-``RdShared``        read for a load, the line is absent in the L1
-``RdUnique``        read for a store, the line is absent in the L1
-``Upgrade``         store to a line held in S
-``WriteBack``       eviction of an M line, with data and poison
-``Evict``           eviction of an E line, no data
-``RenameAck``       fence after a ``SnpRename``: the core sends no more requests for the old name
-``TtLookup``        the current color of a page, sent to the slice at the core's own mesh position
-==================  ===========================================================================================
+====  ==================  ===========================================================================================
+Code  Operation           Meaning
+====  ==================  ===========================================================================================
+0     ``RdShared``        read for a load, the line is absent in the L1
+1     ``RdUnique``        read for a store, the line is absent in the L1
+2     ``Upgrade``         store to a line held in S
+3     ``WriteBack``       eviction of an M line, with data and poison
+4     ``Evict``           eviction of an E line, no data
+5     ``RenameAck``       fence after a ``SnpRename``: the core sends no more requests for the old name
+6     ``TtLookup``        the current color of a page, sent to the slice at the core's own mesh position
+====  ==================  ===========================================================================================
 
 An S line is evicted silently.
 The directory's sharer vector is therefore a superset of the L1 copies, while the owner (a core holding E or M) is exact.
@@ -175,7 +175,7 @@ Field          Bits      Content
 ``target``     16        destination cores
 ``txn_id``     8         the request's transaction ID (responses)
 ``snp_tag``    7         snoop tag (snoops), to be echoed in the SRSP message
-``grant``      2         granted state for ``Data`` (``GRANT_S`` or ``GRANT_E``)
+``grant``      2         granted state for ``Data`` (``GRANT_S`` = 1 or ``GRANT_E`` = 2)
 ``line``       50        line name (snoops); for ``SnpRename``, any line of the page's old name
 ``color``      8         ``TtResp``: current color; ``SnpRename``: the page's new color
 ``poison``     8         per-word poison of ``data``; a set bit marks an uncorrectable word
@@ -184,18 +184,18 @@ Field          Bits      Content
 
 The DN operations are given in the following table.
 
-=================  ===================================================================================
-Operation          Meaning
-=================  ===================================================================================
-``Data``           line data with the granted state
-``Ack``            completion without data (``Upgrade``, ``WriteBack``, ``Evict``)
-``Error``          the request was refused: partition violation, uncorrectable tag error, memory error
-``Retry``          the request was not accepted for service and changed nothing; send it again later
-``TtResp``         answer to ``TtLookup`` with the page's current color
-``SnpInv``         invalidate the line; return the data if it is dirty
-``SnpShr``         an owner goes to S; return the data if it is dirty
-``SnpRename``      rename the page: old name in ``line``, new color in ``color``
-=================  ===================================================================================
+====  =================  ===================================================================================
+Code  Operation          Meaning
+====  =================  ===================================================================================
+0     ``Data``           line data with the granted state
+1     ``Ack``            completion without data (``Upgrade``, ``WriteBack``, ``Evict``)
+2     ``Error``          the request was refused: partition violation, uncorrectable tag error, memory error
+3     ``Retry``          the request was not accepted for service and changed nothing; send it again later
+4     ``TtResp``         answer to ``TtLookup`` with the page's current color
+5     ``SnpInv``         invalidate the line; return the data if it is dirty
+6     ``SnpShr``         an owner goes to S; return the data if it is dirty
+7     ``SnpRename``      rename the page: old name in ``line``, new color in ``color``
+====  =================  ===================================================================================
 
 Service rules of a slice
 ========================
@@ -878,6 +878,7 @@ The engine drives one ``tsp_mig_op_t`` operation channel and one ``tsp_mig_fwd_t
 ``page`` always names the page as the receiving slice knows it, the old name for the S role and the new name for the D role.
 Every operation is answered by exactly one response with the same ``op`` and ``ctx``, and a slice answers the operations of one context in the order it received them.
 The operation code 1 is not used: the engine never sends it, and the slice asserts that it never receives it.
+The codes of ``tsp_mig_op_e`` are 0 for ``MIG_FILTER_SET``, 2 to 6 for the other operations in the order of the table below, and 7 for the ``MIG_FORWARD`` response.
 A filter entry is removed only by the end of its own move (D's at the end of its release, S's at the end of its retirement), so no operation clears an entry early and no held request is ever dropped or retried by a clear.
 ``MIG_RELEASE`` to S is preceded by one ``MIG_FORWARD`` response per held request, which the engine passes to D on the forward channel.
 
