@@ -201,104 +201,104 @@ Service, Errors and Reset
 
 The cases of normal service, errors and reset are listed below.
 
-====================  =========  ====================================================================================
-Case                  Seeds      Checks
-====================  =========  ====================================================================================
-miss_hit              1, 2       In each bank a miss, an Evict, a hit with no owner or sharer (Data E, no snoop) and
-                                 a hit with an owner (SnpShr, Data S)
-service_table         1, 2       Every row of the service table: RdShared on a miss, an owner and sharers, RdUnique
-                                 with three sharers, Upgrade from a sharer and from a core that is not one, WriteBack
-                                 and Evict from the owner
-stale_wb_evict        1, 2       A WriteBack crossing a SnpInv or SnpShr is answered from the writeback buffer and
-                                 then acknowledged as stale, and an Evict crossing a snoop changes nothing
-lost_upgrade          1, 2       An Upgrade whose S copy a RdUnique invalidated on the way is served as RdUnique
-busy_victim           1, 2, 3    A way held busy by a snoop for a hit is chosen as the victim, the miss waits, and
-                                 the lines that miss afterwards are those of the reference model
-mshr_full             1, 2       Misses to 48 sets, more than the slice has MSHRs, then a second request to every
-                                 line and a hit with a snoop, one memory read per line
-dirty_victim          1, 2       In each bank a miss whose victim is dirty writes memory once, and a dirty victim
-                                 owned in an L1 is back-invalidated and its L1 data reaches memory
-wb_read_order         1, 2       A line evicted dirty and asked for again at once is not read before its write
-                                 response
-io_partial_write      1, 2       Partial I/O writes to a dirty hit, to a line held in M (SnpInv first) and to a miss,
-                                 full writes and reads, and the partition check of I/O
-wb_stream             1          A miss stream from 16 cores in which every miss replaces a dirty line
-victim_latency        1, 2, 3    The same 80 requests to one set miss on exactly the reference model's lines at 4 to
-                                 6 and at 250 to 400 cycles of memory latency
-part_viol             1, 2       Error, fault record and no allocation on a partition violation, and WriteBack and
-                                 Evict never checked
-mem_error             1, 2       Memory read and write error responses, including a write error on a dirty victim
-poison                1, 2       Poison from memory kept in the cache and in memory, and a partial I/O write that
-                                 clears the poison of a covered word and keeps that of a partly covered one
-ecc_tag               1, 2, 3    A single tag error corrected and served as a hit, a double error answered with Error
-                                 and the way invalidated
-ecc_tag_busy          1, 2, 3    An uncorrectable way reserved for its MSHR, found by a miss to the set and by the
-                                 fill's own pass, and a snoop in flight on a line dirty only in the slice, with the
-                                 rebuilt entry and its RRPV checked against the model
-ecc_tag_occ           1, 2, 3    Occupancy lowered from a lost way's entry as read, for one way and for two ways of
-                                 one row in one pass
-victim_color          1, 2       A miss of one color that evicts a line of another color lowers the occupancy of the
-                                 evicted line's color in the layout slice, where one set holds lines of up to four
-                                 colors
-ecc_data              1, 2, 3    A single data error corrected, and a double error poisoned and still poisoned when
-                                 read again
-reset_traffic         1, 2, 3    Reset asserted away from the clock edge in mid traffic, and a request presented
-                                 through initialization and accepted in its first cycle
-tt_lookup             1          32 TtLookup requests passed to the translation table and answered with TtResp, with
-                                 backpressure on the table and on DN
-random                1 to 6     Random MESI traffic on a crowded set and three others with backpressure and SRSP
-                                 delays, the directory checked against the model, every line read back and no Error
-random_stress         1, 2, 3,   The same on two crowded sets, with deep queues, memory latency from 10 to 200 cycles
-                      4          and heavier backpressure
-random_rd_err         1, 2, 3    ``random_stress`` with a memory read error on 5% of the reads
-measure               1          First-data latency of unloaded read hits (at most 12 cycles) and the rate of uniform
-                                 read hits, with read hits that snoop an owner reported only
-====================  =========  ====================================================================================
+====================  ==========  ===================================================================================
+Case                  Seeds       Checks
+====================  ==========  ===================================================================================
+miss_hit              1, 2        In each bank a miss, an Evict, a hit with no owner or sharer (Data E, no snoop) and
+                                  a hit with an owner (SnpShr, Data S)
+service_table         1, 2        Every row of the service table: RdShared on a miss, an owner and sharers, RdUnique
+                                  with three sharers, Upgrade from a sharer and from a core that is not one,
+                                  WriteBack and Evict from the owner
+stale_wb_evict        1, 2        A WriteBack crossing a SnpInv or SnpShr is answered from the writeback buffer and
+                                  then acknowledged as stale, and an Evict crossing a snoop changes nothing
+lost_upgrade          1, 2        An Upgrade whose S copy a RdUnique invalidated on the way is served as RdUnique
+busy_victim           1, 2, 3     A way held busy by a snoop for a hit is chosen as the victim, the miss waits, and
+                                  the lines that miss afterwards are those of the reference model
+mshr_full             1, 2        Misses to 48 sets, more than the slice has MSHRs, then a second request to every
+                                  line and a hit with a snoop, one memory read per line
+dirty_victim          1, 2        In each bank a miss whose victim is dirty writes memory once, and a dirty victim
+                                  owned in an L1 is back-invalidated and its L1 data reaches memory
+wb_read_order         1, 2        A line evicted dirty and asked for again at once is not read before its write
+                                  response
+io_partial_write      1, 2        Partial I/O writes to a dirty hit, to a line held in M (SnpInv first) and to a
+                                  miss, full writes and reads, and the partition check of I/O
+wb_stream             1           A miss stream from 16 cores in which every miss replaces a dirty line
+victim_latency        1, 2, 3     The same 80 requests to one set miss on exactly the reference model's lines at 4 to
+                                  6 and at 250 to 400 cycles of memory latency
+part_viol             1, 2        Error, fault record and no allocation on a partition violation, and WriteBack and
+                                  Evict never checked
+mem_error             1, 2        Memory read and write error responses, including a write error on a dirty victim
+poison                1, 2        Poison from memory kept in the cache and in memory, and a partial I/O write that
+                                  clears the poison of a covered word and keeps that of a partly covered one
+ecc_tag               1, 2, 3     A single tag error corrected and served as a hit, a double error answered with
+                                  Error and the way invalidated
+ecc_tag_busy          1, 2, 3     An uncorrectable way reserved for its MSHR, found by a miss to the set and by the
+                                  fill's own pass, and a snoop in flight on a line dirty only in the slice, with the
+                                  rebuilt entry and its RRPV checked against the model
+ecc_tag_occ           1, 2, 3     Occupancy lowered from a lost way's entry as read, for one way and for two ways of
+                                  one row in one pass
+victim_color          1, 2        A miss of one color that evicts a line of another color lowers the occupancy of the
+                                  evicted line's color in the layout slice, where one set holds lines of up to four
+                                  colors
+ecc_data              1, 2, 3     A single data error corrected, and a double error poisoned and still poisoned when
+                                  read again
+reset_traffic         1, 2, 3     Reset asserted away from the clock edge in mid traffic, and a request presented
+                                  through initialization and accepted in its first cycle
+tt_lookup             1           32 TtLookup requests passed to the translation table and answered with TtResp, with
+                                  backpressure on the table and on DN
+random                1 to 6      Random MESI traffic on a crowded set and three others with backpressure and SRSP
+                                  delays, the directory checked against the model, every line read back and no Error
+random_stress         1, 2, 3, 4  The same on two crowded sets, with deep queues, memory latency from 10 to 200
+                                  cycles and heavier backpressure
+random_rd_err         1, 2, 3     ``random_stress`` with a memory read error on 5% of the reads
+measure               1           First-data latency of unloaded read hits (at most 12 cycles) and the rate of
+                                  uniform read hits, with read hits that snoop an owner reported only
+====================  ==========  ===================================================================================
 
 Page Moves and the Issue Cycle
 ------------------------------
 
 The cases of the migration class, the issue cycle and the tag row forward are listed below.
 
-====================  =========  ====================================================================================
-Case                  Seeds      Checks
-====================  =========  ====================================================================================
-mig_move              1, 2       A one-slice move with requests held in HOLD, an I/O request answered with Retry, 48
-                                 of 64 lines moved without a memory read, a dirty victim of an install written back,
-                                 one SnpRename with the new color, four forwards, and the moved lines hit under the
-                                 new name
-mig_hold_full         1, 2       Ten WriteBacks for eight line buffers and 40 reads for 32 entries during HOLD, with
-                                 the surplus retried and every request served in D after the move
-mig_replay_drain      1, 2       HOLD waits for a request of the page in the replay queue
-mig_wbb_drain         1, 2       HOLD waits for the page's writeback entry
-issue_hold_release    1, 2       A hold still in the write register when D takes MIG_RELEASE and at the last fence of
-                                 a retiring entry is answered
-issue_same_edge       1, 2       Filter entries set, made retiring and ended at one edge, with reads of their pages
-                                 at that edge
-issue_hold_last       1, 2       Two holds at the last free hold entry in adjacent cycles
-issue_set_free        1, 2       A stale Evict and a read hit that write no tag row free their set, so a read of that
-                                 set within 12 cycles issues
-issue_pop_check       1, 2       Requests and completions of one set back to back, so that the head that replaces a
-                                 popped one is checked against the popped operation's set
-issue_hold_edge       1, 2       Holds granted in the last cycle of S's forward walk and in the cycle D takes
-                                 MIG_RELEASE with an empty list, and a filtered head behind a pop
-issue_retry_dn        1, 2       DN held for 200 cycles while reads of a retiring page are retried and a second
-                                 context's SnpRename waits, after which the SnpRename leaves behind at most the
-                                 Retries already queued and every read is answered
-fwd_pair              1, 2       Two read hits of one set at every gap: first data within 12 cycles, with the older
-                                 row taken as written, from the queue and after its drain
-fwd_drain_read        1, 2       A read in the cycle its set's row leaves the queue for the SRAM
-fwd_two_rows          1, 2       A read that meets two queued rows of its set takes the newer
-fwd_full              1, 2       A full tag queue stops issue to its bank until it drains, and a later read takes its
-                                 row from behind the rows of the burst
-fwd_slot_shift        1, 2       A forward from a queue slot followed by a drain that shifts the slot, with exactly
-                                 one row forwarded
-fwd_owner_snoop       1, 2       A RdShared right behind a RdUnique of the same line takes the new owner from the
-                                 queued row and snoops it
-fwd_ecc               1, 2, 3    Single and double errors in an SRAM row and in a queued row end alike, and an SRAM
-                                 row in error under a newer queued row is never seen
-fwd_ue_twice          1, 2       An uncorrectable way read twice in a row is logged and lowered once
-====================  =========  ====================================================================================
+====================  ==========  ===================================================================================
+Case                  Seeds       Checks
+====================  ==========  ===================================================================================
+mig_move              1, 2        A one-slice move with requests held in HOLD, an I/O request answered with Retry, 48
+                                  of 64 lines moved without a memory read, a dirty victim of an install written back,
+                                  one SnpRename with the new color, four forwards, and the moved lines hit under the
+                                  new name
+mig_hold_full         1, 2        Ten WriteBacks for eight line buffers and 40 reads for 32 entries during HOLD, with
+                                  the surplus retried and every request served in D after the move
+mig_replay_drain      1, 2        HOLD waits for a request of the page in the replay queue
+mig_wbb_drain         1, 2        HOLD waits for the page's writeback entry
+issue_hold_release    1, 2        A hold still in the write register when D takes MIG_RELEASE and at the last fence
+                                  of a retiring entry is answered
+issue_same_edge       1, 2        Filter entries set, made retiring and ended at one edge, with reads of their pages
+                                  at that edge
+issue_hold_last       1, 2        Two holds at the last free hold entry in adjacent cycles
+issue_set_free        1, 2        A stale Evict and a read hit that write no tag row free their set, so a read of
+                                  that set within 12 cycles issues
+issue_pop_check       1, 2        Requests and completions of one set back to back, so that the head that replaces a
+                                  popped one is checked against the popped operation's set
+issue_hold_edge       1, 2        Holds granted in the last cycle of S's forward walk and in the cycle D takes
+                                  MIG_RELEASE with an empty list, and a filtered head behind a pop
+issue_retry_dn        1, 2        DN held for 200 cycles while reads of a retiring page are retried and a second
+                                  context's SnpRename waits, after which the SnpRename leaves behind at most the
+                                  Retries already queued and every read is answered
+fwd_pair              1, 2        Two read hits of one set at every gap: first data within 12 cycles, with the older
+                                  row taken as written, from the queue and after its drain
+fwd_drain_read        1, 2        A read in the cycle its set's row leaves the queue for the SRAM
+fwd_two_rows          1, 2        A read that meets two queued rows of its set takes the newer
+fwd_full              1, 2        A full tag queue stops issue to its bank until it drains, and a later read takes
+                                  its row from behind the rows of the burst
+fwd_slot_shift        1, 2        A forward from a queue slot followed by a drain that shifts the slot, with exactly
+                                  one row forwarded
+fwd_owner_snoop       1, 2        A RdShared right behind a RdUnique of the same line takes the new owner from the
+                                  queued row and snoops it
+fwd_ecc               1, 2, 3     Single and double errors in an SRAM row and in a queued row end alike, and an SRAM
+                                  row in error under a newer queued row is never seen
+fwd_ue_twice          1, 2        An uncorrectable way read twice in a row is logged and lowered once
+====================  ==========  ===================================================================================
 
 Unit Tests
 ==========
