@@ -136,7 +136,8 @@ The tests of page migration are listed below.
 =======================  =====  ====================================================================================
 Test                     Seeds  Checks
 =======================  =====  ====================================================================================
-mig_random               1, 7   Random moves under traffic from every core and DMA
+mig_random               1, 7   Random moves under traffic from every core and DMA, with TT victim moves and
+                                two-move swaps among them
 mig_bandwidth            1      Time of a move of 64 resident lines, 16 dirty, slice to slice, and demand during it
 mig_bandwidth_sat        1, 2   The same move and figures, with every core but the probe loading one line in each
                                 of 240 sets of S and of D, so that both slices are offered a request in every cycle
@@ -149,7 +150,8 @@ io_burst_bad_mid         1, 2   A 64-beat I/O read of a moving page whose lookup
                                 uncorrectable translation-table entry: the beats returned before stand with their
                                 data, the rest answer SLVERR with no access, a read behind it gets its own data
                                 with OKAY, and TT_UE records are logged
-mig_late_old_name        1      An old-name request that reaches S after COMMIT began gets Retry
+mig_late_old_name        1      An old-name request that reaches S after RELEASE meets the retiring entry, gets
+                                Retry and is sent again to D, and its core's RenameAck behind it keeps the move open
 mig_tt_full_victim       1      A full TT set gives up a permitted page that is dirty in an L1, whose line is
                                 written back under the victim move's name, and NO_VICTIM, BUSY_PAGE and BAD_ARG
                                 on the way
@@ -166,7 +168,8 @@ mig_ttlookup_retry       1      A TtLookup of a page in COMMIT
 mig_ttresp_after_rename  1      An old TtResp that arrives after the SnpRename
 mig_hold_wbb             1      HOLD waits for S's writeback entry of a page line
 mig_stale_evict          1      A stale Evict retried across the move
-mig_mask_commit          1      A partition mask cleared during COMMIT stops neither a RenameAck nor a WriteBack
+mig_mask_commit          1      A partition mask cleared during COMMIT stops neither a rename answer, a RenameAck
+                                nor a WriteBack
 mig_hold_answer          1      Requests that reach S in MOVE stay unanswered until D issues them in RELEASE
 mig_held_early           1, 2   Requests of each kind held across the MIGRATE push, each grant checked exactly
 mig_fence_order          1      All MSHRs of S busy, an old-name WriteBack and RdShared queued behind the blocked
