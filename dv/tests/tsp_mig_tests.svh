@@ -1906,7 +1906,7 @@
   endclass
 
   // ==========================================================================
-  // mig_fence_order (review row 21): S's MSHRs all busy, so old-name requests
+  // mig_fence_order (review row 16): S's MSHRs all busy, so old-name requests
   // and every RenameAck wait behind the blocked head of S's ingress while the
   // move commits and releases; the fences must be counted behind them
   // ==========================================================================
@@ -1984,7 +1984,7 @@
   endclass
 
   // ==========================================================================
-  // mig_release_load (review row 22): 16 cores load and store the page at the
+  // mig_release_load (review row 17): 16 cores load and store the page at the
   // full rate through RELEASE, and the move still completes within its bound
   // ==========================================================================
   class test_mig_release_load extends tsp_mig_test;
@@ -2039,7 +2039,7 @@
   endclass
 
   // ==========================================================================
-  // mig_release_hold_full (review row 23): RELEASE of a move whose hold
+  // mig_release_hold_full (review row 18): RELEASE of a move whose hold
   // buffer in S is full (32 held requests)
   // ==========================================================================
   class test_mig_release_hold_full extends tsp_mig_test;
@@ -2106,7 +2106,7 @@
   endclass
 
   // ==========================================================================
-  // mig_mask_after_cpl (review row 24): the old color leaves the partition's
+  // mig_mask_after_cpl (review row 19): the old color leaves the partition's
   // mask as soon as the move completes, while an old-name store was queued to S
   // ==========================================================================
   class test_mig_mask_after_cpl extends tsp_mig_test;
