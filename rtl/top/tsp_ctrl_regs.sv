@@ -349,11 +349,19 @@ module tsp_ctrl_regs
   tsp_slice_id_t mon_slice;
   logic          trk_read;
   tsp_slice_id_t trk_slice;
+  logic          rdata_load;
+  tsp_reg_data_t rdata_next;
 
   assign mon_read  = is_read && (req_addr_q == REG_MON_DATA);
   assign mon_slice = mon_sel_q[16+:SLICE_W];
   assign trk_read  = is_read && (req_addr_q == REG_TRK_DATA);
   assign trk_slice = trk_sel_q[16+:SLICE_W];
+
+  // The read data takes one enable and a chain of two-way selects, not arms
+  // of the step case, so that synthesis builds no unknown default for it.
+  assign rdata_load = (step_q == STEP_START) ? is_read : (step_q != STEP_DONE);
+  assign rdata_next = (step_q == STEP_MON) ? mon_rd_data_i[mon_slice] :
+                      (step_q == STEP_TRK) ? trk_rd_data_i[trk_slice] : read_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -361,23 +369,19 @@ module tsp_ctrl_regs
       rdata_q  <= '0;
       rd_err_q <= 1'b0;
     end else begin
+      if (rdata_load) begin
+        rdata_q <= rdata_next;
+      end
+
       unique case (step_q)
         STEP_START: begin
           if (is_read) begin
             step_q   <= mon_read ? STEP_MON : (trk_read ? STEP_TRK : STEP_DONE);
-            rdata_q  <= read_word;
             rd_err_q <= !known;
           end
         end
-        STEP_MON: begin
-          step_q  <= STEP_DONE;
-          rdata_q <= mon_rd_data_i[mon_slice];
-        end
-        STEP_TRK: begin
-          step_q  <= STEP_DONE;
-          rdata_q <= trk_rd_data_i[trk_slice];
-        end
-        default: step_q <= STEP_START;
+        STEP_MON, STEP_TRK: step_q <= STEP_DONE;
+        default:            step_q <= STEP_START;
       endcase
     end
   end
