@@ -147,6 +147,45 @@ module tsp_advisor
     return counts;
   endfunction
 
+  // Counts, step and status each take one enable and a chain of two-way
+  // selects, not arms of the state case, so that synthesis builds no unknown
+  // default for them.
+  logic            rsp_take;
+  logic            counts_load;
+  tsp_trk_counts_t counts_next;
+  logic            step_load;
+  logic            step_clear;
+  logic            status_load;
+  tsp_cpl_status_e status_next;
+
+  assign rsp_take    = (state_q == ADV_WAIT) && trk_rsp_valid_i;
+  assign counts_load = accept || rsp_take;
+  assign counts_next = (state_q == ADV_WAIT) ? trk_rsp_counts_i : core_counts(cmd_core_i);
+  assign step_load   = accept || (state_q == ADV_SETUP) || (state_q == ADV_SCAN);
+  assign step_clear  = (state_q == ADV_IDLE) ||
+      ((state_q == ADV_SETUP) && (step_q == SLICE_W'(SETUP_STEPS - 1)));
+  assign status_load = accept || (rsp_take && !trk_rsp_found_i);
+  assign status_next = (state_q == ADV_WAIT) ? CPL_NO_ENTRY :
+                       (cmd_mask_i == '0) ? CPL_NO_CANDIDATE : CPL_OK;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counts_q <= '0;
+      step_q   <= '0;
+      status_q <= CPL_OK;
+    end else begin
+      if (counts_load) begin
+        counts_q <= counts_next;
+      end
+      if (step_load) begin
+        step_q <= step_clear ? '0 : step_q + 1'b1;
+      end
+      if (status_load) begin
+        status_q <= status_next;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= ADV_IDLE;
@@ -155,9 +194,6 @@ module tsp_advisor
       alpha_b_q <= '0;
       home_q    <= '0;
       page_q    <= '0;
-      counts_q  <= '0;
-      step_q    <= '0;
-      status_q  <= CPL_OK;
     end else begin
       unique case (state_q)
         ADV_IDLE: begin
@@ -167,12 +203,8 @@ module tsp_advisor
             alpha_b_q <= cmd_alpha_b_i;
             home_q    <= cmd_color_i[LOCAL_COLOR_W+:SLICE_W];
             page_q    <= {cmd_page_i[0+:COLOR_W], cmd_page_i[PA_PAGE_W-1:COLOR_W], cmd_color_i};
-            counts_q  <= core_counts(cmd_core_i);
-            step_q    <= '0;
-            status_q  <= CPL_OK;
             if (cmd_mask_i == '0) begin
-              status_q <= CPL_NO_CANDIDATE;
-              state_q  <= ADV_DONE;
+              state_q <= ADV_DONE;
             end else if (cmd_core_query_i) begin
               state_q <= ADV_SETUP;
             end else begin
@@ -187,24 +219,15 @@ module tsp_advisor
         end
         ADV_WAIT: begin
           if (trk_rsp_valid_i) begin
-            counts_q <= trk_rsp_counts_i;
-            if (trk_rsp_found_i) begin
-              state_q <= ADV_SETUP;
-            end else begin
-              status_q <= CPL_NO_ENTRY;
-              state_q  <= ADV_DONE;
-            end
+            state_q <= trk_rsp_found_i ? ADV_SETUP : ADV_DONE;
           end
         end
         ADV_SETUP: begin
-          step_q <= step_q + 1'b1;
           if (step_q == SLICE_W'(SETUP_STEPS - 1)) begin
-            step_q  <= '0;
             state_q <= ADV_SCAN;
           end
         end
         ADV_SCAN: begin
-          step_q <= step_q + 1'b1;
           if (step_q == SLICE_W'(NUM_SLICES - 1)) begin
             state_q <= ADV_DRAIN;
           end
