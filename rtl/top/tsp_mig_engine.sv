@@ -424,14 +424,17 @@ module tsp_mig_engine
       .T(tsp_mig_notice_t),
       .N(NUM_MIG_CTX)
   ) u_notice_reg (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .want_i (notice_want),
-      .data_i (notice_req),
-      .grant_o(notice_grant),
-      .valid_o(rename_valid_o),
-      .ready_i(rename_ready_i),
-      .data_o (notice)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .want_i     (notice_want),
+      .data_i     (notice_req),
+      .grant_o    (notice_grant),
+      /* verilator lint_off PINCONNECTEMPTY */  // the one-hot grant answers the context
+      .grant_idx_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .valid_o    (rename_valid_o),
+      .ready_i    (rename_ready_i),
+      .data_o     (notice)
   );
 
   assign rename_slice_o = notice.slice;
@@ -441,14 +444,17 @@ module tsp_mig_engine
       .T(tsp_cpl_t),
       .N(NUM_MIG_CTX)
   ) u_cpl_reg (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .want_i (cpl_want),
-      .data_i (cpl_req),
-      .grant_o(cpl_grant),
-      .valid_o(cpl_valid_o),
-      .ready_i(cpl_ready_i),
-      .data_o (cpl_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .want_i     (cpl_want),
+      .data_i     (cpl_req),
+      .grant_o    (cpl_grant),
+      /* verilator lint_off PINCONNECTEMPTY */  // the one-hot grant answers the context
+      .grant_idx_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .valid_o    (cpl_valid_o),
+      .ready_i    (cpl_ready_i),
+      .data_o     (cpl_o)
   );
 
   // ==========================================================================

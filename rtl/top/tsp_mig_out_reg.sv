@@ -5,8 +5,9 @@
 `include "tsp_assert.svh"
 
 module tsp_mig_out_reg #(
-    parameter type         T = logic,
-    parameter int unsigned N = 4
+    parameter  type         T     = logic,
+    parameter  int unsigned N     = 4,
+    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
@@ -14,17 +15,16 @@ module tsp_mig_out_reg #(
     /* verilator lint_on SYNCASYNCNET */
 
     // one payload per source
-    input  logic [N-1:0] want_i,
-    input  T     [N-1:0] data_i,
-    output logic [N-1:0] grant_o,
+    input  logic [    N-1:0] want_i,
+    input  T     [    N-1:0] data_i,
+    output logic [    N-1:0] grant_o,
+    output logic [IDX_W-1:0] grant_idx_o,
 
     // output channel
-    output logic valid_o,
-    input  logic ready_i,
-    output T     data_o
+    output logic             valid_o,
+    input  logic             ready_i,
+    output T                 data_o
 );
-
-  localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1;
 
   logic             valid_q;
   T                 data_q;
@@ -60,8 +60,9 @@ module tsp_mig_out_reg #(
     end
   end
 
-  assign valid_o = valid_q;
-  assign data_o  = data_q;
+  assign grant_idx_o = grant_idx;
+  assign valid_o     = valid_q;
+  assign data_o      = data_q;
 
   `TSP_ASSERT_HANDSHAKE(OutHandshake_A, valid_o, ready_i, data_o)
   `TSP_ASSERT(GrantOne_A, $onehot0(grant_o))

@@ -26,57 +26,40 @@ module tsp_mig_tt_port
 
   localparam int unsigned TT_CNT_W = $clog2(NUM_MIG_CTX + 1);
 
-  logic                             tt_valid_q;
-  tsp_tt_update_t                   tt_upd_q;
-  logic                             tt_free;
-  logic                             tt_load;
-  logic           [NUM_MIG_CTX-1:0] tt_arb_grant;
-  logic           [  MIG_CTX_W-1:0] tt_grant_idx;
-  logic           [  MIG_CTX_W-1:0] tt_issue_ctx_q;
-  logic                             tt_order_ready;
-  logic                             tt_order_valid;
-  tsp_mig_ctx_t                     tt_answer_ctx;
-  logic           [   TT_CNT_W-1:0] tt_order_count;
+  logic         [MIG_CTX_W-1:0] tt_grant_idx;
+  logic         [MIG_CTX_W-1:0] tt_issue_ctx_q;
+  logic                         tt_order_ready;
+  logic                         tt_order_valid;
+  tsp_mig_ctx_t                 tt_answer_ctx;
+  logic         [ TT_CNT_W-1:0] tt_order_count;
 
   // ==========================================================================
   // Update register
   // ==========================================================================
 
-  assign tt_free = !tt_valid_q || tt_upd_ready_i;
-  assign tt_load = tt_free && (|want_i);
-  assign grant_o = tt_load ? tt_arb_grant : '0;
-
-  tsp_rr_arb #(
+  tsp_mig_out_reg #(
+      .T(tsp_tt_update_t),
       .N(NUM_MIG_CTX)
-  ) u_tt_arb (
+  ) u_upd_reg (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (want_i),
-      .accept_i   (tt_load),
-      .grant_o    (tt_arb_grant),
-      .grant_idx_o(tt_grant_idx)
+      .want_i     (want_i),
+      .data_i     (upd_i),
+      .grant_o    (grant_o),
+      .grant_idx_o(tt_grant_idx),
+      .valid_o    (tt_upd_valid_o),
+      .ready_i    (tt_upd_ready_i),
+      .data_o     (tt_upd_o)
   );
 
+  // context of the update in the register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tt_valid_q     <= 1'b0;
       tt_issue_ctx_q <= '0;
-    end else if (tt_free) begin
-      tt_valid_q <= tt_load;
-      if (tt_load) begin
-        tt_issue_ctx_q <= tt_grant_idx;
-      end
+    end else if (|grant_o) begin
+      tt_issue_ctx_q <= tt_grant_idx;
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (tt_load) begin
-      tt_upd_q <= upd_i[tt_grant_idx];
-    end
-  end
-
-  assign tt_upd_valid_o = tt_valid_q;
-  assign tt_upd_o       = tt_upd_q;
 
   // ==========================================================================
   // Answer routing
@@ -88,7 +71,7 @@ module tsp_mig_tt_port
   ) u_tt_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (tt_valid_q && tt_upd_ready_i),
+      .in_valid_i (tt_upd_valid_o && tt_upd_ready_i),
       .in_ready_o (tt_order_ready),
       .in_data_i  (tt_issue_ctx_q),
       .out_valid_o(tt_order_valid),
@@ -105,11 +88,9 @@ module tsp_mig_tt_port
   // Assertions
   // ==========================================================================
 
-  `TSP_ASSERT_HANDSHAKE(TtUpdHandshake_A, tt_upd_valid_o, tt_upd_ready_i, tt_upd_o)
-  `TSP_ASSERT(TtOrderRoom_A, (tt_valid_q && tt_upd_ready_i) |-> tt_order_ready)
+  `TSP_ASSERT(TtOrderRoom_A, (tt_upd_valid_o && tt_upd_ready_i) |-> tt_order_ready)
   `TSP_ASSERT(TtAnswerExpected_A, tt_upd_rsp_valid_i |-> tt_order_valid)
-  `TSP_ASSERT(TtOneEach_A, 32'(tt_order_count) + 32'(tt_valid_q) <= NUM_MIG_CTX)
-  `TSP_ASSERT_ONEHOT0(TtOneGrant_A, grant_o)
+  `TSP_ASSERT(TtOneEach_A, 32'(tt_order_count) + 32'(tt_upd_valid_o) <= NUM_MIG_CTX)
   `TSP_ASSERT_KNOWN(TtUpdValidKnown_A, tt_upd_valid_o)
 
 endmodule
