@@ -27,7 +27,9 @@ module tsp_mig_line_buf
     output tsp_line_data_t                        install_data_o,
     // slice response from the answer register
     input  logic                                  rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // a forward's request never enters the buffer
     input  tsp_mig_rsp_t                          rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // contexts in MOVE
     /* verilator lint_off UNUSEDSIGNAL */  // read only by assertions
     input  logic                [NUM_MIG_CTX-1:0] ctx_moving_i
@@ -64,17 +66,9 @@ module tsp_mig_line_buf
   logic                [  LINE_BUF_W-1:0] lb_rsp_idx;
   logic                                   lb_data_we;
 
-  logic                                   rsp_take;
-  /* verilator lint_off UNUSEDSIGNAL */  // a forward's request never enters the buffer
-  tsp_mig_rsp_t                           rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
-  tsp_mig_ctx_t                           rsp_ctx;
   logic                                   rsp_is_line;
 
-  assign rsp_take    = rsp_valid_i;
-  assign rsp         = rsp_i;
-  assign rsp_ctx     = rsp.ctx;
-  assign rsp_is_line = rsp.op inside {MIG_LINE_TAKE, MIG_LINE_INSTALL};
+  assign rsp_is_line = rsp_i.op inside {MIG_LINE_TAKE, MIG_LINE_INSTALL};
 
   always_comb begin
     lb_free_any = 1'b0;
@@ -90,9 +84,9 @@ module tsp_mig_line_buf
   for (genvar e = 0; e < NUM_LINE_BUF; e++) begin : g_lb_match
     assign lb_wait[e] = (lb_state_q[e] == LB_READY);
     assign lb_ready[e] = lb_wait[e] && lb_read_q && (lb_read_idx_q == LINE_BUF_W'(e));
-    assign lb_rsp_hit[e] = (lb_ctx_q[e] == rsp_ctx) && (lb_line_q[e] == rsp.line_index) &&
-        (((rsp.op == MIG_LINE_TAKE) && (lb_state_q[e] == LB_TAKING)) ||
-         ((rsp.op == MIG_LINE_INSTALL) && (lb_state_q[e] == LB_INSTALLING)));
+    assign lb_rsp_hit[e] = (lb_ctx_q[e] == rsp_i.ctx) && (lb_line_q[e] == rsp_i.line_index) &&
+        (((rsp_i.op == MIG_LINE_TAKE) && (lb_state_q[e] == LB_TAKING)) ||
+         ((rsp_i.op == MIG_LINE_INSTALL) && (lb_state_q[e] == LB_INSTALLING)));
   end
 
   always_comb begin
@@ -149,7 +143,7 @@ module tsp_mig_line_buf
       .rst_ni (rst_ni),
       .we_i   (lb_data_we),
       .waddr_i(lb_rsp_idx),
-      .wdata_i(rsp.data),
+      .wdata_i(rsp_i.data),
       .re_i   (lb_read),
       .raddr_i(lb_pick_idx),
       .rdata_o(lb_data)
@@ -168,8 +162,8 @@ module tsp_mig_line_buf
 
   logic lb_rsp;
 
-  assign lb_rsp = rsp_take && rsp_is_line && (|lb_rsp_hit);
-  assign lb_data_we = lb_rsp && (rsp.op == MIG_LINE_TAKE) && rsp.state.valid;
+  assign lb_rsp = rsp_valid_i && rsp_is_line && (|lb_rsp_hit);
+  assign lb_data_we = lb_rsp && (rsp_i.op == MIG_LINE_TAKE) && rsp_i.state.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,10 +176,10 @@ module tsp_mig_line_buf
         lb_state_q[lb_install_idx] <= LB_INSTALLING;
       end
       if (lb_rsp) begin
-        if (rsp.op == MIG_LINE_TAKE) begin
-          lb_state_q[lb_rsp_idx] <= rsp.state.valid ? LB_READY : LB_FREE;
+        if (rsp_i.op == MIG_LINE_TAKE) begin
+          lb_state_q[lb_rsp_idx] <= rsp_i.state.valid ? LB_READY : LB_FREE;
         end else begin
-          lb_state_q[lb_rsp_idx] <= rsp.done ? LB_FREE : LB_READY;
+          lb_state_q[lb_rsp_idx] <= rsp_i.done ? LB_FREE : LB_READY;
         end
       end
     end
@@ -197,8 +191,8 @@ module tsp_mig_line_buf
       lb_line_q[lb_free_idx] <= take_line_i;
     end
     if (lb_data_we) begin
-      lb_line_state_q[lb_rsp_idx] <= rsp.state;
-      lb_poison_q[lb_rsp_idx]     <= rsp.poison;
+      lb_line_state_q[lb_rsp_idx] <= rsp_i.state;
+      lb_poison_q[lb_rsp_idx]     <= rsp_i.poison;
     end
   end
 
@@ -213,7 +207,7 @@ module tsp_mig_line_buf
 
   `TSP_ASSERT(TakeHasEntry_A, take_i |-> lb_free_any)
   `TSP_ASSERT(InstallDataRead_A, install_i |-> (lb_read_q && lb_wait[lb_install_idx]))
-  `TSP_ASSERT(LineRspMatches_A, (rsp_take && rsp_is_line) |-> $onehot(lb_rsp_hit))
+  `TSP_ASSERT(LineRspMatches_A, (rsp_valid_i && rsp_is_line) |-> $onehot(lb_rsp_hit))
   `TSP_ASSERT(OneInstallEntry_A, $onehot0(lb_ready))
 
 endmodule
