@@ -1,11 +1,15 @@
 -f rtl/tsp_common.f
 rtl/pkg/tsp_slice_pkg.sv
+rtl/pkg/tsp_arb_pkg.sv
 rtl/pkg/tsp_adv_pkg.sv
 rtl/slice/tsp_tag_array.sv
 rtl/slice/tsp_data_array.sv
 rtl/slice/tsp_rrip.sv
 rtl/slice/tsp_slice_ingress.sv
 rtl/slice/tsp_arb_stage.sv
+rtl/slice/tsp_arb_held.sv
+rtl/slice/tsp_arb_room.sv
+rtl/slice/tsp_arb_set_hazard.sv
 rtl/slice/tsp_slice_arb.sv
 rtl/slice/tsp_slice_tag_row.sv
 rtl/slice/tsp_slice_tag_decide.sv

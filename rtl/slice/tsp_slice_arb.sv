@@ -7,6 +7,7 @@
 module tsp_slice_arb
   import tsp_pkg::*;
   import tsp_slice_pkg::*;
+  import tsp_arb_pkg::*;
 (
     input  logic                                                                clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
@@ -61,18 +62,6 @@ module tsp_slice_arb
     // I/O responses held by ops in T1..E
     output logic           [$clog2(IO_RSP_FIFO_DEPTH+1)-1:0]                    io_inflight_o
 );
-
-  // T1 .. T3 and D1 .. E, with the stages of the macro pins
-  localparam int unsigned NUM_STAGES = TAG_RD_LATENCY + DATA_RD_LATENCY + 2;
-  localparam int unsigned LAST_TAG_STAGE = TAG_RD_LATENCY;
-  // the row write leaves T3 through a register and reaches its queue in D1
-  localparam int unsigned TAG_WRITE_STAGE = LAST_TAG_STAGE + 1;
-  // An older op holds its set only until its row write can still reach a
-  // younger op's read of the set by T2, where the tag array takes it in place
-  // of the read row, so the tag row keeps a set busy only while its op is in T1.
-  localparam int unsigned TAG_BUSY_STAGE = TAG_WRITE_STAGE - LAST_TAG_STAGE - 1;
-  localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
-  localparam int unsigned STAGE_CNT_W = $clog2(NUM_STAGES + 1);
 
   typedef enum logic [1:0] {
     CLASS_CMP = 2'd0,
@@ -138,40 +127,8 @@ module tsp_slice_arb
   // In-flight ops, T1..E
   // ==========================================================================
 
-  typedef struct packed {
-    logic          valid;
-    tsp_set_t      set;
-    tsp_rsp_dest_e dest;
-    logic          req_class;  // may take an MSHR or WBB entry at T3
-    logic          wbb_class;  // may take a WBB entry at T3
-    logic          req_new;    // may take a replay slot at T3
-    logic          data_wr;    // may queue a data write at E
-  } flight_t;
-
   flight_t [NUM_STAGES-1:0] flight_q;
   flight_t                  issue_flight;
-
-  function automatic logic op_req_class(tsp_op_kind_e kind);
-    return kind inside {OPK_CORE, OPK_IO_RD, OPK_IO_WR};
-  endfunction
-
-  function automatic logic op_data_wr(tsp_op_kind_e kind, logic err, logic has_data,
-                                      tsp_req_op_e req_op, tsp_mig_op_e mig_op);
-    case (kind)
-      OPK_FILL:  return !err;
-      OPK_SNOOP: return has_data;
-      OPK_IO_WR: return 1'b1;
-      OPK_IO_RD: return 1'b0;
-      OPK_CORE:  return req_op == REQ_WRITEBACK;
-      OPK_MIG:   return mig_op == MIG_LINE_INSTALL;
-      default:   return 1'b1;
-    endcase
-  endfunction
-
-  // an install evicts its victim like a miss
-  function automatic logic op_wbb_class(tsp_op_kind_e kind, tsp_mig_op_e mig_op);
-    return op_req_class(kind) || (kind == OPK_MIG && mig_op == MIG_LINE_INSTALL);
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,109 +138,20 @@ module tsp_slice_arb
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the record takes a few fields of the op
-  function automatic flight_t op_flight(tsp_slice_op_t op);
-    flight_t flight;
-    flight.valid = 1'b1;
-    flight.set = line_set(op.line);
-    flight.dest = op.dest;
-    flight.req_class = op_req_class(op.kind);
-    flight.wbb_class = op_wbb_class(op.kind, op.mig.op);
-    flight.req_new = op_req_class(op.kind) && !op.replay;
-    flight.data_wr = op_data_wr(op.kind, op.err, op.has_data, op.req_op, op.mig.op);
-    return flight;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-
   // ==========================================================================
   // Reservations held in flight
   // ==========================================================================
 
-  // The counts are kept in flops and moved by the op that enters T1 and the
-  // one that leaves the counted stages, so that the credit checks of the
-  // next issue start at flops instead of at a sum over every stage.
-  typedef struct packed {
-    logic [EGRESS_CREDIT_W-1:0]                  core;
-    logic [       IO_CNT_W-1:0]                  io;
-    logic [        MSHR_ID_W:0]                  req;
-    logic [         WBB_ID_W:0]                  wbb;
-    logic [      REPLAY_ID_W:0]                  fresh;
-    logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] data;
-  } held_t;
+  held_t held;
 
-  held_t held_q;
-  held_t held_next;
-
-  flight_t   enter;
-  /* verilator lint_off UNUSEDSIGNAL */  // each leaving stage moves only the counts it ends
-  flight_t   leave_tag;
-  flight_t   leave_all;
-  /* verilator lint_on UNUSEDSIGNAL */
-  tsp_bank_t enter_bank;
-  tsp_bank_t all_bank;
-
-  assign enter      = issue_flight;
-  assign leave_tag  = flight_q[LAST_TAG_STAGE];
-  assign leave_all  = flight_q[NUM_STAGES-1];
-  assign enter_bank = enter.set[BANK_W-1:0];
-  assign all_bank   = leave_all.set[BANK_W-1:0];
-
-  // Leaving ops are taken off first, from flops only. The entering op, which
-  // comes late from the grant, then only selects between a count and the
-  // count plus one.
-  held_t held_left;
-
-  always_comb begin
-    held_left = held_q;
-
-    // every stage
-    held_left.core = held_left.core -
-        EGRESS_CREDIT_W'(leave_all.valid && leave_all.dest == DEST_CORE);
-    held_left.io = held_left.io - IO_CNT_W'(leave_all.valid && leave_all.dest == DEST_IO);
-    if (leave_all.valid && leave_all.data_wr) begin
-      held_left.data[all_bank] = held_left.data[all_bank] - 1'b1;
-    end
-
-    // T1 .. T3
-    held_left.req = held_left.req -
-        (MSHR_ID_W + 1)'(leave_tag.valid && leave_tag.req_class);
-    held_left.wbb = held_left.wbb - (WBB_ID_W + 1)'(leave_tag.valid && leave_tag.wbb_class);
-    held_left.fresh = held_left.fresh -
-        (REPLAY_ID_W + 1)'(leave_tag.valid && leave_tag.req_new);
-  end
-
-  always_comb begin
-    held_next = held_left;
-    if (enter.valid && enter.dest == DEST_CORE) begin
-      held_next.core = held_left.core + 1'b1;
-    end
-    if (enter.valid && enter.dest == DEST_IO) begin
-      held_next.io = held_left.io + 1'b1;
-    end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (enter.valid && enter.data_wr && enter_bank == BANK_W'(b)) begin
-        held_next.data[b] = held_left.data[b] + 1'b1;
-      end
-    end
-    if (enter.valid && enter.req_class) begin
-      held_next.req = held_left.req + 1'b1;
-    end
-    if (enter.valid && enter.wbb_class) begin
-      held_next.wbb = held_left.wbb + 1'b1;
-    end
-    if (enter.valid && enter.req_new) begin
-      held_next.fresh = held_left.fresh + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-    end else begin
-      held_q <= held_next;
-    end
-  end
+  tsp_arb_held u_held (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enter_i    (issue_flight),
+      .leave_tag_i(flight_q[LAST_TAG_STAGE]),
+      .leave_all_i(flight_q[NUM_STAGES-1]),
+      .held_o     (held)
+  );
 
   logic [EGRESS_CREDIT_W-1:0]                  core_held;
   logic [       IO_CNT_W-1:0]                  io_held;
@@ -292,128 +160,39 @@ module tsp_slice_arb
   logic [      REPLAY_ID_W:0]                  new_held;
   logic [      NUM_BANKS-1:0][STAGE_CNT_W-1:0] data_held;
 
-  assign core_held = held_q.core;
-  assign io_held   = held_q.io;
-  assign req_held  = held_q.req;
-  assign wbb_held  = held_q.wbb;
-  assign new_held  = held_q.fresh;
-  assign data_held = held_q.data;
+  assign core_held = held.core;
+  assign io_held   = held.io;
+  assign req_held  = held.req;
+  assign wbb_held  = held.wbb;
+  assign new_held  = held.fresh;
+  assign data_held = held.data;
 
   assign io_inflight_o = io_held;
-
-  // ==========================================================================
-  // Tag write queue room per bank
-  // ==========================================================================
-
-  // Every op in T1..D1 may still queue a tag write, which reaches the queue in
-  // the op's D1, and a queue drains in each cycle without a read of its bank.
-  // The check follows the bank's queue from its count up to the D1 of an op
-  // issued now, as if no later op read the bank, and refuses the op if any
-  // read or write on the way meets a full queue. A later op of the bank can
-  // take away a drain counted here, but it issues only if the same check,
-  // made with this op in flight, still finds room for every write.
-  function automatic logic tag_queue_room(logic [TAG_WQ_CNT_W-1:0] count,
-                                          logic [TAG_WRITE_STAGE:0] bank_ops);
-    int unsigned level;
-    logic        room;
-    logic        read;
-    logic        write;
-    level = 32'(count);
-    room  = 1'b1;
-
-    // ops in flight write in turn, D1 first; T1 reads now, the new op next
-    for (int c = 0; c <= TAG_WRITE_STAGE; c++) begin
-      read  = (c == 0) ? bank_ops[0] : (c == 1);
-      write = bank_ops[TAG_WRITE_STAGE-c];
-      if ((read || write) && level >= TAG_WQ_DEPTH) begin
-        room = 1'b0;
-      end
-      if (!read && level != 0) begin
-        level--;
-      end
-      if (write) begin
-        level++;
-      end
-    end
-
-    // write of the new op
-    if (level >= TAG_WQ_DEPTH) begin
-      room = 1'b0;
-    end
-    return room;
-  endfunction
-
-  // The same check one cycle ahead, for an op issued in the next cycle. The
-  // write queue takes the row of the op now in D1 and drains unless the op now
-  // in T1 reads the bank, and the op issued now becomes the next T1 op.
-  function automatic logic tag_queue_room_next(logic [TAG_WQ_CNT_W-1:0] count,
-                                               logic [TAG_WRITE_STAGE:0] bank_ops,
-                                               logic issued);
-    logic [TAG_WQ_CNT_W-1:0] level;
-    level = count;
-    if (!bank_ops[0] && level != '0) begin
-      level = level - 1'b1;
-    end
-    if (bank_ops[TAG_WRITE_STAGE]) begin
-      level = level + 1'b1;
-    end
-    return tag_queue_room(level, {bank_ops[TAG_WRITE_STAGE-1:0], issued});
-  endfunction
-
-  logic [NUM_BANKS-1:0][TAG_WRITE_STAGE:0] tag_bank_ops;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int s = 0; s <= TAG_WRITE_STAGE; s++) begin
-        tag_bank_ops[b][s] = flight_q[s].valid && flight_q[s].set[BANK_W-1:0] == BANK_W'(b);
-      end
-    end
-  end
 
   // ==========================================================================
   // Resources for the next issue
   // ==========================================================================
 
-  // Every room check is made one cycle ahead from flops, in two forms: [0]
-  // for the case that the op issued now takes none of the resource, [1] for
-  // the case that it takes one. The issue cycle picks the form with the
-  // record of that op, now in flight_q[0]. Ops that leave meanwhile are not
-  // counted, which only delays an issue by a cycle.
-  typedef struct packed {
-    logic                 core;
-    logic                 io;
-    logic                 req;
-    logic                 fresh;
-    logic                 wbb;
-    logic [NUM_BANKS-1:0] tag;
-    logic [NUM_BANKS-1:0] data;
-  } room_t;
+  room_t [          1:0]                    room_now;
+  logic  [NUM_BANKS-1:0]                    tag_room_now;
+  logic  [NUM_BANKS-1:0][TAG_WRITE_STAGE:0] tag_bank_ops;
 
-  room_t [1:0] room_d;
-  room_t [1:0] room_q;
-
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      room_d[k].core  = ({1'b0, core_held} + (EGRESS_CREDIT_W + 1)'(k + 1)) <= {1'b0, egress_credit_i};
-      room_d[k].io    = ({1'b0, io_held} + (IO_CNT_W + 1)'(k + 1)) <= {1'b0, io_rsp_free_i};
-      room_d[k].req   = ({1'b0, req_held} + (MSHR_ID_W + 2)'(k + 1)) <= {1'b0, mshr_free_i};
-      room_d[k].fresh = ({1'b0, new_held} + (REPLAY_ID_W + 2)'(k + 1)) <= {1'b0, replay_free_i};
-      room_d[k].wbb   = ({1'b0, wbb_held} + (WBB_ID_W + 2)'(k + 1)) <= {1'b0, wbb_free_i};
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        room_d[k].tag[b] = tag_queue_room_next(tag_wq_count_i[b], tag_bank_ops[b], 1'(k));
-        room_d[k].data[b] = (32'(data_wq_count_i[b]) + 32'(data_held[b]) + 32'(k + 1)) <=
-            DATA_WQ_DEPTH;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      room_q <= '0;
-    end else begin
-      room_q <= room_d;
-    end
-  end
+  tsp_arb_room u_room (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flight_i       (flight_q),
+      .held_i         (held),
+      .tag_wq_count_i (tag_wq_count_i),
+      .data_wq_count_i(data_wq_count_i),
+      .egress_credit_i(egress_credit_i),
+      .io_rsp_free_i  (io_rsp_free_i),
+      .mshr_free_i    (mshr_free_i),
+      .wbb_free_i     (wbb_free_i),
+      .replay_free_i  (replay_free_i),
+      .room_o         (room_now),
+      .tag_room_o     (tag_room_now),
+      .tag_bank_ops_o (tag_bank_ops)
+  );
 
   /* verilator lint_off UNUSEDSIGNAL */  // the checks read a few fields of each record
   function automatic logic room_ok(flight_t cand, flight_t last, room_t [1:0] room,
@@ -441,15 +220,7 @@ module tsp_slice_arb
     end
     return ok;
   endfunction
-
-  // room of each bank's tag queue for an op issued now
-  logic [NUM_BANKS-1:0] tag_room;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      tag_room[b] = room_q[flight_q[0].valid && flight_q[0].set[BANK_W-1:0] == BANK_W'(b)].tag[b];
-    end
-  end
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Set hazards for the next issue
@@ -462,30 +233,7 @@ module tsp_slice_arb
   // cycle ahead, for the stage each op will be in then, and the issue cycle
   // adds the op issued at the last edge. A data write that leaves its queue
   // meanwhile keeps its set busy one cycle longer.
-  typedef struct packed {
-    logic flight;
-    logic data_queue;
-  } hazard_t;
-
-  // ahead = 1 takes the hazard for the next cycle, 0 for this one
-  function automatic hazard_t set_hazard(tsp_set_t set, flight_t [NUM_STAGES-1:0] flight,
-                                         logic [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dvalid,
-                                         tsp_set_t [NUM_BANKS-1:0][DATA_WQ_DEPTH-1:0] dset,
-                                         int unsigned ahead);
-    hazard_t hazard;
-    hazard = '0;
-    for (int s = 0; s < NUM_STAGES; s++) begin
-      hazard.flight |= flight[s].valid && flight[s].set == set &&
-          (s + ahead <= TAG_BUSY_STAGE || flight[s].data_wr);
-    end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int e = 0; e < DATA_WQ_DEPTH; e++) begin
-        hazard.data_queue |= dvalid[b][e] && dset[b][e] == set;
-      end
-    end
-    return hazard;
-  endfunction
-
+  /* verilator lint_off UNUSEDSIGNAL */  // the check reads the set of the record
   function automatic logic set_free(hazard_t hazard, tsp_set_t set, flight_t last);
     return !(|hazard) && !(last.valid && last.set == set);
   endfunction
@@ -510,6 +258,12 @@ module tsp_slice_arb
   // Each class offers a registered candidate. Its check is taken in the cycle
   // before, for the op that will then be offered: the head if it stays, or
   // the entry that replaces it if the head leaves now.
+  localparam int unsigned NUM_CANDS = 4;
+  localparam int unsigned CAND_CMP = 0;
+  localparam int unsigned CAND_RQ = 1;
+  localparam int unsigned CAND_IN = 2;
+  localparam int unsigned CAND_MIG = 3;
+
   logic                  in_load;
   logic                  mig_load;
   logic                  cmp_checked_q;
@@ -521,40 +275,38 @@ module tsp_slice_arb
   logic [NUM_FILTER-1:0] rq_match_q;
   logic [NUM_FILTER-1:0] in_match_q;
 
-  // both forms are taken, and the grant only picks one
-  hazard_t               cmp_stay_hazard;
-  hazard_t               cmp_next_hazard;
-  hazard_t               rq_stay_hazard;
-  hazard_t               rq_next_hazard;
-  hazard_t               in_stay_hazard;
-  hazard_t               in_next_hazard;
-  hazard_t               mig_stay_hazard;
-  hazard_t               mig_next_hazard;
-  logic [NUM_FILTER-1:0] rq_match_now;
-  logic [NUM_FILTER-1:0] rq_next_match;
-  logic [NUM_FILTER-1:0] in_match_now;
-  logic [NUM_FILTER-1:0] in_next_match;
+  // both forms are taken, [0] for the head that stays and [1] for the entry
+  // that replaces it, and the grant only picks one
+  tsp_set_t [NUM_CANDS-1:0][1:0] cand_set;
+  hazard_t  [NUM_CANDS-1:0][1:0] cand_hazard;
+  logic     [NUM_FILTER-1:0]     rq_match_now;
+  logic     [NUM_FILTER-1:0]     rq_next_match;
+  logic     [NUM_FILTER-1:0]     in_match_now;
+  logic     [NUM_FILTER-1:0]     in_next_match;
 
   assign in_load  = in_ready_o || !in_valid_i;
   assign mig_load = mig_ready_o || !mig_valid_i;
 
+  assign cand_set[CAND_CMP] = {line_set(cmp_tail.line), line_set(cmp_op.line)};
+  assign cand_set[CAND_RQ]  = {line_set(rq_tail.line), line_set(rq_op.line)};
+  assign cand_set[CAND_IN]  = {line_set(in_next_op_i.line), line_set(in_op_i.line)};
+  assign cand_set[CAND_MIG] = {line_set(mig_next_op_i.line), line_set(mig_op_i.line)};
+
+  for (genvar c = 0; c < NUM_CANDS; c++) begin : g_cand
+    for (genvar f = 0; f < 2; f++) begin : g_form
+      tsp_arb_set_hazard #(
+          .AHEAD(1)
+      ) u_hazard (
+          .set_i          (cand_set[c][f]),
+          .flight_i       (flight_q),
+          .data_wq_valid_i(data_wq_valid_i),
+          .data_wq_set_i  (data_wq_set_i),
+          .hazard_o       (cand_hazard[c][f])
+      );
+    end
+  end
+
   always_comb begin
-    cmp_stay_hazard = set_hazard(line_set(cmp_op.line), flight_q, data_wq_valid_i,
-        data_wq_set_i, 1);
-    cmp_next_hazard = set_hazard(line_set(cmp_tail.line), flight_q, data_wq_valid_i,
-        data_wq_set_i, 1);
-    rq_stay_hazard = set_hazard(line_set(rq_op.line), flight_q, data_wq_valid_i,
-        data_wq_set_i, 1);
-    rq_next_hazard = set_hazard(line_set(rq_tail.line), flight_q, data_wq_valid_i,
-        data_wq_set_i, 1);
-    in_stay_hazard = set_hazard(line_set(in_op_i.line), flight_q, data_wq_valid_i,
-        data_wq_set_i, 1);
-    in_next_hazard = set_hazard(line_set(in_next_op_i.line), flight_q, data_wq_valid_i,
-        data_wq_set_i, 1);
-    mig_stay_hazard = set_hazard(line_set(mig_op_i.line), flight_q, data_wq_valid_i,
-        data_wq_set_i, 1);
-    mig_next_hazard = set_hazard(line_set(mig_next_op_i.line), flight_q, data_wq_valid_i,
-        data_wq_set_i, 1);
     rq_next_match = page_match(line_page(rq_checked_q ? rq_tail.line : rq_op.line), ent_valid_i,
                                ent_page_i);
     in_next_match = page_match(line_page(in_next_op_i.line), ent_valid_i, ent_page_i);
@@ -587,10 +339,10 @@ module tsp_slice_arb
       // an entry that enters an empty head is checked in its first cycle there
       cmp_checked_q <= cmp_ready ? cmp_tail_valid : cmp_valid;
       rq_checked_q  <= rq_ready ? rq_tail_valid : rq_valid;
-      cmp_hazard_q  <= cmp_ready ? cmp_next_hazard : cmp_stay_hazard;
-      rq_hazard_q   <= rq_ready ? rq_next_hazard : rq_stay_hazard;
-      in_hazard_q   <= in_load ? in_next_hazard : in_stay_hazard;
-      mig_hazard_q  <= mig_load ? mig_next_hazard : mig_stay_hazard;
+      cmp_hazard_q  <= cand_hazard[CAND_CMP][cmp_ready];
+      rq_hazard_q   <= cand_hazard[CAND_RQ][rq_ready];
+      in_hazard_q   <= cand_hazard[CAND_IN][in_load];
+      mig_hazard_q  <= cand_hazard[CAND_MIG][mig_load];
       rq_match_q    <= (rq_ready || !rq_checked_q) ? rq_next_match : rq_match_now;
       in_match_q    <= in_load ? in_next_match : in_match_now;
     end
@@ -626,12 +378,15 @@ module tsp_slice_arb
   // A request for a filtered page takes the slot without a pipeline pass,
   // whatever the hazards and credits, when the filter can hold or retry it.
   assign cmp_ok = init_done_i && cmp_valid && cmp_checked_q &&
-      set_free(cmp_hazard_q, cmp_flight.set, last) && room_ok(cmp_flight, last, room_q, tag_room);
+      set_free(cmp_hazard_q, cmp_flight.set, last) &&
+      room_ok(cmp_flight, last, room_now, tag_room_now);
   assign req_ok = init_done_i && req_checked &&
       (hold_hit_i ? hold_ok_i :
-       set_free(req_hazard, req_flight.set, last) && room_ok(req_flight, last, room_q, tag_room));
+       set_free(req_hazard, req_flight.set, last) &&
+       room_ok(req_flight, last, room_now, tag_room_now));
   assign mig_ok = init_done_i && mig_valid_i &&
-      set_free(mig_hazard_q, mig_flight.set, last) && room_ok(mig_flight, last, room_q, tag_room);
+      set_free(mig_hazard_q, mig_flight.set, last) &&
+      room_ok(mig_flight, last, room_now, tag_room_now);
 
   assign req_cand_valid_o = rq_valid || in_valid_i;
   assign req_cand_op_o    = req_op;
@@ -675,7 +430,6 @@ module tsp_slice_arb
         (mig_op_i & {$bits(tsp_slice_op_t){class_grant[CLASS_MIG]}});
   end
 
-
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -701,7 +455,7 @@ module tsp_slice_arb
     end
   end
 
-  `TSP_ASSERT(HeldCountsExact_A, held_q == held_sum)
+  `TSP_ASSERT(HeldCountsExact_A, held == held_sum)
 
   // Every issued op passes the checks taken directly from the current state,
   // so a check taken a cycle early that missed a change fails here at once.
@@ -712,8 +466,7 @@ module tsp_slice_arb
     logic      ok;
     flight = op_flight(op);
     bank   = flight.set[BANK_W-1:0];
-    ok     = !(|set_hazard(flight.set, flight_q, data_wq_valid_i, data_wq_set_i, 0));
-    ok &= tag_queue_room(tag_wq_count_i[bank], tag_bank_ops[bank]);
+    ok     = tag_queue_room(tag_wq_count_i[bank], tag_bank_ops[bank]);
     ok &= (32'(data_wq_count_i[bank]) + 32'(data_held[bank]) + 1) <= DATA_WQ_DEPTH;
     if (flight.dest == DEST_CORE) begin
       ok &= ({1'b0, core_held} + 1'b1) <= {1'b0, egress_credit_i};
@@ -747,11 +500,22 @@ module tsp_slice_arb
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic issue_check;
-  logic req_filtered;
+  hazard_t issue_hazard;
+  logic    issue_check;
+  logic    req_filtered;
+
+  tsp_arb_set_hazard #(
+      .AHEAD(0)
+  ) u_issue_hazard (
+      .set_i          (line_set(issue_op_o.line)),
+      .flight_i       (flight_q),
+      .data_wq_valid_i(data_wq_valid_i),
+      .data_wq_set_i  (data_wq_set_i),
+      .hazard_o       (issue_hazard)
+  );
 
   always_comb begin
-    issue_check  = issue_check_now(issue_op_o);
+    issue_check  = !(|issue_hazard) && issue_check_now(issue_op_o);
     req_filtered = filtered_now(req_op);
   end
 
