@@ -281,7 +281,7 @@
     // The arbiter issues no op of a bank whose queue it counts as full, so the
     // queue takes the bank. Read here only to count the case.
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (dut.u_arb.tag_room[b] === 1'b0) begin
+      if (dut.u_arb.tag_room_now[b] === 1'b0) begin
         shadow_refused++;
         shadow_refused_cyc[b] = cyc;
       end
