@@ -5,9 +5,11 @@
 `include "tsp_assert.svh"
 
 module tsp_mig_out_reg #(
-    parameter  type         T     = logic,
-    parameter  int unsigned N     = 4,
-    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
+    parameter  type         T          = logic,
+    parameter  int unsigned N          = 4,
+    // 0 leaves the payload without reset, and only the valid is reset
+    parameter  bit          RESET_DATA = 1'b1,
+    localparam int unsigned IDX_W      = (N > 1) ? $clog2(N) : 1
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff
@@ -51,9 +53,21 @@ module tsp_mig_out_reg #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
-      data_q  <= '0;
     end else if (free) begin
       valid_q <= load;
+    end
+  end
+
+  if (RESET_DATA) begin : g_data_reset
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        data_q <= '0;
+      end else if (load) begin
+        data_q <= data_i[grant_idx];
+      end
+    end
+  end else begin : g_data
+    always_ff @(posedge clk_i) begin
       if (load) begin
         data_q <= data_i[grant_idx];
       end

@@ -38,8 +38,9 @@ module tsp_mig_tt_port
   // ==========================================================================
 
   tsp_mig_out_reg #(
-      .T(tsp_tt_update_t),
-      .N(NUM_MIG_CTX)
+      .T         (tsp_tt_update_t),
+      .N         (NUM_MIG_CTX),
+      .RESET_DATA(1'b0)
   ) u_upd_reg (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
