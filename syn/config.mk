@@ -39,7 +39,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 DIE_SIDE_tsp_slice_pipe_data = 124
 DIE_SIDE_tsp_slice_arb       = 127
 DIE_SIDE_tsp_slice_pipe_tag  = 148
-DIE_SIDE_tsp_slice_ingress   = 187
+DIE_SIDE_tsp_slice_ingress   = 205
 DIE_SIDE_tsp_mig_engine      = 510
 DIE_SIDE_tsp_page_filter     = 308
 
