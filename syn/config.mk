@@ -41,7 +41,7 @@ DIE_SIDE_tsp_slice_arb       = 127
 DIE_SIDE_tsp_slice_pipe_tag  = 148
 DIE_SIDE_tsp_slice_ingress   = 205
 DIE_SIDE_tsp_mig_engine      = 510
-DIE_SIDE_tsp_page_filter     = 308
+DIE_SIDE_tsp_page_filter     = 336
 
 DIE_SIDE := $(DIE_SIDE_$(DESIGN_NAME))
 ifneq ($(DIE_SIDE),)
