@@ -66,7 +66,8 @@ After reset each slice writes every tag row as invalid, its four banks in parall
 Until initialization has ended, the mesh REQ, SRSP and DN ports, the memory ports and the I/O slave accept nothing (every ready is low and no valid is raised).
 ``STATUS.INIT_DONE`` shows the end of initialization.
 APB is available during initialization.
-The block leaves reset at the second rising edge of ``clk_i`` after ``rst_ni`` rises, and the APB port answers from the cycle after that edge.
+The block leaves reset at the second rising edge of ``clk_i`` after ``rst_ni`` rises.
+The APB port takes accesses into its input register from the second rising edge after that one.
 An access set up earlier waits with ``pready_o`` low and then completes normally, so no write completes without taking effect.
 A request presented in the first cycle after initialization ends is accepted and served normally.
 
@@ -490,11 +491,19 @@ Offset      Name                 Access  Reset        Description
 0x0200      ``PART_MASK``        RW      all ones     16 x 8 words: partition p, colors [32w+31:32w] at 0x200 + 32p + 4w
 ==========  ===================  ======  ===========  ==============================================================
 
-A fault record's word 0 holds [31] valid, [27:24] kind, [20:16] unit (0 to 15 a slice, 16 the I/O port), [11:8] core and [3:0] partition.
+``TOKEN_RATE``, ``TOKEN_DEPTH`` and ``CMD_ARG0`` to ``CMD_ARG2`` keep all 32 bits as written, although only the fields given here take effect.
+``IRQ_STATUS`` and ``IRQ_MASK`` keep bits [6:0], and ``MON_SEL`` and ``TRK_SEL`` keep only their fields.
+Bits that are not kept read 0.
+A write to ``FAULT_POP`` or ``CPL_POP`` while its queue is empty changes nothing and completes without an error.
+
+A fault record's word 0 holds [31] valid, [27:24] kind, [20:16] unit (0 to 15 a slice, 16 the I/O port, 17 the translation table), [11:8] core and [3:0] partition.
+A record that a slice raises for an I/O request (a partition violation, an ECC error or a memory read error) carries that slice's unit, so unit 16 appears only in ``IO_BURST`` records.
 The fault log holds 32 records.
 A record that finds the log full is not logged and ``FAULT_LOST`` counts it.
 A slice that raises more records in one cycle than its own buffer can take drops the rest, and ``FAULT_LOST`` counts each of them.
 A correctable-error record that finds the log half full or more is not logged either, and is still counted in ``CE_COUNT`` and ``FAULT_LOST``, so repeated correctable errors cannot crowd out a later uncorrectable error.
+``CE_COUNT``, ``UE_COUNT``, ``VIOL_COUNT`` and the interrupt causes count every record that reaches the log, logged or not.
+A record dropped in its slice is counted only in ``FAULT_LOST`` and sets only ``IRQ_STATUS.LOST``.
 
 The fault kinds are given below.
 
@@ -513,9 +522,10 @@ Kind   Name              Cause
 9      ``TT_UE``         uncorrectable translation-table entry met by a lookup (fatal)
 =====  ================  ===========================================================
 
-A translation-table record has unit 17, and its line field holds the PA page number of the lookup in name bits [47:12].
+The line field of a translation-table record holds the PA page number of the lookup in name bits [47:12], and its core is the requesting core for a core's ``TtLookup`` and 0 otherwise.
 
 ``IRQ_STATUS`` bits are set by events and cleared by writing one.
+An event in the cycle of a clearing write keeps its bit set.
 ``irq_o`` is the OR of ``IRQ_STATUS & IRQ_MASK``.
 
 =====  ==============  ==================================================
@@ -579,11 +589,13 @@ Status  Name                Meaning
 ``CPL2`` holds a second result word.
 For ``VICTIM_MOVED``, ``CPL1`` holds bits [31:0] of the victim's page number, ``CPL2`` [3:0] its bits [35:32] and ``CPL2`` [15:8] the color it left.
 For every other completion ``CPL2`` reads 0.
+A completion with a status other than ``OK`` or ``VICTIM_MOVED`` has ``CPL1`` at 0, except a ``MIGRATE`` that ends with ``TT_ERROR`` after its move (section `Phases`_).
 
 ``MIGRATE`` commands are handed to the migration engine in order, and each completes when its move has ended (after RETIRE, section `Phases`_), so completions of two moves can appear in either order.
 A ``MIGRATE`` waits at the head of the command queue while all four migration contexts are busy.
 ``SNAPSHOT`` copies every slice's epoch counters to their snapshot copies and clears them, in the same cycle in all slices.
 A nonzero ``EPOCH_LEN`` does the same every ``EPOCH_LEN`` cycles.
+A write of ``EPOCH_LEN`` restarts the count, so the next automatic snapshot follows ``EPOCH_LEN`` cycles after the write.
 
 Monitor counters
 ----------------
@@ -592,7 +604,8 @@ Monitor counters
 The counter kinds are hits (0), misses (1) and usage (2) of a color in the current epoch or its snapshot copy, occupancy of a color (3) and occupancy of a partition in that slice (4).
 Usage counts the lines of a color hit for the first time in an epoch.
 Occupancy counts valid lines, and a way reserved for its MSHR stays counted as the line it was counted as.
-Every counter saturates at its maximum.
+Hit, miss and usage counters are 32 bits wide and occupancy counters 16 bits, and every counter saturates at its maximum.
+Counter kinds 5 to 7 read 0.
 The lowering of occupancy after an uncorrectable tag error is given in section `Uncorrectable tag errors`_.
 An increment in the cycle of a snapshot is counted in the epoch that ends.
 
@@ -633,6 +646,8 @@ When every ``RenameAck`` is counted before S's part of RELEASE ends, S's entry i
 The engine sees the end of RETIRE at its next poll of S, which follows the previous one by 8 to 16 cycles.
 The context stays busy until the completion has been handed over.
 It completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
+A move whose COMMIT, or whose clearing of the moving mark after RELEASE, meets an uncorrectable entry in its set still runs to its end, and the ``MIGRATE`` then completes with ``TT_ERROR`` and ``CPL1`` [7:0] the color the page left.
+A victim move completes with ``VICTIM_MOVED`` in either case.
 ``BAD_ARG`` leaves the translation table as it was.
 It creates no entry and moves no victim, also when the page has no entry and its set is full.
 When a set is full and a victim qualifies, the victim page is first moved back to its original color in the same context, which frees its entry, and that move completes with ``VICTIM_MOVED``.
@@ -742,6 +757,7 @@ The page is counted again under its new name in D once its requests reach D.
 
 ``TRK_SEL`` selects one word of one entry of one slice, and ``TRK_DATA`` returns it.
 Word 0 holds name bits [43:12], word 1 holds [31] valid and [11:0] name bits [55:44], and words 2 to 5 hold the counts of cores 4(w-2) to 4(w-2)+3, with the lowest core in bits [7:0].
+Words 6 and 7 read 0.
 A ``TRK_DATA`` read inserts wait states like ``MON_DATA``.
 
 Placement advisor
@@ -756,7 +772,7 @@ The cost of color c is computed exactly as follows, with k running over the 16 c
 Term              Definition
 ================  ==========================================================================
 hop(k, s)         \|k mod 4 - s mod 4\| + \|k div 4 - s div 4\|
-D(s)              sum over k of a[k] x hop(k, s), at most 24,480
+D(s)              sum over k of a[k] x hop(k, s), at most 12,240
 U(c)              the snapshot usage counter of color c, saturated to 65,535
 S(c)              alpha_A x D(c div 16) + alpha_B x U(c), exact to 33 bits
 ================  ==========================================================================
