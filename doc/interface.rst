@@ -502,7 +502,7 @@ The fault log holds 32 records.
 A record that finds the log full is not logged and ``FAULT_LOST`` counts it.
 A slice that raises more records in one cycle than its own buffer can take drops the rest, and ``FAULT_LOST`` counts each of them.
 A correctable-error record that finds the log half full or more is not logged either, and is still counted in ``CE_COUNT`` and ``FAULT_LOST``, so repeated correctable errors cannot crowd out a later uncorrectable error.
-``CE_COUNT``, ``UE_COUNT``, ``VIOL_COUNT`` and the interrupt causes count every record that reaches the log, logged or not.
+Every record that reaches the log, logged or not, is counted in ``CE_COUNT``, ``UE_COUNT`` or ``VIOL_COUNT`` by its kind and sets its interrupt cause.
 A record dropped in its slice is counted only in ``FAULT_LOST`` and sets only ``IRQ_STATUS.LOST``.
 
 The fault kinds are given below.
