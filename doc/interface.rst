@@ -398,13 +398,15 @@ Translation table
 
 The translation table (TT) maps a physical page to its current color.
 It has 8,192 entries in 1,024 sets of 8 ways; the set is PA page bits [9:0] (PA[21:12]).
-Only pages whose current color differs from their original color have entries.
+Outside a move, only pages whose current color differs from their original color have entries.
+A move of a page without an entry creates one at the original color, marked moving, at HOLD.
 A lookup of a page without an entry answers with the original color.
 An entry is marked moving while its page is in a migration, until the move's RELEASE ends.
 The mark is set at HOLD, or, for a victim move, when the entry is picked as a victim (section `Page migration`_).
 A core's ``TtLookup`` of a moving page is answered with ``Retry``, and the I/O port waits and looks up again, so no agent obtains a new name before the old slice has every rename answer.
 Each entry carries a return-permitted bit, set by software with the ``TT_PERMIT`` command.
-When a new entry finds its set full, the victim is chosen only among valid entries that are not moving and are return-permitted, and is first moved back to its original color.
+A new entry starts with the bit clear.
+When a new entry finds its set full, the victim is the lowest-numbered way among valid entries that are not moving and are return-permitted, and is first moved back to its original color.
 If no entry qualifies, the ``MIGRATE`` command that needed the entry completes with status ``NO_VICTIM``.
 
 Each entry is protected by its own SECDED code and corrected on every read.
@@ -681,7 +683,7 @@ S, retiring                            ``Retry``, nothing held or changed
 =====================================  ==========================================================================
 
 Each slice has a hold buffer of 32 requests, 8 of which may carry ``WriteBack`` data.
-A request that finds the hold buffer full is answered with ``Retry`` and changes nothing.
+A request that finds the hold buffer full, or a ``WriteBack`` that finds all 8 data entries in use, is answered with ``Retry`` and changes nothing.
 A request held in the cycle before counts as already in the buffer.
 A held request is answered once RELEASE issues it, by D and under the new name, with the ``txn_id`` it was sent with.
 Held requests of one core keep their order.
