@@ -525,6 +525,7 @@ Kind   Name              Cause
 =====  ================  ===========================================================
 
 The line field of a translation-table record holds the PA page number of the lookup in name bits [47:12], and its core is the requesting core for a core's ``TtLookup`` and 0 otherwise.
+An ``IO_BURST`` record names the burst's first line in its unmoved form, with the PA color in both the shadow and the color bits, and has core 0 and the burst's partition.
 
 ``IRQ_STATUS`` bits are set by events and cleared by writing one.
 An event in the cycle of a clearing write keeps its bit set.
