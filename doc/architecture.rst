@@ -35,9 +35,10 @@ The shared units are four AXI4 memory masters, the I/O bridge with the translati
 
 The design runs on one clock, ``clk_i``, with a 2.60 ns period (384 MHz).
 The asynchronous active-low reset ``rst_ni`` is deasserted through the synchronizer wrapper ``tsp_rst_sync``.
-RAMs are reached only through two wrappers, which keep arrays of up to 4,096 bits in flops and map larger ones onto ASAP7 macros.
+RAMs are reached only through two wrappers.
+With ``TSP_ASAP7_MACROS`` defined, as for synthesis and the gate-level runs, they keep arrays of up to 4,096 bits in flops and map larger ones onto ASAP7 macros, and without it they hold a behavioural array.
 The one-port wrapper ``tsp_ram_1p`` uses the fakeram macros, and the one-read one-write wrapper ``tsp_ram_2p`` uses the fakeregfile register files.
-Both choose a macro and its tiling by the same cost rule, from one table of macro sizes and areas in ``tsp_pkg``.
+Both choose a macro and its tiling by the same cost rule, from one table of macro sizes and areas in ``tsp_pkg``, and build the tiles in ``tsp_ram_tiles``.
 
 Units
 -----
@@ -49,8 +50,11 @@ The units of a slice are given below.
 Unit                      Instantiated in                           Function
 ========================  ========================================  ==================================================================
 ``tsp_slice_ingress``     ``tsp_slice``                             REQ and I/O intake, partition check, candidate register
-``tsp_slice_arb``         ``tsp_slice``                             class round robin, set hazards, credits and queue room
+``tsp_slice_arb``         ``tsp_slice``                             class round robin, checks of the candidates, filter match
 ``tsp_arb_stage``         ``tsp_slice_arb``                         two-entry stage of the completion class and of the replays
+``tsp_arb_held``          ``tsp_slice_arb``                         reservations held by the operations in flight
+``tsp_arb_room``          ``tsp_slice_arb``                         credits and tag and data queue room for the next issue
+``tsp_arb_set_hazard``    ``tsp_slice_arb``                         set hazard of one candidate, one per class candidate and form
 ``tsp_slice_pipe_tag``    ``tsp_slice``                             T1 to T3, tag lookup and directory decision
 ``tsp_slice_tag_decide``  ``tsp_slice_pipe_tag``                    T3 directory decision and skipped-write check
 ``tsp_slice_tag_row``     ``tsp_slice_tag_decide``                  T3 tag row update, resources and response
@@ -108,11 +112,46 @@ Unit                      Instantiated in                           Function
 ``tsp_mig_op_stage``      ``tsp_mig_engine``                        operation choice and two-entry operation queue
 ``tsp_mig_line_buf``      ``tsp_mig_engine``                        line buffer of taken lines
 ``tsp_mig_fwd``           ``tsp_mig_engine``                        forward buffer, forward register and forward counts
-``tsp_mig_tt_port``       ``tsp_mig_engine``                        TT update port
-``tsp_mig_out_reg``       ``tsp_mig_engine``                        arbitrated output register of the rename notice and the completion
+``tsp_mig_tt_port``       ``tsp_mig_engine``                        TT update register and routing of the answers
+``tsp_mig_out_reg``       ``tsp_mig_engine``, ``tsp_mig_tt_port``   arbitrated output register of the rename notice, the completion
+                                                                    and the TT update
 ``tsp_token_bucket``      ``tsp_mig_engine``                        line move pacing
 ``tsp_rst_sync``          ``tsp_llc_top``                           reset synchronizer
 ========================  ========================================  ==================================================================
+
+The common units are given below.
+
+========================  ========================================  ==================================================================
+Unit                      Instantiated in                           Function
+========================  ========================================  ==================================================================
+``tsp_fifo``              slice and shared units                    valid/ready FIFO
+``tsp_rr_arb``            slice and shared units                    round-robin arbiter with one-hot grant and grant index
+``tsp_ram_1p``            tag and data arrays, snoop engine, TT,    single-port RAM wrapper
+                          I/O write path
+``tsp_ram_2p``            MSHRs, writeback buffer, replay queue,    one-read one-write RAM wrapper
+                          migration line buffer
+``tsp_ram_tiles``         ``tsp_ram_1p``, ``tsp_ram_2p``            macro tiles and their pin flops, with ``TSP_ASAP7_MACROS`` only
+``tsp_secded_enc``        tag and data arrays, TT                   Hsiao SECDED encoder with poison
+``tsp_secded_dec``        tag and data arrays, TT                   Hsiao SECDED decoder and corrector
+========================  ========================================  ==================================================================
+
+The eight macro models of ``rtl/macros`` (``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeram7_128x64``, ``fakeram7_256x32``, ``fakeram7_2048x39``, ``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``) are instantiated in ``tsp_ram_tiles``.
+They are not in the design's file lists, and only the gate-level runs and the array unit bench read them.
+
+The packages are given below.
+
+====================  ==========================================================================
+Package               Content
+====================  ==========================================================================
+``tsp_pkg``           geometry, names, mesh messages, tag entry, SECDED code and macro table
+``tsp_slice_pkg``     types shared by the units of a slice, queue depths and read latencies
+``tsp_arb_pkg``       flight record, reservations, room and set hazard types of the slice arbiter
+``tsp_adv_pkg``       hot-page tracker and placement advisor types shared with the slices
+``tsp_tt_pkg``        TT entry and pipeline types
+``tsp_io_pkg``        I/O bridge burst and slot types
+``tsp_ctrl_pkg``      register map and queue records of the control block
+``tsp_mig_pkg``       migration engine phases, records and buffer sizes
+====================  ==========================================================================
 
 Geometry
 ========
@@ -189,7 +228,7 @@ Egress takes a snoop behind a response of the same cycle, so the older response 
 This holds while ``DATA_RD_LATENCY`` is at most three, which nothing asserts.
 The arbiter also holds credits, so that nothing after stage A ever stalls.
 Every valid/ready offer into the arbiter (completions, replays, new requests, the migration class) and into egress holds its payload while it waits, and ``tsp_slice`` asserts this for each with ``TSP_ASSERT_HANDSHAKE``, beside the assertions of the units at their own ports.
-Its counts of operations in flight are kept in flops and moved by the operation that enters T1 and the one that leaves the counted stages.
+Its counts of operations in flight are kept in flops (``tsp_arb_held``) and moved by the operation that enters T1 and the one that leaves the counted stages.
 An operation issues only if the egress FIFO can take its response, and a request-class operation issues only if an MSHR, a writeback entry and a replay slot are free for it.
 
 Issue cycle
@@ -200,13 +239,16 @@ Every check that gates a candidate is taken in the cycle before, from flops, for
 That is the head if it stays, and, beside it, the entry that replaces the head if the head leaves now.
 The replacing entry is the second entry of a two-entry stage, the next ingress message (which can be a message that reaches an empty FIFO in that cycle), or the next source of the migration class.
 The grant of that cycle only picks one of the two results.
+The room checks are made in ``tsp_arb_room``.
+The set hazard is made by one ``tsp_arb_set_hazard`` for each form of each of the four candidates (completion stage, replay stage, ingress and migration class), so that the request class has one for its replay and one for its ingress candidate.
+A ninth instance takes the hazard of the issued operation in the issue cycle itself and feeds only the simulation assertion ``IssuePassesDirectCheck_A``.
 In the issue cycle each check is corrected for what changed at the clock edge before it, as listed below.
 
 =======================  ==========================================================  ===================================================
 Check                    Taken in the cycle before                                   Corrected in the issue cycle
 =======================  ==========================================================  ===================================================
-Set hazard               set against T1 to D1, against DP to E for a data writer,    set of the operation issued at that edge
-                         and against queued data writes
+Set hazard               set against every data writer in T1 to E and against        set of the operation issued at that edge, which
+                         queued data writes                                          will then be in T1
 Filter match             page against the eight entries                              a page compare for each entry that was set, made
                                                                                      releasing or retiring, or ended at that edge
 Credits                  egress, I/O response, MSHR, writeback and replay room,      form chosen by the record of the operation issued
@@ -215,7 +257,7 @@ Queue room               tag and data queue of each bank, in the same two forms 
 Hold-buffer room         entries and line buffers, with the write still to come      form chosen by the hold write register
 =======================  ==========================================================  ===================================================
 
-The last stage that keeps a set busy for its tag row is one constant of the arbiter (``TAG_BUSY_STAGE``).
+The last stage that keeps a set busy for its tag row is one constant of ``tsp_arb_pkg`` (``TAG_BUSY_STAGE``), which is 0, the index of T1.
 The flight term of the set hazard is taken for the stage each operation will be in during the issue cycle, so a read of a set issues as early as with a check taken in that cycle.
 Credits freed and queued data writes drained at the edge are not counted, which can delay an issue by a cycle but never lets a stale check pass.
 A pick that enters an empty completion or replay stage is checked in its first cycle there, because the pick itself comes late, and can issue in the cycle after.
@@ -567,8 +609,10 @@ Responses are taken round-robin from the 16 slices, one per cycle, into an answe
 A forward is taken while the forward buffer has room for it beside a forward the answer register may hold, and every other response is always taken, so D's answers never wait behind a forward.
 With three entries the buffer takes one forward per cycle while D takes them, where a buffer that had to be empty took one per three cycles.
 A count of forwards per context, from the answer register to D's handshake, holds back ``MIG_RELEASE`` to D.
-The rename notice and the completion leave through one arbitrated output register module (``tsp_mig_out_reg``) with different payloads.
-TT updates are chosen round-robin among the contexts, with at most one in flight per context, and a FIFO of context numbers routes the in-order answers (``tsp_mig_tt_port``).
+The rename notice, the completion and the TT update each leave through an instance of one arbitrated output register (``tsp_mig_out_reg``), which chooses round-robin among the contexts and holds its payload until it is taken.
+TT updates have at most one in flight per context.
+The TT update port (``tsp_mig_tt_port``) takes the granted context from the register's grant index and keeps the context of every update that the TT takes in a FIFO, which routes the in-order answers.
+Its register resets only the valid (``RESET_DATA`` = 0), and the TT reads the payload only while it is valid.
 
 Token bucket
 ------------
