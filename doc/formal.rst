@@ -56,7 +56,11 @@ Proof work folders                        ``build/formal/<unit>_props_<task>``
 Testbench file lists                      ``formal/<unit>/<unit>_props_tb.f``, top ``<unit>_props_tb``
 Random start state                        the unit module (``--two-state-module <unit>``)
 Parallel proofs                           ``FORMAL_JOBS`` (default: number of cores)
+Proof order                               ``FORMAL_FIRST`` (the longest proofs), then the file order
+Priority                                  the first ``FORMAL_LONG`` (default 2) at normal priority, the rest at
+                                          ``nice`` ``FORMAL_NICE`` (default 5)
 Seeds                                     ``FORMAL_SEEDS`` (default: 1 2)
+Time limit                                600 s for each simulation run, none for a proof
 ========================================  ==================================================================
 
 Proofs
@@ -70,7 +74,8 @@ Slice egress FIFO
 
 The wrapper models the pipeline as a shift register of ``PIPE_STAGES`` stages that issues an op only while one
 more response fits the credit, which is the arbiter's rule, and lets the op respond or not at its last stage.
-``RSP_RESERVE`` is ``PIPE_STAGES + 2``, the same margin as the full configuration (6 stages, 8 reserved).
+``RSP_RESERVE`` is ``PIPE_STAGES + 2``, which is the rule that ``tsp_slice_egress`` gives for the parameter (the operations in A to E plus one).
+The slice keeps the parameter's default of 8, while its pipeline has eight stages from T1 to E, so the slice's margin is two slots smaller than that of the proofs.
 One message, chosen freely as it enters, is tracked together with the number of messages ahead of it.
 TT answers are assumed to carry no error flag, so the Error answer of an uncorrectable translation-table entry is not covered by these proofs, only by the TT and top-level benches.
 The properties are listed below.
@@ -99,8 +104,8 @@ progress_d4     DEPTH 4, 1 stage, reserve 3      prove, abc pdr, unbounded      
 ==============  ===============================  ========================================  ========
 
 The bound is tight at this size: a wait of 12 cycles is reached.
-Left out: the full size (16 entries, 6 stages), which runs only in the testbench; progress while DN stalls;
-the bound at any size other than DEPTH 4.
+Left out: the full size of 16 entries with 8 reserved, which runs only in the testbench, and there with a
+pipeline of 6 stages where the slice has 8; progress while DN stalls; the bound at any size other than DEPTH 4.
 
 Replay queue
 ------------
@@ -274,7 +279,11 @@ Slice arbiter set busy rule
 ---------------------------
 
 The wrapper rebuilds the sets in T1..E from the issue port, with whether each op may write a data row, and
-takes the data write queue contents as free inputs.
+takes the data write queue contents as inputs.
+These are restricted by ``AsmQueuesFed``: a set in a queue entry was there in the cycle before, or is the set of the
+op that left E with a data write in that cycle, because the checks taken a cycle ahead rely on it.
+The wrapper's entries keep their places, which the real queues do not, but the arbiter reads a queue only as a
+set of sets.
 Queued tag writes do not hold a set, because a read takes the newest queued row of its set, so they are not
 inputs of the arbiter.
 The stages of the macro pins count among T1..E.
