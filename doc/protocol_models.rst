@@ -48,7 +48,7 @@ pipe   3,277,246  10,245,104   134       no error found
 2.1 Contents
 ------------
 
-The model follows the rename of section 8.3 of the architecture. A core
+The model follows the rename of section 7 of the architecture. A core
 answers ``SnpRename`` with a rename answer on SRSP once it has renamed, and
 sends ``RenameAck`` on REQ to S behind its earlier requests as a fence. COMMIT
 ends when S has every rename answer and the I/O bridge has acknowledged the
@@ -249,7 +249,9 @@ passes T1 (tag read), T2, T3 (decision), D1 (row write queued, data read), D2
 and E (response, data write queued). The tag read at T1 takes the newest
 queued row of its set, or the SRAM row when none is queued. A row of the set
 that is queued while the read is in T1 or T2 replaces the row read (the
-bypass), and T3 decides on the result. The model's contents are listed below.
+bypass), and T3 decides on the result. The stages of the macro pins, TP
+after T1 and DP after D1, are left out (section 3.4). The model's contents are
+listed below.
 
 ==================  ==========================================================
 Part                Content
@@ -420,6 +422,13 @@ The checked configuration leaves out the following.
   that a read meets a queued row of its own set (mutant
   ``pipe_read_misses_queue``), and so is the bypass (mutant
   ``pipe_no_bypass``).
+* The stages of the macro pins (TP and DP), which the design has after T1
+  and D1. The model's T2 follows T1 at once, so a younger operation issued
+  two cycles after an older one of its set is in T2 when the older row write
+  is queued at D1, as in the design, where TP delays both by one cycle. A
+  unit of the design that follows the operations in flight, such as the
+  drain or the victim exclusion of the page filter, must count these stages,
+  and the model cannot show one that does not.
 * The precompute of the issue checks. The design computes every check that
   gates a candidate (filter match, set hazard, credits, hold buffer room) in
   the cycle before from registered state and corrects it at issue for the
