@@ -208,6 +208,7 @@ module tb_slice;
       "mig_hold_full":     test_mig_hold_full();
       "mig_replay_drain":  test_mig_replay_drain();
       "mig_wbb_drain":     test_mig_wbb_drain();
+      "mig_hold_victim":   test_mig_hold_victim();
       "issue_hold_release": test_issue_hold_release();
       "issue_same_edge":   test_issue_same_edge();
       "issue_hold_last":   test_issue_hold_last();

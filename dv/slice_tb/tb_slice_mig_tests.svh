@@ -657,6 +657,52 @@
     check_no_faults("writeback drain");
   endtask
 
+  // ==========================================================================
+  // Directed: a miss during HOLD keeps the filtered page's line
+  // ==========================================================================
+
+  // Every way of the set of P0 is valid at RRPV 2, so the miss ages them all
+  // to 3 and SRRIP's first choice is P0's way unless the filter excludes it.
+  task automatic test_mig_hold_victim();
+    int           ctx = 1;
+    tsp_color_t   s_color = local_to_color(1);
+    tsp_color_t   d_color = local_to_color(2);
+    tsp_line_t    p_line;
+    tsp_page_t    s_page;
+    tsp_set_t     set;
+    tsp_dn_msg_t  r;
+    tsp_mig_rsp_t rsp;
+    tsp_mig_op_t  op;
+
+    mig_start_test();
+    p_line = page_line_of(s_color, 700, s_color, 0);
+    s_page = line_page(p_line);
+    set    = line_set(p_line);
+
+    // P0 first, then the other ways of its set
+    do_req(0, REQ_RD_SHARED, p_line, r);
+    for (int i = 0; i < NUM_WAYS - 1; i++) begin
+      do_req(1 + i % 8, REQ_RD_SHARED, make_line(set, 900 + i), r);
+    end
+    wait_idle();
+    check(tag_find_way(p_line) >= 0, "P0 not in its set before HOLD");
+
+    // HOLD in S
+    op = mig_make(MIG_FILTER_SET, ctx, 1'b0, s_page);
+    op.new_color = d_color;
+    mig_do(op, rsp);
+    check(rsp.done, "FILTER_SET in S");
+
+    // miss of another page to the set
+    do_req(12, REQ_RD_SHARED, make_line(set, 950), r);
+    check(r.op == DN_DATA, $sformatf("miss answered %s", r.op.name()));
+    wait_idle();
+    check(tag_find_way(p_line) >= 0, "P0 evicted by a miss while its page is filtered");
+
+    mig_do(mig_make(MIG_LINE_TAKE, ctx, 1'b0, s_page, 0), rsp);
+    check(rsp.state.valid, "TAKE of P0 after the miss found no line");
+  endtask
+
   // capacity pressure from core 15 without waiting for the result
   task automatic evict_set_by_pressure_async(tsp_set_t set, int base);
     for (int i = 0; i < NUM_WAYS + 4; i++) begin
