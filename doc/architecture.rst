@@ -43,7 +43,7 @@ Both choose a macro and its tiling by the same cost rule, from one table of macr
 Units
 -----
 
-The files of a slice are listed in ``rtl/tsp_slice.f`` and those of the top in ``rtl/tsp_llc.f``, beside the common units of ``rtl/tsp_common.f`` (FIFO, round-robin arbiter, RAM wrappers and SECDED coder).
+The files of a slice are listed in ``rtl/tsp_slice.f`` and those of the top in ``rtl/tsp_llc.f``, beside the common units of ``rtl/tsp_common.f`` (FIFO, round-robin arbiter, reset synchronizer, RAM wrappers with their macro tiles and SECDED coder).
 The units of a slice are given below.
 
 ========================  ========================================  ==================================================================
