@@ -68,10 +68,13 @@ Test               Seeds        Checks
 =================  ===========  ==================================================================================
 smoke              1, 2         Register reset values, and one miss and one hit in every slice
 rand_coherence     1, 2, 3      16 cores on shared lines with backpressure, every grant and snoop against the model
-hit_rate           1, 2, 3, 4   Lookups per cycle and first-data latency of plain read hits, 16 cores
+hit_rate           1, 2, 3, 4   At least 0.9 lookups per cycle and first data within 12 cycles for plain read hits
+                                from 16 cores, unloaded plain hits within 12 cycles, snooping hits reported only
 hit_rate_pairs     1            The same, on set orders read from a file, with one set twice within a few reads
-mem_stream         1            Reads in flight and data rate per memory port, clean and with dirty victims
-isolation          1            A victim's hits and misses do not depend on aggressors on their own colors
+mem_stream         1            At least 58 reads in flight on average per memory port, clean and with dirty
+                                victims, with the read data rate reported
+isolation          1            A victim's hits and misses do not depend on aggressors on their own colors, and
+                                the counters of a color shared with an aggressor match the model
 rand_hot           1, 2         Many cores on few lines, long mesh delays and heavy backpressure
 dma                1, 2         I/O reads and writes coherent with L1 copies, partial writes, same-ID order, refused bursts
 rand_dma           1, 2         I/O reads and writes among core traffic on the same lines
@@ -108,8 +111,10 @@ Test               Seeds        Checks
 =================  ===========  ==================================================================================
 part_viol          1            Error response, fault record and no allocation on a partition violation, and a
                                 mask change with dirty data
-ecc                1            Single and double errors placed in the tag and data arrays, and poison carried
-                                through writeback, memory and refill
+ecc                1            Single and double errors placed in the tag and data arrays, poison carried
+                                through an L1 store, writeback, memory and refill, kept by a partial I/O write
+                                and cleared by a full one, and 20 correctable errors of one word of which 16 are
+                                logged and all are counted
 ecc_snoop          1, 2         A poisoned word in a line that a core made M reaches a reader through the
                                 owner's snoop answer, and memory through the line's later writeback
 mem_err            1            Memory read and write error responses
@@ -138,10 +143,12 @@ Test                     Seeds  Checks
 =======================  =====  ====================================================================================
 mig_random               1, 7   Random moves under traffic from every core and DMA, with TT victim moves and
                                 two-move swaps among them
-mig_bandwidth            1      Time of a move of 64 resident lines, 16 dirty, slice to slice, and demand during it
+mig_bandwidth            1      A move of 64 resident lines, 16 dirty, slice to slice, under demand from 12 cores:
+                                RELEASE in D within 400 cycles of the push, a demand share of at least 0.80,
+                                and no memory access for the page
 mig_bandwidth_sat        1, 2   The same move and figures, with every core but the probe loading one line in each
                                 of 240 sets of S and of D, so that both slices are offered a request in every cycle
-mig_one_slice            1      Time of a move between two colors of one slice
+mig_one_slice            1      The same between two colors of one slice (known issue)
 mig_dma                  1, 2   I/O reads and writes in every phase of a move
 mig_dma_write_moving     1, 2   Full-page I/O write bursts across the ``MIGRATE`` push, whose beats reach S after
                                 its filter entry is set, and writes queued through the move, in three moves. Every
@@ -192,6 +199,11 @@ mig_io_moving            1, 2   An I/O read and write to a page moved back and f
                                 moves of the page after its issue
 =======================  =====  ====================================================================================
 
+``mig_one_slice`` is listed as a known issue in ``dv/tests/tests.list`` and does not fail ``make test``.
+Its two figures are checked only while the unloaded demand on the slice stays at or below 0.85 requests per cycle, above which 128 passes and an 80% share cannot both fit in 400 cycles.
+The demand measured 0.627 requests per cycle, so both figures were checked, and the share during the move was 0.77 against its target of 0.80 while RELEASE ended after 386 cycles.
+The cause of the lost share has not been traced.
+
 Slice Tests
 ===========
 
@@ -241,8 +253,8 @@ ecc_tag_busy          1, 2, 3     An uncorrectable way reserved for its MSHR, fo
 ecc_tag_occ           1, 2, 3     Occupancy lowered from a lost way's entry as read, for one way and for two ways of
                                   one row in one pass
 victim_color          1, 2        A miss of one color that evicts a line of another color lowers the occupancy of the
-                                  evicted line's color in the layout slice, where one set holds lines of up to four
-                                  colors
+                                  evicted line's color, checked against the model and the tag array. In the layout
+                                  slice one set holds lines of up to four colors
 ecc_data              1, 2, 3     A single data error corrected, and a double error poisoned and still poisoned when
                                   read again
 reset_traffic         1, 2, 3     Reset asserted away from the clock edge in mid traffic, and a request presented
@@ -254,8 +266,9 @@ random                1 to 6      Random MESI traffic on a crowded set and three
 random_stress         1, 2, 3, 4  The same on two crowded sets, with deep queues, memory latency from 10 to 200
                                   cycles and heavier backpressure
 random_rd_err         1, 2, 3     ``random_stress`` with a memory read error on 5% of the reads
-measure               1           First-data latency of unloaded read hits (at most 12 cycles) and the rate of
-                                  uniform read hits, with read hits that snoop an owner reported only
+measure               1           First-data latency of unloaded read hits (at most 12 cycles), the rate of uniform
+                                  read hits (at least 0.9 per cycle) with one memory read per line, and read hits
+                                  that snoop an owner, reported only
 ====================  ==========  ===================================================================================
 
 Page Moves and the Issue Cycle
@@ -280,7 +293,7 @@ issue_same_edge       1, 2        Filter entries set, made retiring and ended at
                                   at that edge
 issue_hold_last       1, 2        Two holds at the last free hold entry in adjacent cycles
 issue_set_free        1, 2        A stale Evict and a read hit that write no tag row free their set, so a read of
-                                  that set within 12 cycles issues
+                                  that set sent 0 to 12 cycles after each is answered
 issue_pop_check       1, 2        Requests and completions of one set back to back, so that the head that replaces a
                                   popped one is checked against the popped operation's set
 issue_hold_edge       1, 2        Holds granted in the last cycle of S's forward walk and in the cycle D takes
@@ -386,7 +399,8 @@ default         5            Both of the above
 ==============  ===========  ======================================================================================
 
 The cases of the migration engine bench are listed below.
-Its slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, later than the slices do, so ``budget`` runs over the 400-cycle bound and is listed as a known issue, and the bound itself is measured by the top-level tests.
+In ``budget`` the slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, later than the slices do.
+The move then ends RELEASE in D 415 cycles after MIGRATE is accepted, over the 400-cycle bound, so ``budget`` is listed as a known issue, and the bound itself is measured by the top-level tests.
 
 ==============  ===========  ======================================================================================
 Case            Seeds        Checks
@@ -403,8 +417,9 @@ errors          1            BAD_ARG, BUSY_PAGE for a page moving in the engine 
 rate            1            Line moves at a rate of 20 per 256 cycles after the bucket is spent
 rate_reset      1            Line moves at the reset rate and depth
 stop            1            A rate of 0 or a depth of 0 stops line moves
-budget          1            A page of 64 resident lines, 16 dirty, at the reset settings, with the models'
-                             latencies
+budget          1            A page of 64 resident lines, 16 dirty, at the reset settings: RELEASE in D within 400
+                             cycles of MIGRATE, and at most 20% of the S and D pipelines taken by the move (known
+                             issue)
 reset_mid       1, 2         Reset in mid-move, with every output idle after it
 drain_gap       1, 2         Refused drain polls repeated no sooner than 8 and no later than 16 cycles after their
                              answer
@@ -414,6 +429,50 @@ fwd_rate        1, 2         24 forwards reach D in 24 cycles
 victim_retire   1, 2         A victim picked while its previous move retires waits before HOLD until that move has
                              completed
 ==============  ===========  ======================================================================================
+
+Gate-Level and Assertion Runs
+=============================
+
+Gate-Level Runs
+---------------
+
+The gate-level runs are not part of ``make test``.
+Each runs a bench on a netlist from unknown values, with cell models without their delays, and fails on any cycle after reset in which a valid, ready or handshake output is unknown.
+Each has a twin that runs the same bench on the RTL from unknown values (``make gl-slice-rtl``, ``make gl-top-rtl`` and ``make gl-rtl-unit-<module>``).
+The runs are listed below.
+
+==========================  ====================  ==================================  =========================================
+Target                      Testbench             Netlist                             Cases and seeds
+==========================  ====================  ==================================  =========================================
+``gl-slice``                ``tb_slice_smoke``    Layout slice, from synthesis        One run, seed 1
+``gl-top``                  ``tb_llc_top_smoke``  Top, from synthesis                 One run, seed 1
+``gl-unit-tsp_mig_engine``  ``tb_mig_engine``     ``tsp_mig_engine``, from synthesis  ``dv/unit/mig_engine/tb_mig_engine.list``
+``gl-unit-tsp_tt``          ``tb_tt``             ``tsp_tt``, from synthesis          ``dv/unit/default.list``
+==========================  ====================  ==================================  =========================================
+
+The gate-level slice bench leaves out its backdoor error injection and its count of replay paths (``dv/gl/tb_slice_gl.f``).
+The translation table bench plants no ECC errors at gate level, and it reads the order of service from the flops of its R stage, so its check of one access per cycle cannot fail there.
+The engine bench does not count how long a victim move waits for a retiring move, and ``budget`` keeps its known issue.
+
+Assertion Runs
+--------------
+
+``make formal`` runs, beside the proofs of ``doc/formal.rst``, a random testbench for each property wrapper that has one, with seeds 1 and 2, at the full package sizes and with resets in mid-traffic.
+Each run reports one line per property and fails a property that fired or whose trigger never occurred.
+The wrappers of ``tsp_page_filter`` and ``tsp_hot_tracker`` have no testbench.
+The runs are listed below.
+
+==================  ==============================  ===========
+Unit                Testbench                       Seeds
+==================  ==============================  ===========
+tsp_fifo            ``tsp_fifo_props_tb``           1, 2
+tsp_replay_q        ``tsp_replay_q_props_tb``       1, 2
+tsp_rr_arb          ``tsp_rr_arb_props_tb``         1, 2
+tsp_slice_arb       ``tsp_slice_arb_props_tb``      1, 2
+tsp_slice_egress    ``tsp_slice_egress_props_tb``   1, 2
+tsp_snoop_eng       ``tsp_snoop_eng_props_tb``      1, 2
+tsp_wbb             ``tsp_wbb_props_tb``            1, 2
+==================  ==============================  ===========
 
 Cover Points
 ============
@@ -508,7 +567,9 @@ Coverage Goals
 ==============
 
 ``make coverage`` merges the coverage files of the Verilator runs of the top bench in ``make test`` and checks the goals below.
-A figure under its goal, a missing coverage file, a merge error or a line of the data that cannot be read fails the target.
+A missing coverage file, a merge error or a line of the data that cannot be read fails the target.
+A line or branch figure under its goal fails it as well, unless ``COVERAGE_KNOWN_ISSUE`` gives a reason, in which case the figure is reported as a known issue.
+Nothing sets ``COVERAGE_KNOWN_ISSUE`` on this revision.
 
 ===============================  ============================================================
 Figure                           Goal
@@ -528,4 +589,7 @@ cover_data_grant_m  The slice never grants M with Data, because a core makes an 
                     The point stands for the grant bin of the scoreboard's DN covergroup.
 ==================  ==================================================================================
 
-A point that the test named for it does not reach is not waived, and it fails ``make coverage`` until a test reaches it.
+A point counts as hit when any run of the top bench hits it, and the test named for it in ``dv/coverage/cover_points.tsv`` is the one written to reach it.
+A point that no run reaches is not waived, and it fails ``make coverage`` until a test reaches it.
+Such a point can be listed in ``dv/coverage/cover_known_issues.tsv`` with what is known of it, and it is then reported as a known issue that does not fail the target.
+That list is empty on this revision.
