@@ -40,8 +40,8 @@ Row    Failing case                                                 Severity  Fi
 12     Sixteen writeback entries limit a stream with dirty victims  medium    32 writeback entries per slice                               slice ``wb_stream``, top ``mem_stream``
 13     A hit that must snoop cannot meet 12 cycles, and silent E    medium    E evictions send Evict; the hit targets are defined on       slice ``measure``, top ``hit_rate``
        evictions leave stale owners                                           hits that need no snoop, and snooping hits are reported
-14     A move between two colors of one slice costs two pipeline    medium    None; slice-to-slice moves carry the figures and the         top ``mig_one_slice``, unit ``mig_engine`` (``one_slice``)
-       slots per line                                                         one-slice case is a known limit
+14     A move between two colors of one slice costs two pipeline    medium    None; slice-to-slice moves carry the figures and the         top ``mig_one_slice`` (a known issue: a demand share of 0.77 during the move, target
+       slots per line                                                         one-slice case is a known limit                              0.80, with the slice below saturation), unit ``mig_engine`` (``one_slice``)
 15     A stuck bit fills the fault log with correctable records     medium    Correctable records are dropped once the log is half full    top ``ecc``, unit ``ctrl``
                                                                               and still counted
 16     A core obtains the new name by TtLookup before S's           high      A TtLookup of a page whose TT entry is marked moving is      unit ``tt`` (Retry while moving), top ``mig_ttlookup_retry``
@@ -51,9 +51,10 @@ Row    Failing case                                                 Severity  Fi
        its partition may not use                                              victims only among permitted entries, else NO_VICTIM
 18     A busy way excluded from victim choice makes a tenant's      high      Victim choice ignores busy; the request and every later      slice ``victim_latency``, top ``isolation``
        hits and misses depend on memory latency                               request to the set wait until it can allocate
-19     A retried request takes effect after a newer one, and a      high      Every Evict is acknowledged; no second request for a line    slice ``service_table`` (Evict acknowledged), unit ``io_bridge`` (resend first)
-       retried Evict clears the owner of a live copy                          before the first has a final response
-20     A poisoned word passes through an L1 and returns with        medium    Eight poison bits travel with line data on REQ, SRSP and     top ``ecc``, slice ``poison``
+19     A retried request takes effect after a newer one, and a      high      Every Evict is acknowledged; no second request for a line    slice ``service_table`` (Evict acknowledged) and ``stale_wb_evict``, top
+       retried Evict clears the owner of a live copy                          before the first has a final response                        ``mig_stale_evict`` (a stale Evict retried across a move leaves the new owner
+                                                                                                                                           recorded), unit ``io_bridge`` (resend first)
+20     A poisoned word passes through an L1 and returns with        medium    Eight poison bits travel with line data on REQ, SRSP and     top ``ecc`` (REQ and DN) and ``ecc_snoop`` (SRSP), slice ``poison``
        fresh check bits                                                       DN, and the L1 keeps them
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
 
@@ -77,9 +78,10 @@ Row    Failing case                                                 Severity  Fi
        I/O bursts to the page wait for as long as the traffic                 request that meets the releasing entry gets Retry            sent to a releasing D entry get Retry, D's list never grows while it releases)
        lasts
 18     The move budget had no RELEASE term, and the engine took     medium    Forwards cross the engine at one per cycle through a         top ``mig_bandwidth`` (reset token settings, move to the end of RELEASE in D, demand
-       about one forward per three cycles, so 32 held requests                three-entry forward buffer taken while it has room;          share) and ``mig_release_hold_full`` (full hold buffer in S, RELEASE within one cycle per
-       alone added about 96 cycles                                            RELEASE is a term of the budget, and the reset token         forward and three per issue of D's list, plus 32, after the last rename answer); unit
-                                                                              settings meet both use-case-4 figures                        ``mig_engine`` ``fwd_rate`` (24 forwards in 24 cycles) and ``budget``
+       about one forward per three cycles, so 32 held requests                three-entry forward buffer taken while it has room;          share) and ``mig_release_hold_full`` (full hold buffer in S, RELEASE within one cycle
+       alone added about 96 cycles                                            RELEASE is a term of the budget, and the reset token         per forward and three per issue of D's list, plus 32, after the last rename answer);
+                                                                              settings meet both use-case-4 figures                        unit ``mig_engine`` ``fwd_rate`` (24 forwards in 24 cycles) and ``budget`` (a known
+                                                                                                                                           issue, because the bench's slice models answer later than the slices)
 19     MIGRATE completed at the end of RELEASE while old-name       low       MIGRATE completes only when S's retiring entry has ended,    top ``mig_mask_after_cpl`` (mask cleared at the completion, an old-name store queued
        requests could still be on REQ to S, so software that then             and the context stays busy until then; a MIGRATE of a        to S until then, BUSY_PAGE while the page retires); unit ``mig_engine``
        removed the old color from the partition's mask made a                 page that still retires completes with BUSY_PAGE, and a      ``busy_retire`` and ``victim_retire`` (a victim picked while its previous move retires
@@ -102,7 +104,7 @@ Row    Failing case                                                 Severity  Fi
 21     The engine sets one entry while a fence ends another, and a  high      The issue cycle corrects the filter match for every entry    slice ``issue_same_edge`` and ``issue_hold_edge``, the arbiter's direct-check assertions
        check taken before the set lets a request of the new page              that was set, made releasing or retiring, or ended at the
        issue in S during HOLD                                                 last edge
-22     An operation that queues no tag row keeps its set busy for   low       A set is busy while its operation is in T1, whether or not   slice ``issue_set_free``
+22     An operation that queues no tag row keeps its set busy for   low       A set is busy while its operation is in T1, whether or not   slice ``issue_set_free`` (operations that write no tag row)
        good when busy lasts until its row enters the queue                    it writes, and a held or retried grant makes no set busy
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
 
@@ -123,9 +125,9 @@ Row    Failing case                                                 Severity  Fi
        page or of a busy set issues past the filter or the set                issued at the last edge. A simulation assertion compares
        rule                                                                   every issued operation with the checks taken from the
                                                                               current state
-25     The specification freed a set at D1 or E while its writes    medium    A set is busy while an operation to it is in T1 and while a  slice ``fwd_pair``, ``fwd_drain_read``, ``fwd_slot_shift``, ``fwd_owner_snoop``,
-       were still queued and described no forward, so a younger               data write to it is in flight or queued. A tag read takes    ``fwd_ue_twice`` and ``fwd_ecc``, the slice bench's tag shadow on every run, unit
-       read of the set could take a stale tag row (two owners of              the row written to its set during its T1 to T2, or the       ``arrays``, Murphi pipeline model
+25     The specification freed a set at D1 or E while its writes    medium    A set is busy while an operation to it is in T1 and while a  slice ``fwd_pair``, ``fwd_drain_read``, ``fwd_two_rows``, ``fwd_slot_shift``,
+       were still queued and described no forward, so a younger               data write to it is in flight or queued. A tag read takes    ``fwd_owner_snoop``, ``fwd_ue_twice`` and ``fwd_ecc``, the slice bench's tag shadow on
+       read of the set could take a stale tag row (two owners of              the row written to its set during its T1 to T2, or the       every run, unit ``arrays``, Murphi pipeline model
        one line) or a stale data row                                          newest queued row of the set (Arrays). Data has no forward
 26     A request that meets a retiring entry while DN is held back  medium    A Retry outcome needs room in the filter's Retry queue,      slice ``issue_retry_dn`` (DN ready low while agents resend to a retiring entry)
        gets a Retry that has no room in the Retry queue                       taken with the other checks, and a SnpRename leaves behind
@@ -150,8 +152,8 @@ Row    Failing case                                                 Severity  Fi
        previous move still retires was not yet moving by the                  RELEASE ends: MIGRATE of it completes with BUSY_PAGE,
        specification, so a second MIGRATE could pick it again and             TtLookup gets Retry, TT_LOOKUP reports it moving and no
        a TtLookup could be answered with its color                            other MIGRATE picks it. The engine already did so
-29     An I/O burst to a page that software keeps moving is         medium    None in this revision. The wait has no bound in the          top ``mig_io_moving`` (4-beat bursts complete after one and two moves of the page,
-       retried through several moves, and the specification gives             specification and is listed among the known issues           within the test's bound of two)
+29     An I/O burst to a page that software keeps moving is         medium    None in this revision. The wait has no bound in the          top ``mig_io_moving`` (a 4-beat I/O read and write to a page moved 20 times, each
+       retried through several moves, and the specification gives             specification and is listed among the known issues           complete within two moves of the page after its issue, the test's own bound)
        no bound
 30     A request checked in the cycle in which D takes MIG_RELEASE  high      The same fault as row 23 at the ports. D's list holds every  slice ``issue_hold_release`` and ``issue_hold_edge``, top ``mig_release_load``
        is neither in D's list nor retried                                     request held up to the cycle in which it takes MIG_RELEASE,
