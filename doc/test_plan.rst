@@ -66,7 +66,8 @@ The tests of normal operation and the figures they measure are listed below.
 =================  ===========  ==================================================================================
 Test               Seeds        Checks
 =================  ===========  ==================================================================================
-smoke              1, 2         Register reset values, and one miss and one hit in every slice
+smoke              1, 2         Register reset values, refused APB accesses, and misses and hits in every slice
+                                with its hit and miss counters checked against the model
 rand_coherence     1, 2, 3      16 cores on shared lines with backpressure, every grant and snoop against the model
 hit_rate           1, 2, 3, 4   At least 0.9 lookups per cycle and first data within 12 cycles for plain read hits
                                 from 16 cores, unloaded plain hits within 12 cycles, snooping hits reported only
@@ -265,7 +266,8 @@ random                1 to 6      Random MESI traffic on a crowded set and three
                                   delays, the directory checked against the model, every line read back and no Error
 random_stress         1, 2, 3, 4  The same on two crowded sets, with deep queues, memory latency from 10 to 200
                                   cycles and heavier backpressure
-random_rd_err         1, 2, 3     ``random_stress`` with a memory read error on 5% of the reads
+random_rd_err         1, 2, 3     ``random_stress`` with a memory read error planned for the next miss of the line
+                                  on 5 in 1,000 operations, and one fault record for every failed read
 measure               1           First-data latency of unloaded read hits (at most 12 cycles), the rate of uniform
                                   read hits (at least 0.9 per cycle) with one memory read per line, and read hits
                                   that snoop an owner, reported only
@@ -362,10 +364,11 @@ slice_smoke     1            A directed sequence from a miss to a writeback thro
                              writes, a memory error, a partition violation, a busy victim, ECC, hit latency and
                              rate, and usage, with every control output known after reset
 top_smoke       1            The top's wiring: initialization, the table's clear sweep, a miss on every memory
-                             port, a TtLookup through a slice and a TT_LOOKUP command
-advisor         1, 2, 3      ADVISE against hand-worked values and a model of the cost: directed masks and counts,
-                             ties, random counter sets with random handshake delays, and a command right after a
-                             reset
+                             port, a TtLookup through a slice and a TT_LOOKUP command, with every control output
+                             known after reset
+advisor         1, 2, 3      ADVISE against a model of the cost, which is first checked against hand-worked values:
+                             directed masks and counts, ties, random counter sets with random handshake delays, and
+                             a command right after a reset
 mig_engine      see below    The migration engine against slice, table and I/O bridge models
 ==============  ===========  ======================================================================================
 
