@@ -205,6 +205,9 @@ Its two figures are checked only while the unloaded demand on the slice stays at
 The demand measured 0.627 requests per cycle, so both figures were checked, and the share during the move was 0.77 against its target of 0.80 while RELEASE ended after 386 cycles.
 The cause of the lost share has not been traced.
 
+``make mig-2000`` runs ``mig_random`` with seed 7 and 2,000 moves (``+MIGRATIONS=2000``) on the Verilator build of the top bench, and ``make mig-2000-team`` runs the same under the team simulator.
+Neither is part of ``make test``.
+
 Slice Tests
 ===========
 
