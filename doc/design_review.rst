@@ -142,7 +142,7 @@ Fourth round
 ============
 
 The rules decided while building migration were reviewed from the requirements and ``doc/interface.rst`` alone by a reviewer who had not written them: the Retry of I/O requests to a moving page, the Retry at a releasing D entry, the victim-move outcomes of ``MIGRATE``, the uncorrectable tag rules of owned ways and the rename answer with its fence.
-The cases of a DMA burst across COMMIT, the Retry at a releasing D entry, ``BUSY_PAGE``, ``NO_VICTIM`` and second victim moves, a victim dirty in an L1, an uncorrectable tag error on a way that an MSHR owns and a fence counted before its rename answer held.
+The rules held for a DMA burst across COMMIT (top ``mig_dma_write_moving`` and ``mig_dma_same_id``), the Retry at a releasing D entry (slice ``issue_hold_release``, unit ``page_filter``), ``BUSY_PAGE``, ``NO_VICTIM`` and second victim moves (top ``mig_tt_full_victim`` and ``mig_cpl_order``), a victim dirty in an L1 (top ``mig_tt_full_victim``), an uncorrectable tag error on a way that an MSHR owns (top ``tag_ue_fill`` and ``tag_ue_snoop``, slice ``ecc_tag_busy``) and a fence counted before its rename answer (unit ``page_filter`` ``retire``).
 The faults found are listed below.
 
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
