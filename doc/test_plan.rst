@@ -88,7 +88,7 @@ trk_window         1, 2         Tracker windows read under traffic and at rest
 trk_snap_cycle     1            A tracker snapshot in the cycle of a count increment
 =================  ===========  ==================================================================================
 
-Each slice of ``hit_rate`` takes its sets from a fresh random permutation on every pass over them, and a set that comes twice within a few reads across two permutations makes the younger read wait for the older's tag row write.
+Each slice of ``hit_rate`` takes its sets from a fresh random permutation on every pass over them, and a set that comes twice within a few reads across two permutations makes the younger read wait until the older has left T1.
 The two simulators shuffle differently, so one seed gives each simulator its own set orders, and a seed can pass under one and fail under the other.
 ``hit_rate_pairs`` reads the orders that Verilator drew for seed 1 from ``dv/tests/cases/hit_rate_pairs.sets``, so that both simulators run one stimulus.
 The log gives, for every slice, the slowest first data of the window with its core, set and cycle, and the count of reads over 12 cycles.
