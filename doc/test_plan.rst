@@ -202,7 +202,7 @@ mig_io_moving            1, 2   An I/O read and write to a page moved back and f
 
 ``mig_one_slice`` is listed as a known issue in ``dv/tests/tests.list`` and does not fail ``make test``.
 Its two figures are checked only while the unloaded demand on the slice stays at or below 0.85 requests per cycle, above which 128 passes and an 80% share cannot both fit in 400 cycles.
-The demand measured 0.627 requests per cycle, so both figures were checked, and the share during the move was 0.77 against its target of 0.80 while RELEASE ended after 386 cycles.
+The reason in the list gives the figures of its run in ``make test``: a demand of 0.627 requests per cycle, so both figures were checked, and a share of 0.77 during the move against its target of 0.80, with RELEASE ended after 386 cycles.
 The cause of the lost share has not been traced.
 
 ``make mig-2000`` runs ``mig_random`` with seed 7 and 2,000 moves (``+MIGRATIONS=2000``) on the Verilator build of the top bench, and ``make mig-2000-team`` runs the same under the team simulator.
@@ -406,7 +406,7 @@ default         5            Both of the above
 
 The cases of the migration engine bench are listed below.
 In ``budget`` the slice models answer every operation after 10 cycles and ``MIG_RENAME`` after 40 to 50 cycles, later than the slices do.
-The move then ends RELEASE in D 415 cycles after MIGRATE is accepted, over the 400-cycle bound, so ``budget`` is listed as a known issue, and the bound itself is measured by the top-level tests.
+The move then ends RELEASE in D 415 cycles after MIGRATE is accepted (``make test``, as the reason in the list gives it), over the 400-cycle bound, so ``budget`` is listed as a known issue, and the bound itself is measured by the top-level tests.
 
 ==============  ===========  ======================================================================================
 Case            Seeds        Checks
