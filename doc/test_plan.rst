@@ -331,8 +331,8 @@ The unit benches are listed below with their seeds.
 Bench           Seeds        Checks
 ==============  ===========  ======================================================================================
 secded          1            The encoder and decoder of the data words and the tag ways against an independent
-                             Hsiao code: every single error corrected and every pair of errors of a 72-bit word
-                             detected
+                             Hsiao code: every single error corrected and every double error detected, in a data
+                             word and in a tag way
 common          1            The FIFO and the round-robin arbiter against models, the reset synchronizer released
                              on the second edge and asserted without a clock, and every macro choice and flop shape
                              of the two RAM wrappers
