@@ -148,6 +148,7 @@ module tb_slice;
   string test_name;
 
   `include "tb_slice_env.svh"
+  `include "tb_slice_order.svh"
   `include "tb_slice_backdoor.svh"
   `include "tb_slice_tag_shadow.svh"
   `include "tb_slice_tests.svh"

@@ -490,7 +490,8 @@
   // ==========================================================================
 
   function automatic void on_snoop(tsp_dn_msg_t msg);
-    int owners;
+    int     owners;
+    longint sent_by = -1;
     if (msg.op == DN_SNP_RENAME) begin
       mig_on_rename(msg);
       return;
@@ -509,7 +510,9 @@
       check(model.match_snoop(slice_id, msg, victim, why, alloc_id, found),
             $sformatf("%s line %h targets %h: %s", msg.op.name(), msg.line, msg.target, why));
       snoop_info[msg.snp_tag] = '{msg.line, victim, $countones(msg.target), alloc_id};
+      if (found) sent_by = model.matched_cycle;
     end
+    order_on_snoop(msg, sent_by);
     if (msg.op == DN_SNP_SHR) begin
       check($onehot(msg.target), $sformatf("SnpShr with targets %h", msg.target));
     end
@@ -577,6 +580,7 @@
     tsp_line_t   line;
     tsp_req_op_e op;
 
+    order_on_response(msg);
     if (!$onehot(msg.target)) begin
       fail($sformatf("response %s with targets %h", msg.op.name(), msg.target));
       return;
@@ -1078,6 +1082,7 @@
     txns.delete();
     req_fifo.delete();
     snoop_log.delete();
+    order_clear();
     for (int c = 0; c < NUM_CORES; c++) begin
       srsp_q[c].delete();
       snp_hold[c] = 1'b0;
@@ -1122,6 +1127,7 @@
       $display("reference model: %0d comparisons at the ports, %0d end checks failed", model_checks,
                tb_slice_pkg::tsp_log::failed);
     end
+    order_report();
     if (retry_count != 0) $display("note: %0d Retry responses", retry_count);
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "test %s failed", test_name);

@@ -212,6 +212,8 @@ class tsp_ref_model;
 
   // snoops expected at each slice's DN port
   tsp_exp_snoop_t exp_snoops[NUM_SLICES][$];
+  // lookup cycle of the request that sent the snoop last matched, -1 if none
+  longint         matched_cycle;
 
   // counters
   longint unsigned hits[NUM_SLICES][COLORS_PER_SLICE];
@@ -1269,6 +1271,7 @@ class tsp_ref_model;
       s.targets = targets;
       s.victim = 1'b1;
       s.alloc_id = way.alloc_id;
+      s.cycle = tsp_log::cycle;
       exp_snoops[slice].push_back(s);
     end
     rec.snoop_done = 1'b0;
@@ -1502,6 +1505,7 @@ class tsp_ref_model;
     s.targets = targets;
     s.victim = 1'b0;
     s.alloc_id = alloc_id;
+    s.cycle = tsp_log::cycle;
     exp_snoops[slice].push_back(s);
   endfunction
 
@@ -1532,12 +1536,14 @@ class tsp_ref_model;
     why = "";
     alloc_id = -1;
     found = 1'b0;
+    matched_cycle = -1;
     for (int i = 0; i < exp_snoops[slice].size(); i++) begin
       if (exp_snoops[slice][i].line == msg.line && exp_snoops[slice][i].op == msg.op) begin
         if (exp_snoops[slice][i].targets != msg.target)
           why = $sformatf("targets %h, expected %h", msg.target, exp_snoops[slice][i].targets);
         victim = exp_snoops[slice][i].victim;
         alloc_id = exp_snoops[slice][i].alloc_id;
+        matched_cycle = exp_snoops[slice][i].cycle;
         exp_snoops[slice].delete(i);
         found = 1'b1;
         return (why == "");
