@@ -155,6 +155,7 @@ module tb_slice;
   `include "tb_slice_mig_tests.svh"
   `include "tb_slice_issue_tests.svh"
   `include "tb_slice_fwd_tests.svh"
+  `include "tb_slice_pop_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -224,6 +225,10 @@ module tb_slice;
       "fwd_owner_snoop":   test_fwd_owner_snoop();
       "fwd_ecc":           test_fwd_ecc();
       "fwd_ue_twice":      test_fwd_ue_twice();
+      "issue_credit_pop":  test_issue_credit_pop();
+      "issue_replay_pop":  test_issue_replay_pop();
+      "issue_mig_pop":     test_issue_mig_pop();
+      "order_margin":      test_order_margin();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
