@@ -260,28 +260,37 @@
     end
   end
 
-  // Pages whose S entry the engine set, from the MIG port, until a poll
-  // finds the entry retired. No core or I/O request of such a page may reach
-  // T1 after the edge that took the entry.
+  // Pages whose S entry the slice has answered as set on the MIG port, until
+  // a poll finds the entry retired. No core or I/O request of such a page may
+  // reach T1 after the edge that took that answer. A context's answers come
+  // in the order of its operations, so each answer is paired with the oldest
+  // operation of its context. The cases that turn this on send no old-name
+  // request after a move, which the end of an entry at its last fence would
+  // let through.
+  bit          s_filter_watch;
   bit          s_filtered [tsp_page_t];
+  tsp_mig_op_t s_mig_ops  [NUM_MIG_CTX][$];
   int unsigned s_filtered_checks;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.u_arb.issue_valid_o &&
+      if (s_filter_watch && dut.u_arb.issue_valid_o &&
           dut.u_arb.issue_op_o.kind inside {tsp_slice_pkg::OPK_CORE, tsp_slice_pkg::OPK_IO_RD,
                                              tsp_slice_pkg::OPK_IO_WR}) begin
         automatic tsp_page_t page = line_page(dut.u_arb.issue_op_o.line);
         if (s_filtered.exists(page)) begin
           s_filtered_checks++;
-          check(1'b0, $sformatf("request for line %h issued after its page's S entry was set",
+          check(1'b0, $sformatf("request for line %h issued after its page's S entry was answered as set",
                                 dut.u_arb.issue_op_o.line));
         end else if (s_filtered.size() != 0) begin
           s_filtered_checks++;
         end
       end
-      if (mig_valid && mig_ready && mig_op.op == MIG_FILTER_SET && !mig_op.role_dest) begin
-        s_filtered[mig_op.page] = 1'b1;
+      if (mig_valid && mig_ready) s_mig_ops[mig_op.ctx].push_back(mig_op);
+      if (mig_rsp_valid && mig_rsp_ready && mig_rsp.op != MIG_FORWARD &&
+          s_mig_ops[mig_rsp.ctx].size() != 0) begin
+        automatic tsp_mig_op_t op = s_mig_ops[mig_rsp.ctx].pop_front();
+        if (op.op == MIG_FILTER_SET && !op.role_dest && mig_rsp.done) s_filtered[op.page] = 1'b1;
       end
     end
   end
@@ -351,6 +360,7 @@
 
     // the moves rename lines that the model does not follow
     mig_start_test();
+    s_filter_watch = 1'b1;
     for (int round = 0; round < 24; round++) begin
       int          ctx = round % NUM_MIG_CTX;
       tsp_color_t  s_color = local_to_color(1 + round % 6);
@@ -427,6 +437,7 @@
     int           forwards;
 
     mig_start_test();
+    s_filter_watch = 1'b1;
     for (int round = 0; round < 6; round++) begin
       int         ctx = round % NUM_MIG_CTX;
       tsp_color_t s_color = local_to_color(1 + round % 6);
