@@ -116,6 +116,11 @@
   endfunction
 
   function automatic void order_report();
+    if (order_pairs == 0) begin
+      $display("DN order: %0d snoops checked, %0d of no known request, none behind a response of an older request of their line",
+               order_snoops, order_unknown);
+      return;
+    end
     $display("DN order: %0d snoops checked, %0d of no known request, %0d behind a response of an older request of their line (%0d entered egress in its cycle), smallest margin %0d cycles at DN and %0d at egress entry",
              order_snoops, order_unknown, order_pairs, order_pairs_tight, order_dn_margin,
              order_egress_margin);

@@ -587,7 +587,6 @@
       dn_bp_pct = 0;
       wait_idle();
     end
-    order_report();
     check(order_pairs != 0, "no snoop followed a response of an older request of its line");
     check(order_pairs_tight != 0, "no snoop entered egress in the cycle of the older response");
     check_no_faults("order margin");
