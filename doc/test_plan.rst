@@ -288,6 +288,27 @@ issue_hold_edge       1, 2        Holds granted in the last cycle of S's forward
 issue_retry_dn        1, 2        DN held for 200 cycles while reads of a retiring page are retried and a second
                                   context's SnpRename waits, after which the SnpRename leaves behind at most the
                                   Retries already queued and every read is answered
+issue_credit_pop      1, 2        Read hits take every egress slot while DN is stopped and fills wait in the
+                                  completion class, then DN opens at random, so credits return at edges where the
+                                  other class issued. In every cycle the bench's count of core responses not yet on
+                                  DN equals the arbiter's held count plus the credits given away and stays within the
+                                  16 egress slots, no core response issues past the slots that the count at the edge
+                                  before leaves, and a lone request head issues in the first cycle the count allows
+issue_replay_pop      1, 2        Replays of four sets follow each other through the replay stage once their fills
+                                  meet, checked against the reference model, then with an S entry set for the page of
+                                  the waiting reads at offsets that reach a pop, so that the head that replaces a
+                                  popped replay meets the change. No request of the page reaches T1 after the entry
+                                  is answered as set, and every read is served after the move
+issue_mig_pop         1, 2        Forwards of two reads per line queue in the migration class behind a full egress,
+                                  so the second read of a line replaces the first at its pop and waits for its set,
+                                  while a forward of another line issues at once. New-name reads then issue from D's
+                                  list
+order_margin          1, 2        A read hit and a younger RdUnique or Upgrade of its line that snoops the reader,
+                                  accepted 0 to 5 cycles apart, with and without DN backpressure, and at least one
+                                  snoop that enters egress in the cycle of the older response. In every slice case a
+                                  snoop that leaves DN ahead of the response to an older request of its line for the
+                                  same core fails the case, and the log gives the smallest margin at DN and at egress
+                                  entry
 fwd_pair              1, 2        Two read hits of one set at every gap: first data within 12 cycles, with the older
                                   row taken as written, from the queue and after its drain
 fwd_drain_read        1, 2        A read in the cycle its set's row leaves the queue for the SRAM

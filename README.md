@@ -207,8 +207,8 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The gate-level runs leave out what needs the inside of a block | the translation table bench plants no ECC errors at gate level, because that needs the RAM backdoor, and it reads the order of service from the flops of the R stage, so its check of one access per cycle cannot fail there. The engine bench does not count how long a victim move waits for a retiring move, which needs the context phases. The slice smoke bench leaves out its ECC error injection and its count of replay paths |
 | The engine bench's budget case takes 415 cycles at the reset rate (limit 400) | its slice models answer every operation after 10 cycles, later than the slices, which end the same move in 381 to 385 cycles in `mig_bandwidth` and `mig_bandwidth_sat`. The case is listed as a known issue in its test list |
 | The layouts and proofs of the units changed in this revision were not made again | the table of layouts and proofs above was made on the RTL before the issue cycle's checks were taken a cycle ahead, before the tag row forward and bypass, the split of the translation table, engine and I/O bridge, the engine's `BAD_ARG` fix and the victim color fix. `tsp_slice_arb`, `tsp_page_filter`, `tsp_slice_ingress`, `tsp_wbb`, `tsp_tag_array`, `tsp_slice_pipe_tag`, `tsp_tt` and `tsp_mig_engine` changed since and were not laid out or proved again, so their rows describe the earlier RTL |
-| The order of an older response ahead of a younger operation's snoop of the same set holds only by a margin of the pipeline latencies | with the tag row bypass a younger operation of a set reaches T3 two cycles before the older one's response enters egress at E. Its first snoop takes two cycles from T3 to egress through the MSHR or writeback buffer FIFO and the snoop engine's FIFO, and egress takes a snoop behind a response of the same cycle, so the response still goes first. This holds while `DATA_RD_LATENCY` is at most three and neither FIFO passes a word through in the cycle it is written, which no assertion checks. It was found by reading the RTL, and no test was shown to reach the exact margin |
-| Some cases of the issue checks taken a cycle ahead are covered only in part | a completion or replay that enters an empty candidate stage is checked in its first cycle instead of a cycle ahead, which costs that cycle. The slice cases for a full credit after a pop and for a pop in the replay and migration classes are not written. A SnpRename can wait behind Retries that were queued before its rename was taken. `issue_same_edge` reaches the correction of an ended entry with old-name reads after their core's fence, which the protocol does not produce. The arbiter's direct-check assertion shares the set-hazard function with the check taken ahead, so it is not fully independent of it |
+| The order of an older response ahead of a younger operation's snoop of the same set holds only by a margin of the pipeline latencies | with the tag row bypass a younger operation of a set reaches T3 two cycles before the older one's response enters egress at E. Its first snoop takes two cycles from T3 to egress through the MSHR or writeback buffer FIFO and the snoop engine's FIFO, and egress takes a snoop behind a response of the same cycle, so the response still goes first. This holds while `DATA_RD_LATENCY` is at most three and neither FIFO passes a word through in the cycle it is written, which no assertion checks. The slice bench checks in every case that a response leaves DN ahead of a later snoop of its line to the same core, and `order_margin` reaches the exact margin, with snoops that enter egress in the cycle of the older response and leave DN one cycle after it (seeds 1 and 2). The bench ties a snoop to its request through the reference model, so a snoop of a case that runs without the model, or of a set outside the model's exact tracking, is counted and not checked |
+| Some cases of the issue checks taken a cycle ahead are covered only in part | a completion or replay that enters an empty candidate stage is checked in its first cycle instead of a cycle ahead, which costs that cycle. The replay stage never holds two replays of one set, so `issue_replay_pop` reaches the correction of a replacing replay for its filter match and its room but never for the popped op's set. `issue_credit_pop` checks that a waiting head issues in the first cycle the credit allows only while the request class alone waits. A SnpRename can wait behind Retries that were queued before its rename was taken. `issue_same_edge` reaches the correction of an ended entry with old-name reads after their core's fence, which the protocol does not produce. The arbiter's direct-check assertion shares the set-hazard function with the check taken ahead, so it is not fully independent of it |
 | `tsp_page_filter.sv` (859 lines) is past the file size of about 600 lines of logic | the filter's check and victim exclusion were split out (`tsp_filter_check.sv`, `tsp_filter_exclude.sv`), but the rest was not split further. The slice arbiter (`tsp_slice_arb.sv`, 574 lines) keeps the class checks and the round robin, and its candidate stage, reservation counts, room checks and set hazard are separate modules (`tsp_arb_stage`, `tsp_arb_held`, `tsp_arb_room`, `tsp_arb_set_hazard`) |
 | Some migration rule checks leave a window untested | `mig_victim_marked` checks `BUSY_PAGE` while the victim's previous move is still open, where the old and new rules agree, and does not aim at the window between that move's completion and the victim move's HOLD. `reset_mid` had no memory write response in flight at its reset in any run, and no run returned a stale read after a reset. The scoreboard accepts either Retry or a color for a TtLookup of a moving page, except in `mig_victim_marked` |
 | A known issue of the top test list cannot be marked for one simulator, and the team simulator's draws depend on the order of the bench's processes | a seed that fails under one simulator is listed for both and reported as passing under the other. Adding an initial block ahead of the test's initial block in `tb_top` changes the team simulator's random draws, so unrelated edits to the bench can shift `hit_rate`'s set orders |
