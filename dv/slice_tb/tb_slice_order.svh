@@ -2,6 +2,10 @@
 // tb_slice_order.svh : DN order of a response and a later snoop of its line
 // ============================================================================
 
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
   // A response and a later snoop of the same line to one core must leave DN
   // in that order. A snoop is later when the request that sent it was looked
   // up after the response's request, which the reference model gives as the

@@ -116,8 +116,8 @@
   // whose fills are let go meanwhile wait in the completion class. DN then
   // opens at random, so credits come back at edges where one class issued
   // and the other waits. A second phase offers only read hits and opens DN
-  // one message at a time, so the request head must issue in the cycle the
-  // rule allows.
+  // in about one cycle of four, so the request head must issue in the cycle
+  // the rule allows.
   task automatic test_issue_credit_pop();
     tsp_line_t   hits[$];
     tsp_line_t   sole[$];
