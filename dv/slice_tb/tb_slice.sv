@@ -148,12 +148,14 @@ module tb_slice;
   string test_name;
 
   `include "tb_slice_env.svh"
+  `include "tb_slice_order.svh"
   `include "tb_slice_backdoor.svh"
   `include "tb_slice_tag_shadow.svh"
   `include "tb_slice_tests.svh"
   `include "tb_slice_mig_tests.svh"
   `include "tb_slice_issue_tests.svh"
   `include "tb_slice_fwd_tests.svh"
+  `include "tb_slice_pop_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -224,6 +226,10 @@ module tb_slice;
       "fwd_owner_snoop":   test_fwd_owner_snoop();
       "fwd_ecc":           test_fwd_ecc();
       "fwd_ue_twice":      test_fwd_ue_twice();
+      "issue_credit_pop":  test_issue_credit_pop();
+      "issue_replay_pop":  test_issue_replay_pop();
+      "issue_mig_pop":     test_issue_mig_pop();
+      "order_margin":      test_order_margin();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
