@@ -12,6 +12,8 @@ module tb_slice_smoke;
   localparam int unsigned TIMEOUT = 3000;
   localparam int unsigned HIT_LATENCY_MAX = 12;
   localparam tsp_slice_id_t SLICE = 4'd5;
+  localparam int unsigned IO_HELD = 3 * IO_RSP_FIFO_DEPTH;
+  localparam int unsigned IO_HELD_TAG = 32;
 
   logic clk;
   logic rst_n;
@@ -79,7 +81,8 @@ module tb_slice_smoke;
   logic                                            fault_lost;
 
   assign dn_ready     = 1'b1;
-  assign io_rsp_ready = 1'b1;
+  logic io_hold = 1'b0;
+  assign io_rsp_ready = !io_hold;
 
   tsp_slice dut (
       .clk_i             (clk),
@@ -991,6 +994,38 @@ module tb_slice_smoke;
     idle(10);
     read_mon(MON_USAGE, 1'b0, color_u, usage);
     check(usage == 1, $sformatf("usage %0d after a hit in a new epoch, expected 1", usage));
+
+    // I/O read misses while the response port is held: the slice stops at the room of
+    // its response FIFO, and every read is answered once the port opens
+    @(negedge clk);
+    io_hold = 1'b1;
+    for (int i = 0; i < IO_HELD; i++) begin
+      io      = '0;
+      io.tag  = tsp_io_tag_t'(IO_HELD_TAG + i);
+      io.line = make_line(tsp_tag_t'(36'h7_0000_0000 + i), tsp_set_t'(i * 29 + 3));
+      io_queue.push_back(io);
+    end
+    idle(IO_HELD * MEM_LATENCY * 2);
+    @(negedge clk);
+    io_hold = 1'b0;
+    for (int t = 0; t < TIMEOUT && io_seen.size() < IO_HELD; t++) idle(1);
+    check(io_seen.size() == IO_HELD, $sformatf("%0d I/O responses after the hold, expected %0d",
+                                               io_seen.size(), IO_HELD));
+    for (int i = 0; i < IO_HELD; i++) begin
+      int        found;
+      tsp_line_t line;
+      found = -1;
+      line  = make_line(tsp_tag_t'(36'h7_0000_0000 + i), tsp_set_t'(i * 29 + 3));
+      foreach (io_seen[k]) if (found < 0 && io_seen[k].tag == tsp_io_tag_t'(IO_HELD_TAG + i)) found = k;
+      if (found < 0) begin
+        check(1'b0, $sformatf("held I/O read %0d: no response", i));
+      end else begin
+        check(io_seen[found].status == IO_RSP_OKAY,
+              $sformatf("held I/O read %0d: status %0d", i, io_seen[found].status));
+        check(io_seen[found].data == pattern(line), $sformatf("held I/O read %0d: data differs", i));
+        io_seen.delete(found);
+      end
+    end
 
     idle(20);
     check(rsp_seen.size() == 0, "no unexpected response");
