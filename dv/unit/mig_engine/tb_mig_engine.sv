@@ -838,6 +838,28 @@ module tb_mig_engine;
     check(moves.size() == 0, $sformatf("%0d moves never ended", moves.size()));
   endtask
 
+  // Completions and table updates are held back while four moves run, so every
+  // context waits at a stalled output register before its turn.
+  task automatic test_held_outputs();
+    tt_ready_pct  = 0;
+    cpl_ready_pct = 0;
+    for (int k = 0; k < 4; k++) begin
+      logic [35:0] page;
+      logic [7:0]  to;
+      page = pick_page(k, 8'($urandom));
+      do to = 8'($urandom); while (to == page[7:0]);
+      single_move(8'(k), page, to, 8, 2);
+    end
+    repeat (2000) @(posedge clk);
+    check(cpls.size() == 0, "completion taken while the port was held");
+    tt_ready_pct = 80;
+    repeat (2000) @(posedge clk);
+    cpl_ready_pct = 80;
+    wait_cpls(4, 400000);
+    for (int i = 0; i < 4; i++) check(find_cpl(8'(i), CPL_OK) >= 0, $sformatf("tag %0d not OK", i));
+    check(moves.size() == 0, $sformatf("%0d moves never ended", moves.size()));
+  endtask
+
   task automatic test_swap();
     logic [35:0] a;
     logic [35:0] b;
@@ -1092,6 +1114,7 @@ module tb_mig_engine;
     unique case (test)
       "basic":      test_basic();
       "concurrent": test_concurrent(6);
+      "held_outputs": test_held_outputs();
       "swap":       test_swap();
       "one_slice":  test_one_slice();
       "victim":     test_victim();
