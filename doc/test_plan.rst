@@ -356,6 +356,8 @@ advisor         1, 2, 3      ADVISE against hand-worked values and a model of th
 mig_engine      see below    The migration engine against slice, table and I/O bridge models
 ==============  ===========  ======================================================================================
 
+The ``slice_smoke`` sequence ends with 24 I/O read misses sent while the I/O response port is held, so the slice's response FIFO fills, and every answer is checked against the memory model once the port opens.
+
 The cases of the page filter bench are listed below.
 
 ==============  ===========  ======================================================================================
@@ -393,6 +395,8 @@ Case            Seeds        Checks
 ==============  ===========  ======================================================================================
 basic           1, 2         A move and the move back, which frees the table entry
 concurrent      1, 2, 3      Six rounds of four moves at once with random lines resident and dirty
+held_outputs    1, 2         Four moves with the table update and completion ports held until every context
+                             waits at them, then every completion OK and every move ended
 swap            1, 2         Two pages that swap colors at once
 one_slice       1, 2         A move between two colors of one slice
 victim          1, 2         A full set gives up its return-permitted entry with VICTIM_MOVED and its result words,
