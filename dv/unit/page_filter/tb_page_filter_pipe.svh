@@ -44,8 +44,8 @@
 
   // Two entries of one slice. Every cycle a line is issued into a set of
   // either page's color or of another color, and the row read in T3 holds
-  // ways under either page's tag, a random tag or nothing. A way is excluded
-  // exactly when it holds a line of a page with an entry.
+  // valid and invalid ways under either page's tag or a random tag. A way is
+  // excluded exactly when it is valid and holds a line of a page with an entry.
   task automatic test_exclude(int cycles);
     tsp_slice_id_t slice = tsp_slice_id_t'($urandom);
     tsp_page_t     pages[2];
@@ -71,11 +71,12 @@
       if (k >= 3 && issued_valid[0]) begin
         logic [NUM_WAYS-1:0] expect_excl;
         for (int w = 0; w < NUM_WAYS; w++) begin
-          pick            = $urandom_range(5);
+          pick            = $urandom_range(6);
           t3_row[w]       = '0;
-          t3_row[w].valid = (pick != 5);
-          t3_row[w].tag   = (pick < 2) ? line_tag({pages[pick], 6'd0}) :
-                                         tsp_tag_t'({$urandom(), $urandom()});
+          t3_row[w].valid = (pick < 5);
+          t3_row[w].tag   = (pick < 2)  ? line_tag({pages[pick], 6'd0}) :
+                            (pick == 6) ? line_tag({pages[w%2], 6'd0}) :
+                                          tsp_tag_t'({$urandom(), $urandom()});
           expect_excl[w]  = t3_row[w].valid &&
               (way_page(t3_row[w].tag, issued[0]) == pages[0] ||
                way_page(t3_row[w].tag, issued[0]) == pages[1]);
