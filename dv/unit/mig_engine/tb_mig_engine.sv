@@ -851,9 +851,10 @@ module tb_mig_engine;
       single_move(8'(k), page, to, 8, 2);
     end
     repeat (2000) @(posedge clk);
-    check(cpls.size() == 0, "completion taken while the port was held");
+    check(upd_valid, "no table update waits at the held port");
     tt_ready_pct = 80;
     repeat (2000) @(posedge clk);
+    check(cpl_valid, "no completion waits at the held port");
     cpl_ready_pct = 80;
     wait_cpls(4, 400000);
     for (int i = 0; i < 4; i++) check(find_cpl(8'(i), CPL_OK) >= 0, $sformatf("tag %0d not OK", i));
