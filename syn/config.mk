@@ -37,9 +37,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # set by its pins instead, about 5% above the perimeter that pin placement
 # asks for (PPL-0024) with pins on every second track.
 DIE_SIDE_tsp_slice_pipe_data = 124
-DIE_SIDE_tsp_slice_arb       = 127
+DIE_SIDE_tsp_slice_arb       = 162
 DIE_SIDE_tsp_slice_pipe_tag  = 148
-DIE_SIDE_tsp_slice_ingress   = 205
+DIE_SIDE_tsp_slice_ingress   = 198
 DIE_SIDE_tsp_mig_engine      = 510
 DIE_SIDE_tsp_page_filter     = 336
 
