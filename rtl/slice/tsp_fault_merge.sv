@@ -31,6 +31,7 @@ module tsp_fault_merge
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
+  localparam logic [COUNT_W-1:0] HALF_COUNT = COUNT_W'(DEPTH / 2);
 
   // ==========================================================================
   // Storage and pointers
@@ -43,6 +44,8 @@ module tsp_fault_merge
   logic       [    COUNT_W-1:0]            free_slots;
   logic       [NUM_SOURCES-1:0]            accept;
   logic       [NUM_SOURCES-1:0][PTR_W-1:0] slot;
+  logic       [NUM_SOURCES-1:0][COUNT_W:0] held_before;
+  logic       [NUM_SOURCES-1:0]            correctable;
   tsp_fault_t [NUM_SOURCES-1:0]            stamped;
   logic       [  SRC_CNT_W-1:0]            num_valid;
   logic       [  SRC_CNT_W-1:0]            num_accept;
@@ -66,15 +69,20 @@ module tsp_fault_merge
   // Slot assignment
   // ==========================================================================
 
-  // The k-th valid source this cycle takes the k-th free slot, so sources are
-  // never stalled and a record that finds no slot is dropped and counted.
+  // Sources never stall. Each accepted record takes the next free slot, and a
+  // record that finds no slot is dropped and counted. A correctable record also
+  // stops at half full, so a stuck bit cannot crowd out a later uncorrectable
+  // error before the fault log sees it.
   always_comb begin
     logic [SRC_CNT_W-1:0] seen;
     seen       = '0;
     num_accept = '0;
     for (int i = 0; i < NUM_SOURCES; i++) begin
-      accept[i] = evt_valid_i[i] && (COUNT_W'(seen) < free_slots);
-      slot[i]   = ptr_add(wr_ptr_q, int'(seen));
+      correctable[i] = fault_is_correctable(evt_i[i].kind);
+      held_before[i] = (COUNT_W + 1)'(count_q) + (COUNT_W + 1)'(num_accept);
+      accept[i]      = evt_valid_i[i] && (COUNT_W'(num_accept) < free_slots) &&
+                       !(correctable[i] && (held_before[i] >= (COUNT_W + 1)'(HALF_COUNT)));
+      slot[i]        = ptr_add(wr_ptr_q, int'(num_accept));
       if (evt_valid_i[i]) begin
         seen = seen + 1'b1;
       end
@@ -129,8 +137,14 @@ module tsp_fault_merge
 
   `TSP_ASSERT(CountInRange_A, count_q <= FULL_COUNT)
   `TSP_ASSERT(PointersAgree_A, (count_q == '0 || count_q == FULL_COUNT) == (wr_ptr_q == rd_ptr_q))
-  `TSP_ASSERT(DropOnlyWhenFull_A,
-              (num_valid != num_accept) |-> (COUNT_W'(num_accept) == free_slots))
+  for (genvar i = 0; i < NUM_SOURCES; i++) begin : g_src_assert
+    `TSP_ASSERT(DropOnlyWhenFull_A,
+                (evt_valid_i[i] && !accept[i]) |->
+                ((held_before[i] >= (COUNT_W + 1)'(FULL_COUNT)) ||
+                 (correctable[i] && (held_before[i] >= (COUNT_W + 1)'(HALF_COUNT)))))
+    `TSP_ASSERT(CeBelowHalf_A,
+                (accept[i] && correctable[i]) |-> (held_before[i] < (COUNT_W + 1)'(HALF_COUNT)))
+  end
   `TSP_ASSERT(LostPulse_A, fault_lost_o == (fault_lost_count_o != '0))
   `TSP_ASSERT_HANDSHAKE(FaultOut_A, fault_valid_o, fault_ready_i, fault_o)
   `TSP_ASSERT_KNOWN(EvtValidKnown_A, evt_valid_i)

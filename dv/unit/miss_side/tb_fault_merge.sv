@@ -57,7 +57,8 @@ module tb_fault_merge;
   );
 
   // ==========================================================================
-  // Reference: records in source order, dropped once the FIFO is full
+  // Reference: records in source order, dropped once the FIFO is full, and
+  // correctable records dropped once it is half full
   // ==========================================================================
 
   tsp_fault_t expected      [$];
@@ -65,6 +66,8 @@ module tb_fault_merge;
   int         dropped_total;
   int         logged_total;
   int         full_drops;
+  int         ce_half_drops;
+  int         ue_over_half;
   int         resets_done;
 
   function automatic tsp_fault_t random_record();
@@ -90,6 +93,8 @@ module tb_fault_merge;
     dropped_total = 0;
     logged_total = 0;
     full_drops = 0;
+    ce_half_drops = 0;
+    ue_over_half = 0;
     resets_done = 0;
     evt_valid = '0;
     evt = '0;
@@ -154,8 +159,16 @@ module tb_fault_merge;
       dropped = 0;
       for (int s = 0; s < NUM_FAULT_SRCS; s++) begin
         if (evt_valid[s]) begin
-          if (free_slots > 0) begin
+          bit ce;
+          int held;
+          ce   = evt[s].kind inside {FAULT_TAG_CE, FAULT_DATA_CE, FAULT_TT_CE};
+          held = DEPTH - free_slots;
+          if (ce && free_slots > 0 && held >= DEPTH / 2) begin
+            dropped++;
+            ce_half_drops++;
+          end else if (free_slots > 0) begin
             tsp_fault_t f;
+            if (!ce && held >= DEPTH / 2) ue_over_half++;
             f = evt[s];
             f.unit = {1'b0, SLICE_ID};
             expected.push_back(f);
@@ -179,8 +192,11 @@ module tb_fault_merge;
     #1;
     check(expected.size() == 0 && !fault_valid, "every record delivered");
     check(full_drops > 0, "records were dropped at least once");
+    check(ce_half_drops > 0, "correctable records were dropped at half full");
+    check(ue_over_half > 0, "other records were taken at half full or more");
     check(resets_done == 1, "one reset in traffic");
-    $display("logged %0d, dropped %0d", logged_total, dropped_total);
+    $display("logged %0d, dropped %0d, correctable dropped at half full %0d, others taken past half %0d",
+             logged_total, dropped_total, ce_half_drops, ue_over_half);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fault_merge failed");
     $finish;
