@@ -148,12 +148,14 @@ module tb_slice;
   string test_name;
 
   `include "tb_slice_env.svh"
+  `include "tb_slice_order.svh"
   `include "tb_slice_backdoor.svh"
   `include "tb_slice_tag_shadow.svh"
   `include "tb_slice_tests.svh"
   `include "tb_slice_mig_tests.svh"
   `include "tb_slice_issue_tests.svh"
   `include "tb_slice_fwd_tests.svh"
+  `include "tb_slice_pop_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -208,6 +210,7 @@ module tb_slice;
       "mig_hold_full":     test_mig_hold_full();
       "mig_replay_drain":  test_mig_replay_drain();
       "mig_wbb_drain":     test_mig_wbb_drain();
+      "mig_hold_victim":   test_mig_hold_victim();
       "issue_hold_release": test_issue_hold_release();
       "issue_same_edge":   test_issue_same_edge();
       "issue_hold_last":   test_issue_hold_last();
@@ -223,6 +226,10 @@ module tb_slice;
       "fwd_owner_snoop":   test_fwd_owner_snoop();
       "fwd_ecc":           test_fwd_ecc();
       "fwd_ue_twice":      test_fwd_ue_twice();
+      "issue_credit_pop":  test_issue_credit_pop();
+      "issue_replay_pop":  test_issue_replay_pop();
+      "issue_mig_pop":     test_issue_mig_pop();
+      "order_margin":      test_order_margin();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
