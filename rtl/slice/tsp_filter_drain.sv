@@ -40,7 +40,8 @@ module tsp_filter_drain
     output logic                                              exact_o
 );
 
-  localparam int unsigned NUM_STAGES = 6;  // T1 T2 T3 D1 D2 E
+  // T1 .. E with the stages of the macro pins
+  localparam int unsigned NUM_STAGES = TAG_RD_LATENCY + DATA_RD_LATENCY + 2;
 
   /* verilator lint_off UNUSEDSIGNAL */  // field functions read a slice of a whole name
   function automatic logic [SET_COLOR_W-1:0] page_set_color(tsp_page_t page);

@@ -43,26 +43,29 @@ module tsp_filter_exclude
   // Marks
   // ==========================================================================
 
-  // At issue, the entries whose page has lines in the op's set are marked.
-  // Only those compare their tag with the 16 ways in T3.
-  logic [NUM_FILTER-1:0] near_t1_q;
-  logic [NUM_FILTER-1:0] near_t2_q;
-  logic [NUM_FILTER-1:0] near_t3_q;
+  // At issue, the entries whose page has lines in the op's set are marked, and
+  // the marks follow the op through T1, TP and T2. Only the marked entries
+  // compare their tag with the 16 ways in T3.
+  localparam int unsigned T3_STAGE = TAG_RD_LATENCY;
+
+  logic [T3_STAGE:0][NUM_FILTER-1:0] near_q;
+  logic [NUM_FILTER-1:0]             near_t3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      near_t1_q <= '0;
-      near_t2_q <= '0;
-      near_t3_q <= '0;
+      near_q <= '0;
     end else begin
       for (int e = 0; e < NUM_FILTER; e++) begin
-        near_t1_q[e] <= ent_valid_i[e] && !ent_retire_i[e] &&
+        near_q[0][e] <= ent_valid_i[e] && !ent_retire_i[e] &&
             page_set_color(ent_page_i[e]) == set_color(line_set(issue_op_i.line));
       end
-      near_t2_q <= near_t1_q & ent_valid_i;
-      near_t3_q <= near_t2_q & ent_valid_i;
+      for (int s = 1; s <= T3_STAGE; s++) begin
+        near_q[s] <= near_q[s-1] & ent_valid_i;
+      end
     end
   end
+
+  assign near_t3 = near_q[T3_STAGE];
 
   // ==========================================================================
   // Compare in T3
@@ -83,7 +86,7 @@ module tsp_filter_exclude
     for (int w = 0; w < NUM_WAYS; w++) begin
       exclude_o[w] = 1'b0;
       for (int e = 0; e < NUM_FILTER; e++) begin
-        exclude_o[w] |= near_t3_q[e] && !ent_retire_i[e] && t3_row_i[w].valid &&
+        exclude_o[w] |= near_t3[e] && !ent_retire_i[e] && t3_row_i[w].valid &&
             t3_row_i[w].tag == tag_q[e];
       end
     end
@@ -94,7 +97,7 @@ module tsp_filter_exclude
   // ==========================================================================
 
   for (genvar e = 0; e < NUM_FILTER; e++) begin : g_entry_check
-    `TSP_ASSERT(MarkedTagCurrent_A, near_t3_q[e] |-> tag_q[e] == page_tag(ent_page_i[e]))
+    `TSP_ASSERT(MarkedTagCurrent_A, near_t3[e] |-> tag_q[e] == page_tag(ent_page_i[e]))
   end
 
 endmodule

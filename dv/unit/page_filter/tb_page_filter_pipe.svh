@@ -46,6 +46,10 @@
   // either page's color or of another color, and the row read in T3 holds
   // valid and invalid ways under either page's tag or a random tag. A way is
   // excluded exactly when it is valid and holds a line of a page with an entry.
+  // An op driven before an edge is in T1 after it, then in TP and T2, and its
+  // row reaches T3 after TAG_RD_LATENCY + 1 edges.
+  localparam int T3_DELAY = TAG_RD_LATENCY + 1;
+
   task automatic test_exclude(int cycles);
     tsp_slice_id_t slice = tsp_slice_id_t'($urandom);
     tsp_page_t     pages[2];
@@ -62,13 +66,13 @@
     filter_set(ctx, 1'b0, pages[0]);
     filter_set(ctx, 1'b1, pages[1]);
 
-    for (int k = 0; k < cycles + 3; k++) begin
+    for (int k = 0; k < cycles + T3_DELAY; k++) begin
       tsp_line_t line;
       int        pick;
       @(negedge clk);
 
-      // the row of the op issued three cycles ago, now in T3
-      if (k >= 3 && issued_valid[0]) begin
+      // the row of the op driven T3_DELAY cycles ago, now in T3
+      if (k >= T3_DELAY && issued_valid[0]) begin
         logic [NUM_WAYS-1:0] expect_excl;
         for (int w = 0; w < NUM_WAYS; w++) begin
           pick            = $urandom_range(6);
@@ -88,7 +92,7 @@
         excluded += $countones(expect_excl);
         kept += $countones(~expect_excl);
       end
-      if (k >= 3) begin
+      if (k >= T3_DELAY) begin
         void'(issued.pop_front());
         void'(issued_valid.pop_front());
       end
@@ -116,6 +120,9 @@
 
   bit stream_on;
 
+  // T1 .. T3, D1 .. E and the two stages of the macro pins
+  localparam int PIPE_STAGES = TAG_RD_LATENCY + DATA_RD_LATENCY + 2;
+
   // One op per cycle while stream_on, every period-th of them of the page
   // (period 0: none of them). The ops of other pages share the page's set
   // color and slice, so only the page compare tells them apart.
@@ -133,12 +140,13 @@
 
   // Poll while the stream runs. The stream has filled every stage before the
   // poll is sent.
-  task automatic poll_with_stream(int ctx, tsp_page_t page, int period, bit valid, output bit done);
+  task automatic poll_with_stream(int ctx, tsp_page_t page, int period, bit valid, output bit done,
+                                  input int lead = 0);
     stream_on = 1'b1;
     fork
       issue_stream(page, period, valid);
       begin
-        repeat (8) @(posedge clk);
+        repeat (PIPE_STAGES + 2 + lead) @(posedge clk);
         poll(ctx, done);
         stream_on = 1'b0;
       end
@@ -156,11 +164,14 @@
     clear_sources();
     filter_set(ctx, 1'b0, page);
 
-    // an op of the page in every stage, then in exactly one of the six
+    // an op of the page in every stage, then in exactly one stage, each in turn
     poll_with_stream(ctx, page, 1, 1'b1, done);
     check(!done, "drain done with the page in every stage");
-    poll_with_stream(ctx, page, 6, 1'b1, done);
-    check(!done, "drain done with the page in one stage of six");
+    for (int lead = 0; lead < PIPE_STAGES; lead++) begin
+      poll_with_stream(ctx, page, PIPE_STAGES, 1'b1, done, lead);
+      check(!done, $sformatf("drain done with the page in one stage of %0d (lead %0d)",
+                             PIPE_STAGES, lead));
+    end
 
     // stages that held the page but carry no op
     poll_with_stream(ctx, page, 1, 1'b0, done);
