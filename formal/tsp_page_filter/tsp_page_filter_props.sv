@@ -301,8 +301,8 @@ module tsp_page_filter_props
       u.offer_list_q, u.moves_issued_q, u.u_answers.resv_count, \
       u.u_drain.poll1_q, u.u_drain.poll2_q, u.u_drain.poll_ctx_q, u.u_drain.poll_page_q, \
       u.u_drain.poll_found_q, u.u_drain.poll_exact_q, u.u_drain.poll_retire_q, \
-      u.u_drain.stage_page_q, u.u_drain.stage_valid_q, u.u_exclude.near_t1_q, u.u_exclude.near_t2_q, \
-      u.u_exclude.near_t3_q, u.u_exclude.tag_q, \
+      u.u_drain.stage_page_q, u.u_drain.stage_valid_q, u.u_exclude.near_q, \
+      u.u_exclude.tag_q, \
       u.pend_q, u.pend_op_q, u.pend_done_q, \
       u.u_hold_buf.valid_q, u.u_hold_buf.entry_q, u.u_hold_buf.next_q, u.u_hold_buf.head_q, \
       u.u_hold_buf.tail_q, u.u_hold_buf.size_q, u.u_hold_buf.buf_valid_q, \
