@@ -765,7 +765,7 @@ The interface leaves the following rules to the slice.
 #. An install answers ``done`` = 0 when its victim is busy or its row holds an uncorrectable way, and changes nothing but the rewrite that drops that way.
 
 Victim exclusion uses two steps.
-At issue, the entries whose page has lines in the op's set are marked, by comparing the page's color bits with the set's.
+At issue, the entries whose page has lines in the op's set are marked, by comparing the page's color bits with the set's, and the marks follow the op through T1, TP and T2.
 In T3, the tag of every valid way is compared with the tag of each marked entry, and matching ways are excluded from SRRIP.
 The entry tags for this compare are copied every cycle into flops that feed nothing else, which is exact because an entry stays valid from its mark to T3 and a page is only written into a free entry.
 A retiring entry is never marked.

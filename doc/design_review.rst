@@ -166,3 +166,25 @@ Row    Failing case                                                 Severity  Fi
        full translation-table set, moved a permitted victim back              SET_MOVING answers equals the destination, before any
        before completing with BAD_ARG                                         victim is picked, and the table is left as it was
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
+
+Fifth round
+===========
+
+Before the release the RTL was read against ``doc/architecture.rst`` and ``doc/interface.rst``, unit by unit, and the faults below were found and fixed.
+
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+Row    Failing case                                                 Severity  Fix                                                          Test or run
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+33     The victim exclusion marks had no stage for TP and reached   high      The marks follow the op through T1, TP and T2 and are read   slice ``mig_hold_victim``, unit ``page_filter`` ``exclude`` (the row in T3 four cycles
+       T2, so in T3 a way was compared with the marks of the next             in T3 beside the row they belong to                          after issue)
+       op. A miss in S during HOLD could evict a line of the page
+       being moved
+34     The drain poll compared the page with six stages, T1 to E    medium    The poll compares every stage from T1 to E, TAG_RD_LATENCY   unit ``page_filter`` ``drain_pipe`` (a poll with the page in exactly one stage, for
+       as counted before the macro pin stages, so an op of the                + DATA_RD_LATENCY + 2 of them. No run showed a loss,         each of the eight stages)
+       page in D2 or E was not seen                                           because the pipeline is in order and a TAKE reaches D1
+                                                                              after those ops have left E
+35     A slice's fault buffer took correctable records until it     medium    A correctable record stops at half of the slice's buffer,    unit ``fault_merge`` ``default`` (records dropped at half full and other kinds taken
+       was full, so a stuck bit that raised one on nearly every               as it does at the log, so the other half is kept for the     past it, against the bench's model)
+       access could crowd out a later uncorrectable record of that            other kinds
+       slice, which was then only counted in FAULT_LOST
+=====  ===========================================================  ========  ===========================================================  ======================================================================================

@@ -502,7 +502,9 @@ A fault record's word 0 holds [31] valid, [27:24] kind, [20:16] unit (0 to 15 a 
 A record that a slice raises for an I/O request (a partition violation, an ECC error or a memory read error) carries that slice's unit, so unit 16 appears only in ``IO_BURST`` records.
 The fault log holds 32 records.
 A record that finds the log full is not logged and ``FAULT_LOST`` counts it.
+Each slice holds its records in a buffer of 8 until the log takes them.
 A slice that raises more records in one cycle than its own buffer can take drops the rest, and ``FAULT_LOST`` counts each of them.
+A correctable-error record that finds its slice's buffer half full or more, counting the records taken before it in the same cycle, is dropped there and counted in ``FAULT_LOST`` alone, so that a stuck bit in one slice cannot crowd out a later uncorrectable error of that slice either.
 A correctable-error record that finds the log half full or more is not logged either, and is still counted in ``CE_COUNT`` and ``FAULT_LOST``, so repeated correctable errors cannot crowd out a later uncorrectable error.
 Every record that reaches the log, logged or not, is counted in ``CE_COUNT``, ``UE_COUNT`` or ``VIOL_COUNT`` by its kind and sets its interrupt cause.
 A record dropped in its slice is counted only in ``FAULT_LOST`` and sets only ``IRQ_STATUS.LOST``.

@@ -288,6 +288,8 @@ mig_move              1, 2        A one-slice move with requests held in HOLD, a
                                   of 64 lines moved without a memory read, a dirty victim of an install written back,
                                   one SnpRename with the new color, four forwards, and the moved lines hit under the
                                   new name
+mig_hold_victim       1, 2        A miss of another page to a full set of the page's line 0 during HOLD evicts another
+                                  way, and the TAKE that follows finds the page's line
 mig_hold_full         1, 2        Ten WriteBacks for eight line buffers and 40 reads for 32 entries during HOLD, with
                                   the surplus retried and every request served in D after the move
 mig_replay_drain      1, 2        HOLD waits for a request of the page in the replay queue
@@ -370,8 +372,9 @@ egress          1, 2, 3      DN order and fields of responses, snoops and TT ans
                              cycle, backpressure and reset with messages queued
 page_filter     see below    Holds, Retry answers, forwards, drains, victim exclusion and retirement of the page
                              filter against a model
-fault_merge     1, 2, 3      Records of every source in source order, drops counted once the FIFO is full, and
-                             reset with records held
+fault_merge     1, 2, 3      Records of every source in source order, drops counted once the FIFO is full,
+                             correctable records dropped once it is half full while other kinds are still taken,
+                             and reset with records held
 hot_tracker     see below    Tracker counts, replacement, halving at snapshots, frees and lookups against a model
 io_bridge       1            Burst splitting, names and home slices, strobes, the current color and repeated
                              lookups of a moving page, unsupported bursts, TT errors, response order, same-ID
@@ -405,9 +408,10 @@ Case            Seeds        Checks
 ==============  ===========  ======================================================================================
 default         1, 2, 3, 4   A short move with free flow, one that fills the hold buffer, and random moves with
                              backpressure on every output
-exclude         1, 2         A way is excluded from victim choice exactly when it holds a line of a page with an
-                             entry
-drain_pipe      1, 2         The drain holds exactly when no operation of the page is in T1 to E
+exclude         1, 2         A way of the row in T3, four cycles after its op is offered at issue, is excluded
+                             from victim choice exactly when it holds a line of a page with an entry
+drain_pipe      1, 2         The drain holds exactly when no operation of the page is in T1 to E, with the page
+                             alone in each of the eight stages in turn
 retire          1, 2, 3      A retiring S entry retries new and replayed requests and excludes no way, D's
                              releasing entry retries what reaches it, and the entry goes with the last fence
 release_stall   1, 2         A held request waiting in the release register keeps its offer while WriteBacks of
