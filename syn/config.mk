@@ -34,8 +34,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ============================================================================
 
 # A unit whose ports need more edge than a 40% core leaves gets a square die
-# set by its pins instead, about 5% above the perimeter that pin placement
-# asks for (PPL-0024) with pins on every second track.
+# set by its pins instead, 2% to 5% above the perimeter that pin placement
+# asks for (PPL-0024) with pins on every second track. The ingress keeps the
+# smaller margin to shorten its path from the REQ port to its candidate.
 DIE_SIDE_tsp_slice_pipe_data = 124
 DIE_SIDE_tsp_slice_arb       = 162
 DIE_SIDE_tsp_slice_pipe_tag  = 148
