@@ -51,6 +51,7 @@ class tsp_axi_mem;
   int unsigned    rd_err[u64_t];
   int unsigned    wr_err[u64_t];
   bit             rd_hold[u64_t];      // reads of these PA lines are not answered until cleared
+  bit             b_hold;              // no write is answered while set
 
   // --------------------------------------------------------------------------
   // Transactions
@@ -292,7 +293,7 @@ class tsp_axi_mem;
           vif.m_rlast[p] = 1'b1;
         end
       end
-      if (!b_valid[p]) begin
+      if (!b_valid[p] && !b_hold) begin
         for (int i = 0; i < b_q[p].size(); i++)
           if (b_q[p][i].at <= tsp_log::cycle) begin
             b_valid[p] = 1'b1;
