@@ -190,6 +190,10 @@ mig_bad_arg_full         1      MIGRATE of a page without an entry to its own co
 mig_io_moving            1, 2   An I/O read and write to a page moved back and forth 20 times, each next MIGRATE
                                 queued while the other three contexts are busy, each burst complete within two
                                 moves of the page after its issue
+mig_victim_edge          1, 2   A MIGRATE that needs the only permitted entry of a full TT set as its victim, pushed
+                                from 8 cycles before to 8 cycles after the completion of that page's previous move
+                                raises ``irq_o``: the model's victim is moved home after that completion and before
+                                the MIGRATE's own completion, and a MIGRATE of the picked victim gets BUSY_PAGE
 =======================  =====  ====================================================================================
 
 Slice Tests

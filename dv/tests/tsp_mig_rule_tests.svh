@@ -500,12 +500,209 @@
     endtask
   endclass
 
+  // ==========================================================================
+  // mig_victim_edge: a MIGRATE that needs a victim, pushed a few cycles before,
+  // at and after the completion of the victim's previous move
+  // ==========================================================================
+  class test_mig_victim_edge extends tsp_mig_rule_test;
+    localparam tsp_color_t  HOME       = 8'h73;
+    localparam tsp_color_t  OWNER_DEST = 8'h27;
+    localparam int unsigned FENCE_CORE = 15;
+    localparam int unsigned PROBE_CORE = 3;
+
+    // push cycle relative to the predicted completion, after one calibration run
+    int     offsets[$] = '{-8, -5, -3, -2, -1, 0, 1, 2, 3, 5, 8};
+    longint irq_at;
+    int     before_edge;
+    int     after_edge;
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    // first cycle from now on with irq_o high
+    task watch_irq(longint limit);
+      longint start;
+      start = tsp_log::cycle;
+      irq_at = -1;
+      while (irq_at < 0 && tsp_log::cycle - start < limit) begin
+        @(posedge env.vif.clk);
+        if (env.vif.irq === 1'b1) irq_at = tsp_log::cycle;
+      end
+    endtask
+
+    // index of the first completion from index first with this tag, opcode 1 and status
+    function int cpl_index(int first, int tag, tsp_cpl_status_e status);
+      for (int i = first; i < cpl_log.size(); i++)
+        if (int'(cpl_log[i][7:0]) == tag && cpl_log[i][11:8] == 4'd1 && tsp_cpl_status_e'(cpl_log[i][19:16]) == status)
+          return i;
+      return -1;
+    endfunction
+
+    // One edge run. The victim moves on to another color and stays in RETIRE
+    // behind core 15's RenameAck. The RenameAck is let go, and the MIGRATE of
+    // the owner is pushed delay cycles later. Returns the push cycle less the
+    // first cycle of irq_o, which the victim's completion raises.
+    task edge_run(u64_t victim, u64_t owner, tsp_color_t victim_dest, int delay, string name, output longint offset);
+      tsp_ref_move     previous;
+      tsp_ref_move     owner_move;
+      tsp_ref_move     busy;
+      tsp_cpl_status_e busy_want;
+      bit [4:0]        decided;
+      u64_t            picked;
+      bit [3:0]        states;
+      bit [31:0]       result;
+      bit              refused;
+      longint          released;
+      longint          pushed;
+      int              first;
+      int              tag_previous;
+      int              tag_owner;
+      int              tag_busy;
+      int              previous_at;
+      int              victim_at;
+      int              owner_at;
+      offset = 0;
+      tt_permit(victim, 1'b1);
+
+      // previous move of the victim, held in RETIRE
+      env.cores[FENCE_CORE].hold_rename_ack = 1'b1;
+      migrate_push(victim, victim_dest, tag_previous);
+      settle();
+      if (stopped || tag_previous < 0) return;
+      previous = move_of(victim);
+      release_probe(victim, PROBE_CORE);
+      wait_release(previous);
+      env.wait_cycles(60);
+      expect_open(victim, "while core 15 held its RenameAck");
+      first = cpl_log.size();
+
+      // owner's arguments ahead, then the fence goes and CMD_PUSH follows
+      env.apb.wr(16'h0010, 32'h10);
+      env.apb.wr(16'h0060, owner[31:0]);
+      env.apb.wr(16'h0064, {24'd0, OWNER_DEST});
+      env.apb.wr(16'h0068, {28'd0, owner[35:32]});
+      tag_owner = take_tag();
+      released = tsp_log::cycle;
+      env.cores[FENCE_CORE].hold_rename_ack = 1'b0;
+      fork
+        watch_irq(5000);
+        begin
+          env.wait_cycles(delay);
+          env.apb.write(16'h006C, {16'd0, 8'(tag_owner), 4'd0, 4'd1}, refused);
+          pushed = tsp_log::cycle;
+          if (refused) begin
+            tsp_log::fail($sformatf("%s: MIGRATE of page %h refused", name, owner));
+            tag_owner = -1;
+          end else begin
+            want[tag_owner] = env.model.migrate_pushed(tag_owner, owner, OWNER_DEST, pushed);
+            want_page[tag_owner] = owner;
+            pushed_at[tag_owner] = pushed;
+          end
+        end
+      join
+      if (tag_owner < 0) return;
+      owner_move = move_of_tag(tag_owner);
+      decided = owner_move == null ? 5'b0 : owner_move.allowed;
+      picked = (owner_move == null || owner_move.victim_move == null) ? '1 : owner_move.victim_move.page;
+      tsp_log::check(irq_at >= 0, $sformatf("%s: no completion entered the queue within 5000 cycles of the RenameAck", name));
+      offset = pushed - irq_at;
+
+      // the victim is marked moving from the pick, also once its previous move has completed
+      migrate_push(victim, 8'h36, tag_busy);
+      if (tag_busy >= 0) begin
+        busy_want = want[tag_busy];
+        busy = move_of_tag(tag_busy);
+        wait_tag(tag_busy);
+        tsp_log::check(status_of.exists(tag_busy) && status_of[tag_busy] == CPL_BUSY_PAGE,
+                       $sformatf("%s: MIGRATE of the picked victim completed %s, expected BUSY_PAGE", name,
+                                 status_of.exists(tag_busy) ? status_of[tag_busy].name() : "nothing"));
+        tsp_log::check(model_refusal(busy_want, busy, MIG_OUT_BUSY, CPL_BUSY_PAGE),
+                       $sformatf("%s: model expects %s for the MIGRATE of the picked victim, settled outcomes %b", name,
+                                 busy_want.name(), busy == null ? 5'b0 : busy.settled));
+      end
+      wait_moves();
+      if (stopped) return;
+
+      // The model decides the owner's outcome; a victim that qualifies is
+      // moved home after its previous move has completed, then the owner.
+      previous_at = cpl_index(first, tag_previous, CPL_OK);
+      victim_at = cpl_index(first, tag_owner, CPL_VICTIM_MOVED);
+      owner_at = cpl_index(first, tag_owner, CPL_OK);
+      if (decided == 5'b1 << MIG_OUT_VICTIM) begin
+        tsp_log::check(picked == victim, $sformatf("%s: model picks page %h as the victim, expected %h", name, picked,
+                                                   victim));
+        tsp_log::check(previous_at >= first && victim_at > previous_at && owner_at > victim_at,
+                       $sformatf("%s: completions at %0d (previous move), %0d (VICTIM_MOVED) and %0d (owner), expected in that order",
+                                 name, previous_at, victim_at, owner_at));
+        tsp_log::check(count_cpl(tag_owner, 1'b1) == 1,
+                       $sformatf("%s: %0d VICTIM_MOVED completions for the owner, expected 1", name,
+                                 count_cpl(tag_owner, 1'b1)));
+        tt_lookup_model(victim, "after its victim move", states, result);
+        tsp_log::check(result[9:8] == 2'b00 && result[7:0] == HOME,
+                       $sformatf("%s: TT_LOOKUP of the victim after its victim move: result %h", name, result));
+      end else
+        tsp_log::fail($sformatf("%s: model leaves the owner's outcomes %b, expected exactly a victim move", name,
+                                decided));
+      tsp_log::info($sformatf("%s: RenameAck let go at %0d, owner pushed at %0d, irq_o at %0d, push %0d cycles from it; completions: previous %0d, VICTIM_MOVED %0d, owner %0d",
+                              name, released, pushed, irq_at, offset, previous_at - first, victim_at - first,
+                              owner_at - first));
+      if (offset < 0) before_edge++;
+      else after_edge++;
+    endtask
+
+    virtual task mig_body();
+      u64_t       pages[$];
+      u64_t       victim;
+      u64_t       owner;
+      u64_t       swap;
+      longint     offset;
+      int         lead;
+      tsp_color_t dest;
+
+      // ten pages of one TT set; 0 to 7 fill it, and the victim and the owner
+      // trade places in every run
+      for (int i = 0; i < 10; i++) pages.push_back(page_at(HOME, 4 * (i + 50)));
+      foreach (pages[i])
+        if (env.model.tt_set_of(pages[i]) != env.model.tt_set_of(pages[0])) begin
+          tsp_log::fail($sformatf("page %h is not in the TT set of page %h", pages[i], pages[0]));
+          return;
+        end
+      fill_tt_set(pages, HOME);
+      if (stopped) return;
+      env.apb.wr(16'h0014, 32'h10);
+      victim = pages[2];
+      owner = pages[8];
+
+      // calibration: the owner pushed long after the completion
+      dest = 8'hC5;
+      edge_run(victim, owner, dest, 150, "calibration", offset);
+      if (stopped) return;
+      lead = 150 - int'(offset);
+      tsp_log::info($sformatf("calibration: a push started %0d cycles after the RenameAck lands with irq_o", lead));
+
+      foreach (offsets[i]) begin
+        swap = victim;
+        victim = owner;
+        owner = swap;
+        dest = (color_of(victim) == 8'hC5) ? 8'hD5 : 8'hC5;
+        edge_run(victim, owner, dest, lead + offsets[i] < 0 ? 0 : lead + offsets[i], $sformatf("aim %0d", offsets[i]),
+                 offset);
+        if (stopped) return;
+      end
+      env.apb.wr(16'h0014, 32'h0);
+      tsp_log::info($sformatf("%0d pushes before the completion raised irq_o, %0d at or after it", before_edge, after_edge));
+      tsp_log::check(before_edge > 0 && after_edge > 0, "the pushes did not fall on both sides of the completion");
+    endtask
+  endclass
+
   function automatic tsp_test create_rule_test(string name, tsp_env env);
     case (name)
       "mig_victim_marked": begin test_mig_victim_marked t = new(env); return t; end
       "mig_bad_arg_full":  begin test_mig_bad_arg_full t = new(env);  return t; end
       "mig_cpl_order":     begin test_mig_cpl_order t = new(env);     return t; end
       "mig_io_moving":     begin test_mig_io_moving t = new(env);     return t; end
+      "mig_victim_edge":   begin test_mig_victim_edge t = new(env);   return t; end
       default:             return null;
     endcase
   endfunction
