@@ -126,6 +126,10 @@ tag_ue_fill        1, 2         An uncorrectable tag error on a way with a fill 
 tag_ue_snoop       1, 2         An uncorrectable tag error on a way with a SnpShr or SnpInv in flight, and with a
                                 third reader waiting for the kept way, with the rebuilt entry, the hit, miss and
                                 occupancy counters checked after each error
+reset_wr_open      1, 2         Reset under traffic with at least two memory writes on every AXI master port
+                                waiting for their B, which the memory then drops. The lines of those writes and
+                                every other line written before the reset are read from memory, and the same
+                                lines are written again, read while their new writes wait for B and after them
 =================  ===========  ==================================================================================
 
 Page Moves

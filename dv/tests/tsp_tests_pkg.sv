@@ -1311,6 +1311,133 @@ package tsp_tests_pkg;
   endclass
 
   // ==========================================================================
+  // reset_wr_open: reset in mid-traffic with memory writes waiting for their
+  // B, then reads of the lines written before and after it
+  // ==========================================================================
+  class test_reset_wr_open extends test_reset_mid;
+    localparam int unsigned TAGS          = 20;
+    localparam int unsigned MIN_OPEN_PORT = 2;
+
+    // one slice per memory port, one set per slice, TAGS lines of it
+    tsp_pa_line_t lines[$];
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    // Stores and L1 evictions of every line. The set has 16 ways, so the
+    // LLC writes its dirty victims to memory.
+    task dirty_all();
+      foreach (lines[i]) begin
+        int unsigned c;
+        c = (i * 5) % NUM_CORES;
+        env.core_op(c, CORE_STORE, lines[i], i % WORDS_PER_LINE);
+        env.core_op(c, CORE_EVICT, lines[i]);
+      end
+    endtask
+
+    function void open_writes(output tsp_pa_line_t open[$], output int unsigned per_port[NUM_MEM_PORTS]);
+      open.delete();
+      foreach (env.mem.b_q[p]) begin
+        per_port[p] = env.mem.b_q[p].size();
+        foreach (env.mem.b_q[p][i]) open.push_back(env.mem.b_q[p][i].pa);
+      end
+    endfunction
+
+    function int unsigned fewest(int unsigned per_port[NUM_MEM_PORTS]);
+      int unsigned least;
+      least = per_port[0];
+      foreach (per_port[p]) if (per_port[p] < least) least = per_port[p];
+      return least;
+    endfunction
+
+    task wait_open_writes(string when, output tsp_pa_line_t open[$]);
+      int unsigned per_port[NUM_MEM_PORTS];
+      longint      start;
+      start = tsp_log::cycle;
+      do begin
+        env.wait_cycles(1);
+        open_writes(open, per_port);
+      end while (fewest(per_port) < MIN_OPEN_PORT && tsp_log::cycle - start < 5000);
+      tsp_log::check(fewest(per_port) >= MIN_OPEN_PORT,
+                     $sformatf("%s: %0d memory writes without B, at least %0d needed on every port", when, open.size(),
+                               MIN_OPEN_PORT));
+      tsp_log::info($sformatf("%s: %0d memory writes without B, %0d %0d %0d %0d on ports 0 to 3", when, open.size(),
+                              per_port[0], per_port[1], per_port[2], per_port[3]));
+    endtask
+
+    // loads from cores that do not hold the lines; every grant is checked
+    task read_lines(tsp_pa_line_t pas[$], string what);
+      longint unsigned checked;
+      checked = env.chk.checked_loads;
+      foreach (pas[i]) env.core_op((i * 5 + 3) % NUM_CORES, CORE_LOAD, pas[i]);
+      env.wait_quiet();
+      tsp_log::check(env.chk.checked_loads - checked >= pas.size(),
+                     $sformatf("%s: %0d of %0d loads checked", what, env.chk.checked_loads - checked, pas.size()));
+    endtask
+
+    virtual task body();
+      tsp_pa_line_t open_before[$];
+      tsp_pa_line_t open_after[$];
+      tsp_pa_line_t open_reset[$];
+      int unsigned  per_port[NUM_MEM_PORTS];
+      int unsigned  slices[NUM_MEM_PORTS] = '{1, 6, 11, 12};
+      int unsigned  dropped;
+
+      foreach (slices[p])
+        for (int t = 1; t <= TAGS; t++) lines.push_back(line_at(slices[p], 5, 40 + t, 3));
+      traffic(2000);
+
+      // writes to memory whose B is held, under traffic
+      env.mem.b_hold = 1'b1;
+      dirty_all();
+      wait_open_writes("before the reset", open_before);
+      env.wait_cycles(100);
+
+      @(negedge env.vif.clk);
+      env.in_reset = 1'b1;
+      env.vif.rst_n = 1'b0;
+      open_writes(open_reset, per_port);
+      tsp_log::info($sformatf("at the reset: %0d memory writes without B, %0d %0d %0d %0d on ports 0 to 3", open_reset.size(),
+                              per_port[0], per_port[1], per_port[2], per_port[3]));
+      tsp_log::check(fewest(per_port) >= MIN_OPEN_PORT,
+                     $sformatf("%0d memory writes without B at the reset, at least %0d needed on every port",
+                               open_reset.size(), MIN_OPEN_PORT));
+      env.drive_idle();
+      env.reset_state();
+      env.rebase_on_memory();
+      env.mem.b_hold = 1'b0;
+      dropped = 0;
+      foreach (env.mem.b_q[p])
+        dropped += env.mem.rd_q[p].size() + env.mem.aw_q[p].size() + env.mem.w_q[p].size() + env.mem.b_q[p].size();
+      tsp_log::check(dropped == 0, $sformatf("%0d memory transfers left in the memory model after the reset", dropped));
+      repeat (4) @(negedge env.vif.clk);
+      env.vif.rst_n = 1'b1;
+      env.in_reset = 1'b0;
+      env.reset_release_cycle = tsp_log::cycle;
+      env.wait_init();
+
+      // The cache is empty after the reset, so memory, which took the writes
+      // still waiting for their B, gives every line.
+      foreach (env.cores[c]) env.cores[c].random_on = 1'b0;
+      read_lines(open_reset, "lines whose write waited for B at the reset");
+      read_lines(lines, "every line after the reset");
+
+      // written again after the reset, read while and after their writes wait for B
+      env.mem.b_hold = 1'b1;
+      dirty_all();
+      wait_open_writes("after the reset", open_after);
+      foreach (open_after[i]) env.core_op((i * 5 + 7) % NUM_CORES, CORE_LOAD, open_after[i]);
+      env.wait_cycles(300);
+      env.mem.b_hold = 1'b0;
+      env.wait_quiet();
+      read_lines(lines, "every line written after the reset");
+      read_lines(open_reset, "lines whose write waited for B at the reset, after new writes");
+      traffic(2000);
+    endtask
+  endclass
+
+  // ==========================================================================
   // isolation: the victim's hits and misses do not depend on aggressors on
   // their own colors; with a shared color its occupancy counters are exact
   // ==========================================================================
@@ -2428,6 +2555,7 @@ package tsp_tests_pkg;
       "ecc":            begin test_ecc t = new(env);            return t; end
       "ecc_snoop":      begin test_ecc_snoop t = new(env);      return t; end
       "reset_mid":      begin test_reset_mid t = new(env);      return t; end
+      "reset_wr_open":  begin test_reset_wr_open t = new(env);  return t; end
       "isolation":      begin test_isolation t = new(env);      return t; end
       "mem_stream":     begin test_mem_stream t = new(env);     return t; end
       "busy_victim":    begin test_busy_victim t = new(env);    return t; end
