@@ -395,6 +395,9 @@
     // answer at S) stands for the end of its RELEASE, which follows it within
     // a few cycles when no request is held.
     localparam int unsigned MOVE_BOUND = 2;
+    // The specification bounds the wait of no burst, so a longer one is reported and not checked.
+    int unsigned beats = 4;
+    bit          bounded = 1'b1;
 
     function new(tsp_env env);
       super.new(env);
@@ -451,8 +454,8 @@
       settle();
       if (stopped) return;
       env.wait_cycles(40);
-      read = dma_burst(1'b0, 8'h31, pl(page, 0), 4, 1'b0);
-      write = dma_burst(1'b1, 8'h21, pl(page, 8), 4, 1'b1);
+      read = dma_burst(1'b0, 8'h31, pl(page, 0), beats, 1'b0);
+      write = dma_burst(1'b1, 8'h21, pl(page, 8), beats, 1'b1);
       env.dma.push(read);
       env.dma.push(write);
       bursts.push_back(read);
@@ -485,9 +488,10 @@
         int unsigned moves;
         moves = 0;
         foreach (ended[k]) if (ended[k] > bursts[i].issued && (!bursts[i].done || ended[k] < bursts[i].done_cycle)) moves++;
-        tsp_log::info($sformatf("I/O %s burst issued at %0d: done %b at %0d, %0d moves of the page ended COMMIT meanwhile",
-                                bursts[i].write ? "write" : "read", bursts[i].issued, bursts[i].done,
+        tsp_log::info($sformatf("I/O %s burst of %0d beats issued at %0d: done %b at %0d, %0d moves of the page ended COMMIT meanwhile",
+                                bursts[i].write ? "write" : "read", beats, bursts[i].issued, bursts[i].done,
                                 bursts[i].done_cycle, moves));
+        if (!bounded) continue;
         tsp_log::check(bursts[i].done && moves <= MOVE_BOUND,
                        $sformatf("I/O %s burst to page %h waited through %0d moves of the page (bound %0d)",
                                  bursts[i].write ? "write" : "read", page, moves, MOVE_BOUND));
@@ -703,6 +707,12 @@
       "mig_cpl_order":     begin test_mig_cpl_order t = new(env);     return t; end
       "mig_io_moving":     begin test_mig_io_moving t = new(env);     return t; end
       "mig_victim_edge":   begin test_mig_victim_edge t = new(env);   return t; end
+      "mig_io_moving_8":   begin
+        test_mig_io_moving t = new(env);
+        t.beats = 8;
+        t.bounded = 1'b0;
+        return t;
+      end
       default:             return null;
     endcase
   endfunction
