@@ -195,9 +195,10 @@ mig_io_moving            1, 2   An I/O read and write to a page moved back and f
                                 queued while the other three contexts are busy, each burst complete within two
                                 moves of the page after its issue
 mig_victim_edge          1, 2   A MIGRATE that needs the only permitted entry of a full TT set as its victim, pushed
-                                from 8 cycles before to 8 cycles after the completion of that page's previous move
-                                raises ``irq_o``: the model's victim is moved home after that completion and before
-                                the MIGRATE's own completion, and a MIGRATE of the picked victim gets BUSY_PAGE
+                                in every cycle from 12 before to 8 after the one in which the completion of that
+                                page's previous move raises ``irq_o``: the model's victim is moved home after that
+                                completion and before the MIGRATE's own completion, and a MIGRATE of the picked
+                                victim gets BUSY_PAGE
 mig_io_moving_8          1, 2   The test ``mig_io_moving`` with 8-beat bursts, whose data is checked and whose wait
                                 in moves of the page is reported, because the specification gives no bound for it
 =======================  =====  ====================================================================================

@@ -513,9 +513,10 @@
     localparam tsp_color_t  OWNER_DEST = 8'h27;
     localparam int unsigned FENCE_CORE = 15;
     localparam int unsigned PROBE_CORE = 3;
+    // push cycles aimed at, relative to the completion found by one calibration run
+    localparam int          FIRST_AIM  = -12;
+    localparam int          LAST_AIM   = 8;
 
-    // push cycle relative to the predicted completion, after one calibration run
-    int     offsets[$] = '{-8, -5, -3, -2, -1, 0, 1, 2, 3, 5, 8};
     longint irq_at;
     int     before_edge;
     int     after_edge;
@@ -683,15 +684,15 @@
       edge_run(victim, owner, dest, 150, "calibration", offset);
       if (stopped) return;
       lead = 150 - int'(offset);
-      tsp_log::info($sformatf("calibration: a push started %0d cycles after the RenameAck lands with irq_o", lead));
+      tsp_log::info($sformatf("calibration: push started %0d cycles after the RenameAck is let go, to land as irq_o rises",
+                              lead));
 
-      foreach (offsets[i]) begin
+      for (int aim = FIRST_AIM; aim <= LAST_AIM; aim++) begin
         swap = victim;
         victim = owner;
         owner = swap;
         dest = (color_of(victim) == 8'hC5) ? 8'hD5 : 8'hC5;
-        edge_run(victim, owner, dest, lead + offsets[i] < 0 ? 0 : lead + offsets[i], $sformatf("aim %0d", offsets[i]),
-                 offset);
+        edge_run(victim, owner, dest, lead + aim < 0 ? 0 : lead + aim, $sformatf("aim %0d", aim), offset);
         if (stopped) return;
       end
       env.apb.wr(16'h0014, 32'h0);
