@@ -199,6 +199,9 @@ mig_victim_edge          1, 2   A MIGRATE that needs the only permitted entry of
                                 page's previous move raises ``irq_o``: the model's victim is moved home after that
                                 completion and before the MIGRATE's own completion, and a MIGRATE of the picked
                                 victim gets BUSY_PAGE
+mig_busy_edge            1, 2   A MIGRATE of a page pushed in every cycle from 12 before to 8 after the one in which
+                                the completion of its previous move raises ``irq_o``: BUSY_PAGE only ahead of that
+                                completion, and otherwise a move that completes after it
 mig_io_moving_8          1, 2   The test ``mig_io_moving`` with 8-beat bursts, whose data is checked and whose wait
                                 in moves of the page is reported, because the specification gives no bound for it
 =======================  =====  ====================================================================================

@@ -544,12 +544,57 @@
       return -1;
     endfunction
 
-    // One edge run. The victim moves on to another color and stays in RETIRE
-    // behind core 15's RenameAck. The RenameAck is let go, and the MIGRATE of
-    // the owner is pushed delay cycles later. Returns the push cycle less the
-    // first cycle of irq_o, which the victim's completion raises.
+    // a move of the page that stays in RETIRE behind core 15's RenameAck
+    task move_held(u64_t page, tsp_color_t dest, output int tag);
+      tsp_ref_move previous;
+      env.cores[FENCE_CORE].hold_rename_ack = 1'b1;
+      migrate_push(page, dest, tag);
+      settle();
+      if (stopped || tag < 0) return;
+      previous = move_of(page);
+      release_probe(page, PROBE_CORE);
+      wait_release(previous);
+      env.wait_cycles(60);
+      expect_open(page, "while core 15 held its RenameAck");
+    endtask
+
+    // Core 15's RenameAck is let go, and a MIGRATE is pushed delay cycles
+    // later, with its arguments written ahead. irq_at is the first cycle of
+    // irq_o after that.
+    task push_after_ack(u64_t page, tsp_color_t dest, int delay, string name, output int tag, output longint released,
+                        output longint pushed);
+      bit refused;
+      env.apb.wr(16'h0010, 32'h10);
+      env.apb.wr(16'h0060, page[31:0]);
+      env.apb.wr(16'h0064, {24'd0, dest});
+      env.apb.wr(16'h0068, {28'd0, page[35:32]});
+      tag = take_tag();
+      released = tsp_log::cycle;
+      env.cores[FENCE_CORE].hold_rename_ack = 1'b0;
+      fork
+        watch_irq(5000);
+        begin
+          env.wait_cycles(delay);
+          env.apb.write(16'h006C, {16'd0, 8'(tag), 4'd0, 4'd1}, refused);
+          pushed = tsp_log::cycle;
+          if (refused) begin
+            tsp_log::fail($sformatf("%s: MIGRATE of page %h refused", name, page));
+            tag = -1;
+          end else begin
+            want[tag] = env.model.migrate_pushed(tag, page, dest, pushed);
+            want_page[tag] = page;
+            pushed_at[tag] = pushed;
+          end
+        end
+      join
+      tsp_log::check(irq_at >= 0, $sformatf("%s: no completion entered the queue within 5000 cycles of the RenameAck", name));
+    endtask
+
+    // One edge run. The victim moves on to another color and stays in RETIRE.
+    // The MIGRATE of the owner is pushed delay cycles after the RenameAck is
+    // let go. Returns the push cycle less the first cycle of irq_o, which the
+    // victim's completion raises.
     task edge_run(u64_t victim, u64_t owner, tsp_color_t victim_dest, int delay, string name, output longint offset);
-      tsp_ref_move     previous;
       tsp_ref_move     owner_move;
       tsp_ref_move     busy;
       tsp_cpl_status_e busy_want;
@@ -557,7 +602,6 @@
       u64_t            picked;
       bit [3:0]        states;
       bit [31:0]       result;
-      bit              refused;
       longint          released;
       longint          pushed;
       int              first;
@@ -569,48 +613,14 @@
       int              owner_at;
       offset = 0;
       tt_permit(victim, 1'b1);
-
-      // previous move of the victim, held in RETIRE
-      env.cores[FENCE_CORE].hold_rename_ack = 1'b1;
-      migrate_push(victim, victim_dest, tag_previous);
-      settle();
+      move_held(victim, victim_dest, tag_previous);
       if (stopped || tag_previous < 0) return;
-      previous = move_of(victim);
-      release_probe(victim, PROBE_CORE);
-      wait_release(previous);
-      env.wait_cycles(60);
-      expect_open(victim, "while core 15 held its RenameAck");
       first = cpl_log.size();
-
-      // owner's arguments ahead, then the fence goes and CMD_PUSH follows
-      env.apb.wr(16'h0010, 32'h10);
-      env.apb.wr(16'h0060, owner[31:0]);
-      env.apb.wr(16'h0064, {24'd0, OWNER_DEST});
-      env.apb.wr(16'h0068, {28'd0, owner[35:32]});
-      tag_owner = take_tag();
-      released = tsp_log::cycle;
-      env.cores[FENCE_CORE].hold_rename_ack = 1'b0;
-      fork
-        watch_irq(5000);
-        begin
-          env.wait_cycles(delay);
-          env.apb.write(16'h006C, {16'd0, 8'(tag_owner), 4'd0, 4'd1}, refused);
-          pushed = tsp_log::cycle;
-          if (refused) begin
-            tsp_log::fail($sformatf("%s: MIGRATE of page %h refused", name, owner));
-            tag_owner = -1;
-          end else begin
-            want[tag_owner] = env.model.migrate_pushed(tag_owner, owner, OWNER_DEST, pushed);
-            want_page[tag_owner] = owner;
-            pushed_at[tag_owner] = pushed;
-          end
-        end
-      join
+      push_after_ack(owner, OWNER_DEST, delay, name, tag_owner, released, pushed);
       if (tag_owner < 0) return;
       owner_move = move_of_tag(tag_owner);
       decided = owner_move == null ? 5'b0 : owner_move.allowed;
       picked = (owner_move == null || owner_move.victim_move == null) ? '1 : owner_move.victim_move.page;
-      tsp_log::check(irq_at >= 0, $sformatf("%s: no completion entered the queue within 5000 cycles of the RenameAck", name));
       offset = pushed - irq_at;
 
       // the victim is marked moving from the pick, also once its previous move has completed
@@ -701,6 +711,91 @@
     endtask
   endclass
 
+  // ==========================================================================
+  // mig_busy_edge: a MIGRATE of a page pushed a few cycles before, at and
+  // after the completion of the page's previous move
+  // ==========================================================================
+  class test_mig_busy_edge extends test_mig_victim_edge;
+    localparam tsp_color_t NEXT_COLOR = 8'h36;
+
+    int refused_busy;
+    int moved;
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    // One run: the page moves on and stays in RETIRE, and the next MIGRATE of
+    // the page is pushed delay cycles after the RenameAck is let go.
+    task busy_run(u64_t page, int delay, string name, output longint offset);
+      tsp_color_t dest;
+      longint     released;
+      longint     pushed;
+      int         first;
+      int         tag_previous;
+      int         tag_next;
+      int         previous_at;
+      int         busy_at;
+      int         next_at;
+      offset = 0;
+      dest = (color_of(page) == 8'hC5) ? 8'hD5 : 8'hC5;
+      move_held(page, dest, tag_previous);
+      if (stopped || tag_previous < 0) return;
+      first = cpl_log.size();
+      push_after_ack(page, NEXT_COLOR, delay, name, tag_next, released, pushed);
+      if (tag_next < 0) return;
+      wait_moves();
+      if (stopped) return;
+
+      // BUSY_PAGE is wrong for a MIGRATE pushed once the previous completion is in the queue
+      previous_at = cpl_index(first, tag_previous, CPL_OK);
+      busy_at = cpl_index(first, tag_next, CPL_BUSY_PAGE);
+      next_at = cpl_index(first, tag_next, CPL_OK);
+      offset = pushed - irq_at;
+      tsp_log::check(previous_at >= first && (busy_at >= 0) != (next_at >= 0),
+                     $sformatf("%s: completions at %0d (previous move), %0d (BUSY_PAGE) and %0d (OK)", name, previous_at,
+                               busy_at, next_at));
+      if (busy_at >= 0) begin
+        refused_busy++;
+        tsp_log::check(busy_at < previous_at || offset <= 0,
+                       $sformatf("%s: MIGRATE pushed %0d cycles after the previous completion raised irq_o got BUSY_PAGE",
+                                 name, offset));
+      end else if (next_at >= 0) begin
+        moved++;
+        tsp_log::check(next_at > previous_at, $sformatf("%s: the next move completed at %0d, ahead of the previous at %0d",
+                                                      name, next_at, previous_at));
+      end
+      tsp_log::info($sformatf("%s: RenameAck let go at %0d, MIGRATE pushed at %0d, irq_o at %0d (raised by the %s), push %0d cycles from it: %s",
+                              name, released, pushed, irq_at,
+                              busy_at >= 0 && busy_at < previous_at ? "BUSY_PAGE" : "previous completion", offset,
+                              busy_at >= 0 ? "BUSY_PAGE" : "moved"));
+      if (offset < 0) before_edge++;
+      else after_edge++;
+    endtask
+
+    virtual task mig_body();
+      u64_t   page;
+      longint offset;
+      int     lead;
+      page = page_at(HOME, 4 * 61);
+      warm_page(page, 2, 1, 0);
+      env.apb.wr(16'h0014, 32'h10);
+
+      // calibration: the MIGRATE pushed long after the completion
+      busy_run(page, 150, "calibration", offset);
+      if (stopped) return;
+      lead = 150 - int'(offset);
+      for (int aim = FIRST_AIM; aim <= LAST_AIM; aim++) begin
+        busy_run(page, lead + aim < 0 ? 0 : lead + aim, $sformatf("aim %0d", aim), offset);
+        if (stopped) return;
+      end
+      env.apb.wr(16'h0014, 32'h0);
+      tsp_log::info($sformatf("%0d pushes before the completion raised irq_o, %0d at or after it; %0d BUSY_PAGE, %0d moved",
+                              before_edge, after_edge, refused_busy, moved));
+      tsp_log::check(before_edge > 0 && after_edge > 0, "the pushes did not fall on both sides of the completion");
+    endtask
+  endclass
+
   function automatic tsp_test create_rule_test(string name, tsp_env env);
     case (name)
       "mig_victim_marked": begin test_mig_victim_marked t = new(env); return t; end
@@ -708,6 +803,7 @@
       "mig_cpl_order":     begin test_mig_cpl_order t = new(env);     return t; end
       "mig_io_moving":     begin test_mig_io_moving t = new(env);     return t; end
       "mig_victim_edge":   begin test_mig_victim_edge t = new(env);   return t; end
+      "mig_busy_edge":     begin test_mig_busy_edge t = new(env);     return t; end
       "mig_io_moving_8":   begin
         test_mig_io_moving t = new(env);
         t.beats = 8;
