@@ -639,8 +639,8 @@
       wait_moves();
       if (stopped) return;
 
-      // The model decides the owner's outcome; a victim that qualifies is
-      // moved home after its previous move has completed, then the owner.
+      // The model decides the owner's outcome. A victim that qualifies is
+      // moved home after its previous move has completed, and the owner after it.
       previous_at = cpl_index(first, tag_previous, CPL_OK);
       victim_at = cpl_index(first, tag_owner, CPL_VICTIM_MOVED);
       owner_at = cpl_index(first, tag_owner, CPL_OK);
