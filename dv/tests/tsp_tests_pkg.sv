@@ -1366,11 +1366,15 @@ package tsp_tests_pkg;
                               per_port[0], per_port[1], per_port[2], per_port[3]));
     endtask
 
-    // loads from cores that do not hold the lines; every grant is checked
+    // Each load is followed by the L1 eviction of its line, so that every
+    // read reaches the LLC and its grant is checked.
     task read_lines(tsp_pa_line_t pas[$], string what);
       longint unsigned checked;
       checked = env.chk.checked_loads;
-      foreach (pas[i]) env.core_op((i * 5 + 3) % NUM_CORES, CORE_LOAD, pas[i]);
+      foreach (pas[i]) begin
+        env.core_op((i * 5 + 3) % NUM_CORES, CORE_LOAD, pas[i]);
+        env.core_op((i * 5 + 3) % NUM_CORES, CORE_EVICT, pas[i]);
+      end
       env.wait_quiet();
       tsp_log::check(env.chk.checked_loads - checked >= pas.size(),
                      $sformatf("%s: %0d of %0d loads checked", what, env.chk.checked_loads - checked, pas.size()));
