@@ -202,7 +202,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The Murphi models run cut-down configurations without their liveness properties | rumur's liveness pass cannot end within five minutes on this machine, so both models check safety and deadlock only, and a move that stays open while agents keep retrying is not found. The message model leaves out I/O reads, a two-line page, TLB refills, a second or victim move and the replay queue, and the pipeline model leaves out SRRIP state, I/O requests, more than one core, TT lookups, partition checks, ECC and data queue pressure (`doc/protocol_models.rst`). Two deliberate model bugs, an I/O request held instead of retried and a drain that ignores the writeback buffer, survive a full search in `make model-mutants` |
 | The testbench's model keeps some `MIGRATE` outcomes, and the owner of some victim moves, open until a completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and takes the set again for that command after each of its victim moves has completed, so a `MIGRATE` accepted in between can take the freed entry and the first one then needs another victim move. The ports show these takes and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps a take, the model allows each outcome that the specification gives for either order. When the victim moves of two open `MIGRATE` commands may pick the same page, a SnpRename or Retry of that page is kept with both until a completion names the owner (`VICTIM_MOVED` with its tag, or another status of the other command) or the context in the SnpRename's `snp_tag` rules one out, and the owner's outcomes are not narrowed in that time. `mig_random` prints how many outcomes and victim owners were left open. A command's context is learned only from a SnpRename whose owner is settled, and a SnpRename whose page only a victim move of a command of another known context may move is reported as having no page move, even where an exchange with a victim move whose owner is still open would fit (not seen in any run). The model opens a second victim move only when software reads the first one's completion, so a hold or Retry of the second victim's page between the hand-over and that read would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught. The sequence that failed seed 7 under the team simulator before (tags 5b and 5c, whose victim moves could both take page 19d9a) is not reached by that seed on this model, whose state the test uses to pick its pages, so this handling was exercised only by the like cases of other runs (66 open owners in `make mig-2000`, up to 5 in the 120-move runs of seeds 1 to 9) |
 | The top netlist's gate-level run only just fits the machine, and only with a plainer model of the flops without reset | the top netlist keeps `tsp_slice` as one module of 531,621 cells, but the simulator builds each of its 16 instances apart (`tools/README.rst`). `make gl-top` took 11.6 GiB over the simulator's two processes, each within 11 MB of the run's 12 GiB limit of virtual memory, and the machine's free memory fell to 1.0 GiB beside the other jobs, so the run needs about 12 GiB free and fails again if the netlist grows. One run of the same setup was killed by the machine's out-of-memory killer when another job needed memory. The run fits only with `dff.v`, the ASAP7 platform's plain model of the flops without reset, in place of the library's UDP model: with the library's model every start of the simulator ran out of memory, on one thread and on its default threads (9.4 and 9.3 GiB resident at the end). Every such flop is clocked by `clk_i`, which is known after time 0, so both models give the same values, but the library's model of these flops is not run at the top level |
-| The specification gives no bound on the wait of an I/O burst to a page that software keeps moving | an I/O request that meets a filter entry is retried once the page's translation-table entry stops moving, and a `MIGRATE` queued behind busy contexts can move the page again before the retry lands. `mig_io_moving` (three contexts held in RETIRE, each next `MIGRATE` of the page queued behind them, 20 moves) sees its 4-beat read complete after one move of the page and its write after two, on seeds 1 and 2 under both simulators, within the test's bound of two moves, which is not a figure of the specification. An 8-beat probe on an earlier revision took six and seven moves, so a longer burst can wait longer |
+| The specification gives no bound on the wait of an I/O burst to a page that software keeps moving | an I/O request that meets a filter entry is retried once the page's translation-table entry stops moving, and a `MIGRATE` queued behind busy contexts can move the page again before the retry lands. `mig_io_moving` (three contexts held in RETIRE, each next `MIGRATE` of the page queued behind them, 20 moves) sees its 4-beat read complete after one move of the page and its write after two, on seeds 1 and 2 under both simulators, within the test's bound of two moves, which is not a figure of the specification. `mig_io_moving_8` runs the same with 8-beat bursts, whose read waits through six moves of the page and whose write through seven, on seeds 1 and 2 under both simulators. It checks their data and reports these counts without a bound |
 | A gate-level run from unknown values starts some register bits known | synthesis removes register bits that never change, 12,157 in the top, 11,600 in the layout slice, 127 in the engine and 130 in the translation table, and takes a bit that no reset sets at the one value that is ever written to it. Such a bit starts unknown in the RTL but is a constant in the netlist, so the gate-level runs cannot show an unknown value that comes from it |
 | The gate-level runs leave out what needs the inside of a block | the translation table bench plants no ECC errors at gate level, because that needs the RAM backdoor, and it reads the order of service from the flops of the R stage, so its check of one access per cycle cannot fail there. The engine bench does not count how long a victim move waits for a retiring move, which needs the context phases. The slice smoke bench leaves out its ECC error injection and its count of replay paths |
 | The engine bench's budget case takes 415 cycles at the reset rate (limit 400) | its slice models answer every operation after 10 cycles, later than the slices, which end the same move in 381 to 385 cycles in `mig_bandwidth` and `mig_bandwidth_sat`. The case is listed as a known issue in its test list |
@@ -210,7 +210,7 @@ The Murphi figures are from the models of the rename protocol on this revision, 
 | The order of an older response ahead of a younger operation's snoop of the same set holds only by a margin of the pipeline latencies | with the tag row bypass a younger operation of a set reaches T3 two cycles before the older one's response enters egress at E. Its first snoop takes two cycles from T3 to egress through the MSHR or writeback buffer FIFO and the snoop engine's FIFO, and egress takes a snoop behind a response of the same cycle, so the response still goes first. This holds while `DATA_RD_LATENCY` is at most three and neither FIFO passes a word through in the cycle it is written, which no assertion checks. It was found by reading the RTL, and no test was shown to reach the exact margin |
 | Some cases of the issue checks taken a cycle ahead are covered only in part | a completion or replay that enters an empty candidate stage is checked in its first cycle instead of a cycle ahead, which costs that cycle. The slice cases for a full credit after a pop and for a pop in the replay and migration classes are not written. A SnpRename can wait behind Retries that were queued before its rename was taken. `issue_same_edge` reaches the correction of an ended entry with old-name reads after their core's fence, which the protocol does not produce. The arbiter's direct-check assertion shares the set-hazard function with the check taken ahead, so it is not fully independent of it |
 | `tsp_page_filter.sv` (859 lines) is past the file size of about 600 lines of logic | the filter's check and victim exclusion were split out (`tsp_filter_check.sv`, `tsp_filter_exclude.sv`), but the rest was not split further. The slice arbiter (`tsp_slice_arb.sv`, 574 lines) keeps the class checks and the round robin, and its candidate stage, reservation counts, room checks and set hazard are separate modules (`tsp_arb_stage`, `tsp_arb_held`, `tsp_arb_room`, `tsp_arb_set_hazard`) |
-| Some migration rule checks leave a window untested | `mig_victim_marked` checks `BUSY_PAGE` while the victim's previous move is still open, where the old and new rules agree, and does not aim at the window between that move's completion and the victim move's HOLD. `reset_mid` had no memory write response in flight at its reset in any run, and no run returned a stale read after a reset. The scoreboard accepts either Retry or a color for a TtLookup of a moving page, except in `mig_victim_marked` |
+| Some migration and reset checks leave a window untested | `mig_victim_edge` pushes a `MIGRATE` that needs a victim in every cycle from 12 before to 8 after the one in which the completion of the victim's previous move raises `irq_o`, and on seeds 1 and 2 under both simulators every run moved the victim after that completion. The engine accepts a command some cycles after its push, and that delay is not seen at the ports, so the sweep aims at the completion edge only through this margin. `mig_busy_edge` sweeps a `MIGRATE` of the page itself across the same completion and checks that no push made after `irq_o` rose gets `BUSY_PAGE`. On seeds 1 and 2 under both simulators, a push that landed 4 or more cycles before the completion's `irq_o` got `BUSY_PAGE` and a later one moved the page. The model accepts either outcome in that window. `reset_wr_open` resets with 15 or 16 memory writes waiting for their B on the four ports, and no read after the reset returned stale data. The testbench memory takes a write's data when both AW and W have arrived, so no write with its AW taken and its W not yet taken at the reset was forced. The scoreboard accepts either Retry or a color for a TtLookup of a moving page, except in `mig_victim_marked` |
 | A known issue of the top test list cannot be marked for one simulator, and the team simulator's draws depend on the order of the bench's processes | a seed that fails under one simulator is listed for both and reported as passing under the other. Adding an initial block ahead of the test's initial block in `tb_top` changes the team simulator's random draws, so unrelated edits to the bench can shift `hit_rate`'s set orders |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
 | Occupancy counters drift after an uncorrectable tag error whose flipped bits include a lost way's valid bit or partition field | the slice lowers the counters of a lost way from its entry as read, without correction, as `doc/interface.rst` specifies, because nothing else records that way's valid bit and partition. The slice tests `ecc_tag_busy` and `ecc_tag_occ` flip only bits of the tag field, so no test reaches the drifting case |
