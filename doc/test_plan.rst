@@ -132,6 +132,10 @@ tag_ue_fill        1, 2         An uncorrectable tag error on a way with a fill 
 tag_ue_snoop       1, 2         An uncorrectable tag error on a way with a SnpShr or SnpInv in flight, and with a
                                 third reader waiting for the kept way, with the rebuilt entry, the hit, miss and
                                 occupancy counters checked after each error
+reset_wr_open      1, 2         Reset under traffic with at least two memory writes on every AXI master port
+                                waiting for their B, which the memory then drops. The lines of those writes and
+                                every other line written before the reset are read from memory, and the same
+                                lines are written again, read while their new writes wait for B and after them
 =================  ===========  ==================================================================================
 
 Page Moves
@@ -198,6 +202,16 @@ mig_bad_arg_full         1      MIGRATE of a page without an entry to its own co
 mig_io_moving            1, 2   An I/O read and write to a page moved back and forth 20 times, each next MIGRATE
                                 queued while the other three contexts are busy, each burst complete within two
                                 moves of the page after its issue
+mig_victim_edge          1, 2   A MIGRATE that needs the only permitted entry of a full TT set as its victim, pushed
+                                in every cycle from 12 before to 8 after the one in which the completion of that
+                                page's previous move raises ``irq_o``: the model's victim is moved home after that
+                                completion and before the MIGRATE's own completion, and a MIGRATE of the picked
+                                victim gets BUSY_PAGE
+mig_busy_edge            1, 2   A MIGRATE of a page pushed in every cycle from 12 before to 8 after the one in which
+                                the completion of its previous move raises ``irq_o``: BUSY_PAGE only ahead of that
+                                completion, and otherwise a move that completes after it
+mig_io_moving_8          1, 2   The test ``mig_io_moving`` with 8-beat bursts, whose data is checked and whose wait
+                                in moves of the page is reported, because the specification gives no bound for it
 =======================  =====  ====================================================================================
 
 ``mig_one_slice`` is listed as a known issue in ``dv/tests/tests.list`` and does not fail ``make test``.

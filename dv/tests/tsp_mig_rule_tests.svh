@@ -395,6 +395,9 @@
     // answer at S) stands for the end of its RELEASE, which follows it within
     // a few cycles when no request is held.
     localparam int unsigned MOVE_BOUND = 2;
+    // The specification bounds the wait of no burst, so a longer one is reported and not checked.
+    int unsigned beats = 4;
+    bit          bounded = 1'b1;
 
     function new(tsp_env env);
       super.new(env);
@@ -451,8 +454,8 @@
       settle();
       if (stopped) return;
       env.wait_cycles(40);
-      read = dma_burst(1'b0, 8'h31, pl(page, 0), 4, 1'b0);
-      write = dma_burst(1'b1, 8'h21, pl(page, 8), 4, 1'b1);
+      read = dma_burst(1'b0, 8'h31, pl(page, 0), beats, 1'b0);
+      write = dma_burst(1'b1, 8'h21, pl(page, 8), beats, 1'b1);
       env.dma.push(read);
       env.dma.push(write);
       bursts.push_back(read);
@@ -485,9 +488,10 @@
         int unsigned moves;
         moves = 0;
         foreach (ended[k]) if (ended[k] > bursts[i].issued && (!bursts[i].done || ended[k] < bursts[i].done_cycle)) moves++;
-        tsp_log::info($sformatf("I/O %s burst issued at %0d: done %b at %0d, %0d moves of the page ended COMMIT meanwhile",
-                                bursts[i].write ? "write" : "read", bursts[i].issued, bursts[i].done,
+        tsp_log::info($sformatf("I/O %s burst of %0d beats issued at %0d: done %b at %0d, %0d moves of the page ended COMMIT meanwhile",
+                                bursts[i].write ? "write" : "read", beats, bursts[i].issued, bursts[i].done,
                                 bursts[i].done_cycle, moves));
+        if (!bounded) continue;
         tsp_log::check(bursts[i].done && moves <= MOVE_BOUND,
                        $sformatf("I/O %s burst to page %h waited through %0d moves of the page (bound %0d)",
                                  bursts[i].write ? "write" : "read", page, moves, MOVE_BOUND));
@@ -500,12 +504,312 @@
     endtask
   endclass
 
+  // ==========================================================================
+  // mig_victim_edge: a MIGRATE that needs a victim, pushed a few cycles before,
+  // at and after the completion of the victim's previous move
+  // ==========================================================================
+  class test_mig_victim_edge extends tsp_mig_rule_test;
+    localparam tsp_color_t  HOME       = 8'h73;
+    localparam tsp_color_t  OWNER_DEST = 8'h27;
+    localparam int unsigned FENCE_CORE = 15;
+    localparam int unsigned PROBE_CORE = 3;
+    // push cycles aimed at, relative to the completion found by one calibration run
+    localparam int          FIRST_AIM  = -12;
+    localparam int          LAST_AIM   = 8;
+
+    longint irq_at;
+    int     before_edge;
+    int     after_edge;
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    // first cycle from now on with irq_o high
+    task watch_irq(longint limit);
+      longint start;
+      start = tsp_log::cycle;
+      irq_at = -1;
+      while (irq_at < 0 && tsp_log::cycle - start < limit) begin
+        @(posedge env.vif.clk);
+        if (env.vif.irq === 1'b1) irq_at = tsp_log::cycle;
+      end
+    endtask
+
+    // index of the first completion from index first with this tag, opcode 1 and status
+    function int cpl_index(int first, int tag, tsp_cpl_status_e status);
+      for (int i = first; i < cpl_log.size(); i++)
+        if (int'(cpl_log[i][7:0]) == tag && cpl_log[i][11:8] == 4'd1 && tsp_cpl_status_e'(cpl_log[i][19:16]) == status)
+          return i;
+      return -1;
+    endfunction
+
+    // a move of the page that stays in RETIRE behind core 15's RenameAck
+    task move_held(u64_t page, tsp_color_t dest, output int tag);
+      tsp_ref_move previous;
+      env.cores[FENCE_CORE].hold_rename_ack = 1'b1;
+      migrate_push(page, dest, tag);
+      settle();
+      if (stopped || tag < 0) return;
+      previous = move_of(page);
+      release_probe(page, PROBE_CORE);
+      wait_release(previous);
+      env.wait_cycles(60);
+      expect_open(page, "while core 15 held its RenameAck");
+    endtask
+
+    // Core 15's RenameAck is let go, and a MIGRATE is pushed delay cycles
+    // later, with its arguments written ahead. irq_at is the first cycle of
+    // irq_o after that.
+    task push_after_ack(u64_t page, tsp_color_t dest, int delay, string name, output int tag, output longint released,
+                        output longint pushed);
+      bit refused;
+      env.apb.wr(16'h0010, 32'h10);
+      env.apb.wr(16'h0060, page[31:0]);
+      env.apb.wr(16'h0064, {24'd0, dest});
+      env.apb.wr(16'h0068, {28'd0, page[35:32]});
+      tag = take_tag();
+      released = tsp_log::cycle;
+      env.cores[FENCE_CORE].hold_rename_ack = 1'b0;
+      fork
+        watch_irq(5000);
+        begin
+          env.wait_cycles(delay);
+          env.apb.write(16'h006C, {16'd0, 8'(tag), 4'd0, 4'd1}, refused);
+          pushed = tsp_log::cycle;
+          if (refused) begin
+            tsp_log::fail($sformatf("%s: MIGRATE of page %h refused", name, page));
+            tag = -1;
+          end else begin
+            want[tag] = env.model.migrate_pushed(tag, page, dest, pushed);
+            want_page[tag] = page;
+            pushed_at[tag] = pushed;
+          end
+        end
+      join
+      tsp_log::check(irq_at >= 0, $sformatf("%s: no completion entered the queue within 5000 cycles of the RenameAck", name));
+    endtask
+
+    // One edge run. The victim moves on to another color and stays in RETIRE.
+    // The MIGRATE of the owner is pushed delay cycles after the RenameAck is
+    // let go. Returns the push cycle less the first cycle of irq_o, which the
+    // victim's completion raises.
+    task edge_run(u64_t victim, u64_t owner, tsp_color_t victim_dest, int delay, string name, output longint offset);
+      tsp_ref_move     owner_move;
+      tsp_ref_move     busy;
+      tsp_cpl_status_e busy_want;
+      bit [4:0]        decided;
+      u64_t            picked;
+      bit [3:0]        states;
+      bit [31:0]       result;
+      longint          released;
+      longint          pushed;
+      int              first;
+      int              tag_previous;
+      int              tag_owner;
+      int              tag_busy;
+      int              previous_at;
+      int              victim_at;
+      int              owner_at;
+      offset = 0;
+      tt_permit(victim, 1'b1);
+      move_held(victim, victim_dest, tag_previous);
+      if (stopped || tag_previous < 0) return;
+      first = cpl_log.size();
+      push_after_ack(owner, OWNER_DEST, delay, name, tag_owner, released, pushed);
+      if (tag_owner < 0) return;
+      owner_move = move_of_tag(tag_owner);
+      decided = owner_move == null ? 5'b0 : owner_move.allowed;
+      picked = (owner_move == null || owner_move.victim_move == null) ? '1 : owner_move.victim_move.page;
+      offset = pushed - irq_at;
+
+      // the victim is marked moving from the pick, also once its previous move has completed
+      migrate_push(victim, 8'h36, tag_busy);
+      if (tag_busy >= 0) begin
+        busy_want = want[tag_busy];
+        busy = move_of_tag(tag_busy);
+        wait_tag(tag_busy);
+        tsp_log::check(status_of.exists(tag_busy) && status_of[tag_busy] == CPL_BUSY_PAGE,
+                       $sformatf("%s: MIGRATE of the picked victim completed %s, expected BUSY_PAGE", name,
+                                 status_of.exists(tag_busy) ? status_of[tag_busy].name() : "nothing"));
+        tsp_log::check(model_refusal(busy_want, busy, MIG_OUT_BUSY, CPL_BUSY_PAGE),
+                       $sformatf("%s: model expects %s for the MIGRATE of the picked victim, settled outcomes %b", name,
+                                 busy_want.name(), busy == null ? 5'b0 : busy.settled));
+      end
+      wait_moves();
+      if (stopped) return;
+
+      // The model decides the owner's outcome. A victim that qualifies is
+      // moved home after its previous move has completed, and the owner after it.
+      previous_at = cpl_index(first, tag_previous, CPL_OK);
+      victim_at = cpl_index(first, tag_owner, CPL_VICTIM_MOVED);
+      owner_at = cpl_index(first, tag_owner, CPL_OK);
+      if (decided == 5'b1 << MIG_OUT_VICTIM) begin
+        tsp_log::check(picked == victim, $sformatf("%s: model picks page %h as the victim, expected %h", name, picked,
+                                                   victim));
+        tsp_log::check(previous_at >= first && victim_at > previous_at && owner_at > victim_at,
+                       $sformatf("%s: completions at %0d (previous move), %0d (VICTIM_MOVED) and %0d (owner), expected in that order",
+                                 name, previous_at, victim_at, owner_at));
+        tsp_log::check(count_cpl(tag_owner, 1'b1) == 1,
+                       $sformatf("%s: %0d VICTIM_MOVED completions for the owner, expected 1", name,
+                                 count_cpl(tag_owner, 1'b1)));
+        tt_lookup_model(victim, "after its victim move", states, result);
+        tsp_log::check(result[9:8] == 2'b00 && result[7:0] == HOME,
+                       $sformatf("%s: TT_LOOKUP of the victim after its victim move: result %h", name, result));
+      end else
+        tsp_log::fail($sformatf("%s: model leaves the owner's outcomes %b, expected exactly a victim move", name,
+                                decided));
+      tsp_log::info($sformatf("%s: RenameAck let go at %0d, owner pushed at %0d, irq_o at %0d, push %0d cycles from it; completions: previous %0d, VICTIM_MOVED %0d, owner %0d",
+                              name, released, pushed, irq_at, offset, previous_at - first, victim_at - first,
+                              owner_at - first));
+      if (offset < 0) before_edge++;
+      else after_edge++;
+    endtask
+
+    virtual task mig_body();
+      u64_t       pages[$];
+      u64_t       victim;
+      u64_t       owner;
+      u64_t       swap;
+      longint     offset;
+      int         lead;
+      tsp_color_t dest;
+
+      // ten pages of one TT set; 0 to 7 fill it, and the victim and the owner
+      // trade places in every run
+      for (int i = 0; i < 10; i++) pages.push_back(page_at(HOME, 4 * (i + 50)));
+      foreach (pages[i])
+        if (env.model.tt_set_of(pages[i]) != env.model.tt_set_of(pages[0])) begin
+          tsp_log::fail($sformatf("page %h is not in the TT set of page %h", pages[i], pages[0]));
+          return;
+        end
+      fill_tt_set(pages, HOME);
+      if (stopped) return;
+      env.apb.wr(16'h0014, 32'h10);
+      victim = pages[2];
+      owner = pages[8];
+
+      // calibration: the owner pushed long after the completion
+      dest = 8'hC5;
+      edge_run(victim, owner, dest, 150, "calibration", offset);
+      if (stopped) return;
+      lead = 150 - int'(offset);
+      tsp_log::info($sformatf("calibration: push started %0d cycles after the RenameAck is let go, to land as irq_o rises",
+                              lead));
+
+      for (int aim = FIRST_AIM; aim <= LAST_AIM; aim++) begin
+        swap = victim;
+        victim = owner;
+        owner = swap;
+        dest = (color_of(victim) == 8'hC5) ? 8'hD5 : 8'hC5;
+        edge_run(victim, owner, dest, lead + aim < 0 ? 0 : lead + aim, $sformatf("aim %0d", aim), offset);
+        if (stopped) return;
+      end
+      env.apb.wr(16'h0014, 32'h0);
+      tsp_log::info($sformatf("%0d pushes before the completion raised irq_o, %0d at or after it", before_edge, after_edge));
+      tsp_log::check(before_edge > 0 && after_edge > 0, "the pushes did not fall on both sides of the completion");
+    endtask
+  endclass
+
+  // ==========================================================================
+  // mig_busy_edge: a MIGRATE of a page pushed a few cycles before, at and
+  // after the completion of the page's previous move
+  // ==========================================================================
+  class test_mig_busy_edge extends test_mig_victim_edge;
+    localparam tsp_color_t NEXT_COLOR = 8'h36;
+
+    int refused_busy;
+    int moved;
+
+    function new(tsp_env env);
+      super.new(env);
+    endfunction
+
+    // One run: the page moves on and stays in RETIRE, and the next MIGRATE of
+    // the page is pushed delay cycles after the RenameAck is let go.
+    task busy_run(u64_t page, int delay, string name, output longint offset);
+      tsp_color_t dest;
+      longint     released;
+      longint     pushed;
+      int         first;
+      int         tag_previous;
+      int         tag_next;
+      int         previous_at;
+      int         busy_at;
+      int         next_at;
+      offset = 0;
+      dest = (color_of(page) == 8'hC5) ? 8'hD5 : 8'hC5;
+      move_held(page, dest, tag_previous);
+      if (stopped || tag_previous < 0) return;
+      first = cpl_log.size();
+      push_after_ack(page, NEXT_COLOR, delay, name, tag_next, released, pushed);
+      if (tag_next < 0) return;
+      wait_moves();
+      if (stopped) return;
+
+      // BUSY_PAGE is wrong for a MIGRATE pushed once the previous completion is in the queue
+      previous_at = cpl_index(first, tag_previous, CPL_OK);
+      busy_at = cpl_index(first, tag_next, CPL_BUSY_PAGE);
+      next_at = cpl_index(first, tag_next, CPL_OK);
+      offset = pushed - irq_at;
+      tsp_log::check(previous_at >= first && (busy_at >= 0) != (next_at >= 0),
+                     $sformatf("%s: completions at %0d (previous move), %0d (BUSY_PAGE) and %0d (OK)", name, previous_at,
+                               busy_at, next_at));
+      if (busy_at >= 0) begin
+        refused_busy++;
+        tsp_log::check(busy_at < previous_at || offset <= 0,
+                       $sformatf("%s: MIGRATE pushed %0d cycles after the previous completion raised irq_o got BUSY_PAGE",
+                                 name, offset));
+      end else if (next_at >= 0) begin
+        moved++;
+        tsp_log::check(next_at > previous_at, $sformatf("%s: the next move completed at %0d, ahead of the previous at %0d",
+                                                      name, next_at, previous_at));
+      end
+      tsp_log::info($sformatf("%s: RenameAck let go at %0d, MIGRATE pushed at %0d, irq_o at %0d (raised by the %s), push %0d cycles from it: %s",
+                              name, released, pushed, irq_at,
+                              busy_at >= 0 && busy_at < previous_at ? "BUSY_PAGE" : "previous completion", offset,
+                              busy_at >= 0 ? "BUSY_PAGE" : "moved"));
+      if (offset < 0) before_edge++;
+      else after_edge++;
+    endtask
+
+    virtual task mig_body();
+      u64_t   page;
+      longint offset;
+      int     lead;
+      page = page_at(HOME, 4 * 61);
+      warm_page(page, 2, 1, 0);
+      env.apb.wr(16'h0014, 32'h10);
+
+      // calibration: the MIGRATE pushed long after the completion
+      busy_run(page, 150, "calibration", offset);
+      if (stopped) return;
+      lead = 150 - int'(offset);
+      for (int aim = FIRST_AIM; aim <= LAST_AIM; aim++) begin
+        busy_run(page, lead + aim < 0 ? 0 : lead + aim, $sformatf("aim %0d", aim), offset);
+        if (stopped) return;
+      end
+      env.apb.wr(16'h0014, 32'h0);
+      tsp_log::info($sformatf("%0d pushes before the completion raised irq_o, %0d at or after it; %0d BUSY_PAGE, %0d moved",
+                              before_edge, after_edge, refused_busy, moved));
+      tsp_log::check(before_edge > 0 && after_edge > 0, "the pushes did not fall on both sides of the completion");
+    endtask
+  endclass
+
   function automatic tsp_test create_rule_test(string name, tsp_env env);
     case (name)
       "mig_victim_marked": begin test_mig_victim_marked t = new(env); return t; end
       "mig_bad_arg_full":  begin test_mig_bad_arg_full t = new(env);  return t; end
       "mig_cpl_order":     begin test_mig_cpl_order t = new(env);     return t; end
       "mig_io_moving":     begin test_mig_io_moving t = new(env);     return t; end
+      "mig_victim_edge":   begin test_mig_victim_edge t = new(env);   return t; end
+      "mig_busy_edge":     begin test_mig_busy_edge t = new(env);     return t; end
+      "mig_io_moving_8":   begin
+        test_mig_io_moving t = new(env);
+        t.beats = 8;
+        t.bounded = 1'b0;
+        return t;
+      end
       default:             return null;
     endcase
   endfunction
