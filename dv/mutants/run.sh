@@ -50,7 +50,8 @@ run_one() {
   local top
   top=$(bench_top "$bench")
   mkdir -p "$copy"
-  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  # the copy leaves out every build folder, also one named by BUILD
+  tar --exclude=./build --exclude="./${BUILD:-build}" --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
   # the drawn text must still stand, at its line or at exactly one other line
   local at

@@ -46,6 +46,8 @@ module tsp_fault_merge
   logic       [NUM_SOURCES-1:0][PTR_W-1:0] slot;
   logic       [NUM_SOURCES-1:0][COUNT_W:0] held_before;
   logic       [NUM_SOURCES-1:0]            correctable;
+  logic       [NUM_SOURCES-1:0]            ce_room;
+  logic       [NUM_SOURCES-1:0]            wanted;
   tsp_fault_t [NUM_SOURCES-1:0]            stamped;
   logic       [  SRC_CNT_W-1:0]            num_valid;
   logic       [  SRC_CNT_W-1:0]            num_accept;
@@ -73,24 +75,35 @@ module tsp_fault_merge
   // record that finds no slot is dropped and counted. A correctable record also
   // stops at half full, so a stuck bit cannot crowd out a later uncorrectable
   // error before the fault log sees it.
+  //
+  // Below half full every earlier record of the cycle was taken, so a
+  // correctable record is judged on the count of records seen before it, and
+  // no take waits for the takes before it. Once a wanted record finds the
+  // buffer full, every later one does too, so the wanted records before a
+  // taken one are exactly the taken ones.
   always_comb begin
     logic [SRC_CNT_W-1:0] seen;
-    seen       = '0;
-    num_accept = '0;
+    logic [SRC_CNT_W-1:0] wanted_before;
+    seen          = '0;
+    wanted_before = '0;
     for (int i = 0; i < NUM_SOURCES; i++) begin
       correctable[i] = fault_is_correctable(evt_i[i].kind);
-      held_before[i] = (COUNT_W + 1)'(count_q) + (COUNT_W + 1)'(num_accept);
-      accept[i]      = evt_valid_i[i] && (COUNT_W'(num_accept) < free_slots) &&
-                       !(correctable[i] && (held_before[i] >= (COUNT_W + 1)'(HALF_COUNT)));
-      slot[i]        = ptr_add(wr_ptr_q, int'(num_accept));
+      ce_room[i]     = ((COUNT_W + 1)'(count_q) + (COUNT_W + 1)'(seen)) <
+                       (COUNT_W + 1)'(HALF_COUNT);
+      wanted[i]      = evt_valid_i[i] && (!correctable[i] || ce_room[i]);
+      held_before[i] = (COUNT_W + 1)'(count_q) + (COUNT_W + 1)'(wanted_before);
+      accept[i]      = wanted[i] && ((COUNT_W + 1)'(wanted_before) < (COUNT_W + 1)'(free_slots));
+      slot[i]        = ptr_add(wr_ptr_q, int'(wanted_before));
       if (evt_valid_i[i]) begin
         seen = seen + 1'b1;
       end
-      if (accept[i]) begin
-        num_accept = num_accept + 1'b1;
+      if (wanted[i]) begin
+        wanted_before = wanted_before + 1'b1;
       end
     end
-    num_valid = seen;
+    num_valid  = seen;
+    num_accept = ((COUNT_W + 1)'(wanted_before) < (COUNT_W + 1)'(free_slots)) ?
+                 wanted_before : SRC_CNT_W'(free_slots);
   end
 
   // The slice number goes into the record before the write. A write of the unit
