@@ -202,6 +202,8 @@ E      merge, response to DN or to the I/O bridge, data write of a read-modify-w
 A hit that needs no snoop reaches DN ten cycles after it is accepted on REQ, inside the 12-cycle budget.
 The stages TP and DP are set by ``RAM_PIN_STAGES`` in ``tsp_slice_pkg``, from which the package derives the read latencies ``TAG_RD_LATENCY`` and ``DATA_RD_LATENCY`` (three cycles each, from the request to the corrected row).
 I/O requests are registered once more at ingress, before the partition-mask lookup, and fault records are registered before the slice's fault FIFO (``tsp_fault_merge``).
+That FIFO takes up to six records in a cycle and drops a correctable-error record once it is half full, as the fault log does, so that a stuck bit in one slice cannot crowd out a later uncorrectable error of that slice.
+A correctable record is judged on the count of the records seen before it in the cycle, which is exact below half full, so the takes of one cycle form no chain through each other.
 
 The three arbitration classes take turns round-robin, so no class waits more than two grants.
 Every class offers its candidate from a register: the head of the two-entry stage of the completion class or of the replays, the ingress candidate register, and the migration class's offer register.
