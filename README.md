@@ -118,8 +118,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -72.3 ps after synthesis, 106 failing endpoints, all on the victim exclusion path (+6.1 ps by the synthesis estimate of the layout). With `SYNTH_SEED` 1 and 2 on the text before the last change of `tsp_fault_merge`: +61.4 and -52.2 ps. Best of the issue-cycle change: +128.4 ps on one of its earlier revisions | `make synth-slice` |
-| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -298.0 ps after synthesis, 35,842 failing endpoints (-35.1 ps by the layout estimate, which leaves out paths between modules). With `SYNTH_SEED` 1 and 2 on the text before the last change of `tsp_fault_merge`: -184.7 and -109.9 ps. Best of the issue-cycle change: +21.7 ps with no failing endpoint on one of its earlier revisions | `make synth` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -72.3 ps after synthesis, 106 failing endpoints, all on the victim exclusion path (+6.1 ps by the synthesis estimate of the layout). With `SYNTH_SEED` 1 and 2: -79.6 and +32.8 ps. Best of the issue-cycle change: +128.4 ps on one of its earlier revisions | `make synth-slice` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -298.0 ps after synthesis, 35,842 failing endpoints (-35.1 ps by the layout estimate, which leaves out paths between modules). With `SYNTH_SEED` 1 and 2: -271.0 ps (17,806 endpoints) and -53.0 ps (1,814 endpoints), on the same paths. Best of the issue-cycle change: +21.7 ps with no failing endpoint on one of its earlier revisions | `make synth` |
 | Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | every net routed and no DRC violation in all 18. Setup and hold met by 17, and `tsp_slice_ingress` misses setup at WC by 65.7 ps on a path from port to port after two attempts (known issues) | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
 | Routed netlists of the 18 units above equal to their RTL | proved, exit status 0 | every one proved equivalent, with every unknown value of the RTL free (table below) | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to their RTL, and to their RTL before the address acceptance moved into `tsp_io_accept` | proved, exit status 0 | all four proved equivalent: the write path with 2,203 compare points (1,673 outputs and 530 RAM pins) in 8 s against this revision's RTL and 10 s against the old RTL, the read path with 1,616 compare points in 13 s and 25 s | `make synth-unit SYNTH_UNIT=<unit>`, then `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` and `make equiv-old EQUIV_TOP=<unit>` |
@@ -130,7 +130,7 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 56 rows: 52 killed, M38 and M73 proved, M12 and M13 waived | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 131 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 3,277,246 in 241 s, safety and deadlock only | `make model` |
-| `make check` on a clean clone with CI set and an empty HOME | about half an hour | passed in 1,955 s of wall time, 11,146 s of CPU time on 8 cores (`make test` 1,947 s, 468 runs passed and 0 failed, with 3 listed known issues failing as listed, `make formal` 31 of 31) | `.ci/run` |
+| `make check` on a clean clone with CI set and an empty HOME | about half an hour | passed in 1,955 s of wall time and 11,146 s of CPU time on 8 cores beside the other release runs (`make test` 468 runs passed and 0 failed, with 3 listed known issues failing as listed, `make formal` 31 of 31), and in 1,450 s on the documents revision after it with the same results | `.ci/run` |
 
 Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`.
 Each layout routed every net with no router DRC violation, and recovery and removal were timed from clock tree synthesis on.
@@ -192,7 +192,7 @@ The Murphi figures are from the models of the rename protocol, run single-thread
 | --- | --- |
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
-| Full-size timing is not closed | `make synth` misses 2.60 ns by 298.0 ps with 35,842 failing endpoints, 35,088 of them on the victim exclusion path of the slices, from the copies of the filter entry tags through the T3 compare and the SRRIP choice into the replay queue, MSHR and page filter registers, 720 from the migration engine's operation queue read pointer (`u_op_stage.u_op_q`) into the page filters' fence, rename answer and rename-sent registers, and 34 from the translation table's decision stage. The layout estimate of the same run, which buffers nets of high fan-out and leaves out paths between modules, gives -35.1 ps. `make synth-slice` misses by 72.3 ps with 106 endpoints, every one on the victim exclusion path from the copies of the filter entry tags through the T3 compare and the SRRIP choice into the MSHR, writeback buffer and replay queue entries. With `SYNTH_SEED` 1 and 2 on the text before the last change of `tsp_fault_merge`, `make synth` gave -184.7 and -109.9 ps and `make synth-slice` +61.4 and -52.2 ps, and at seed 0 on the text before this revision's three fixes `make synth` missed by 315.5 ps on the I/O read path, from its output slot through the request port's slice choice back into its name registers. The best figures were +21.7 ps (`make synth`) and +128.4 ps (`make synth-slice`) on earlier revisions of the issue-cycle change. The changes left are the exclusion compare on the row that enters the T3 register, a register on the engine's operation before the slices' filters, and the I/O read path's target slice taken from a register |
+| Full-size timing is not closed | `make synth` misses 2.60 ns by 298.0 ps with 35,842 failing endpoints, 35,088 of them on the victim exclusion path of the slices, from the copies of the filter entry tags through the T3 compare and the SRRIP choice into the replay queue, MSHR and page filter registers, 720 from the migration engine's operation queue read pointer (`u_op_stage.u_op_q`) into the page filters' fence, rename answer and rename-sent registers, and 34 from the translation table's decision stage. The layout estimate of the same run, which buffers nets of high fan-out and leaves out paths between modules, gives -35.1 ps. `make synth-slice` misses by 72.3 ps with 106 endpoints, every one on the victim exclusion path from the copies of the filter entry tags through the T3 compare and the SRRIP choice into the MSHR, writeback buffer and replay queue entries. With `SYNTH_SEED` 1 and 2 `make synth` gave -271.0 and -53.0 ps and `make synth-slice` -79.6 and +32.8 ps, so the slack of these paths moves by about 300 ps between seeds, and at seed 0 on the text before this revision's three fixes `make synth` missed by 315.5 ps on the I/O read path, from its output slot through the request port's slice choice back into its name registers. The best figures were +21.7 ps (`make synth`) and +128.4 ps (`make synth-slice`) on earlier revisions of the issue-cycle change. The changes left are the exclusion compare on the row that enters the T3 register, a register on the engine's operation before the slices' filters, and the I/O read path's target slice taken from a register |
 | The saturating migration test accepts fewer requests unloaded than before the issue checks were taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.350 requests per cycle to S and D against 1.478 on the revision before that change, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates and `mig_bandwidth` rose from 0.83 to 0.853. Trials that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request did not change it, and the cause was not traced |
 | Top test `mig_one_slice` fails: a move between two colors of one slice leaves the demand 76.8% of its unloaded figure (target 80%) | each line of such a move costs two passes of one pipeline (design review row 14), so 400 cycles and an 80% share cannot both hold at a saturating load. The test offers the two colors of slice 6 a demand that does not saturate it, 0.627 requests per cycle unloaded, below the 0.85 at which 128 passes and an 80% share no longer fit in 400 cycles, yet only 0.482 per cycle is accepted until the end of RELEASE (386 cycles after the push). The cause of the lost share was not traced. The test is listed as a known issue |
 | The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 603,823 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, on an earlier revision of 535,531 cells, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic, the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check, was 1,433 cells, 426 of them registers, on an earlier revision, counted by one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
