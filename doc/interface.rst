@@ -225,6 +225,8 @@ Request                     Directory state                      Outcome
 ``WriteBack``               otherwise                            ``Ack``, data dropped, nothing changes
 ``Evict``                   requester is the owner               owner and the requester's sharer bit cleared, ``Ack``
 ``Evict``                   otherwise                            ``Ack``, nothing changes
+I/O read                    hit, owner                           ``SnpShr`` to the owner, dirty data kept in the LLC,
+                                                                 owner cleared (it stays a sharer)
 ==========================  ===================================  ====================================================
 
 A ``Data`` response from a hit carries the LLC copy, or the dirty data that the snooped owner returned.
@@ -245,6 +247,7 @@ A way reserved for its MSHR after an uncorrectable tag error is also set to RRPV
 If the chosen way is busy, or the requested line still has a writeback entry, the request waits, and every later request to the same set waits behind it.
 A request is classified as a hit when its tag matches a valid way (busy or not) at its first lookup, otherwise as a miss.
 Replacement state and the hit and miss counters are updated at the first lookup only.
+``WriteBack`` and ``Evict`` are not classified and change no counter, RRPV or touched bit.
 A pass that waits for a way reserved after an uncorrectable tag error is not a lookup in this sense (section `Uncorrectable tag errors`_).
 The sequence of hits and misses of a set therefore depends only on the order of the requests to that set.
 
@@ -285,24 +288,24 @@ Ordering
 
 The following table gives the outcome wherever requests can meet on one line or resource.
 
-============================================================  ======================================================
-Case                                                          Outcome
-============================================================  ======================================================
-Two cores' requests for one line in one slice                 served in the order of their lookups, which is free;
-                                                              every core sees one coherence order per line
-A response and a later snoop of the same line to one core     the response arrives first (one ordered DN channel)
-A ``WriteBack`` crossing a snoop of the same line             the snoop is answered from the writeback buffer, the
-                                                              ``WriteBack`` is then stale and acknowledged
-An ``Upgrade`` whose S copy was invalidated on the way        served as ``RdUnique``
-A core's requests to different lines                          may complete in any order
-I/O writes with the same AXI ID to one line                   take effect in issue order
-I/O requests with different IDs                               free order
-A request to a set with an older waiting request              waits behind it, in arrival order
-Two requests for lines of one set in one slice                looked up in order, each after the directory update
-                                                              of the one before; the later lookup starts at least
-                                                              two cycles after the earlier
-Fault records from several slices in one cycle                logged in a free order
-============================================================  ======================================================
+====================================================================  ====================================================
+Case                                                                  Outcome
+====================================================================  ====================================================
+Two requests for one line in one slice, from cores or the I/O port    served in the order of their lookups, which is free,
+                                                                      and every core sees one coherence order per line
+A response and a later snoop of the same line to one core             the response arrives first (one ordered DN channel)
+A ``WriteBack`` crossing a snoop of the same line                     the snoop is answered from the writeback buffer, the
+                                                                      ``WriteBack`` is then stale and acknowledged
+An ``Upgrade`` whose S copy was invalidated on the way                served as ``RdUnique``
+A core's requests to different lines                                  may complete in any order
+I/O writes with the same AXI ID to one line                           take effect in issue order
+I/O requests with different IDs                                       free order
+A request to a set with an older request waiting in the replay queue  waits behind it, in the order of their first lookups
+Two requests for lines of one set in one slice                        looked up in order, each after the directory update
+                                                                      of the one before; the later lookup starts at least
+                                                                      two cycles after the earlier
+Fault records from several slices in one cycle                        logged in a free order
+====================================================================  ====================================================
 
 Memory master ports
 ===================
@@ -358,7 +361,7 @@ Any other size or burst type, or a burst that crosses a page, gets SLVERR on eve
 The port translates a burst's page through the translation table once, so every beat uses the name formed from the page's current color.
 Each beat becomes one line request to the home slice.
 A write merges the bytes enabled by ``WSTRB`` into the line, invalidates every L1 copy (taking dirty data) and leaves the line dirty in the cache.
-A read returns the coherent data without leaving a copy in any L1 state.
+A read returns the coherent data, and the port keeps no copy of the line.
 
 =====================  =====  =====  ====================================================
 Signal                 Dir    Bits   Description
@@ -405,7 +408,7 @@ An entry is marked moving while its page is in a migration, until the move's REL
 The mark is set at HOLD, or, for a victim move, when the entry is picked as a victim (section `Page migration`_).
 A core's ``TtLookup`` of a moving page is answered with ``Retry``, and the I/O port waits and looks up again, so no agent obtains a new name before the old slice has every rename answer.
 Each entry carries a return-permitted bit, set by software with the ``TT_PERMIT`` command.
-A new entry starts with the bit clear.
+A new entry takes the lowest-numbered free way of its set and starts with the bit clear.
 When a new entry finds its set full, the victim is the lowest-numbered way among valid entries that are not moving and are return-permitted, and is first moved back to its original color.
 If no entry qualifies, the ``MIGRATE`` command that needed the entry completes with status ``NO_VICTIM``.
 
@@ -608,6 +611,7 @@ Monitor counters
 ``MON_SEL`` selects one counter of one slice, and ``MON_DATA`` returns it.
 The counter kinds are hits (0), misses (1) and usage (2) of a color in the current epoch or its snapshot copy, occupancy of a color (3) and occupancy of a partition in that slice (4).
 Usage counts the lines of a color hit for the first time in an epoch.
+I/O line requests count in the hit, miss and usage counters like core reads, and a line request sent again after ``Retry`` is a new lookup.
 Occupancy counts valid lines, and a way reserved for its MSHR stays counted as the line it was counted as.
 Hit, miss and usage counters are 32 bits wide and occupancy counters 16 bits, and every counter saturates at its maximum.
 Counter kinds 5 to 7 read 0.
@@ -649,7 +653,7 @@ The move time is counted from the cycle the engine accepts ``MIGRATE`` to the en
 Software may then remove the old color from a partition mask, or give it to another partition, without an old-name request failing the partition check.
 When every ``RenameAck`` is counted before S's part of RELEASE ends, S's entry is removed at that point and RETIRE takes no time.
 The engine sees the end of RETIRE at its next poll of S, which follows the previous one by 8 to 16 cycles.
-The context stays busy until the completion has been handed over.
+The context stays busy until the completion has been handed over to the engine's one-entry completion register, so one completed move can wait there while the completion queue is full and its context takes the next ``MIGRATE``.
 It completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
 A move whose COMMIT, or whose clearing of the moving mark after RELEASE, meets an uncorrectable entry in its set still runs to its end, and the ``MIGRATE`` then completes with ``TT_ERROR`` and ``CPL1`` [7:0] the color the page left.
 A victim move completes with ``VICTIM_MOVED`` in either case.
