@@ -300,7 +300,9 @@ An ``Upgrade`` whose S copy was invalidated on the way                served as 
 A core's requests to different lines                                  may complete in any order
 I/O writes with the same AXI ID to one line                           take effect in issue order
 I/O requests with different IDs                                       free order
-A request to a set with an older request waiting in the replay queue  waits behind it, in the order of their first lookups
+A request to a set with an older request waiting in the replay queue  waits behind it, in the order of their first
+                                                                      lookups, unless the filter check holds or retries
+                                                                      one of them (section `Requests during a move`_)
 Two requests for lines of one set in one slice                        looked up in order, each after the directory update
                                                                       of the one before; the later lookup starts at least
                                                                       two cycles after the earlier
@@ -653,7 +655,8 @@ The move time is counted from the cycle the engine accepts ``MIGRATE`` to the en
 Software may then remove the old color from a partition mask, or give it to another partition, without an old-name request failing the partition check.
 When every ``RenameAck`` is counted before S's part of RELEASE ends, S's entry is removed at that point and RETIRE takes no time.
 The engine sees the end of RETIRE at its next poll of S, which follows the previous one by 8 to 16 cycles.
-The context stays busy until the completion has been handed over to the engine's one-entry completion register, so one completed move can wait there while the completion queue is full and its context takes the next ``MIGRATE``.
+The context stays busy until its completion has been handed over to the engine's completion register, which holds one completion of any context.
+A completed move can therefore wait there while the completion queue is full, and its context is meanwhile free for another ``MIGRATE``, or, after a victim move, goes on with the ``MIGRATE`` that needed the victim.
 It completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
 A move whose COMMIT, or whose clearing of the moving mark after RELEASE, meets an uncorrectable entry in its set still runs to its end, and the ``MIGRATE`` then completes with ``TT_ERROR`` and ``CPL1`` [7:0] the color the page left.
 A victim move completes with ``VICTIM_MOVED`` in either case.
