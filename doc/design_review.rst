@@ -188,3 +188,41 @@ Row    Failing case                                                 Severity  Fi
        access could crowd out a later uncorrectable record of that            other kinds
        slice, which was then only counted in FAULT_LOST
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
+
+Sixth round
+===========
+
+The plan was reviewed again for the stride prefetcher and for moving the victim exclusion compare into T2, with the engine's operations registered at the slice boundary.
+Neither change is built in this revision, and the prefetcher is later work, so the fixes below are the plan's and not yet the specification's.
+The rows carry the numbers P1 to P4 of that round, and the last column gives what covers each case in this revision.
+
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+Row    Failing case                                                 Severity  Fix                                                          Test or run
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
+P1     A victim partition prefetches a stride stream while 15       high      Two stream entries per partition. The push is decided when   None. The prefetcher is not built in this revision, so there is no unit to test. The
+       aggressors saturate the slice. Its prefetch waits in a                 the read is granted, and the prefetch is the request         plan's run, a top ``isolation`` run with the victim and the aggressors all prefetching
+       shared queue, is pushed out of it, is dropped for want of              class's next candidate, ahead of replays and new requests.   and the victim's sequence identical access for access, is left for that work
+       free MSHRs or loses its stream entry to an aggressor read,             It waits for credits, victims and WBB lines like any miss
+       so a read that hit alone now misses and use case 2 fails               and is dropped only at a filter entry of its page. No
+       with prefetching on                                                    prefetch decision depends on another partition
+P2     An operation of page Q in T2 when S's entry for P is set     medium    An operation issued before the set may still pick a line of  None. This revision compares in T3 with marks taken at issue, so an operation issued
+       picks a line of P in T3 from a registered exclusion that               the page. The drain starts only after every such operation   up to the cycle in which S takes ``MIG_FILTER_SET`` may still evict a line of the
+       predates the entry. A drain polled at once would end before            has passed the stage at which its victim enters the WBB, a   page, and that victim is in the WBB five cycles after the take. S's first drain poll
+       that victim reaches the WBB, and D could later read memory             gap derived from the stage count and checked by an           follows D's ``MIG_FILTER_SET`` answer through the engine and compares eight cycles
+       ahead of S's writeback                                                 assertion                                                    after the take at the earliest (counted from the RTL), but no bound derived from the
+                                                                                                                                           stages or assertion ties the two. No test sets the entry with such an operation in T1
+                                                                                                                                           to T3: slice ``mig_hold_victim`` misses after the set, unit ``page_filter``
+                                                                                                                                           ``exclude`` sets its entries before its ops and ``drain_pipe`` has no victims. The
+                                                                                                                                           plan's slice bench case is not written
+P3     The queue head of the first prefetch plan changed without    medium    No queue. The prefetch waits in a one-entry register that    None. The prefetcher is not built in this revision, so there is no unit to test. The
+       being issued (an invalidation on a filter set, a push into             an invalidation clears, and its checks are taken from        plan's slice bench case (a filter set of the waiting prefetch's page in the cycle of
+       a full queue), and its checks from the cycle before                    registered state as for any candidate that enters an empty   its check) and the direct-check assertion on every prefetch issue are left for that
+       belonged to the entry that left. A hazard missed that way              stage                                                        work
+       erases a sharer bit with a full-row write
+P4     A stuck bit in a way's RRPV or sharer field is corrected on  low       A corrected way is excluded only when the corrected bit      None. This revision excludes no corrected way: the exclusion compares the filter
+       every read. If every corrected way were excluded, that way             lies in its tag or valid field, and the pass writes the      entries with the corrected row in T3, SRRIP reads the corrected RRPV, and a pass that
+       would never be a victim again                                          corrected row back                                           corrects a way writes its row back, so the case cannot arise. No test makes a
+                                                                                                                                           corrected way a victim. Slice ``ecc_tag`` and ``fwd_ecc`` correct one bit of a way
+                                                                                                                                           that then hits, and the bench flips a bit once instead of holding it stuck. The plan's
+                                                                                                                                           case, a stuck RRPV bit on the only RRPV-3 way evicted by a miss, is not written
+=====  ===========================================================  ========  ===========================================================  ======================================================================================
