@@ -614,6 +614,7 @@ Monitor counters
 The counter kinds are hits (0), misses (1) and usage (2) of a color in the current epoch or its snapshot copy, occupancy of a color (3) and occupancy of a partition in that slice (4).
 Usage counts the lines of a color hit for the first time in an epoch.
 I/O line requests count in the hit, miss and usage counters like core reads, and a line request sent again after ``Retry`` is a new lookup.
+A request that was looked up in S and is then held by a move (a replay that meets the filter entry) is looked up again in D and counted there as well.
 Occupancy counts valid lines, and a way reserved for its MSHR stays counted as the line it was counted as.
 Hit, miss and usage counters are 32 bits wide and occupancy counters 16 bits, and every counter saturates at its maximum.
 Counter kinds 5 to 7 read 0.
@@ -657,7 +658,7 @@ When every ``RenameAck`` is counted before S's part of RELEASE ends, S's entry i
 The engine sees the end of RETIRE at its next poll of S, which follows the previous one by 8 to 16 cycles.
 The context stays busy until its completion has been handed over to the engine's completion register, which holds one completion of any context.
 A completed move can therefore wait there while the completion queue is full, and its context is meanwhile free for another ``MIGRATE``, or, after a victim move, goes on with the ``MIGRATE`` that needed the victim.
-It completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
+A ``MIGRATE`` completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
 A move whose COMMIT, or whose clearing of the moving mark after RELEASE, meets an uncorrectable entry in its set still runs to its end, and the ``MIGRATE`` then completes with ``TT_ERROR`` and ``CPL1`` [7:0] the color the page left.
 A victim move completes with ``VICTIM_MOVED`` in either case.
 ``BAD_ARG`` leaves the translation table as it was.
