@@ -227,6 +227,7 @@ Slice Tests
 
 The slice bench (``dv/slice_tb/tb_slice.sv``) drives one ``tsp_slice`` from core, memory, translation-table and I/O models and checks every answer against one slice of the reference model.
 A shadow of the tag array is compared with every tag row the slice reads.
+A DN message that waits for ready must stay valid and unchanged until it is taken.
 The bench ``slice_layout`` runs the same cases on the layout slice, except ``ecc_tag_busy`` and ``ecc_tag_occ``, with the same seeds.
 
 Service, Errors and Reset

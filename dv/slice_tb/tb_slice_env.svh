@@ -658,22 +658,36 @@
     finish_txn(core, key, msg);
   endfunction
 
-  logic dn_was_stalled;
+  logic        dn_was_stalled;
+  tsp_dn_msg_t dn_waiting;
+  longint      dn_transfers;
+  int          dn_hold_errors;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dn_ready       <= 1'b0;
       dn_was_stalled <= 1'b0;
+      dn_waiting     <= '0;
     end else begin
+      // a waiting message is neither withdrawn nor changed
+      if (dn_was_stalled && (!dn_valid || dn_msg !== dn_waiting)) begin
+        dn_hold_errors++;
+        fail($sformatf("DN %s target %h txn %0d tag %0d line %h waited for ready and became %s%s target %h txn %0d tag %0d line %h",
+                       dn_waiting.op.name(), dn_waiting.target, dn_waiting.txn_id, dn_waiting.snp_tag,
+                       dn_waiting.line, dn_valid ? "" : "withdrawn, ", dn_msg.op.name(), dn_msg.target,
+                       dn_msg.txn_id, dn_msg.snp_tag, dn_msg.line));
+      end
       if (dn_valid && !dn_was_stalled) dn_first_cyc = cyc;
       if (dn_valid && dn_ready) begin
         last_progress = cyc;
+        dn_transfers++;
         if (trace) $display("[%0d] DN %s target %h txn %0d grant %s line %h", cyc, dn_msg.op.name(),
                             dn_msg.target, dn_msg.txn_id, dn_msg.grant.name(), dn_msg.line);
         if (dn_is_snoop(dn_msg.op)) on_snoop(dn_msg);
         else on_response(dn_msg);
       end
       dn_was_stalled <= dn_valid && !dn_ready;
+      dn_waiting     <= dn_msg;
       dn_ready <= init_done && ($urandom_range(99) >= dn_bp_pct);
     end
   end
@@ -851,6 +865,7 @@
   } tt_entry_t;
 
   tt_entry_t tt_q[$];
+  bit        tt_hold;    // answers wait in the table while set
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -868,7 +883,7 @@
       end
       if (tt_answer_valid && tt_answer_ready) void'(tt_q.pop_front());
       if (!tt_answer_valid || tt_answer_ready) begin
-        if (tt_q.size() != 0 && tt_q[0].due <= cyc) begin
+        if (tt_q.size() != 0 && tt_q[0].due <= cyc && !tt_hold) begin
           tt_answer_valid <= 1'b1;
           tt_answer       <= tt_q[0].answer;
         end else begin
@@ -1064,6 +1079,7 @@
     chk_mem_wr_data = 1'b1;
     mig_retry_ok    = 1'b0;
     mig_rsp_bp_pct  = 0;
+    tt_hold         = 1'b0;
     use_model       = 1'b1;
     clear_traffic_state();
     part_mask = '1;
