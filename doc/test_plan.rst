@@ -344,6 +344,12 @@ order_margin          1, 2        A read hit and a younger RdUnique or Upgrade o
                                   snoop that leaves DN ahead of the response to an older request of its line for the
                                   same core fails the case, and the log gives the smallest margin at DN and at egress
                                   entry
+dn_fill               1, 2        DN stopped for 100 cycles while read hits fill egress, offered in every cycle and
+                                  in every third cycle, and in each run one side message: a TT answer presented at
+                                  each cycle of the stop, or an ingress Error, the SnpInv of a RdUnique hit or the
+                                  back-invalidation of a miss's victim from each place of the REQ stream. Every
+                                  message leaves DN exactly once with the model's contents, and the log gives the
+                                  cycle and the responses ahead of each side message at egress
 fwd_pair              1, 2        Two read hits of one set at every gap: first data within 12 cycles, with the older
                                   row taken as written, from the queue and after its drain
 fwd_drain_read        1, 2        A read in the cycle its set's row leaves the queue for the SRAM

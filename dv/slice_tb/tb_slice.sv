@@ -156,6 +156,7 @@ module tb_slice;
   `include "tb_slice_issue_tests.svh"
   `include "tb_slice_fwd_tests.svh"
   `include "tb_slice_pop_tests.svh"
+  `include "tb_slice_dn_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -230,6 +231,7 @@ module tb_slice;
       "issue_replay_pop":  test_issue_replay_pop();
       "issue_mig_pop":     test_issue_mig_pop();
       "order_margin":      test_order_margin();
+      "dn_fill":           test_dn_fill();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
