@@ -289,6 +289,10 @@ random_rd_err         1, 2, 3     ``random_stress`` with a memory read error pla
 measure               1           First-data latency of unloaded read hits (at most 12 cycles), the rate of uniform
                                   read hits (at least 0.9 per cycle) with one memory read per line, and read hits
                                   that snoop an owner, reported only
+hit_stream_random     1, 2        10,000 RdShared offered in every cycle on lines of random sets, each shared by two
+                                  cores with no owner: every hit gives first data within 12 cycles of acceptance,
+                                  and requests accepted and responses per cycle are at least 0.9 past the first
+                                  and before the last 500, with the latency histogram in the log
 ====================  ==========  ===================================================================================
 
 Page Moves and the Issue Cycle

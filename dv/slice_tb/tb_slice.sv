@@ -232,6 +232,7 @@ module tb_slice;
       "issue_mig_pop":     test_issue_mig_pop();
       "order_margin":      test_order_margin();
       "dn_fill":           test_dn_fill();
+      "hit_stream_random": test_hit_stream_random();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end

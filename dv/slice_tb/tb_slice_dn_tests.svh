@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_slice_dn_tests.svh : egress under DN backpressure
+// tb_slice_dn_tests.svh : egress under DN backpressure, read hit stream
 // ============================================================================
 
   // ==========================================================================
@@ -26,6 +26,16 @@
     end
     wait_idle();
   endtask
+
+  function automatic string dn_histogram(int counts[int]);
+    string text = "";
+    int    total = 0;
+    foreach (counts[lat]) total += counts[lat];
+    foreach (counts[lat]) begin
+      text = {text, $sformatf(" %0d:%0d (%.1f%%)", lat, counts[lat], 100.0 * counts[lat] / total)};
+    end
+    return text;
+  endfunction
 
   // ==========================================================================
   // Side messages into a filling egress while DN is stopped
@@ -282,5 +292,109 @@
     $display("dn_fill: %0d runs, %0d failed, %0d DN messages changed while waiting", runs, failed_runs,
              dn_hold_errors);
     check(failed_runs == 0, $sformatf("%0d of %0d runs failed", failed_runs, runs));
+    wait_idle();
+  endtask
+
+  // ==========================================================================
+  // Read hits at line rate on random sets
+  // ==========================================================================
+
+  // Every set holds one line shared by cores 0 and 1. Cores 2 to 15 read
+  // lines drawn at random with replacement, one RdShared offered in every
+  // cycle, so every read is a hit without snoops. A core drops its S copy
+  // silently before it reads the line again.
+  localparam int unsigned StreamReads  = 10000;
+  localparam int unsigned StreamRamp   = 500;
+  localparam int unsigned StreamQueued = 8;
+  localparam int unsigned HitBudget    = 12;
+
+  task automatic test_hit_stream_random();
+    tsp_line_t   lines[$];
+    tsp_txn_id_t ids[$];
+    int          cores[$];
+    int          histogram[int];
+    int          late;
+    int          window;
+    longint      latency_sum;
+    longint      latency_max;
+    longint      accept_cycles[$];
+    longint      dn_cycles[$];
+    int          rd_mark;
+    int          snoop_mark;
+    real         accept_rate;
+    real         answer_rate;
+
+    quiet = 1'b1;
+    for (int s = 0; s < NUM_SETS; s++) lines.push_back(make_line(tsp_set_t'(s), 7100));
+    dn_share(lines);
+    repeat (50) @(posedge clk);
+
+    rd_mark    = mem_rd_log.size();
+    snoop_mark = snoop_log.size();
+    late        = 0;
+    latency_sum = 0;
+    latency_max = 0;
+    fork
+      begin : produce
+        for (int k = 0; k < StreamReads; k++) begin
+          int        core = 2 + k % (NUM_CORES - 2);
+          tsp_line_t line;
+          while (req_fifo.size() >= StreamQueued) @(posedge clk);
+          do line = lines[$urandom_range(lines.size() - 1)]; while (core_pending(core, line));
+          core_drop_shared(core, line);
+          ids.push_back(send_req(core, REQ_RD_SHARED, line));
+          cores.push_back(core);
+        end
+      end
+      begin : consume
+        for (int k = 0; k < StreamReads; k++) begin
+          txn_key_t    key;
+          longint      latency;
+          tsp_dn_msg_t rsp;
+          while (ids.size() <= k) @(posedge clk);
+          key = txn_key(cores[k], ids[k]);
+          while (!txns[key].done) @(posedge clk);
+          latency = txns[key].dn_cyc - txns[key].accept_cyc;
+          accept_cycles.push_back(txns[key].accept_cyc);
+          dn_cycles.push_back(txns[key].dn_cyc);
+          latency_sum += latency;
+          if (latency > latency_max) latency_max = latency;
+          if (histogram.exists(int'(latency))) histogram[int'(latency)]++;
+          else histogram[int'(latency)] = 1;
+          if (latency > HitBudget) begin
+            late++;
+            if (late <= 10) begin
+              fail($sformatf("read hit %0d of core %0d: first data %0d cycles after acceptance, target %0d",
+                             k, cores[k], latency, HitBudget));
+            end
+          end else begin
+            n_pass++;
+          end
+          wait_rsp(cores[k], ids[k], rsp);
+          expect_rsp(rsp, DN_DATA, GRANT_S, $sformatf("read hit %0d", k));
+        end
+      end
+    join
+
+    // rates over the reads past the ramp at both ends
+    accept_cycles.sort();
+    dn_cycles.sort();
+    window = StreamReads - 2 * StreamRamp;
+    accept_rate = real'(window) /
+                  real'(accept_cycles[StreamReads-StreamRamp-1] - accept_cycles[StreamRamp] + 1);
+    answer_rate = real'(window) / real'(dn_cycles[StreamReads-StreamRamp-1] - dn_cycles[StreamRamp] + 1);
+    $display("hit_stream_random: %0d read hits on %0d sets, first-data latency histogram (cycles:count):%s",
+             StreamReads, NUM_SETS, dn_histogram(histogram));
+    $display("hit_stream_random: %0d read hits over %0d cycles, first-data latency mean %.2f max %0d",
+             late, HitBudget, real'(latency_sum) / StreamReads, latency_max);
+    $display("hit_stream_random: %.3f requests accepted and %.3f responses per cycle over %0d read hits past the ramp (target >= 0.9)",
+             accept_rate, answer_rate, window);
+    check(accept_rate >= 0.9, $sformatf("%.3f requests accepted per cycle, target 0.9", accept_rate));
+    check(answer_rate >= 0.9, $sformatf("%.3f responses per cycle, target 0.9", answer_rate));
+    check(late == 0, $sformatf("%0d of %0d read hits over %0d cycles", late, StreamReads, HitBudget));
+    check(mem_rd_log.size() == rd_mark, $sformatf("%0d memory reads during the hit stream",
+                                                  mem_rd_log.size() - rd_mark));
+    check(snoop_log.size() == snoop_mark, $sformatf("%0d snoops during the hit stream",
+                                                    snoop_log.size() - snoop_mark));
     wait_idle();
   endtask
