@@ -227,6 +227,7 @@ Slice Tests
 
 The slice bench (``dv/slice_tb/tb_slice.sv``) drives one ``tsp_slice`` from core, memory, translation-table and I/O models and checks every answer against one slice of the reference model.
 A shadow of the tag array is compared with every tag row the slice reads.
+A DN message that waits for ready must stay valid and unchanged until it is taken.
 The bench ``slice_layout`` runs the same cases on the layout slice, except ``ecc_tag_busy`` and ``ecc_tag_occ``, with the same seeds.
 
 Service, Errors and Reset
@@ -288,6 +289,10 @@ random_rd_err         1, 2, 3     ``random_stress`` with a memory read error pla
 measure               1           First-data latency of unloaded read hits (at most 12 cycles), the rate of uniform
                                   read hits (at least 0.9 per cycle) with one memory read per line, and read hits
                                   that snoop an owner, reported only
+hit_stream_random     1, 2        10,000 RdShared offered in every cycle on lines of random sets, each shared by two
+                                  cores with no owner: every hit gives first data within 12 cycles of acceptance,
+                                  and requests accepted and responses per cycle are at least 0.9 past the first
+                                  and before the last 500, with the latency histogram in the log
 ====================  ==========  ===================================================================================
 
 Page Moves and the Issue Cycle
@@ -343,6 +348,12 @@ order_margin          1, 2        A read hit and a younger RdUnique or Upgrade o
                                   snoop that leaves DN ahead of the response to an older request of its line for the
                                   same core fails the case, and the log gives the smallest margin at DN and at egress
                                   entry
+dn_fill               1, 2        DN stopped for 100 cycles while read hits fill egress, offered in every cycle and
+                                  in every third cycle, and in each run one side message: a TT answer presented at
+                                  each cycle of the stop, or an ingress Error, the SnpInv of a RdUnique hit or the
+                                  back-invalidation of a miss's victim from each place of the REQ stream. Every
+                                  message leaves DN exactly once with the model's contents, and the log gives the
+                                  cycle and the responses ahead of each side message at egress
 fwd_pair              1, 2        Two read hits of one set at every gap: first data within 12 cycles, with the older
                                   row taken as written, from the queue and after its drain
 fwd_drain_read        1, 2        A read in the cycle its set's row leaves the queue for the SRAM
