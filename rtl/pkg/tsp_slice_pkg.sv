@@ -39,7 +39,11 @@ package tsp_slice_pkg;
   localparam int unsigned NUM_REPLAY = 16;
   localparam int unsigned REPLAY_ID_W = $clog2(NUM_REPLAY);
 
-  localparam int unsigned REQ_FIFO_DEPTH = 4;
+  // A REQ message is accepted only while at most REQ_WAIT_MAX REQ messages
+  // wait in ingress, which keeps a read hit inside its 12-cycle budget. The
+  // FIFO then holds every accepted message.
+  localparam int unsigned REQ_WAIT_MAX = 1;
+  localparam int unsigned REQ_FIFO_DEPTH = REQ_WAIT_MAX + 1;
   localparam int unsigned IO_FIFO_DEPTH = 4;
   localparam int unsigned IO_RSP_FIFO_DEPTH = 8;
 

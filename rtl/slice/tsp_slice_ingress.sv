@@ -52,6 +52,9 @@ module tsp_slice_ingress
   // Intake and partition check
   // ==========================================================================
 
+  localparam int unsigned REQ_COUNT_W = $clog2(REQ_FIFO_DEPTH + 1);
+  localparam int unsigned IO_COUNT_W = $clog2(IO_FIFO_DEPTH + 1);
+
   typedef struct packed {
     logic         denied;
     tsp_req_msg_t msg;
@@ -74,8 +77,8 @@ module tsp_slice_ingress
   logic       io_pop;
   logic       req_fifo_valid;
   logic       io_fifo_valid;
-  logic [$clog2(REQ_FIFO_DEPTH+1)-1:0] req_fifo_count;
-  logic [ $clog2(IO_FIFO_DEPTH+1)-1:0] io_fifo_count;
+  logic [REQ_COUNT_W-1:0] req_fifo_count;
+  logic [ IO_COUNT_W-1:0] io_fifo_count;
   logic       req_bypass;
   logic       io_bypass;
 
@@ -85,7 +88,6 @@ module tsp_slice_ingress
   ) && !part_mask_i[req_i.part][line_color(
       req_i.line
   )];
-  assign req_ready_o = init_done_i && req_fifo_ready;
 
   // I/O requests are registered before the partition check, because they
   // arrive late from the bridge and the mask read is a 4,096-to-1 choice.
@@ -117,7 +119,7 @@ module tsp_slice_ingress
   ) u_req_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (req_valid_i && init_done_i),
+      .in_valid_i (req_valid_i && req_ready_o),
       .in_ready_o (req_fifo_ready),
       .in_data_i  (req_in),
       .out_valid_o(req_fifo_valid),
@@ -177,6 +179,15 @@ module tsp_slice_ingress
   logic          cand_valid_q;
   logic          cand_io_q;
   tsp_slice_op_t cand_q;
+
+  // REQ acceptance limit
+  logic [REQ_COUNT_W:0] req_waiting;
+
+  // Ready is taken from flops only, so that it has no path from the grant.
+  // The entry that the skip drops has already gone into the candidate.
+  assign req_waiting = (REQ_COUNT_W + 1)'(cand_valid_q && !cand_io_q) +
+      (REQ_COUNT_W + 1)'(req_fifo_count) - (REQ_COUNT_W + 1)'(req_skip_q);
+  assign req_ready_o = init_done_i && req_waiting <= (REQ_COUNT_W + 1)'(REQ_WAIT_MAX);
 
   assign req_is_tt = req_head_valid && !req_head.denied && req_head.msg.op == REQ_TT_LOOKUP;
   assign req_denied = req_head_valid && req_head.denied;
@@ -338,6 +349,10 @@ module tsp_slice_ingress
   // ==========================================================================
 
   `TSP_ASSERT(NoReqBeforeInit_A, !init_done_i |-> !req_ready_o && !io_req_ready_o)
+  `TSP_ASSERT(NoReqAtLimit_A, req_waiting > (REQ_COUNT_W + 1)'(REQ_WAIT_MAX) |-> !req_ready_o)
+  `TSP_ASSERT(ReqWaitingBound_A, req_waiting <= (REQ_COUNT_W + 1)'(REQ_WAIT_MAX + 1))
+  `TSP_ASSERT(ReqFifoTakesAccepted_A, req_ready_o |-> req_fifo_ready)
+  `TSP_ASSERT(RefusedBehindHead_A, init_done_i && !req_ready_o |-> req_head_valid)
   `TSP_ASSERT_HANDSHAKE(ReqIn_A, req_valid_i, req_ready_o, req_i)
   `TSP_ASSERT_HANDSHAKE(IoIn_A, io_req_valid_i, io_req_ready_o, io_req_i)
   `TSP_ASSERT_HANDSHAKE(OpOut_A, op_valid_o, op_ready_i, op_o)
