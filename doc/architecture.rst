@@ -269,6 +269,24 @@ A message that goes straight into the candidate register is also written into it
 A head that is answered at ingress (an Error or a ``TtLookup``) waits while the candidate register holds an older message of its stream.
 Simulation-only assertions in the arbiter compare every issued operation with the checks taken directly from the current state (``IssuePassesDirectCheck_A``, ``IssueNotFiltered_A``, ``HoldOnlyFiltered_A``, ``MatchIsDirect_A``).
 
+REQ acceptance
+--------------
+
+A slice accepts a REQ message only while at most one REQ message waits in its ingress (``REQ_WAIT_MAX`` in ``tsp_slice_pkg``).
+The waiting messages are the one in the candidate register, if it came from REQ, and the FIFO entries that have not gone into the candidate register.
+The count is taken from flops, so ``req_ready_o`` has no path from the arbiter's grant or from the REQ port.
+An I/O request in the candidate register is not counted, so that the two streams still take turns under load.
+
+A read hit with nothing ahead of it gives first data ten cycles after its acceptance.
+Every message ahead of it that does not issue in the cycle of its acceptance adds a cycle, and so does every issue cycle that the request class loses before the read issues.
+With at most one message ahead, a read misses the 12-cycle budget only after three lost issue cycles between its acceptance and its issue.
+A deeper queue would never drain under a read in every cycle, because arrivals then equal the issue rate, and each issue cycle lost to the set rule or to a full tag queue would delay every later read by one more cycle.
+
+REQ ready is low only while two REQ messages wait, and the FIFO head then holds the next one.
+The candidate register is therefore refilled in every cycle in which it issues, and the slice accepts REQ messages at the issue rate of the request class.
+The REQ FIFO has two entries (``REQ_FIFO_DEPTH``), one more than the limit, because both waiting messages stand in it while the candidate register holds an I/O request or nothing.
+The FIFO keeps the order of the REQ stream, so a ``RenameAck`` still reaches the filter check behind every earlier REQ message of its core, and no SRSP or DN transfer of the slice waits for REQ.
+
 Arrays
 ------
 
@@ -324,7 +342,7 @@ The arbiter counts every operation as a tag writer, because it cannot know at is
 A bank is read in about one cycle of four under uniform traffic, but short runs of operations mostly to one bank still occur, such as 15 of 19 issues in one bank.
 Each operation of such a run takes two cycles of its bank, one read and one write, so such a run can fill eight tag entries and refuse issues at one issue per cycle.
 Twelve entries absorb these runs.
-Any refused issue delays every read behind it in the ingress FIFO, and a read accepted behind three others has no spare cycle in its 12-cycle budget.
+Any refused issue delays the reads that wait behind it at ingress, whose number is bounded by the REQ acceptance rule (section `REQ acceptance`_).
 Each operation reads at most one tag row and one data row and queues at most one write of each, so a read-modify-write of one line takes a single pass.
 
 At initialization every tag row is written invalid through the write queues, four banks in parallel.
@@ -785,7 +803,7 @@ The hit targets are defined on read hits that need no snoop.
 Target                                Mechanism
 ====================================  ========================================================================
 0.9 lookups per cycle per slice       one issue per cycle, writes absorbed by twelve-entry tag queues, rare set conflicts
-First data within 12 cycles           the ten stages above plus one egress cycle
+First data within 12 cycles           the ten stages above plus one egress cycle, at most one REQ message waiting ahead of a read
 58 reads in flight per AXI port       four slices of 32 MSHRs, 32 writeback entries per slice, three-entry data queues
 384 MHz in ASAP7                      macro pins driven from flops, SRAM read, SECDED and compare in separate stages
 ====================================  ========================================================================
