@@ -423,6 +423,7 @@ A line request answered with Retry keeps its slot and is named again from a new 
 If that lookup meets an uncorrectable set, the slot completes as a failed beat and is not resent.
 Retried requests, read bursts and write bursts take turns at the one lookup port (``tsp_io_lookup``).
 A read and a write bound for one slice take turns at its request port (``tsp_io_req_out``).
+A request offered to a slice keeps all its fields, data and strobes included, until the slice takes it, and a read request carries zero data and strobes, because the write path's data moves on to other slices while a read waits.
 
 At COMMIT the migration engine sends a rename notice with the old slice and the context.
 The bridge answers it (``tsp_io_notice``) once every line request that was sent to that slice before the notice has its response, counting a request that waits in the output stage as sent.

@@ -392,7 +392,9 @@ fault_merge     1, 2, 3      Records of every source in source order, drops coun
 hot_tracker     see below    Tracker counts, replacement, halving at snapshots, frees and lookups against a model
 io_bridge       1            Burst splitting, names and home slices, strobes, the current color and repeated
                              lookups of a moving page, unsupported bursts, TT errors, response order, same-ID
-                             order, Retry resends, SLVERR, poison, rename notices and bursts cut by a failed lookup
+                             order, Retry resends, SLVERR, poison, rename notices, bursts cut by a failed lookup,
+                             and a read held off by one slice while writes to others proceed, with every offer
+                             checked to keep all its fields while it waits
 ctrl            1            Register reset values and access types, unmapped addresses, partition masks, fault
                              records, counters and interrupt causes, the log's full and half-full rules, every
                              command and completion rule, the epoch timer and the monitor and tracker windows

@@ -89,8 +89,9 @@ module tsp_io_req_out
     assign io_req_o[s].part  = wr_here ? wr_part_i : rd_part_i;
     assign io_req_o[s].line  = wr_here ? wr_name_i : rd_name_i;
     assign io_req_o[s].strb  = wr_here ? wr_strb_i : '0;
-    // reads ignore data, so every port shares the write path's data
-    assign io_req_o[s].data  = wr_data_i;
+    // A read carries zero data, because the write path's data moves on while
+    // a read waits on its port.
+    assign io_req_o[s].data  = wr_here ? wr_data_i : '0;
   end
 
   // ==========================================================================
@@ -98,8 +99,10 @@ module tsp_io_req_out
   // ==========================================================================
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_req_assert
-    `TSP_ASSERT_HANDSHAKE(IoReqHandshake_A, io_req_valid_o[s], io_req_ready_i[s], {
-                          io_req_o[s].write, io_req_o[s].tag, io_req_o[s].line, io_req_o[s].part})
+    `TSP_ASSERT_HANDSHAKE(IoReqHandshake_A, io_req_valid_o[s], io_req_ready_i[s], io_req_o[s])
+    `TSP_ASSERT(ReadCarriesNoData_A,
+                (io_req_valid_o[s] && !io_req_o[s].write) |->
+                ((io_req_o[s].strb == '0) && (io_req_o[s].data == '0)))
   end
 
   `TSP_ASSERT(RdStallHeld_A, rd_stall_q |-> rd_offer)

@@ -202,6 +202,7 @@ module tb;
   // ==========================================================================
 
   int unsigned slice_ready_pct = 80;
+  bit [NUM_SLICES-1:0] slice_stall = '0;
   int unsigned slice_min_lat = 2;
   int unsigned slice_max_lat = 12;
   int unsigned retry_pct = 0;
@@ -419,7 +420,37 @@ module tb;
           sl_q[s].delete(pick);
         end
       end
-      req_ready[s] <= init_done && ($urandom_range(0, 99) < slice_ready_pct);
+      req_ready[s] <= init_done && !slice_stall[s] && ($urandom_range(0, 99) < slice_ready_pct);
+    end
+  end
+
+  // ==========================================================================
+  // Offers to the slices
+  // ==========================================================================
+
+  // An offer that is not taken must be offered again with every field as it
+  // was, data and strobes included, and a read carries no data.
+  tsp_io_req_t held_req      [NUM_SLICES];
+  bit          held_wait     [NUM_SLICES];
+  int          held_checks = 0;
+
+  always @(posedge clk) begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (rst_n && held_wait[s]) begin
+        held_checks++;
+        check(req_valid[s], $sformatf("offer to slice %0d withdrawn while it waited", s));
+        check(req[s] == held_req[s], $sformatf(
+              "offer to slice %0d changed while it waited: write %0d tag %h line %h data %s strb %s",
+              s, req[s].write, req[s].tag, req[s].line,
+              req[s].data == held_req[s].data ? "held" : "changed",
+              req[s].strb == held_req[s].strb ? "held" : "changed"));
+      end
+      if (rst_n && req_valid[s] && !req[s].write) begin
+        check(req[s].data == '0 && req[s].strb == '0, $sformatf(
+              "read offer to slice %0d carries data or a byte mask", s));
+      end
+      held_wait[s] = rst_n && req_valid[s] && !req_ready[s];
+      held_req[s]  = req[s];
     end
   end
 
@@ -1239,6 +1270,63 @@ module tb;
                     lookups.exists(36'h0_0abc_d) ? lookups[36'h0_0abc_d] : 0));
     read_burst(8'h71, 48'h0000_0abc_d000, 8'd3, 4'd0);
     wait_idle();
+    end_case();
+
+    begin_case("read held off by one slice while writes to other slices proceed");
+    begin
+      logic [47:0] read_addr;
+      logic [47:0] write_addr[$];
+      int          waited;
+      int          writes_while_held;
+      int          checks_before;
+
+      // slice 5 takes nothing while the read's first line waits on its port
+      read_addr = 48'h0000_0525_3000;
+      slice_stall[5] = 1'b1;
+      slice_ready_pct = 90;
+      checks_before = held_checks;
+      writes_while_held = 0;
+      read_burst(8'hA0, read_addr, 8'd3, 4'd0);
+      n = 0;
+      while (n < 2000 && !(req_valid[5] && !req[5].write)) begin
+        @(posedge clk);
+        n++;
+      end
+      check(req_valid[5] && !req[5].write, "the read's line request never reached slice 5");
+
+      // write bursts to every other slice, each beat with fresh data
+      for (int i = 0; i < 24; i++) begin
+        logic [3:0] target;
+        target = 4'(i % 15);
+        if (target >= 4'd5) target = target + 4'd1;
+        write_addr.push_back({20'h00052, 8'(i), target, 4'(i), 12'h000});
+        full_write(8'hA1 + 8'(i % 4), write_addr[$], 8'(i % 4), 4'd0);
+      end
+      waited = 0;
+      while (waited < 20000 && exp_b.size() != 0) begin
+        @(posedge clk);
+        waited++;
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          if (s != 5 && req_valid[s] && req_ready[s] && req[s].write) writes_while_held++;
+        end
+      end
+      check(exp_b.size() == 0, $sformatf("%0d write bursts unanswered while slice 5 stalls",
+                                         exp_b.size()));
+      check(req_valid[5] && !req[5].write && exp_r.size() == 4,
+            "the read did not wait on slice 5 for the whole case");
+      $display("  read waited %0d cycles on slice 5, %0d write lines taken by other slices",
+               waited, writes_while_held);
+      check(writes_while_held >= 60, $sformatf("only %0d write lines while the read waited",
+                                               writes_while_held));
+      check(held_checks - checks_before >= waited, "held offers not checked on every cycle");
+
+      slice_stall[5] = 1'b0;
+      slice_ready_pct = 80;
+      wait_idle();
+      foreach (write_addr[i]) read_burst(8'hB0, write_addr[i], 8'(i % 4), 4'd0);
+      read_burst(8'hB1, read_addr, 8'd3, 4'd0);
+      wait_idle();
+    end
     end_case();
 
     begin_case("rename notice waits for the line requests sent to the slice");
