@@ -465,7 +465,8 @@ The set hazard of every input register is compared beside the arbitration, and t
 A writer in C owns the port in the next cycle, and nothing issues in that cycle.
 An operation whose set has a writer in R or D waits at arbitration, so no row is read before an older write has reached the SRAM.
 The tag compare, victim choice and new row of stage C are built in ``tsp_tt_compare``.
-The migration engine's ``SET_MOVING`` is answered with ``busy`` when the page is already moving and carries the page's current color in both cases.
+The migration engine's ``SET_MOVING`` carries the destination color, which stage C compares with the page's current color (its original color when it has no entry) in the same access.
+It is answered with ``busy`` when the page is already moving, and every answer carries the page's current color.
 
 A corrected entry is used at its corrected value, and the whole row goes back corrected with the next write of its set.
 A set that holds an uncorrectable entry is never written.
@@ -557,9 +558,10 @@ The steps of a context in each phase are given below.
 =========  ==========================================================================================================
 Phase      Steps of a context
 =========  ==========================================================================================================
-HOLD       ``TT_UPD_SET_MOVING``, which returns the current color; ``MIG_FILTER_SET`` to S and to D, and the wait for
-           both answers; ``MIG_DRAIN_POLL`` to S, repeated 8 cycles after each answer with ``done`` = 0. A victim move
-           sends its first ``MIG_FILTER_SET`` only once no other context still holds filter entries of the page
+HOLD       ``TT_UPD_SET_MOVING`` with the destination, which returns the current color; ``MIG_FILTER_SET`` to S and
+           to D, and the wait for both answers; ``MIG_DRAIN_POLL`` to S, repeated 8 cycles after each answer with
+           ``done`` = 0. A victim move sends its first ``MIG_FILTER_SET`` only once no other context still holds
+           filter entries of the page
 MOVE       ``MIG_LINE_TAKE`` of lines 0 to 63 in S, paced by the token bucket; ``MIG_LINE_INSTALL`` in D of every line
            taken with valid state, issued again after ``done`` = 0
 COMMIT     ``TT_UPD_COMMIT`` with the new color, ``MIG_RENAME`` to S and the rename notice, issued together, and the wait
@@ -570,8 +572,8 @@ RETIRE     ``MIG_DRAIN_POLL`` to S, repeated 8 cycles after each answer with ``d
            gone, then the completion
 =========  ==========================================================================================================
 
-The TT answers ``TT_UPD_SET_MOVING`` with ``ok`` = 0, ``busy`` = 0 and ``err`` = 0 when the page needs a new entry in a full set.
-The answer then carries the page's original color, and when that is the destination the command completes with ``BAD_ARG`` before any victim is picked.
+The TT answers ``TT_UPD_SET_MOVING`` with ``ok`` = 0, ``busy`` = 0 and ``err`` = 0, and changes nothing, when the page is already at the destination or needs a new entry in a full set.
+When the answered color is the destination, the command completes with ``BAD_ARG``, so a full set picks no victim for it.
 Otherwise the context sends ``TT_UPD_PICK_VICTIM``, which marks the chosen victim moving.
 The context moves the victim back to its original color through the same phases, completes it with ``VICTIM_MOVED`` and sends ``TT_UPD_SET_MOVING`` for its own page again.
 The table clears a page's moving mark at the end of RELEASE, while the context of that move still holds S's retiring entry, so the page can be picked as a victim before its move has completed.
@@ -584,8 +586,7 @@ Condition                                           Status          Context acti
 page held by another busy context, also while       ``BUSY_PAGE``   none
 its S entry retires
 ``TT_UPD_SET_MOVING`` answers ``busy``              ``BUSY_PAGE``   none
-current color equals the destination                ``BAD_ARG``     ``TT_UPD_CLEAR_MOVING`` of the new mark,
-                                                                    none when the set was full
+current color equals the destination                ``BAD_ARG``     none
 ``TT_UPD_PICK_VICTIM`` finds no victim              ``NO_VICTIM``   none
 ``SET_MOVING`` or ``PICK_VICTIM`` answers ``err``   ``TT_ERROR``    none
 ==================================================  ==============  ============================================

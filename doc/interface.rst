@@ -653,8 +653,8 @@ The context stays busy until the completion has been handed over.
 It completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
 A move whose COMMIT, or whose clearing of the moving mark after RELEASE, meets an uncorrectable entry in its set still runs to its end, and the ``MIGRATE`` then completes with ``TT_ERROR`` and ``CPL1`` [7:0] the color the page left.
 A victim move completes with ``VICTIM_MOVED`` in either case.
-``BAD_ARG`` leaves the translation table as it was.
-It creates no entry and moves no victim, also when the page has no entry and its set is full.
+``BAD_ARG`` is decided without any change to the translation table.
+It creates no entry, never marks the page moving and moves no victim, also when the page has no entry and its set is full, so a core's ``TtLookup`` of the page is answered with its color and ``TT_LOOKUP`` reports it not moving ([9] = 0) at every point of the command.
 When a set is full and a victim qualifies, the victim page is first moved back to its original color in the same context, which frees its entry, and that move completes with ``VICTIM_MOVED``.
 The victim's entry is marked moving when it is picked, and stays marked until the victim move's RELEASE ends.
 In that time a ``MIGRATE`` of the victim page completes with ``BUSY_PAGE``, a core's ``TtLookup`` of it is answered with ``Retry``, ``TT_LOOKUP`` reports it moving ([9] = 1), and no other ``MIGRATE`` picks it as a victim.

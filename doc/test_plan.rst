@@ -400,9 +400,9 @@ ctrl            1            Register reset values and access types, unmapped ad
                              command and completion rule, the epoch timer and the monitor and tracker windows
 mem_master      1            ID routing, addresses rebuilt from names, errors and poison under random backpressure,
                              and round-robin fairness of reads and writes when every slice always requests
-tt              1            The reset sweep, lookups, victim choice and SET_MOVING answers against a model, one
-                             lookup per cycle, single and double errors in stored entries and random traffic from
-                             every port
+tt              1            The reset sweep, lookups, victim choice and SET_MOVING answers against a model, with
+                             SET_MOVING to the current color changing no row, one lookup per cycle, single and
+                             double errors in stored entries and random traffic from every port
 slice_smoke     1            A directed sequence from a miss to a writeback through the slice, I/O reads and
                              writes, a memory error, a partition violation, a busy victim, ECC, hit latency and
                              rate, and usage, with every control output known after reset
@@ -464,6 +464,9 @@ victim          1, 2         A full set gives up its return-permitted entry with
                              then NO_VICTIM
 bad_arg_full    1, 2         A page without an entry moved to its own color in a full set completes BAD_ARG before
                              any victim is picked
+bad_arg_color   1, 2         A page without an entry and one with an entry, each moved to its current color,
+                             complete BAD_ARG after one SET_MOVING each that carries the destination, with no entry
+                             created, marked or changed
 errors          1            BAD_ARG, BUSY_PAGE for a page moving in the engine or in the table, and TT_ERROR
 rate            1            Line moves at a rate of 20 per 256 cycles after the bucket is spent
 rate_reset      1            Line moves at the reset rate and depth

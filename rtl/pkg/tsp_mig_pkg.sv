@@ -58,9 +58,7 @@ package tsp_mig_pkg;
     MC_RETIRE         = 5'd22,
     MC_RETIRE_WAIT    = 5'd23,
     MC_RETIRE_GAP     = 5'd24,
-    MC_UNDO           = 5'd25,
-    MC_UNDO_WAIT      = 5'd26,
-    MC_CPL            = 5'd27
+    MC_CPL            = 5'd25
   } tsp_mig_phase_e;
 
   // forward steps, the drain and retire poll loops, a retried mark after a

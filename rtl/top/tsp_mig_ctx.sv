@@ -158,14 +158,13 @@ module tsp_mig_ctx
             cpl_d   = mig_cpl(cmd_q.tag, CPL_BUSY_PAGE, '0, '0);
             phase_d = MC_CPL;
           end else if (tt_rsp_i.color == cmd_q.color && !tt_rsp_i.ok) begin
-            // no entry and a full set: the answered color is the original one
+            // The table changed nothing for a page already at the destination,
+            // with or without an entry, and ahead of any victim pick.
             set_cpl = 1'b1;
             cpl_d   = mig_cpl(cmd_q.tag, CPL_BAD_ARG, '0, '0);
             phase_d = MC_CPL;
           end else if (!tt_rsp_i.ok) begin
             phase_d = MC_PICK;
-          end else if (tt_rsp_i.color == cmd_q.color) begin
-            phase_d = MC_UNDO;
           end else begin
             move_set     = 1'b1;
             move_page_d  = cmd_q.page;
@@ -268,16 +267,6 @@ module tsp_mig_ctx
         end
       end
       MC_RETIRE_GAP: if (gap_q == '0) phase_d = MC_RETIRE;
-
-      // a page already at the destination loses the mark it just got
-      MC_UNDO: if (tt_grant_i) phase_d = MC_UNDO_WAIT;
-      MC_UNDO_WAIT: begin
-        if (tt_rsp_valid_i) begin
-          set_cpl = 1'b1;
-          cpl_d   = mig_cpl(cmd_q.tag, CPL_BAD_ARG, '0, '0);
-          phase_d = MC_CPL;
-        end
-      end
 
       MC_CPL: begin
         if (cpl_grant_i) begin
@@ -399,12 +388,11 @@ module tsp_mig_ctx
         tt_upd_o.op   = TT_UPD_CLEAR_MOVING;
         tt_upd_o.page = move_page_q;
       end
-      MC_UNDO: tt_upd_o.op = TT_UPD_CLEAR_MOVING;
       default: ;
     endcase
   end
 
-  assign tt_want_o = phase_q inside {MC_SET, MC_PICK, MC_COMMIT, MC_CLEAR, MC_UNDO};
+  assign tt_want_o = phase_q inside {MC_SET, MC_PICK, MC_COMMIT, MC_CLEAR};
 
   // RELEASE in D waits until every forward from S has left the engine ahead of it.
   always_comb begin
@@ -457,7 +445,7 @@ module tsp_mig_ctx
   logic tt_expected;
   logic ctl_expected;
 
-  assign tt_expected = (phase_q inside {MC_SET_WAIT, MC_PICK_WAIT, MC_CLEAR_WAIT, MC_UNDO_WAIT}) ||
+  assign tt_expected = (phase_q inside {MC_SET_WAIT, MC_PICK_WAIT, MC_CLEAR_WAIT}) ||
       (commit_answer && !commit_done_q);
   assign ctl_expected = phase_q inside {MC_FILTER_D, MC_FILTER_WAIT, MC_DRAIN_WAIT, MC_NOTICE,
                                         MC_RENAME_WAIT, MC_RELEASE_S_WAIT, MC_RELEASE_D_WAIT,
@@ -477,6 +465,12 @@ module tsp_mig_ctx
               (phase_q inside {[MC_FILTER_S : MC_RETIRE_GAP]}) |-> move_valid_q)
   `TSP_ASSERT(RetireAfterRelease_A, (phase_q == MC_RETIRE) |-> (ctl_o.op == MIG_DRAIN_POLL) &&
                                     !ctl_o.role_dest)
+  // the table marks no page for a move to its current color
+  `TSP_ASSERT(
+      NoMarkAtDest_A,
+      (phase_q == MC_SET_WAIT && tt_rsp_valid_i && tt_rsp_i.ok) |-> (tt_rsp_i.color != cmd_q.color))
+  `TSP_ASSERT(BadArgUnchanged_A,
+              (set_cpl && cpl_d.status == CPL_BAD_ARG) |-> (phase_q == MC_SET_WAIT && !tt_rsp_i.ok))
   `TSP_ASSERT_KNOWN(PhaseKnown_A, phase_q)
 
 endmodule

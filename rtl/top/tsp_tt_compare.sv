@@ -38,6 +38,7 @@ module tsp_tt_compare
   logic          [TT_WAYS-1:0] hit_ways;
   logic          [TT_WAYS-1:0] free_ways;
   logic          [TT_WAYS-1:0] victim_ways;
+  logic          [TT_WAYS-1:0] at_color_ways;
   tsp_tt_way_t                 hit_way;
   tsp_tt_way_t                 free_way;
   tsp_tt_way_t                 victim_way;
@@ -45,6 +46,7 @@ module tsp_tt_compare
   logic                        free_found;
   logic                        victim_found;
   logic                        hit_moving;
+  logic                        at_color;
   tsp_color_t                  hit_color;
   tsp_tt_entry_t               victim_entry;
   tsp_color_t                  color;
@@ -54,9 +56,10 @@ module tsp_tt_compare
   assign orig_color = page_orig_color(op_i.page);
 
   for (genvar w = 0; w < TT_WAYS; w++) begin : g_way
-    assign hit_ways[w]    = row_i[w].valid && (row_i[w].tag == tag);
-    assign free_ways[w]   = !row_i[w].valid;
-    assign victim_ways[w] = row_i[w].valid && !row_i[w].moving && row_i[w].permitted;
+    assign hit_ways[w]      = row_i[w].valid && (row_i[w].tag == tag);
+    assign free_ways[w]     = !row_i[w].valid;
+    assign victim_ways[w]   = row_i[w].valid && !row_i[w].moving && row_i[w].permitted;
+    assign at_color_ways[w] = (row_i[w].color == op_i.color);
   end
 
   // lowest-numbered way of each kind
@@ -78,6 +81,8 @@ module tsp_tt_compare
   assign hit_color    = row_i[hit_way].color;
   assign victim_entry = row_i[victim_way];
   assign color        = hit ? hit_color : orig_color;
+  // per way, so the compare does not wait for the hit way's color
+  assign at_color     = hit ? |(hit_ways & at_color_ways) : (orig_color == op_i.color);
   assign color_o      = color;
   assign moving_o     = hit && hit_moving;
 
@@ -106,10 +111,14 @@ module tsp_tt_compare
 
     if (op_i.src == TT_SRC_ENGINE) begin
       unique case (op_i.upd_op)
-        // a new entry starts at the original color, as the page has not moved
+        // A move to the page's current color changes nothing and answers
+        // ok = 0 with that color, so the context completes BAD_ARG with the
+        // table as it was. A new entry starts at the original color.
         TT_UPD_SET_MOVING: begin
           if (hit && hit_moving) begin
             upd_rsp.busy = 1'b1;
+          end else if (at_color) begin
+            upd_rsp.ok = 1'b0;
           end else if (hit) begin
             new_row[hit_way].moving = 1'b1;
             row_write               = 1'b1;
@@ -183,5 +192,8 @@ module tsp_tt_compare
       VictimQualifies_A,
       valid_i && upd_rsp.victim_valid |-> victim_entry.valid && !victim_entry.moving && victim_entry.permitted)
   `TSP_ASSERT(OneUpdateAnswer_A, valid_i |-> $onehot0({upd_rsp.ok, upd_rsp.busy, upd_rsp.err}))
+  `TSP_ASSERT(
+      NoMarkAtCurrentColor_A,
+      valid_i && op_i.src == TT_SRC_ENGINE && op_i.upd_op == TT_UPD_SET_MOVING && color == op_i.color |-> !row_write && !upd_rsp.ok)
 
 endmodule

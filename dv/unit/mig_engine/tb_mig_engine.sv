@@ -254,8 +254,11 @@ module tb_mig_engine;
     bit         permitted;
   } tt_entry_t;
 
-  tt_entry_t tt[logic [9:0]][TT_WAYS_MODEL];
-  bit        tt_err_set[logic [9:0]];
+  tt_entry_t      tt[logic [9:0]][TT_WAYS_MODEL];
+  bit             tt_err_set[logic [9:0]];
+  // every update taken, and the pages the model has marked moving
+  tsp_tt_update_t upd_log[$];
+  int             marks[logic [35:0]];
 
   typedef struct {
     longint unsigned    due;
@@ -328,18 +331,22 @@ module tb_mig_engine;
     end
     w = tt_hit(u.page);
     unique case (u.op)
-      // the answer carries the page's current color, also when it is busy or
-      // needs an entry in a full set
+      // the answer carries the page's current color, also when it is busy,
+      // already at the destination or needs an entry in a full set, and only
+      // ok changed the table
       TT_UPD_SET_MOVING: begin
         r.color = tt_color(u.page);
         if (w >= 0 && tt[set][w].moving) begin
           r.busy = 1'b1;
+        end else if (r.color == u.color) begin
+          r.ok = 1'b0;
         end else if (w >= 0 || tt_free(set) >= 0) begin
           if (w < 0) begin
             w = tt_free(set);
             tt[set][w] = '{1, u.page, u.page[7:0], 0, 0};
           end
           tt[set][w].moving = 1;
+          marks[u.page] = marks.exists(u.page) ? marks[u.page] + 1 : 1;
           r.ok    = 1'b1;
           r.color = tt[set][w].color;
           if (dest_of.exists(u.page) && dest_of[u.page] != r.color) begin
@@ -354,6 +361,7 @@ module tb_mig_engine;
           for (int v = 0; v < TT_WAYS_MODEL; v++) begin
             if (!r.ok && tt[set][v].valid && !tt[set][v].moving && tt[set][v].permitted) begin
               tt[set][v].moving = 1;
+              marks[tt[set][v].page] = marks.exists(tt[set][v].page) ? marks[tt[set][v].page] + 1 : 1;
               r.ok           = 1'b1;
               r.victim_valid = 1'b1;
               r.victim_page  = tt[set][v].page;
@@ -399,6 +407,7 @@ module tb_mig_engine;
     upd_rsp_valid <= 1'b0;
     if (rst_n && upd_valid && upd_ready) begin
       tt_pend_t p;
+      upd_log.push_back(upd);
       p.rsp = tt_apply(upd);
       p.due = cycle + 1 + longint'($urandom_range(0, 3));
       if (tt_q.size() > 0 && p.due < tt_q[$].due) p.due = tt_q[$].due;
@@ -972,6 +981,47 @@ module tb_mig_engine;
     end
   endtask
 
+  // A MIGRATE to the page's current color completes BAD_ARG after one
+  // SET_MOVING that carries the destination, and no entry is created or
+  // marked, for a page without an entry and for one with an entry.
+  task automatic test_bad_arg_color();
+    logic [35:0] plain;
+    logic [35:0] moved;
+    tt_entry_t   entry_before;
+    int          updates;
+    plain = pick_page(8, 8'h9a);
+    moved = pick_page(9, 8'h3c);
+    tt_put(moved, 8'h14, 1'b1);
+    entry_before = tt[moved[9:0]][tt_hit(moved)];
+    upd_log.delete();
+    marks.delete();
+    push(8'h4a, plain, 8'h9a);
+    push(8'h4b, moved, 8'h14);
+    wait_cpls(2);
+    repeat (200) @(posedge clk);
+    check(cpls.size() == 2, $sformatf("%0d completions, expected 2", cpls.size()));
+    expect_cpl(8'h4a, CPL_BAD_ARG, 0);
+    expect_cpl(8'h4b, CPL_BAD_ARG, 0);
+    check(tt_hit(plain) < 0, "BAD_ARG created an entry");
+    check(tt_hit(moved) >= 0, "BAD_ARG removed the entry");
+    if (tt_hit(moved) >= 0) begin
+      tt_entry_t entry_after;
+      entry_after = tt[moved[9:0]][tt_hit(moved)];
+      check(entry_after.color == entry_before.color && entry_after.moving == entry_before.moving &&
+            entry_after.permitted == entry_before.permitted, "BAD_ARG changed the entry");
+    end
+    check(!marks.exists(plain) && !marks.exists(moved), "BAD_ARG marked a page moving");
+    check(moves.size() == 0, "a move was started");
+    updates = 0;
+    foreach (upd_log[i]) begin
+      updates++;
+      check(upd_log[i].op == TT_UPD_SET_MOVING && upd_log[i].color == dest_of[upd_log[i].page],
+            $sformatf("update %s of page %h to color %h for a BAD_ARG", upd_log[i].op.name(),
+                      upd_log[i].page, upd_log[i].color));
+    end
+    check(updates == 2, $sformatf("%0d table updates for two BAD_ARG commands", updates));
+  endtask
+
   task automatic test_tt_busy();
     logic [35:0] page;
     page = pick_page(6, 8'h12);
@@ -1120,6 +1170,7 @@ module tb_mig_engine;
       "one_slice":  test_one_slice();
       "victim":     test_victim();
       "bad_arg_full": test_bad_arg_full();
+      "bad_arg_color": test_bad_arg_color();
       "errors": begin
         test_errors();
         cpls.delete();

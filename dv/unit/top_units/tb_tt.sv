@@ -249,9 +249,12 @@ module tb_tt;
       if (model[set][w].valid && !model[set][w].moving && model[set][w].permitted) victim = w;
     end
     case (request.op)
+      // a move to the page's current color (BAD_ARG) leaves the table as it was
       TT_UPD_SET_MOVING: begin
         if (way >= 0 && model[set][way].moving) begin
           rsp.busy = 1'b1;
+        end else if (rsp.color == request.color) begin
+          rsp.ok = 1'b0;
         end else if (way >= 0) begin
           model[set][way].moving = 1'b1;
           rsp.ok = 1'b1;
@@ -616,8 +619,11 @@ module tb_tt;
         upd_wait = 0;
         request.op = tsp_tt_upd_op_e'($urandom_range(3));
         request.page = random_pool_page();
-        request.color = ($urandom_range(3) == 0) ? model_orig(request.page) :
-            tsp_color_t'($urandom());
+        unique case ($urandom_range(3))
+          0: request.color = model_orig(request.page);
+          1: request.color = model_lookup(request.page).color;
+          default: request.color = tsp_color_t'($urandom());
+        endcase
         upd_valid <= ($urandom_range(99) < request_percent);
         upd       <= request;
       end
@@ -717,7 +723,7 @@ module tb_tt;
   // a page moved to a new color: HOLD, COMMIT, RELEASE
   task automatic move_page(input tsp_pa_page_t page, input tsp_color_t color);
     tsp_tt_update_rsp_t rsp;
-    do_update(TT_UPD_SET_MOVING, page, '0, rsp);
+    do_update(TT_UPD_SET_MOVING, page, color, rsp);
     check(rsp.ok, "set moving");
     do_update(TT_UPD_COMMIT, page, color, rsp);
     check(rsp.ok, "commit");
@@ -1017,6 +1023,60 @@ module tb_tt;
     do_update(TT_UPD_CLEAR_MOVING, page_a, '0, rsp);
     do_cmd(1'b0, page_a, 1'b0, flag, color);
     check(!flag && !last_cmd_moving && color == 8'h5E, "entry freed back at 5E");
+
+    // ------------------------------------------------------------------------
+    // SET_MOVING to the current color: nothing created, marked or written
+    // ------------------------------------------------------------------------
+    // without an entry, original color 9A, in a set with free ways
+    page_a = make_page(26'h11E_0D9A, 10'h19A);
+`ifndef TSP_GATE_LEVEL
+    repeat (2) @(posedge clk);
+    saved_row = ram_row(10'h19A);
+`endif
+    do_update(TT_UPD_SET_MOVING, page_a, 8'h9A, rsp);
+    check(!rsp.ok && !rsp.busy && !rsp.err && rsp.color == 8'h9A,
+          "SET_MOVING to the original color of a page without an entry changes nothing");
+    do_cmd(1'b0, page_a, 1'b0, flag, color);
+    check(!flag && !last_cmd_moving && color == 8'h9A,
+          "no entry after SET_MOVING to the original color");
+    do_core(10, page_a, flag, color);
+    check(!flag && color == 8'h9A, "TtLookup after SET_MOVING to the original color");
+`ifndef TSP_GATE_LEVEL
+    repeat (2) @(posedge clk);
+    check(ram_row(10'h19A) == saved_row, "row written by SET_MOVING to the original color");
+`endif
+    // with an entry at color 14, original color B7
+    page_b = make_page(26'h0C5_1314, 10'h2B7);
+    move_page(page_b, 8'h14);
+`ifndef TSP_GATE_LEVEL
+    repeat (2) @(posedge clk);
+    saved_row = ram_row(10'h2B7);
+`endif
+    do_update(TT_UPD_SET_MOVING, page_b, 8'h14, rsp);
+    check(!rsp.ok && !rsp.busy && !rsp.err && rsp.color == 8'h14,
+          "SET_MOVING to the current color of a page with an entry changes nothing");
+    do_cmd(1'b0, page_b, 1'b0, flag, color);
+    check(flag && !last_cmd_moving && color == 8'h14, "entry not marked moving");
+    do_io(page_b, flag, color);
+    check(!flag && color == 8'h14, "I/O lookup after SET_MOVING to the current color");
+`ifndef TSP_GATE_LEVEL
+    repeat (2) @(posedge clk);
+    check(ram_row(10'h2B7) == saved_row, "row written by SET_MOVING to the current color");
+`endif
+    // the set's last free way stays free for another page
+    for (int w = 0; w < WAYS - 1; w++) begin
+      fill[w] = make_page(26'h200 + 26'(w), 10'h0E7);
+      move_page(fill[w], 8'h90 + 8'(w));
+    end
+    newcomer = make_page(26'h3FE, 10'h0E7);
+    do_update(TT_UPD_SET_MOVING, newcomer, 8'hE7, rsp);
+    check(!rsp.ok && !rsp.busy && rsp.color == 8'hE7, "SET_MOVING to the original color, one way free");
+    page_c = make_page(26'h3FD, 10'h0E7);
+    do_update(TT_UPD_PICK_VICTIM, page_c, '0, rsp);
+    check(rsp.ok && !rsp.victim_valid, "SET_MOVING to the original color took the free way");
+    move_page(page_c, 8'h31);
+    do_cmd(1'b0, newcomer, 1'b0, flag, color);
+    check(!flag && color == 8'hE7, "no entry for the page moved to its original color");
 
     // ------------------------------------------------------------------------
     // back-to-back lookups issue one per cycle
