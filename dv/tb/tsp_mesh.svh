@@ -29,6 +29,11 @@ class tsp_mesh;
   int unsigned req_bp_pct;
   int unsigned dn_bp_pct;
   int unsigned dn_bp_slice_mask = '1;
+  // DN stalls in bursts: in a cycle without one, a stall of dn_stall_min to
+  // dn_stall_max cycles starts with a chance of dn_stall_permille per mille
+  int unsigned dn_stall_permille;
+  int unsigned dn_stall_min = 8;
+  int unsigned dn_stall_max = 60;
   // a held path delivers nothing until released, keeping its order
   bit          dn_hold[NUM_CORES][NUM_SLICES];
   bit          req_hold[NUM_SLICES][NUM_CORES];
@@ -65,10 +70,13 @@ class tsp_mesh;
   // first cycle each DN message was offered, for latency
   bit               dn_waiting[NUM_SLICES];
   longint           dn_first[NUM_SLICES];
+  int unsigned      dn_stall_left[NUM_SLICES];
 
   // statistics
   longint unsigned  req_accepted[NUM_SLICES];
   longint unsigned  req_offered[NUM_SLICES];
+  longint unsigned  dn_stalls[NUM_SLICES];
+  longint unsigned  dn_waits[NUM_SLICES];
 
   function new(virtual tsp_tb_if vif);
     this.vif = vif;
@@ -90,6 +98,7 @@ class tsp_mesh;
       req_valid[s] = 1'b0;
       srsp_valid[s] = 1'b0;
       dn_waiting[s] = 1'b0;
+      dn_stall_left[s] = 0;
       req_fire[s] = 1'b0;
       srsp_fire[s] = 1'b0;
       dn_fire[s] = 1'b0;
@@ -111,6 +120,22 @@ class tsp_mesh;
   // --------------------------------------------------------------------------
   function void sample();
     for (int s = 0; s < NUM_SLICES; s++) begin
+      // a DN message not taken stays offered, unchanged, until it is taken
+      if (vif.rst_n !== 1'b1) dn_waiting[s] = 1'b0;
+      else if (dn_waiting[s]) begin
+        tsp_dn_msg_t now;
+        now = vif.mesh_dn[s];
+        dn_waits[s]++;
+        if (vif.mesh_dn_valid[s] !== 1'b1) begin
+          tsp_log::fail($sformatf("slice %0d: DN %s for cores %h withdrawn while waiting for ready", s,
+                                  dn_msg[s].op.name(), dn_msg[s].target));
+          dn_waiting[s] = 1'b0;
+        end else if (now !== dn_msg[s])
+          tsp_log::fail($sformatf("slice %0d: DN %s for cores %h txn %0d tag %0d line %h changed to %s for cores %h txn %0d tag %0d line %h%s while waiting for ready",
+                                  s, dn_msg[s].op.name(), dn_msg[s].target, dn_msg[s].txn_id, dn_msg[s].snp_tag,
+                                  dn_msg[s].line, now.op.name(), now.target, now.txn_id, now.snp_tag, now.line,
+                                  now.data !== dn_msg[s].data ? ", with other data" : ""));
+      end
       req_fire[s] = vif.mesh_req_valid[s] && vif.mesh_req_ready[s];
       srsp_fire[s] = vif.mesh_srsp_valid[s] && vif.mesh_srsp_ready[s];
       dn_valid_s[s] = vif.mesh_dn_valid[s];
@@ -220,7 +245,12 @@ class tsp_mesh;
           end
         end
       end
-      dn_ready[s] = !(dn_bp_pct != 0 && dn_bp_slice_mask[s] && $urandom_range(99) < dn_bp_pct);
+      if (dn_stall_left[s] != 0) dn_stall_left[s]--;
+      else if (dn_stall_permille != 0 && dn_bp_slice_mask[s] && $urandom_range(999) < dn_stall_permille) begin
+        dn_stall_left[s] = $urandom_range(dn_stall_max, dn_stall_min);
+        dn_stalls[s]++;
+      end
+      dn_ready[s] = dn_stall_left[s] == 0 && !(dn_bp_pct != 0 && dn_bp_slice_mask[s] && $urandom_range(99) < dn_bp_pct);
       vif.mesh_req_valid[s] = req_valid[s];
       if (req_valid[s]) vif.mesh_req[s] = req_q[s][req_core[s]][0].msg;
       vif.mesh_srsp_valid[s] = srsp_valid[s];
