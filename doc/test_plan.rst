@@ -69,9 +69,12 @@ Test               Seeds        Checks
 smoke              1, 2         Register reset values, refused APB accesses, and misses and hits in every slice
                                 with its hit and miss counters checked against the model
 rand_coherence     1, 2, 3      16 cores on shared lines with backpressure, every grant and snoop against the model
-hit_rate           1, 2, 3, 4   At least 0.9 lookups per cycle and first data within 12 cycles for plain read hits
-                                from 16 cores, unloaded plain hits within 12 cycles, snooping hits reported only
-hit_rate_pairs     1            The same, on set orders read from a file, with one set twice within a few reads
+hit_rate           1, 2, 3, 4   At least 0.9 lookups per cycle in every slice and first data within 12 cycles
+                                for every plain read hit from 16 cores on independently drawn sets, unloaded
+                                plain hits within 12 cycles, snooping hits reported only
+hit_rate_perm      1, 2, 3, 4   The same on sets taken from a fresh permutation of each slice's sets per pass
+hit_rate_pairs     1            The permuted case on set orders read from a file, with one set twice within a
+                                few reads
 mem_stream         1            At least 58 reads in flight on average per memory port, clean and with dirty
                                 victims, with the read data rate reported
 isolation          1            A victim's hits and misses do not depend on aggressors on their own colors, and
@@ -88,18 +91,21 @@ trk_window         1, 2         Tracker windows read under traffic and at rest
 trk_snap_cycle     1            A tracker snapshot in the cycle of a count increment
 =================  ===========  ==================================================================================
 
-Each slice of ``hit_rate`` takes its sets from a fresh random permutation on every pass over them, and a set that comes twice within a few reads across two permutations makes the younger read wait until the older has left T1.
+In ``hit_rate`` core c sends its i-th read to slice (c + i) mod 16, so that every slice is offered one read in every cycle.
+The set of each read is drawn uniformly and independently over the slice's 1,024 sets, as under uniform traffic, and a line that the reading core has open is drawn again, because a core sends no second read of a line it has open.
+Two reads of one set therefore meet now and then within a few cycles.
+``hit_rate_perm`` takes each slice's sets from a fresh random permutation on every pass over them instead, so no set comes twice within a pass, and a set that comes twice within a few reads across two permutations makes the younger read wait until the older has left T1.
 The two simulators shuffle differently, so one seed gives each simulator its own set orders, and a seed can pass under one and fail under the other.
-``hit_rate_pairs`` reads the orders that Verilator drew for seed 1 from ``dv/tests/cases/hit_rate_pairs.sets``, so that both simulators run one stimulus.
-The log gives, for every slice, the slowest first data of the window with its core, set and cycle, and the count of reads over 12 cycles.
+``hit_rate_pairs`` reads the orders that Verilator drew for seed 1 of the permuted case from ``dv/tests/cases/hit_rate_pairs.sets``, so that both simulators run one stimulus.
+The log gives, for every slice, the lookup rate, the count of reads by cycles from REQ acceptance to first data, and the slowest read of the window with its core, set and cycle.
 The plusargs below serve the tracing of a late read.
 
 ==================  ======================================================================
 Plusarg             Effect
 ==================  ======================================================================
 ``+LATE_READS``     Logs every read of the window whose first data takes over 12 cycles
-``+SETS_OUT=file``  Writes the set orders of the uniform stream to the file
-``+SETS_IN=file``   Reads the set orders of the uniform stream from the file
+``+SETS_OUT=file``  Writes the set orders of the permuted case to the file
+``+SETS_IN=file``   Reads the set orders of the permuted case from the file
 ==================  ======================================================================
 
 Errors, Resources and Reset

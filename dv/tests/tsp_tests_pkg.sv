@@ -50,6 +50,7 @@ package tsp_tests_pkg;
     longint lat_count[NUM_SLICES];
     int     lat_max[NUM_SLICES];
     longint lat_late[NUM_SLICES];
+    longint lat_hist[NUM_SLICES][int];
     tsp_slow_read_t slowest[NUM_SLICES];
     bit     log_late;
     tsp_accept_t accept_at[bit [15:0]];
@@ -90,6 +91,7 @@ package tsp_tests_pkg;
         lat_count[s] = 0;
         lat_max[s] = 0;
         lat_late[s] = 0;
+        lat_hist[s].delete();
         slowest[s].lat = 0;
         slowest[s].accept = -1;
         slowest[s].core = -1;
@@ -169,6 +171,7 @@ package tsp_tests_pkg;
             if (on) begin
               lat_sum[s] += lat;
               lat_count[s]++;
+              lat_hist[s][lat] = lat_hist[s].exists(lat) ? lat_hist[s][lat] + 1 : 1;
               if (lat > lat_max[s]) begin
                 lat_max[s] = lat;
                 slowest[s].lat = lat;
@@ -444,16 +447,23 @@ package tsp_tests_pkg;
   // ==========================================================================
   class test_hit_rate extends tsp_test;
     localparam int unsigned Tag = 1;
+    localparam int unsigned FeedDepth = 2;
     int unsigned     window = 2000;
     int unsigned     ramp = 600;
     int unsigned     outstanding;
     tsp_port_monitor mon;
-    // Set orders of the uniform stream, written out or read back. The two
-    // simulators shuffle differently, so one seed gives each its own stimulus,
-    // and a file carries one simulator's orders into the other.
+    // Sets from a fresh permutation per slice on every pass over them, in
+    // place of independent draws. Their orders can be written out or read
+    // back, because the two simulators shuffle differently and a file
+    // carries one simulator's orders into the other.
+    bit              permuted;
     string           sets_file;
     int              sets_out;
     int              sets_in;
+    // independent draws, topped up every cycle
+    bit              feeding;
+    int unsigned     draw_sets[$];
+    int unsigned     draw_step[NUM_CORES];
 
     function new(tsp_env env);
       super.new(env);
@@ -513,21 +523,48 @@ package tsp_tests_pkg;
       env.wait_quiet();
     endtask
 
-    // Core c sends its i-th read to slice (c + i) mod 16, so every slice is
-    // offered exactly one read per step. Each slice hands out its sets from a
-    // fresh random permutation every NUM_SETS reads, so a core never meets its
-    // own open read of a line.
-    task automatic stream(string name, bit one_bank, int unsigned steps);
+    // a read of pa open or queued at core c
+    function bit core_has(int unsigned c, tsp_pa_line_t pa);
+      if (env.cores[c].busy_line.exists(pa_key(pa))) return 1'b1;
+      foreach (env.cores[c].ops[i]) if (env.cores[c].ops[i].pa == pa) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Each core's next reads, drawn uniformly and independently over the
+    // sets of their slice. A line that the core has open or queued is drawn
+    // again, because the core sends no second read of a line it has open.
+    function void top_up();
+      foreach (env.cores[c])
+        while (env.cores[c].ops.size() < FeedDepth) begin
+          int unsigned  s;
+          tsp_pa_line_t pa;
+          s = (c + draw_step[c]) % NUM_SLICES;
+          do begin
+            pa = set_line(s, draw_sets[$urandom_range(draw_sets.size() - 1)], Tag);
+          end while (core_has(c, pa));
+          env.core_op(c, CORE_LOAD, pa);
+          draw_step[c]++;
+        end
+    endfunction
+
+    task feed();
+      forever begin
+        @(negedge env.vif.clk);
+        if (!feeding) break;
+        top_up();
+      end
+    endtask
+
+    // Slice s hands out its sets from a fresh random permutation every pass,
+    // or from the set order file.
+    function void permuted_reads(string name, bit one_bank, int unsigned steps);
       int unsigned perm[NUM_SLICES][$];
-      int unsigned sets[$];
-      for (int set = 0; set < NUM_SETS; set++)
-        if (!one_bank || set % NUM_BANKS == 0) sets.push_back(set);
       for (int i = 0; i < steps; i++)
         for (int c = 0; c < NUM_CORES; c++) begin
           int unsigned s;
           s = (c + i) % NUM_SLICES;
           if (perm[s].size() == 0) begin
-            perm[s] = sets;
+            perm[s] = draw_sets;
             if (sets_in != 0 && !one_bank) begin
               bit seen[int unsigned];
               bit outside;
@@ -539,7 +576,7 @@ package tsp_tests_pkg;
                 seen[perm[s][k]] = 1'b1;
                 if (perm[s][k] >= NUM_SETS) outside = 1'b1;
               end
-              tsp_log::check(seen.num() == sets.size() && !outside,
+              tsp_log::check(seen.num() == draw_sets.size() && !outside,
                              $sformatf("%s: set order of slice %0d in the file is no permutation", name, s));
             end else perm[s].shuffle();
             if (sets_out != 0 && !one_bank) begin
@@ -549,6 +586,23 @@ package tsp_tests_pkg;
           end
           env.core_op(c, CORE_LOAD, set_line(s, perm[s].pop_front(), Tag));
         end
+    endfunction
+
+    // Core c sends its i-th read to slice (c + i) mod 16, so every slice is
+    // offered exactly one read per step.
+    task automatic stream(string name, bit one_bank, int unsigned steps);
+      draw_sets.delete();
+      for (int set = 0; set < NUM_SETS; set++)
+        if (!one_bank || set % NUM_BANKS == 0) draw_sets.push_back(set);
+      if (permuted) permuted_reads(name, one_bank, steps);
+      else begin
+        foreach (draw_step[c]) draw_step[c] = 0;
+        top_up();
+        feeding = 1'b1;
+        fork
+          feed();
+        join_none
+      end
       foreach (env.cores[c]) begin
         env.cores[c].drop_after_load = 1'b1;
         env.cores[c].max_outstanding = outstanding;
@@ -568,6 +622,7 @@ package tsp_tests_pkg;
       env.wait_cycles(window);
       mon.on = 1'b0;
       env.sb.measure = 1'b0;
+      feeding = 1'b0;
       foreach (env.cores[c]) tsp_log::check(env.cores[c].ops.size() > 0,
                                             $sformatf("%s: core %0d ran out of reads before the window ended", name, c));
       foreach (env.cores[c]) env.cores[c].ops.delete();
@@ -596,6 +651,14 @@ package tsp_tests_pkg;
           tsp_log::info($sformatf("%s slice %2d: slowest read from core %0d, set %0d, line %h, accepted at cycle %0d, first data after %0d",
                                   name, s, mon.slowest[s].core, line_set(mon.slowest[s].line), mon.slowest[s].line,
                                   mon.slowest[s].accept, mon.slowest[s].lat));
+        begin
+          longint reads[int];
+          string  hist;
+          reads = mon.lat_hist[s];
+          hist = "";
+          foreach (reads[lat]) hist = {hist, $sformatf(" %0d:%0d", lat, reads[lat])};
+          tsp_log::info($sformatf("%s slice %2d: reads by cycles to first data%s", name, s, hist));
+        end
         if (rate < worst_rate) begin
           worst_rate = rate;
           worst_slice = s;
@@ -622,6 +685,7 @@ package tsp_tests_pkg;
       int unsigned hop = 1;
       int unsigned round_trip;
       string       file;
+      string       name;
       void'($value$plusargs("HOP=%d", hop));
       void'($value$plusargs("WINDOW=%d", window));
       env.mesh.hop_latency = hop;
@@ -636,45 +700,55 @@ package tsp_tests_pkg;
       if (outstanding > 255) outstanding = 255;
       mon = new(env.vif);
       mon.log_late = $test$plusargs("LATE_READS");
-      if ($value$plusargs("SETS_OUT=%s", file)) begin
-        sets_out = $fopen(file, "w");
-        $fwrite(sets_out, "# hit_rate set orders of the uniform stream, one slice's permutation a line in draw order, written by +SETS_OUT\n");
-      end
       void'($value$plusargs("SETS_IN=%s", sets_file));
+      if (sets_file != "") permuted = 1'b1;
+      if ($value$plusargs("SETS_OUT=%s", file)) begin
+        if (!permuted) tsp_log::fail("+SETS_OUT writes the orders of the permuted stream, which this test does not run");
+        else begin
+          sets_out = $fopen(file, "w");
+          $fwrite(sets_out, "# hit_rate_perm set orders, one slice's permutation a line in draw order, written by +SETS_OUT\n");
+        end
+      end
       if (sets_file != "") begin
         sets_in = $fopen(sets_file, "r");
         if (sets_in == 0) tsp_log::fail($sformatf("cannot read set order file %s", sets_file));
         else begin
           skip_comments(sets_in);
-          tsp_log::info($sformatf("set orders of the uniform stream from %s", sets_file));
+          tsp_log::info($sformatf("set orders of the permuted stream from %s", sets_file));
         end
       end
+      name = permuted ? "permuted" : "uniform";
       fork
         mon.run();
       join_none
 
       share_all();
 
-      // uniform hits: the target case
-      stream("uniform", 1'b0, ramp + window + 1000);
+      // hits over all sets: the target case
+      stream(name, 1'b0, ramp + window + 1000);
       if (sets_out != 0) $fclose(sets_out);
       if (sets_in != 0) $fclose(sets_in);
-      report("uniform", worst, worst_slice, worst_lat, lat_slice);
+      report(name, worst, worst_slice, worst_lat, lat_slice);
       tsp_log::check(env.sb.plain_hits > window * NUM_SLICES / 2, $sformatf("only %0d plain hits measured", env.sb.plain_hits));
       tsp_log::check(env.sb.snoop_hits == 0 && env.sb.miss_count == 0,
                      $sformatf("%0d snooping hits and %0d misses in a stream of plain hits", env.sb.snoop_hits,
                                env.sb.miss_count));
-      tsp_log::check(worst >= 0.9, $sformatf("slice %0d sustained only %0.3f lookups per cycle (target 0.9)", worst_slice, worst));
-      tsp_log::check(worst_lat >= 0 && worst_lat <= 12,
-                     $sformatf("first data of a plain hit %0d cycles after REQ acceptance in slice %0d (target 12)",
-                               worst_lat, lat_slice));
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        real rate;
+        rate = real'(mon.req_fire[s]) / mon.cycles;
+        tsp_log::check(rate >= 0.9, $sformatf("%s: slice %0d sustained only %0.3f lookups per cycle (target 0.9)", name, s,
+                                              rate));
+        tsp_log::check(mon.lat_count[s] > 0 && mon.lat_late[s] == 0,
+                       $sformatf("%s: %0d of %0d read hits of slice %0d gave first data over 12 cycles after REQ acceptance, most %0d",
+                                 name, mon.lat_late[s], mon.lat_count[s], s, mon.lat_max[s]));
+      end
       tsp_log::info($sformatf("scoreboard: %0d plain hits answered in the window, first data average %0.2f, most %0d cycles",
                               env.sb.plain_hits, real'(env.sb.plain_hit_lat_sum) / env.sb.plain_hits,
                               env.sb.plain_hit_lat_max));
 
       // every hit in bank 0: a bank-conflict stream, reported only
-      stream("one-bank", 1'b1, ramp + window + 1000);
-      report("one-bank", worst, worst_slice, worst_lat, lat_slice);
+      stream({name, " one-bank"}, 1'b1, ramp + window + 1000);
+      report({name, " one-bank"}, worst, worst_slice, worst_lat, lat_slice);
       tsp_log::check(env.sb.plain_hits > 0, "no one-bank plain hits measured");
 
       // single plain hits on an idle cache
@@ -2549,8 +2623,14 @@ package tsp_tests_pkg;
       "smoke":          begin test_smoke t = new(env);          return t; end
       "rand_coherence": begin test_rand_coherence t = new(env); return t; end
       "hit_rate":       begin test_hit_rate t = new(env);       return t; end
+      "hit_rate_perm":  begin
+        test_hit_rate t = new(env);
+        t.permuted = 1'b1;
+        return t;
+      end
       "hit_rate_pairs": begin
         test_hit_rate t = new(env);
+        t.permuted = 1'b1;
         t.sets_file = "dv/tests/cases/hit_rate_pairs.sets";
         return t;
       end
