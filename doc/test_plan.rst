@@ -47,6 +47,7 @@ Top-Level Testbench
 
 The top-level testbench (``dv/tb/tb_top.sv``) drives ``tsp_llc_top`` from 16 L1 agents on the mesh ports, a memory model on the four AXI master ports, a DMA agent on the AXI slave port and an APB driver.
 The scoreboard and the data checker compare the design's answers with the reference model, and each test ends with its count of passed and failed checks.
+The mesh model fails a test when a DN message that waits for ready is withdrawn or changes.
 The testbench runs under the team simulator and under Verilator, and every test of ``dv/tests/tests.list`` runs under both in ``make test``.
 
 The cover points are cover properties in the checker module ``tsp_tb_cover`` (``dv/tb/tsp_tb_cover.sv``), which is bound into ``tb_top``.
@@ -80,6 +81,8 @@ mem_stream         1            At least 58 reads in flight on average per memor
 isolation          1            A victim's hits and misses do not depend on aggressors on their own colors, and
                                 the counters of a color shared with an aggressor match the model
 rand_hot           1, 2         Many cores on few lines, long mesh delays and heavy backpressure
+dn_stall           1, 2         Loads, stores and evictions of 16 cores on 20 pages of one slice with DN ready
+                                held low for 8 to 60 cycles at a time, every response and snoop checked
 dma                1, 2         I/O reads and writes coherent with L1 copies, partial writes, same-ID order, refused bursts
 rand_dma           1, 2         I/O reads and writes among core traffic on the same lines
 regs_cmd           1            Command queue, completions, SNAPSHOT and interrupts
@@ -107,6 +110,9 @@ Plusarg             Effect
 ``+SETS_OUT=file``  Writes the set orders of the permuted case to the file
 ``+SETS_IN=file``   Reads the set orders of the permuted case from the file
 ==================  ======================================================================
+
+In ``dn_stall`` a stall of 8 to 60 cycles on ``mesh_dn_ready_i`` starts with a chance of 0.04 in every cycle of a slice without one.
+The 16 cores keep up to six requests open each on 8 lines of each of 20 pages in one color of slice 6, so that each of the 8 sets holds more lines than ways.
 
 Errors, Resources and Reset
 ---------------------------
