@@ -102,6 +102,7 @@ class tsp_l1_agent;
   longint unsigned l1_hits;
   longint unsigned requests;
   longint unsigned retries;
+  longint unsigned tt_resps;
   longint unsigned snoops;
   longint unsigned renames;
   longint unsigned fences;
@@ -393,6 +394,7 @@ class tsp_l1_agent;
 
     if (m.op == REQ_TT_LOOKUP) begin
       if (msg.op != DN_TT_RESP) tsp_log::fail($sformatf("core %0d: TtLookup answered by %s", id, msg.op.name()));
+      else tt_resps++;
       tlb[m.page] = tlb_rename.exists(m.page) ? tlb_rename[m.page] : msg.color;
       tlb_rename.delete(m.page);
       tlb_pending.delete(m.page);
@@ -549,6 +551,12 @@ class tsp_l1_agent;
       end
     if (tlb.exists(pa_page_key)) tlb[pa_page_key] = color;
     if (tlb_pending.exists(pa_page_key)) tlb_rename[pa_page_key] = color;
+  endfunction
+
+  // A TtLookup sent whatever the TLB holds or awaits, so that a test can offer
+  // one in every cycle. Returns its txn, or -1 when every txn is open.
+  function int tt_probe(tsp_pa_line_t pa);
+    return request(REQ_TT_LOOKUP, pa, 1'b0, 0);
   endfunction
 
   // a TLB entry dropped, as on a TLB eviction
