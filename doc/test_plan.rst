@@ -79,6 +79,9 @@ isolation          1            A victim's hits and misses do not depend on aggr
 rand_hot           1, 2         Many cores on few lines, long mesh delays and heavy backpressure
 dma                1, 2         I/O reads and writes coherent with L1 copies, partial writes, same-ID order, refused bursts
 rand_dma           1, 2         I/O reads and writes among core traffic on the same lines
+dma_rd_wr_pages    1, 2         150 I/O bursts with a read and a write open together on two pages of two slices,
+                                so that a read's line request waits for one slice while write beats go to the
+                                other, with every read beat checked and the slices' handshake assertions active
 regs_cmd           1            Command queue, completions, SNAPSHOT and interrupts
 epoch              1            Automatic snapshots under traffic lose and double no count
 snapshot_edge      1, 2         Counters read exactly and under traffic while every slice counts nearly every cycle
@@ -86,6 +89,8 @@ adv_page           1            ADVISE on counts and usage that core traffic pro
 adv_empty          1            ADVISE with no candidate and with no tracker entry
 trk_window         1, 2         Tracker windows read under traffic and at rest
 trk_snap_cycle     1            A tracker snapshot in the cycle of a count increment
+io_miss_usage      1, 2         One-word I/O write misses, then I/O and core reads of their lines, with the hit,
+                                miss, usage and occupancy counters read after each step and in the snapshot copy
 =================  ===========  ==================================================================================
 
 Each slice of ``hit_rate`` takes its sets from a fresh random permutation on every pass over them, and a set that comes twice within a few reads across two permutations makes the younger read wait until the older has left T1.
@@ -118,6 +123,10 @@ ecc                1            Single and double errors placed in the tag and d
                                 logged and all are counted
 ecc_snoop          1, 2         A poisoned word in a line that a core made M reaches a reader through the
                                 owner's snoop answer, and memory through the line's later writeback
+ecc_victim_ue      1, 2         A line returned by memory with every word poisoned, made dirty by a store to one
+                                word and written back, then evicted by misses of other pages: every fault record
+                                is a DATA_UE of that line with its partition, and the writeback carries the
+                                poison of the other seven words to memory, in three slices
 mem_err            1            Memory read and write error responses
 mshr_full          1, 2         More misses to one slice than it has MSHRs, on few sets
 busy_victim        1            A miss chooses a way whose line is being snooped for a hit
@@ -212,12 +221,22 @@ mig_busy_edge            1, 2   A MIGRATE of a page pushed in every cycle from 1
                                 completion, and otherwise a move that completes after it
 mig_io_moving_8          1, 2   The test ``mig_io_moving`` with 8-beat bursts, whose data is checked and whose wait
                                 in moves of the page is reported, because the specification gives no bound for it
+mig_same_color           1, 2   MIGRATE of a page to its current color, for pages with and without an entry, with a
+                                TT_LOOKUP pushed 0 to 4 cycles after it and a TtLookup of the page from a core in
+                                every cycle around it: BAD_ARG with result 0, TT_LOOKUP and every TtResp with the
+                                page's color and no moving mark, and no Retry
 =======================  =====  ====================================================================================
 
 ``mig_one_slice`` is listed as a known issue in ``dv/tests/tests.list`` and does not fail ``make test``.
 Its two figures are checked only while the unloaded demand on the slice stays at or below 0.85 requests per cycle, above which 128 passes and an 80% share cannot both fit in 400 cycles.
 The reason in the list gives the figures of its run in ``make test``: a demand of 0.627 requests per cycle, so both figures were checked, and a share of 0.77 during the move against its target of 0.80, with RELEASE ended after 386 cycles.
 The cause of the lost share has not been traced.
+
+Four tests that fail on the current design are listed as known issues in ``dv/tests/tests.list``, with the failure in each reason.
+In ``dma_rd_wr_pages`` the assertion ``IoIn_A_stable`` of the slice's I/O input fails, and the data checks pass.
+In ``io_miss_usage`` usage stays at 0 after the first hit of a line that a one-word write miss fetched.
+In ``ecc_victim_ue`` the victim's ``DATA_UE`` record names the missing line with its request's core and partition.
+In ``mig_same_color`` the TT_LOOKUP after the refused ``MIGRATE`` reports the page moving with an entry, and two TtLookups of each run get Retry.
 
 ``make mig-2000`` runs ``mig_random`` with seed 7 and 2,000 moves (``+MIGRATIONS=2000``) on the Verilator build of the top bench, and ``make mig-2000-team`` runs the same under the team simulator.
 Neither is part of ``make test``.

@@ -2540,6 +2540,7 @@ package tsp_tests_pkg;
   `include "tsp_check_tests.svh"
   `include "tsp_mig_load_tests.svh"
   `include "tsp_mig_rule_tests.svh"
+  `include "tsp_edge_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -2578,6 +2579,7 @@ package tsp_tests_pkg;
         if (t == null) t = create_check_test(name, env);
         if (t == null) t = create_load_test(name, env);
         if (t == null) t = create_rule_test(name, env);
+        if (t == null) t = create_edge_test(name, env);
         return t;
       end
     endcase
