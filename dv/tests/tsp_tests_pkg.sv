@@ -2615,6 +2615,7 @@ package tsp_tests_pkg;
   `include "tsp_mig_load_tests.svh"
   `include "tsp_mig_rule_tests.svh"
   `include "tsp_stall_tests.svh"
+  `include "tsp_edge_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -2660,6 +2661,7 @@ package tsp_tests_pkg;
         if (t == null) t = create_load_test(name, env);
         if (t == null) t = create_rule_test(name, env);
         if (t == null) t = create_stall_test(name, env);
+        if (t == null) t = create_edge_test(name, env);
         return t;
       end
     endcase
