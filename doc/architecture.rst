@@ -400,6 +400,9 @@ Color monitor
 Each slice counts, for each of its 16 colors, hits, misses and usage in the current epoch, and keeps the occupancy of each color and of each partition.
 Usage counts the lines hit for the first time in the epoch.
 It is derived from the touched bit of each way, which is valid only while its set's epoch-valid flop is set.
+The touched bit is set by the pass that counts the way's first hit of the epoch and by no other pass (``TouchedOnlyAtFirstHit_A``).
+That pass is the request's first lookup, and it writes the row even when the hit then waits for a busy way.
+Replays of a counted request, I/O writes merging after their fetch, fill and snoop completions and line takes and installs leave the bit as read or write it clear.
 A snapshot clears the 1,024 epoch-valid flops at once, and the next row write of a set clears its stale touched bits, so no sweep is needed.
 A snapshot reaches all slices in the same cycle.
 An increment in the snapshot cycle belongs to the epoch that ends.

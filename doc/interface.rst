@@ -608,6 +608,9 @@ Monitor counters
 ``MON_SEL`` selects one counter of one slice, and ``MON_DATA`` returns it.
 The counter kinds are hits (0), misses (1) and usage (2) of a color in the current epoch or its snapshot copy, occupancy of a color (3) and occupancy of a partition in that slice (4).
 Usage counts the lines of a color hit for the first time in an epoch.
+A line is counted by the first lookup of the epoch that hits it, the lookup that also counts the hit (section `Replacement and classification`_), even when the request then waits for a busy line or a snoop.
+Later passes of the same request, such as its replay after a fetch, a snoop or a wait, are not lookups and count nothing, so an epoch that begins while a request waits counts the line at the next hit.
+A line installed by a page move counts in D at its first hit there.
 Occupancy counts valid lines, and a way reserved for its MSHR stays counted as the line it was counted as.
 Hit, miss and usage counters are 32 bits wide and occupancy counters 16 bits, and every counter saturates at its maximum.
 Counter kinds 5 to 7 read 0.

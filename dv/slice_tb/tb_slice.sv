@@ -137,7 +137,6 @@ module tb_slice;
     .trk_rd_addr_i    ('0)
   );
 
-  assign snapshot      = 1'b0;
   assign mon_rd_valid  = 1'b0;
   assign mon_rd_addr   = '0;
 
@@ -230,6 +229,7 @@ module tb_slice;
       "issue_replay_pop":  test_issue_replay_pop();
       "issue_mig_pop":     test_issue_mig_pop();
       "order_margin":      test_order_margin();
+      "usage_first_hit":   test_usage_first_hit();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end

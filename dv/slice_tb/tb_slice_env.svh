@@ -1067,6 +1067,7 @@
     use_model       = 1'b1;
     clear_traffic_state();
     part_mask = '1;
+    snapshot  = 1'b0;
     for (int c = 0; c < NUM_CORES; c++) core_part[c] = tsp_part_t'(0);
   endfunction
 

@@ -1264,6 +1264,109 @@
   endtask
 
   // ==========================================================================
+  // Directed: usage counts a line once per epoch, at its first hit
+  // ==========================================================================
+
+  typedef struct {
+    longint hits;
+    longint misses;
+    longint usage;
+  } color_count_t;
+
+  function automatic color_count_t color_count(tsp_line_t line);
+    color_count_t count;
+    int           color = int'(line_local_color(line));
+    count.hits   = longint'(dut.u_color_mon.hits_q[color]);
+    count.misses = longint'(dut.u_color_mon.misses_q[color]);
+    count.usage  = longint'(dut.u_color_mon.usage_q[color]);
+    return count;
+  endfunction
+
+  // the epoch counters of the line's color against a count taken as a base
+  task automatic expect_counts(tsp_line_t line, color_count_t base, int hits, int misses,
+                               int usage, string what);
+    color_count_t now;
+    repeat (10) @(posedge clk);
+    now = color_count(line);
+    check(now.hits - base.hits == hits && now.misses - base.misses == misses &&
+          now.usage - base.usage == usage,
+          $sformatf("%s: color %0d counted %0d hits, %0d misses and %0d usage, expected %0d, %0d and %0d",
+                    what, line_local_color(line), now.hits - base.hits,
+                    now.misses - base.misses, now.usage - base.usage, hits, misses, usage));
+  endtask
+
+  // one cycle of snapshot, changed at the falling edge
+  task automatic pulse_snapshot();
+    @(negedge clk);
+    snapshot = 1'b1;
+    @(negedge clk);
+    snapshot = 1'b0;
+  endtask
+
+  task automatic test_usage_first_hit();
+    tsp_line_t    w = make_line(pick_set(0), 1400);
+    tsp_line_t    m = make_line(pick_set(1), 1401);
+    tsp_line_t    b = make_line(pick_set(2), 1402);
+    int           color_b = int'(line_local_color(b));
+    color_count_t base;
+    tsp_dn_msg_t  rsp;
+    tsp_txn_id_t  miss_id;
+    tsp_txn_id_t  busy_id;
+    longint       epoch_usage;
+
+    // a one-word I/O write miss fetches the line and merges on its replay,
+    // so the read after it is the line's first hit
+    base = color_count(w);
+    io_write_expect(w, 64'h0000_0000_0000_ff00, "one-word write miss");
+    wait_idle();
+    expect_counts(w, base, 0, 1, 0, "one-word I/O write miss");
+    base = color_count(w);
+    io_read_expect(w, "read after the write miss");
+    expect_counts(w, base, 1, 0, 1, "first hit after an I/O write miss");
+    base = color_count(w);
+    io_read_expect(w, "second read");
+    expect_counts(w, base, 1, 0, 0, "second hit");
+
+    // an I/O write to a line held in M is its first hit, before the snoop
+    req_expect(3, REQ_RD_UNIQUE, m, DN_DATA, GRANT_E, 1, 1'b1, "RdUnique miss");
+    base = color_count(m);
+    io_write_expect(m, 64'h0000_0000_00ff_0000, "write to an M line");
+    expect_counts(m, base, 1, 0, 1, "I/O write hit on an M line");
+    base = color_count(m);
+    io_read_expect(m, "read after the snooped write");
+    expect_counts(m, base, 1, 0, 0, "read after the snooped write");
+
+    // A hit on a busy line is counted at its first lookup and waits for the
+    // fill. An epoch that starts while it waits has not seen the line hit.
+    base    = color_count(b);
+    miss_id = send_req(0, REQ_RD_SHARED, b);
+    repeat (10) @(posedge clk);
+    busy_id = send_req(1, REQ_RD_SHARED, b);
+    repeat (10) @(posedge clk);
+    check(!txns[txn_key(0, miss_id)].done, "testbench: the fill came before the busy hit");
+    expect_counts(b, base, 1, 1, 1, "miss and a hit on the busy line");
+    epoch_usage = longint'(dut.u_color_mon.usage_q[color_b]);
+    pulse_snapshot();
+    repeat (5) @(posedge clk);
+    check(longint'(dut.u_color_mon.snap_usage_q[color_b]) == epoch_usage,
+          $sformatf("snapshot usage %0d, expected %0d", dut.u_color_mon.snap_usage_q[color_b],
+                    epoch_usage));
+    base = color_count(b);
+    check(base.usage == 0 && base.hits == 0, "epoch counters not cleared by the snapshot");
+    wait_rsp(0, miss_id, rsp);
+    expect_rsp(rsp, DN_DATA, GRANT_E, "miss before the snapshot");
+    wait_rsp(1, busy_id, rsp);
+    expect_rsp(rsp, DN_DATA, GRANT_S, "busy hit before the snapshot");
+    wait_idle();
+    expect_counts(b, base, 0, 0, 0, "replays of the busy hit");
+    req_expect(2, REQ_RD_SHARED, b, DN_DATA, GRANT_S, 0, 1'b0, "first hit of the new epoch");
+    expect_counts(b, base, 1, 0, 1, "first hit of the new epoch");
+    req_expect(4, REQ_RD_SHARED, b, DN_DATA, GRANT_S, 0, 1'b0, "second hit of the new epoch");
+    expect_counts(b, base, 2, 0, 1, "second hit of the new epoch");
+    wait_idle();
+  endtask
+
+  // ==========================================================================
   // Directed: TtLookup forwarding
   // ==========================================================================
 

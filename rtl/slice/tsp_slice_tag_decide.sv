@@ -358,6 +358,7 @@ module tsp_slice_tag_decide
   `TSP_ASSERT(AllocRowClean_A, t3_valid_i && action == ACT_ALLOC |-> !ue_any)
   `TSP_ASSERT(NoAllocBesideReserved_A, t3_valid_i && action == ACT_ALLOC |-> !reserved_any_i)
   `TSP_ASSERT(SkippedWriteSameRow_A, row_wr && hit_same |-> row_d == tag_row_i)
+  `TSP_ASSERT(FirstHitNotSkipped_A, evt_first_o |-> row_wr && !hit_same)
 
   // owner-valid means the owner's sharer bit is set and it is the only sharer
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_dir_check

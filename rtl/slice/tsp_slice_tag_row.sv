@@ -264,7 +264,6 @@ module tsp_slice_tag_row
         hit_write                = 1'b1;
         hit_next.busy            = 1'b1;
         hit_next.rrpv            = RRPV_HIT;
-        hit_next.touched         = 1'b1;
         mshr_alloc_valid_o       = 1'b1;
         mshr_alloc_o.snoop       = 1'b1;
         mshr_alloc_o.way         = hit_way_i;
@@ -282,10 +281,9 @@ module tsp_slice_tag_row
         ds.rsp_valid    = 1'b1;
         ds.way          = hit_way_i;
         if (lookup_kind_i) begin
-          row_wr           = 1'b1;
-          hit_write        = 1'b1;
-          hit_next.rrpv    = RRPV_HIT;
-          hit_next.touched = 1'b1;
+          row_wr        = 1'b1;
+          hit_write     = 1'b1;
+          hit_next.rrpv = RRPV_HIT;
         end
         unique case (op_i.kind)
           OPK_CORE: begin
@@ -388,6 +386,16 @@ module tsp_slice_tag_row
       default: begin
       end
     endcase
+
+    // The touched bit is written by the pass that counts the line's first hit
+    // of the epoch and by no other. A hit on a busy way counts at its first
+    // lookup and waits, so that pass writes the bit although it changes
+    // nothing else, and a replay of a counted request leaves the bit alone.
+    if (evt_first) begin
+      row_wr           = 1'b1;
+      hit_write        = 1'b1;
+      hit_next.touched = 1'b1;
+    end
 
     // victim replacement
     if (replace) begin
@@ -522,6 +530,7 @@ module tsp_slice_tag_row
   `TSP_ASSERT(TakenNeverBusy_A, is_take && hit |-> !hit_entry_i.busy)
   `TSP_ASSERT(InstallNeverPresent_A, is_install |-> !hit)
   `TSP_ASSERT(InstallIsSrripChoice_A, install_ok |-> !exclude_i[victim_i])
+  `TSP_ASSERT(FirstHitWritesTouched_A, evt_first |-> row_wr && row_d[hit_way_i].touched)
   `TSP_ASSERT(
       FillEntryAsAllocated_A,
       completion && op_i.kind == OPK_FILL && !reserved_i[op_i.way] |-> clean_row_i[op_i.way].tag == tag && clean_row_i[op_i.way].part == op_i.part && !clean_row_i[op_i.way].dirty)
@@ -540,6 +549,9 @@ module tsp_slice_tag_row
                 row_wr && row_d[w].valid && row_d[w].owner_valid |->
                 row_d[w].sharers == (tsp_core_vec_t'(1) << row_d[w].owner))
     `TSP_ASSERT(BusyIsValid_A, row_wr && row_d[w].busy |-> row_d[w].valid)
+    // a touched bit is set only by the pass that counts the way's first hit
+    `TSP_ASSERT(TouchedOnlyAtFirstHit_A,
+                row_wr && row_d[w].touched && !clean_row_i[w].touched |-> evt_first && match_i[w])
   end
 
 endmodule
