@@ -352,6 +352,8 @@ The MSHRs and the writeback buffer keep memory or victim data and snoop data in 
 A line is read from them one cycle before it is offered to the arbiter or to the memory master.
 The writeback buffer registers the entry it chooses for a memory write before it reads its line, so a slice starts at most one memory write every three cycles.
 A miss chooses its victim in T3, writes the new tag with busy set, and reads the victim's data in its own D1 slot when the victim is dirty.
+The victim's tag and partition are carried with the operation from T3 to E for the fault record of that read, which names the victim and not the missing line.
+They are taken into D1 in every pass, whether or not a victim is read, so that no select is added behind the victim choice, which is the slice's slowest path.
 A victim that is dirty or has sharers moves to the 32-entry writeback buffer.
 The writeback buffer back-invalidates the victim's L1 copies through the snoop engine, takes the newest dirty data, writes memory and frees the entry on the write response, all without another pipeline pass.
 The back-invalidation enters the snoop queue from a register one cycle after the allocation, so the T3 decision ends at that register.

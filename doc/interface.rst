@@ -526,6 +526,20 @@ Kind   Name              Cause
 9      ``TT_UE``         uncorrectable translation-table entry met by a lookup (fatal)
 =====  ================  ===========================================================
 
+Every read of the data array that finds a poisoned word logs one ``DATA_UE`` record naming the line read: a hit of a read or an I/O write, a line take and a dirty victim's read.
+Data filled from memory logs none.
+A corrected word logs ``DATA_CE`` in the same cases, and a read that finds both logs only the ``DATA_UE`` record.
+The line, core and partition of these records are given below.
+
+=====================================  ============================  ===================  ==================================
+Read                                   Line                          Core                 Partition
+=====================================  ============================  ===================  ==================================
+hit of a core's request                the request's line            the requesting core  the request's
+hit of an I/O read or write            the request's line            0                    the request's
+``MIG_LINE_TAKE`` in S                 the taken line, its old name  0                    the line's allocating partition
+dirty victim of a miss or an install   the victim's line             0                    the victim's allocating partition
+=====================================  ============================  ===================  ==================================
+
 The line field of a translation-table record holds the PA page number of the lookup in name bits [47:12], and its core is the requesting core for a core's ``TtLookup`` and 0 otherwise.
 An ``IO_BURST`` record names the burst's first line in its unmoved form, with the PA color in both the shadow and the color bits, and has core 0 and the burst's partition.
 

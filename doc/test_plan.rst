@@ -275,6 +275,10 @@ victim_color          1, 2        A miss of one color that evicts a line of anot
                                   slice one set holds lines of up to four colors
 ecc_data              1, 2, 3     A single data error corrected, and a double error poisoned and still poisoned when
                                   read again
+fault_names_line      1, 2        A line filled with every word poisoned logs nothing at its fill, a read hit names
+                                  it with the reader's core and partition, and the miss that evicts it dirty names it
+                                  with core 0 and its own partition. A dirty victim with a corrected word logs
+                                  ``DATA_CE`` the same way
 usage_first_hit       1, 2        Usage of a one-word I/O write miss rises only at the read after it, an I/O write
                                   that snoops an M line counts once, and a hit that waits for a busy line counts in
                                   its epoch, so the first hit after a snapshot during the wait counts again
@@ -307,6 +311,9 @@ mig_move              1, 2        A one-slice move with requests held in HOLD, a
                                   new name
 mig_hold_victim       1, 2        A miss of another page to a full set of the page's line 0 during HOLD evicts another
                                   way, and the TAKE that follows finds the page's line
+mig_fault_line        1, 2        A move of a page in partition 5 whose dirty line 2 holds a poisoned word, into a D
+                                  set full of poisoned dirty lines of partition 11. The take names line 2 with
+                                  partition 5, the install's victim is named with partition 11, and both carry core 0
 mig_hold_full         1, 2        Ten WriteBacks for eight line buffers and 40 reads for 32 entries during HOLD, with
                                   the surplus retried and every request served in D after the move
 mig_replay_drain      1, 2        HOLD waits for a request of the page in the replay queue

@@ -230,6 +230,8 @@ module tb_slice;
       "issue_mig_pop":     test_issue_mig_pop();
       "order_margin":      test_order_margin();
       "usage_first_hit":   test_usage_first_hit();
+      "fault_names_line":  test_fault_names_line();
+      "mig_fault_line":    test_mig_fault_line();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end

@@ -703,6 +703,95 @@
     check(rsp.state.valid, "TAKE of P0 after the miss found no line");
   endtask
 
+  // ==========================================================================
+  // Directed: data error records of a line take and of an install's victim
+  // ==========================================================================
+
+  // A take names the taken line and its partition. An install whose victim
+  // is dirty names the victim and the victim's partition. Neither names a core.
+  task automatic test_mig_fault_line();
+    int           ctx = 3;
+    tsp_color_t   s_color = local_to_color(5);
+    tsp_color_t   d_color = local_to_color(6);
+    tsp_line_t    s_lines[LINES_PER_PAGE];
+    tsp_line_t    d_lines[LINES_PER_PAGE];
+    tsp_page_t    s_page;
+    tsp_page_t    d_page;
+    tsp_line_t    victims[NUM_WAYS];
+    tsp_mig_rsp_t rsp;
+    tsp_mig_op_t  op;
+    int           moved;
+    int           forwards;
+    int           wr_mark;
+    int           row;
+    int           evicted;
+    int           count;
+
+    mig_start_test();
+    for (int i = 0; i < LINES_PER_PAGE; i++) begin
+      s_lines[i] = page_line_of(s_color, 720, s_color, i);
+      d_lines[i] = page_line_of(s_color, 720, d_color, i);
+    end
+    s_page = line_page(s_lines[0]);
+    d_page = line_page(d_lines[0]);
+
+    // the page in partition 5, and D's set of line 6 full of dirty lines of partition 11
+    foreach (core_part[c]) core_part[c] = tsp_part_t'(5);
+    mig_fill_page(s_lines);
+    foreach (core_part[c]) core_part[c] = tsp_part_t'(11);
+    fill_dirty_set(line_set(d_lines[6]), 940, victims);
+    foreach (core_part[c]) core_part[c] = tsp_part_t'(0);
+    wait_idle();
+    repeat (20) @(posedge clk);
+
+    // a poisoned word in the page's dirty line 2 and in every line of that set
+    row = data_find_row(s_lines[2], latest_data[s_lines[2]]);
+    check(row >= 0, "line 2 of the page not found in its data bank");
+    if (row >= 0) data_flip(s_lines[2], row, 4, 7, 30);
+    latest_poison[s_lines[2]][4] = 1'b1;
+    foreach (victims[v]) begin
+      row = data_find_row(victims[v], latest_data[victims[v]]);
+      check(row >= 0, $sformatf("dirty line %0d of D's set not found in its data bank", v));
+      if (row >= 0) data_flip(victims[v], row, 1, 3, 40);
+      latest_poison[victims[v]][1] = 1'b1;
+    end
+
+    // HOLD
+    op = mig_make(MIG_FILTER_SET, ctx, 1'b0, s_page);
+    op.new_color = d_color;
+    mig_do(op, rsp);
+    check(rsp.done, "FILTER_SET in S");
+    mig_do(mig_make(MIG_FILTER_SET, ctx, 1'b1, d_page), rsp);
+    check(rsp.done, "FILTER_SET in D");
+    mig_drain(ctx, s_page);
+
+    // MOVE
+    wr_mark = mem_wr_log.size();
+    mig_move_lines(ctx, s_page, d_page, s_lines, moved);
+    check(moved == 3 * LINES_PER_PAGE / 4, $sformatf("%0d lines moved, expected %0d", moved,
+                                                     3 * LINES_PER_PAGE / 4));
+    expect_fault(FAULT_DATA_UE, 0, s_lines[2], 1'b1, 5);
+    repeat (1000) @(posedge clk);
+    evicted = -1;
+    count   = 0;
+    for (int i = wr_mark; i < mem_wr_log.size(); i++) begin
+      foreach (victims[v]) begin
+        if (mem_wr_log[i].line == victims[v]) begin
+          evicted = v;
+          count++;
+        end
+      end
+    end
+    check(count == 1, $sformatf("%0d dirty victims of the install written back, expected 1", count));
+    if (evicted >= 0) expect_fault(FAULT_DATA_UE, 0, victims[evicted], 1'b1, 11);
+
+    // COMMIT and RELEASE
+    mig_commit_release(ctx, s_page, d_page, forwards);
+    check(forwards == 0, $sformatf("%0d requests forwarded, expected none", forwards));
+    wait_idle();
+    check_no_faults("take and install of poisoned lines");
+  endtask
+
   // capacity pressure from core 15 without waiting for the result
   task automatic evict_set_by_pressure_async(tsp_set_t set, int base);
     for (int i = 0; i < NUM_WAYS + 4; i++) begin

@@ -1264,6 +1264,61 @@
   endtask
 
   // ==========================================================================
+  // Directed: a data error record names the line read
+  // ==========================================================================
+
+  task automatic test_fault_names_line();
+    tsp_set_t    set_p = pick_set(2);
+    tsp_set_t    set_c = pick_set(3);
+    tsp_line_t   p = make_line(set_p, 1500);
+    tsp_line_t   c = make_line(set_c, 1501);
+    tsp_dn_msg_t rsp;
+    int          row;
+    int          wr_mark;
+
+    // every word poisoned in memory; the fill itself logs nothing
+    mem_poison[pa_of(p)] = 8'hff;
+    do_req(5, REQ_RD_UNIQUE, p, rsp, 1'b1, 6);
+    expect_rsp(rsp, DN_DATA, GRANT_E, "poisoned fill for a store");
+    do_req(5, REQ_WRITEBACK, p, rsp, 1'b0, 6);
+    expect_rsp(rsp, DN_ACK, GRANT_I, "WriteBack of the poisoned line");
+    wait_idle();
+    repeat (50) @(posedge clk);
+    check_no_faults("poisoned fill and its WriteBack");
+
+    // a hit names the line with the requester's core and partition
+    do_req(9, REQ_RD_SHARED, p, rsp, 1'b0, 2);
+    expect_rsp(rsp, DN_DATA, GRANT_E, "read hit of the poisoned line");
+    expect_fault(FAULT_DATA_UE, 9, p, 1'b1, 2);
+    do_req(9, REQ_EVICT, p, rsp, 1'b0, 2);
+    wait_idle();
+
+    // the miss that evicts it names the victim, core 0 and the victim's partition
+    wr_mark = mem_wr_log.size();
+    evict_set_by_pressure(set_p, 1520);
+    check(writes_of(p, wr_mark) == 1, $sformatf("dirty poisoned victim written %0d times",
+                                                writes_of(p, wr_mark)));
+    expect_fault(FAULT_DATA_UE, 0, p, 1'b1, 6);
+    check_no_faults("poisoned victim");
+
+    // a corrected word of a dirty victim names the victim the same way
+    do_req(7, REQ_RD_UNIQUE, c, rsp, 1'b1, 9);
+    expect_rsp(rsp, DN_DATA, GRANT_E, "fill for a store");
+    do_req(7, REQ_WRITEBACK, c, rsp, 1'b0, 9);
+    wait_idle();
+    repeat (20) @(posedge clk);
+    row = data_find_row(c, latest_data[c]);
+    check(row >= 0, "line not found in its data bank");
+    if (row >= 0) data_flip(c, row, 2, $urandom_range(DATA_CODE_W - 1));
+    wr_mark = mem_wr_log.size();
+    evict_set_by_pressure(set_c, 1540);
+    check(writes_of(c, wr_mark) == 1, $sformatf("dirty victim written %0d times",
+                                                writes_of(c, wr_mark)));
+    expect_fault(FAULT_DATA_CE, 0, c, 1'b1, 9);
+    check_no_faults("corrected victim");
+  endtask
+
+  // ==========================================================================
   // Directed: usage counts a line once per epoch, at its first hit
   // ==========================================================================
 

@@ -274,8 +274,10 @@ package tsp_slice_pkg;
     logic           data_rd;
     logic           data_wr;
     tsp_data_src_e  wr_src;
-    logic           victim_wb;  // the row read goes to the WBB
+    logic           victim_wb;    // the row read goes to the WBB
     tsp_wbb_id_t    wbb_id;
+    tsp_tag_t       victim_tag;   // victim's tag and partition, for the record of its read
+    tsp_part_t      victim_part;
     logic           rsp_valid;
     tsp_dn_op_e     rsp_op;
     tsp_grant_e     grant;

@@ -206,6 +206,13 @@ module tsp_slice_pipe_data
   assign read_ue = e_valid_q && e_q.data_rd && (|data_rd_poison_i);
   assign read_ce = e_valid_q && e_q.data_rd && (|data_rd_ce_i);
 
+  // A record names the line read. A dirty victim's read names the victim
+  // with its own partition, and a line take the taken line with its own
+  // partition. Neither was read for a core's request, so both carry core 0.
+  logic is_take;
+
+  assign is_take = e_q.op.kind == OPK_MIG && e_q.op.mig.op == MIG_LINE_TAKE;
+
   always_comb begin
     fault_valid_o   = read_ue || read_ce;
     fault_o         = '0;
@@ -215,6 +222,15 @@ module tsp_slice_pipe_data
     fault_o.core    = e_q.op.src;
     fault_o.part    = e_q.op.part;
     fault_o.line    = e_q.op.line;
+    if (e_q.victim_wb) begin
+      fault_o.from_io = 1'b0;
+      fault_o.core    = '0;
+      fault_o.part    = e_q.victim_part;
+      fault_o.line    = tag_set_to_line(e_q.victim_tag, slice_id_i, line_set(e_q.op.line));
+    end else if (is_take) begin
+      fault_o.core = '0;
+      fault_o.part = e_q.mig.state.part;
+    end
   end
 
   // ==========================================================================
@@ -227,6 +243,10 @@ module tsp_slice_pipe_data
       e_valid_q && (e_q.rsp_src == DSRC_READ || e_q.wr_src == DSRC_MERGE || e_q.victim_wb) |-> e_q.data_rd)
   `TSP_ASSERT(ResponseHasDest_A, e_valid_q && e_q.rsp_valid |-> e_q.op.dest != DEST_NONE)
   `TSP_ASSERT(MoveAnswerIsMove_A, mig_rsp_valid_o |-> e_q.op.kind == OPK_MIG)
+  `TSP_ASSERT(VictimRecordNamesVictim_A,
+              fault_valid_o && e_q.victim_wb |-> fault_o.line != e_q.op.line)
+  `TSP_ASSERT(TakeRecordNamesTaken_A,
+              fault_valid_o && is_take |-> e_q.mig.state.valid && !e_q.victim_wb)
   `TSP_ASSERT_KNOWN(RspValidKnown_A, rsp_valid_o)
   `TSP_ASSERT_KNOWN(IoRspValidKnown_A, io_rsp_valid_o)
 

@@ -30,7 +30,7 @@ module tsp_slice_tag_row
     input  logic                           victim_valid_i,
     input  tsp_way_t                       victim_i,
     input  logic            [NUM_WAYS-1:0] victim_onehot_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // the victim's tag, owner, RRPV and touched are not needed
+    /* verilator lint_off UNUSEDSIGNAL */  // the victim's owner, RRPV and touched are not needed
     input  tsp_tag_entry_t                 victim_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           victim_owned_i,
@@ -210,6 +210,10 @@ module tsp_slice_tag_row
     hit_next              = hit_entry_i;
     ds                    = '0;
     ds.op                 = op_i;
+    // The victim's tag and partition go to D1 in every pass, also without a
+    // victim read, so that no select is added behind the victim choice.
+    ds.victim_tag         = victim_entry_i.tag;
+    ds.victim_part        = victim_entry_i.part;
     mshr_alloc_valid_o    = 1'b0;
     mshr_alloc_o          = '0;
     mshr_retire_valid_o   = 1'b0;
@@ -531,6 +535,7 @@ module tsp_slice_tag_row
   `TSP_ASSERT(InstallNeverPresent_A, is_install |-> !hit)
   `TSP_ASSERT(InstallIsSrripChoice_A, install_ok |-> !exclude_i[victim_i])
   `TSP_ASSERT(FirstHitWritesTouched_A, evt_first |-> row_wr && row_d[hit_way_i].touched)
+  `TSP_ASSERT(VictimReadAlone_A, replace && ds.data_rd |-> ds.victim_wb && ds.victim_tag != tag)
   `TSP_ASSERT(
       FillEntryAsAllocated_A,
       completion && op_i.kind == OPK_FILL && !reserved_i[op_i.way] |-> clean_row_i[op_i.way].tag == tag && clean_row_i[op_i.way].part == op_i.part && !clean_row_i[op_i.way].dirty)
