@@ -370,6 +370,8 @@ The MSHRs and the writeback buffer keep memory or victim data and snoop data in 
 A line is read from them one cycle before it is offered to the arbiter or to the memory master.
 The writeback buffer registers the entry it chooses for a memory write before it reads its line, so a slice starts at most one memory write every three cycles.
 A miss chooses its victim in T3, writes the new tag with busy set, and reads the victim's data in its own D1 slot when the victim is dirty.
+The victim's tag and partition are carried with the operation from T3 to E for the fault record of that read, which names the victim and not the missing line.
+They are taken into D1 in every pass, whether or not a victim is read, so that no select is added behind the victim choice, which is the slice's slowest path.
 A victim that is dirty or has sharers moves to the 32-entry writeback buffer.
 The writeback buffer back-invalidates the victim's L1 copies through the snoop engine, takes the newest dirty data, writes memory and frees the entry on the write response, all without another pipeline pass.
 The back-invalidation enters the snoop queue from a register one cycle after the allocation, so the T3 decision ends at that register.
@@ -418,6 +420,9 @@ Color monitor
 Each slice counts, for each of its 16 colors, hits, misses and usage in the current epoch, and keeps the occupancy of each color and of each partition.
 Usage counts the lines hit for the first time in the epoch.
 It is derived from the touched bit of each way, which is valid only while its set's epoch-valid flop is set.
+The touched bit is set by the pass that counts the way's first hit of the epoch and by no other pass (``TouchedOnlyAtFirstHit_A``).
+That pass is the request's first lookup, and it writes the row even when the hit then waits for a busy way.
+Replays of a counted request, I/O writes merging after their fetch, fill and snoop completions and line takes and installs leave the bit as read or write it clear.
 A snapshot clears the 1,024 epoch-valid flops at once, and the next row write of a set clears its stale touched bits, so no sweep is needed.
 A snapshot reaches all slices in the same cycle.
 An increment in the snapshot cycle belongs to the epoch that ends.

@@ -531,6 +531,20 @@ Kind   Name              Cause
 9      ``TT_UE``         uncorrectable translation-table entry met by a lookup (fatal)
 =====  ================  ===========================================================
 
+Every read of the data array that finds a poisoned word logs one ``DATA_UE`` record naming the line read: a hit of a read or an I/O write, a line take and a dirty victim's read.
+Data filled from memory logs none.
+A corrected word logs ``DATA_CE`` in the same cases, and a read that finds both logs only the ``DATA_UE`` record.
+The line, core and partition of these records are given below.
+
+=====================================  ============================  ===================  ==================================
+Read                                   Line                          Core                 Partition
+=====================================  ============================  ===================  ==================================
+hit of a core's request                the request's line            the requesting core  the request's
+hit of an I/O read or write            the request's line            0                    the request's
+``MIG_LINE_TAKE`` in S                 the taken line, its old name  0                    the line's allocating partition
+dirty victim of a miss or an install   the victim's line             0                    the victim's allocating partition
+=====================================  ============================  ===================  ==================================
+
 The line field of a translation-table record holds the PA page number of the lookup in name bits [47:12], and its core is the requesting core for a core's ``TtLookup`` and 0 otherwise.
 An ``IO_BURST`` record names the burst's first line in its unmoved form, with the PA color in both the shadow and the color bits, and has core 0 and the burst's partition.
 
@@ -615,6 +629,9 @@ The counter kinds are hits (0), misses (1) and usage (2) of a color in the curre
 Usage counts the lines of a color hit for the first time in an epoch.
 I/O line requests count in the hit, miss and usage counters like core reads, and a line request sent again after ``Retry`` is a new lookup.
 A request that was looked up in S and is then held by a move (a replay that meets the filter entry) is looked up again in D and counted there as well.
+A line is counted by the first lookup of the epoch that hits it, the lookup that also counts the hit (section `Replacement and classification`_), even when the request then waits for a busy line or a snoop.
+Later passes of the same request, such as its replay after a fetch, a snoop or a wait, are not lookups and count nothing, so an epoch that begins while a request waits counts the line at the next hit.
+A line installed by a page move counts in D at its first hit there.
 Occupancy counts valid lines, and a way reserved for its MSHR stays counted as the line it was counted as.
 Hit, miss and usage counters are 32 bits wide and occupancy counters 16 bits, and every counter saturates at its maximum.
 Counter kinds 5 to 7 read 0.

@@ -137,7 +137,6 @@ module tb_slice;
     .trk_rd_addr_i    ('0)
   );
 
-  assign snapshot      = 1'b0;
   assign mon_rd_valid  = 1'b0;
   assign mon_rd_addr   = '0;
 
@@ -233,6 +232,9 @@ module tb_slice;
       "order_margin":      test_order_margin();
       "dn_fill":           test_dn_fill();
       "hit_stream_random": test_hit_stream_random();
+      "usage_first_hit":   test_usage_first_hit();
+      "fault_names_line":  test_fault_names_line();
+      "mig_fault_line":    test_mig_fault_line();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
