@@ -262,6 +262,7 @@ Hold-buffer room         entries and line buffers, with the write still to come 
 The last stage that keeps a set busy for its tag row is one constant of ``tsp_arb_pkg`` (``TAG_BUSY_STAGE``), which is 0, the index of T1.
 The flight term of the set hazard is taken for the stage each operation will be in during the issue cycle, so a read of a set issues as early as with a check taken in that cycle.
 Credits freed and queued data writes drained at the edge are not counted, which can delay an issue by a cycle but never lets a stale check pass.
+The egress credit can also fall at the edge, by a message of another writer, and the egress reserve keeps room for the issue that follows (section `Snoop engine and egress`_).
 A pick that enters an empty completion or replay stage is checked in its first cycle there, because the pick itself comes late, and can issue in the cycle after.
 A REQ message that reaches an empty ingress FIFO goes straight into the candidate register, so a request reaches the arbiter in the cycle after its acceptance and first data stays at ten cycles.
 The choice between the mesh and the I/O stream is made from flops, so an I/O request goes ahead of a REQ message that reaches an empty FIFO in the same cycle.
@@ -391,8 +392,28 @@ The snoop engine sends one DN message with the target vector, counts the acknowl
 A complete MSHR snoop raises a completion operation, and a complete writeback snoop goes straight to the writeback buffer.
 SRSP is always accepted.
 
-Egress is one ordered FIFO that feeds DN.
+Egress is one ordered FIFO of ``EGRESS_DEPTH`` (16) entries that feeds DN.
 Responses, snoops and TT answers enter it in the order they are produced, so a core always sees a response before any later snoop of the same line from the same slice.
+In one cycle it takes the pipeline's response from E and, behind it, one message of the other writers, which take turns round-robin.
+The writers are given below.
+
+=======================  ===========================================================
+Writer                   Messages
+=======================  ===========================================================
+pipeline, stage E        core responses (``Data``, ``Ack`` and ``Error``)
+snoop engine             ``SnpInv`` and ``SnpShr``
+translation table        ``TtResp``, ``Retry`` and ``Error`` answers to ``TtLookup``
+ingress                  ``Error`` responses of partition violations
+page filter              ``Retry`` responses and ``SnpRename``
+=======================  ===========================================================
+
+A pipeline response never waits.
+The arbiter issues an operation with a core response only while the egress credit, a registered count of free entries, covers every such operation in T1 to E and the new one.
+The other writers enter only while more entries are free than ``EGRESS_RSP_RESERVE`` in ``tsp_arb_pkg``, which is ``NUM_STAGES + 2`` (10 with the eight stages from T1 to E).
+Because the arbiter takes the credit a cycle ahead, a message that another writer puts in at a clock edge is not seen by the issue in the next cycle.
+The reserve covers the operations in T1 to E and in A at that edge, and the operation issued in the next cycle.
+``tsp_slice_egress`` stops elaboration if its reserve is smaller than its stage count plus two.
+While another writer waits for room, the credit only shrinks, so the pipeline drains and a steady stream of responses under DN backpressure cannot starve the other writers.
 
 Color monitor
 -------------

@@ -72,10 +72,14 @@ The times below were measured by ``make formal`` on an 8-core machine with all p
 Slice egress FIFO
 -----------------
 
-The wrapper models the pipeline as a shift register of ``PIPE_STAGES`` stages that issues an op only while one
-more response fits the credit, which is the arbiter's rule, and lets the op respond or not at its last stage.
-``RSP_RESERVE`` is ``PIPE_STAGES + 2``, which is the rule that ``tsp_slice_egress`` gives for the parameter (the operations in A to E plus one).
-The slice keeps the parameter's default of 8, while its pipeline has eight stages from T1 to E, so the slice's margin is two slots smaller than that of the proofs.
+The wrapper models the pipeline as a shift register of ``PIPE_STAGES`` stages (T1 to E) and lets an op respond
+or not at its last stage.
+As in the arbiter, the room of an issue is taken in the cycle before, from the credit, the ops in flight and
+the op issued in that cycle, so a message that another writer puts in at a clock edge is not seen by the issue
+that follows it.
+``RSP_RESERVE`` is ``PIPE_STAGES + 2``, the least that ``tsp_slice_egress`` accepts at elaboration.
+The tasks named ``_slice`` take the slice's setting from the packages (``EGRESS_DEPTH``, ``NUM_STAGES`` and
+``EGRESS_RSP_RESERVE``, that is 16 entries, 8 stages and a reserve of 10), and the others set smaller sizes.
 One message, chosen freely as it enters, is tracked together with the number of messages ahead of it.
 TT answers are assumed to carry no error flag, so the Error answer of an uncorrectable translation-table entry is not covered by these proofs, only by the TT and top-level benches.
 The properties are listed below.
@@ -85,27 +89,38 @@ Property             Meaning
 ===================  ==================================================================================
 NoOverflow           the messages accepted never exceed ``DEPTH``
 CreditCovered        every response in flight has a free slot
+CreditHeld           the credit covers every response in flight (the arbiter's ``EgressNeverOver_A``)
+IssueInCredit        an issue finds room for its response in the credit of its own cycle (the arbiter's
+                     ``IssuePassesDirectCheck_A``)
 ValidWhenHeld        DN is valid exactly while a message is held
 InOrder              the tracked message is at the head when the messages ahead of it have left, with its
                      op, target and the fields of its kind (transaction ID, grant, poison and data for
                      responses, the color of a TT answer, the whole message for snoops)
 StillHeld            the tracked message stays inside until it leaves
-Snp/Tt/IngProgress   with DN always ready, a side writer waits at most 12 cycles
+Snp/Tt/IngProgress   with DN always ready, a side writer waits less than ``WAIT_BOUND`` cycles
 ===================  ==================================================================================
 
 The tasks are given below.
+``credit_slice`` leaves out the tracked message (InOrder, StillHeld and its helper), and the progress tasks
+hold DN ready, which leaves out the same properties.
 
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-order_d4        DEPTH 4, 1 stage, reserve 3      prove, k-induction, depth 3               154 s
-order_d6        DEPTH 6, 2 stages, reserve 4     prove, k-induction, depth 3               187 s
-progress_d4     DEPTH 4, 1 stage, reserve 3      prove, abc pdr, unbounded                  87 s
+order_d4        DEPTH 4, 1 stage, reserve 3      prove, k-induction, depth 3               28 s  
+order_d6        DEPTH 6, 2 stages, reserve 4     prove, k-induction, depth 3               49 s  
+credit_slice    slice setting                    prove, abc pdr, unbounded                 92 s  
+progress_d4     DEPTH 4, 1 stage, reserve 3      prove, abc pdr, unbounded                 14 s  
+progress_slice  slice setting                    prove, abc pdr, unbounded                 101 s 
 ==============  ===============================  ========================================  ========
 
-The bound is tight at this size: a wait of 12 cycles is reached.
-Left out: the full size of 16 entries with 8 reserved, which runs only in the testbench, and there with a
-pipeline of 6 stages where the slice has 8; progress while DN stalls; the bound at any size other than DEPTH 4.
+The egress tasks were timed one at a time with ``formal/run_proof.sh`` while other work ran on the machine.
+The wait bounds are tight: ``progress_d4`` passes with ``WAIT_BOUND`` 12 and ``progress_slice`` with 17, and
+each fails with a bound one lower.
+At the slice's setting a reserve of 9, one below the rule, fails IssueInCredit at step 12 of a bounded run from
+reset.
+Left out: the tracked-message properties at the slice's setting, whose k-induction at depth 3 takes about
+17 minutes and which therefore run at that setting only in the testbench, and progress while DN stalls.
 
 Replay queue
 ------------

@@ -15,7 +15,8 @@ FORMAL_SEEDS ?= 1 2
 # other steps by FORMAL_NICE.
 FORMAL_FIRST ?= tsp_page_filter:m38_equal tsp_hot_tracker:m73_equal tsp_page_filter:fence_bmc \
                 tsp_slice_egress:order_d6 tsp_slice_egress:order_d4 tsp_page_filter:rename_ack \
-                tsp_snoop_eng:acks_e8 tsp_slice_egress:progress_d4
+                tsp_snoop_eng:acks_e8 tsp_slice_egress:progress_slice tsp_slice_egress:credit_slice \
+                tsp_slice_egress:progress_d4
 FORMAL_LONG  ?= 2
 FORMAL_NICE  ?= 5
 

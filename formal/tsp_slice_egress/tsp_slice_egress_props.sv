@@ -5,13 +5,15 @@
 module tsp_slice_egress_props
   import tsp_pkg::*;
   import tsp_slice_pkg::*;
+  import tsp_arb_pkg::*;
 #(
-    parameter  int unsigned DEPTH       = 4,
+    // the slice's setting unless a task sets a smaller one
+    parameter  int unsigned DEPTH       = EGRESS_DEPTH,
     // pipeline stages that hold a response credit, T1..E in the slice
-    parameter  int unsigned PIPE_STAGES = 1,
-    parameter  int unsigned RSP_RESERVE = PIPE_STAGES + 2,
+    parameter  int unsigned PIPE_STAGES = NUM_STAGES,
+    parameter  int unsigned RSP_RESERVE = EGRESS_RSP_RESERVE,
     // cycles a side writer may wait while DN takes a message every cycle
-    parameter  int unsigned WAIT_BOUND  = 13,
+    parameter  int unsigned WAIT_BOUND  = 17,
     localparam int unsigned CREDIT_W    = $clog2(DEPTH + 1)
 ) (
     input  logic           clk_i,
@@ -139,10 +141,12 @@ module tsp_slice_egress_props
   // Pipeline model
   // ==========================================================================
 
-  // Ops in T1..E, issued only while one more response fits the credit.
+  // Ops in T1..E. As in the arbiter, the room of an issue is taken in the
+  // cycle before from the credit, the ops in flight and the op issued then.
   logic [PIPE_STAGES-1:0] pipe_q;
   logic [   CREDIT_W-1:0] credit;
   logic [    COUNT_W-1:0] held;
+  logic                   room_q;
 
   always_comb begin
     held = '0;
@@ -151,7 +155,15 @@ module tsp_slice_egress_props
     end
   end
 
-  assign issue_o = issue_i && (held + 1'b1 <= COUNT_W'(credit));
+  assign issue_o = issue_i && room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= 1'b0;
+    end else begin
+      room_q <= (held + COUNT_W'(issue_o) + 1'b1) <= COUNT_W'(credit);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,6 +183,7 @@ module tsp_slice_egress_props
 
   tsp_slice_egress #(
       .DEPTH      (DEPTH),
+      .PIPE_STAGES(PIPE_STAGES),
       .RSP_RESERVE(RSP_RESERVE)
   ) u_dut (
       .clk_i       (clk_i),
@@ -328,15 +341,21 @@ module tsp_slice_egress_props
   // every response in flight has a free slot
   CreditCovered:
   assert property (@(posedge clk_i) !rst_ni || held <= COUNT_W'(DEPTH) - count_q);
+  // the credit covers the responses in flight, and an issue one more
+  CreditHeld: assert property (@(posedge clk_i) !rst_ni || held <= COUNT_W'(credit));
+  IssueInCredit:
+  assert property (@(posedge clk_i) !rst_ni || !issue_o || held + 1'b1 <= COUNT_W'(credit));
   // DN offers a message exactly while one is held
   ValidWhenHeld: assert property (@(posedge clk_i) !rst_ni || dn_valid_o == (count_q != '0));
 `ifndef EGRESS_DN_ALWAYS_READY
+`ifndef EGRESS_NO_TRACK
   // the tracked message is at the head when the messages ahead have left
   InOrder:
   assert property (@(posedge clk_i) !rst_ni || !(tracking_q && ahead_q == '0) ||
                    (dn_valid_o && msg_match(dn_o, tracked_q, tracked_kind_q)));
   // the tracked message is still held
   StillHeld: assert property (@(posedge clk_i) !rst_ni || !tracking_q || ahead_q < count_q);
+`endif
 `else
   SnpProgress: assert property (@(posedge clk_i) !rst_ni || snp_wait_q < 8'(WAIT_BOUND));
   TtProgress: assert property (@(posedge clk_i) !rst_ni || tt_wait_q < 8'(WAIT_BOUND));
@@ -369,11 +388,12 @@ module tsp_slice_egress_props
   HelpPointers:
   assert property (@(posedge clk_i) !rst_ni || (PTR_W + 1)'(u_dut.wr_ptr_q) == write_slot);
 `ifndef EGRESS_DN_ALWAYS_READY
+`ifndef EGRESS_NO_TRACK
   HelpTrackedSlot:
   assert property (@(posedge clk_i) !rst_ni || !tracking_q ||
                    msg_match(u_dut.entry_q[tracked_slot[PTR_W-1:0]], tracked_q, tracked_kind_q));
 `endif
-  HelpCredit: assert property (@(posedge clk_i) !rst_ni || held <= COUNT_W'(u_dut.credit_q));
+`endif
 `endif
 
   // ==========================================================================
@@ -381,7 +401,7 @@ module tsp_slice_egress_props
   // ==========================================================================
 
 `ifndef FORMAL
-  int unsigned fail_count[6];
+  int unsigned fail_count[8];
 
   NoOverflow_A:
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -409,6 +429,12 @@ module tsp_slice_egress_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (snp_valid_i && !snp_ready_o && dn_ready_i) |-> ##[1:WAIT_BOUND] (snp_ready_o || !dn_ready_i))
   else fail_count[5]++;
+  CreditHeld_A:
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held <= COUNT_W'(credit))
+  else fail_count[6]++;
+  IssueInCredit_A:
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_o |-> held + 1'b1 <= COUNT_W'(credit))
+  else fail_count[7]++;
 `endif
 
 endmodule

@@ -6,13 +6,14 @@ module tsp_slice_egress_props_tb;
 
   import tsp_pkg::*;
   import tsp_slice_pkg::*;
+  import tsp_arb_pkg::*;
 
   localparam int unsigned DEPTH = EGRESS_DEPTH;
-  localparam int unsigned PIPE_STAGES = 6;
-  localparam int unsigned RSP_RESERVE = 8;
+  localparam int unsigned PIPE_STAGES = NUM_STAGES;
+  localparam int unsigned RSP_RESERVE = EGRESS_RSP_RESERVE;
   localparam int unsigned WAIT_BOUND = 2 * RSP_RESERVE + 4;
   localparam int unsigned CYCLES = 30000;
-  localparam int unsigned NUM_PROPS = 6;
+  localparam int unsigned NUM_PROPS = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -217,7 +218,9 @@ module tsp_slice_egress_props_tb;
       "ValidWhenHeld",
       "InOrder",
       "StillHeld",
-      "SideProgress"
+      "SideProgress",
+      "CreditHeld",
+      "IssueInCredit"
   };
 
   always @(posedge clk) begin
@@ -228,6 +231,8 @@ module tsp_slice_egress_props_tb;
       if (u_props.tracking_q && u_props.ahead_q == '0) hit_count[3]++;
       if (u_props.take_rsp || u_props.take_side) hit_count[4]++;
       if (snp_valid && !snp_ready && dn_ready) hit_count[5]++;
+      if (u_props.held != '0) hit_count[6]++;
+      if (issued) hit_count[7]++;
     end
   end
 

@@ -23,6 +23,9 @@ package tsp_arb_pkg;
   localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
   localparam int unsigned STAGE_CNT_W = $clog2(NUM_STAGES + 1);
 
+  // egress slots that only pipeline responses may take
+  localparam int unsigned EGRESS_RSP_RESERVE = NUM_STAGES + 2;
+
   // ==========================================================================
   // Record of an op in flight
   // ==========================================================================

@@ -748,7 +748,11 @@ module tsp_slice
   // Egress
   // ==========================================================================
 
-  tsp_slice_egress u_egress (
+  tsp_slice_egress #(
+      .DEPTH      (EGRESS_DEPTH),
+      .PIPE_STAGES(tsp_arb_pkg::NUM_STAGES),
+      .RSP_RESERVE(tsp_arb_pkg::EGRESS_RSP_RESERVE)
+  ) u_egress (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .rsp_valid_i (pipe_rsp_valid),

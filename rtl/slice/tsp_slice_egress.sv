@@ -7,10 +7,13 @@
 module tsp_slice_egress
   import tsp_pkg::*;
   import tsp_slice_pkg::*;
+  import tsp_arb_pkg::*;
 #(
     parameter  int unsigned DEPTH       = EGRESS_DEPTH,
-    // slots never taken by the other writers, at least the ops in A..E plus one
-    parameter  int unsigned RSP_RESERVE = 8,
+    // stages that hold a response credit, T1..E in the slice
+    parameter  int unsigned PIPE_STAGES = NUM_STAGES,
+    // slots never taken by the other writers
+    parameter  int unsigned RSP_RESERVE = EGRESS_RSP_RESERVE,
     localparam int unsigned CREDIT_W    = $clog2(DEPTH + 1)
 ) (
     input  logic                          clk_i,
@@ -205,6 +208,13 @@ module tsp_slice_egress
 
   if (RSP_RESERVE >= DEPTH) begin : g_bad_reserve
     $error("RSP_RESERVE must leave room for the other writers");
+  end
+
+  // The arbiter takes its credit a cycle ahead, so a side write at the last
+  // slot above the reserve can meet the ops in T1..E, the one in A and the
+  // one that issues in the next cycle on the credit taken before that write.
+  if (RSP_RESERVE < PIPE_STAGES + 2) begin : g_short_reserve
+    $error("RSP_RESERVE must cover the ops in A..E and the next issue");
   end
 
   `TSP_ASSERT(NoOverflow_A, ({1'b0, count_q} + (CREDIT_W + 1)'(num_push)) <= {1'b0, FULL_COUNT})

@@ -7,12 +7,16 @@ module tb_egress;
   import tsp_pkg::*;
   import tsp_slice_pkg::*;
 
-  localparam int unsigned PIPE_STAGES = 6;  // T1..E, as the arbiter counts them
+  // T1 to E, from the pipeline's stage table
+  localparam int unsigned PIPE_STAGES = 8;
+  // the ops in A..E and the next issue, whose credit was taken a cycle ahead
+  localparam int unsigned RSP_RESERVE = PIPE_STAGES + 2;
   localparam int unsigned RATE_CYCLES = 4000;
   localparam int unsigned MIXED_CYCLES = 20000;
   localparam int unsigned STARVE_LIMIT = 200;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
   localparam int unsigned CREDIT_W = $clog2(EGRESS_DEPTH + 1);
+  localparam int unsigned EDGE_CYCLES = 2 * EGRESS_DEPTH;
 
   logic clk;
   logic rst_n;
@@ -143,12 +147,52 @@ module tb_egress;
   int          rsp_count;
   int          dn_count;
   int          resets_done;
+  bit          room_q;
+  bit          room_next;
+  bit          issued;
+  int          in_flight;
+  bit          edge_side;
+  bit          edge_side_q;
+  int          edge_sides;
+  int          edge_exact;
+  bit          dn_wait;
+  bit          dn_wait_q;
+  tsp_dn_msg_t dn_wait_msg;
 
   bit          take_snp;
   bit          take_tt;
   bit          take_ing;
   bit          take_dn;
   tsp_dn_msg_t dn_seen;
+
+  // other writers hold their message until taken
+  task automatic raise_snoop();
+    if (!snp_valid) begin
+      snp_valid = 1'b1;
+      snp       = random_snoop();
+      snp_wait  = 0;
+    end
+  endtask
+
+  task automatic raise_tt();
+    if (!tt_valid) begin
+      tt_valid  = 1'b1;
+      tt        = '0;
+      tt.core   = tsp_core_id_t'($urandom);
+      tt.txn_id = tsp_txn_id_t'($urandom);
+      tt.retry  = ($urandom_range(0, 2) == 0);
+      tt.color  = tsp_color_t'($urandom);
+      tt_wait   = 0;
+    end
+  endtask
+
+  task automatic raise_ing();
+    if (!ing_valid) begin
+      ing_valid = 1'b1;
+      ing       = random_rsp(1'b1);
+      ing_wait  = 0;
+    end
+  endtask
 
   task automatic drive_cycle();
     // response at E for the oldest op that reaches it
@@ -161,35 +205,23 @@ module tb_egress;
       rsp_count++;
     end
 
-    // issue at A when the credit covers every op in flight plus this one
-    check(flight.size() + (rsp_valid ? 1 : 0) <= int'(credit), $sformatf(
-          "credit %0d below %0d responses in flight", credit, flight.size() + (rsp_valid ? 1 : 0)));
-    if ($urandom_range(
-            0, 99
-        ) < issue_pct && (flight.size() + (rsp_valid ? 1 : 0) + 1 <= int'(credit))) begin
+    // The room of an issue at A is taken in the cycle before from the credit,
+    // the ops in T1..E and the op issued then, as the arbiter takes it.
+    in_flight = flight.size() + (rsp_valid ? 1 : 0);
+    check(in_flight <= int'(credit), $sformatf(
+          "credit %0d below %0d responses in flight", credit, in_flight));
+    issued = room_q && ($urandom_range(0, 99) < issue_pct);
+    if (issued) begin
+      check(in_flight + 1 <= int'(credit), $sformatf(
+            "issue past the credit of %0d with %0d in flight", credit, in_flight));
+      if (edge_side_q && in_flight + 1 == EGRESS_DEPTH - expected.size()) edge_exact++;
       flight.push_back(cycle + PIPE_STAGES);
     end
+    room_next = (in_flight + int'(issued) + 1 <= int'(credit));
 
-    // other writers hold their message until taken
-    if (!snp_valid && $urandom_range(0, 99) < side_pct) begin
-      snp_valid = 1'b1;
-      snp       = random_snoop();
-      snp_wait  = 0;
-    end
-    if (!tt_valid && $urandom_range(0, 99) < side_pct) begin
-      tt_valid  = 1'b1;
-      tt        = '0;
-      tt.core   = tsp_core_id_t'($urandom);
-      tt.txn_id = tsp_txn_id_t'($urandom);
-      tt.retry  = ($urandom_range(0, 2) == 0);
-      tt.color  = tsp_color_t'($urandom);
-      tt_wait   = 0;
-    end
-    if (!ing_valid && $urandom_range(0, 99) < side_pct) begin
-      ing_valid = 1'b1;
-      ing       = random_rsp(1'b1);
-      ing_wait  = 0;
-    end
+    if ($urandom_range(0, 99) < side_pct) raise_snoop();
+    if ($urandom_range(0, 99) < side_pct) raise_tt();
+    if ($urandom_range(0, 99) < side_pct) raise_ing();
 
     dn_ready = ($urandom_range(0, 99) < ready_pct);
   endtask
@@ -202,6 +234,15 @@ module tb_egress;
     take_dn  = dn_valid && dn_ready;
     dn_seen  = dn;
     check(int'(take_snp) + int'(take_tt) + int'(take_ing) <= 1, "one other writer per cycle");
+    if (dn_wait_q) check(dn_valid && dn == dn_wait_msg, "DN message changed while waiting");
+    dn_wait = dn_valid && !dn_ready;
+
+    // A side write at the last slot above the reserve, with A..E full and DN
+    // stopped, leaves exactly one slot for the issue of the next cycle.
+    edge_side = (take_snp || take_tt || take_ing) && !take_dn &&
+        (EGRESS_DEPTH - expected.size() == RSP_RESERVE + 1) &&
+        (in_flight + int'(issued) == PIPE_STAGES + 1);
+    if (edge_side) edge_sides++;
     if (rsp_valid) expected.push_back(expect_rsp(rsp));
     if (take_snp) expected.push_back(snp);
     if (take_tt) expected.push_back(expect_tt(tt));
@@ -209,6 +250,10 @@ module tb_egress;
   endtask
 
   task automatic book_cycle();
+    room_q      = room_next;
+    edge_side_q = edge_side;
+    dn_wait_q   = dn_wait;
+    dn_wait_msg = dn_seen;
     if (take_dn) begin
       check(expected.size() != 0, "DN message with nothing expected");
       if (expected.size() != 0) begin
@@ -261,11 +306,38 @@ module tb_egress;
     rst_n = 1'b1;
     expected.delete();
     flight.delete();
+    room_q      = 1'b0;
+    edge_side_q = 1'b0;
+    dn_wait_q   = 1'b0;
     snp_wait = 0;
     tt_wait  = 0;
     ing_wait = 0;
     check(32'(credit) == EGRESS_DEPTH, "full credit after a reset in traffic");
     resets_done++;
+  endtask
+
+  // DN stops while responding ops issue in every cycle, and side writers come
+  // up at each cycle of the fill in turn, each kind alone and then all three.
+  task automatic edge_sweep();
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int offset = 0; offset < EDGE_CYCLES; offset++) begin
+        issue_pct = 100;
+        side_pct  = 0;
+        ready_pct = 100;
+        run(2 * PIPE_STAGES);
+        ready_pct = 0;
+        run(offset);
+        if (kind == 0 || kind == 3) raise_snoop();
+        if (kind == 1 || kind == 3) raise_tt();
+        if (kind == 2 || kind == 3) raise_ing();
+        run(EDGE_CYCLES);
+        issue_pct = 0;
+        ready_pct = 100;
+        run(4 * EGRESS_DEPTH);
+        check(expected.size() == 0 && flight.size() == 0 && !snp_valid && !tt_valid && !ing_valid,
+              "every message of the round left on DN");
+      end
+    end
   endtask
 
   // ==========================================================================
@@ -281,6 +353,14 @@ module tb_egress;
     rsp_count = 0;
     dn_count = 0;
     resets_done = 0;
+    room_q = 0;
+    room_next = 0;
+    edge_side = 0;
+    edge_side_q = 0;
+    edge_sides = 0;
+    edge_exact = 0;
+    dn_wait = 0;
+    dn_wait_q = 0;
     snp_wait = 0;
     tt_wait = 0;
     ing_wait = 0;
@@ -325,6 +405,12 @@ module tb_egress;
       run(MIXED_CYCLES / 8);
       if (phase == 3) mid_traffic_reset();
     end
+
+    // side writes at the edge of a credit taken a cycle ahead
+    edge_sweep();
+    $display("side writes at the last slot above the reserve: %0d, next issue on the last slot: %0d",
+             edge_sides, edge_exact);
+    check(edge_exact != 0, "a side write at the edge left exactly one slot for the next issue");
 
     // drain
     issue_pct = 0;
