@@ -269,6 +269,24 @@ A message that goes straight into the candidate register is also written into it
 A head that is answered at ingress (an Error or a ``TtLookup``) waits while the candidate register holds an older message of its stream.
 Simulation-only assertions in the arbiter compare every issued operation with the checks taken directly from the current state (``IssuePassesDirectCheck_A``, ``IssueNotFiltered_A``, ``HoldOnlyFiltered_A``, ``MatchIsDirect_A``).
 
+REQ acceptance
+--------------
+
+A slice accepts a REQ message only while at most one REQ message waits in its ingress (``REQ_WAIT_MAX`` in ``tsp_slice_pkg``).
+The waiting messages are the one in the candidate register, if it came from REQ, and the FIFO entries that have not gone into the candidate register.
+The count is taken from flops, so ``req_ready_o`` has no path from the arbiter's grant or from the REQ port.
+An I/O request in the candidate register is not counted, so that the two streams still take turns under load.
+
+A read hit with nothing ahead of it gives first data ten cycles after its acceptance.
+Every message ahead of it that does not issue in the cycle of its acceptance adds a cycle, and so does every issue cycle that the request class loses before the read issues.
+With at most one message ahead, a read misses the 12-cycle budget only after three lost issue cycles between its acceptance and its issue.
+A deeper queue would never drain under a read in every cycle, because arrivals then equal the issue rate, and each issue cycle lost to the set rule or to a full tag queue would delay every later read by one more cycle.
+
+REQ ready is low only while two REQ messages wait, and the FIFO head then holds the next one.
+The candidate register is therefore refilled in every cycle in which it issues, and the slice accepts REQ messages at the issue rate of the request class.
+The REQ FIFO has two entries (``REQ_FIFO_DEPTH``), one more than the limit, because both waiting messages stand in it while the candidate register holds an I/O request or nothing.
+The FIFO keeps the order of the REQ stream, so a ``RenameAck`` still reaches the filter check behind every earlier REQ message of its core, and no SRSP or DN transfer of the slice waits for REQ.
+
 Arrays
 ------
 
@@ -324,7 +342,7 @@ The arbiter counts every operation as a tag writer, because it cannot know at is
 A bank is read in about one cycle of four under uniform traffic, but short runs of operations mostly to one bank still occur, such as 15 of 19 issues in one bank.
 Each operation of such a run takes two cycles of its bank, one read and one write, so such a run can fill eight tag entries and refuse issues at one issue per cycle.
 Twelve entries absorb these runs.
-Any refused issue delays every read behind it in the ingress FIFO, and a read accepted behind three others has no spare cycle in its 12-cycle budget.
+Any refused issue delays the reads that wait behind it at ingress, whose number is bounded by the REQ acceptance rule (section `REQ acceptance`_).
 Each operation reads at most one tag row and one data row and queues at most one write of each, so a read-modify-write of one line takes a single pass.
 
 At initialization every tag row is written invalid through the write queues, four banks in parallel.
@@ -352,6 +370,8 @@ The MSHRs and the writeback buffer keep memory or victim data and snoop data in 
 A line is read from them one cycle before it is offered to the arbiter or to the memory master.
 The writeback buffer registers the entry it chooses for a memory write before it reads its line, so a slice starts at most one memory write every three cycles.
 A miss chooses its victim in T3, writes the new tag with busy set, and reads the victim's data in its own D1 slot when the victim is dirty.
+The victim's tag and partition are carried with the operation from T3 to E for the fault record of that read, which names the victim and not the missing line.
+They are taken into D1 in every pass, whether or not a victim is read, so that no select is added behind the victim choice, which is the slice's slowest path.
 A victim that is dirty or has sharers moves to the 32-entry writeback buffer.
 The writeback buffer back-invalidates the victim's L1 copies through the snoop engine, takes the newest dirty data, writes memory and frees the entry on the write response, all without another pipeline pass.
 The back-invalidation enters the snoop queue from a register one cycle after the allocation, so the T3 decision ends at that register.
@@ -400,6 +420,9 @@ Color monitor
 Each slice counts, for each of its 16 colors, hits, misses and usage in the current epoch, and keeps the occupancy of each color and of each partition.
 Usage counts the lines hit for the first time in the epoch.
 It is derived from the touched bit of each way, which is valid only while its set's epoch-valid flop is set.
+The touched bit is set by the pass that counts the way's first hit of the epoch and by no other pass (``TouchedOnlyAtFirstHit_A``).
+That pass is the request's first lookup, and it writes the row even when the hit then waits for a busy way.
+Replays of a counted request, I/O writes merging after their fetch, fill and snoop completions and line takes and installs leave the bit as read or write it clear.
 A snapshot clears the 1,024 epoch-valid flops at once, and the next row write of a set clears its stale touched bits, so no sweep is needed.
 A snapshot reaches all slices in the same cycle.
 An increment in the snapshot cycle belongs to the epoch that ends.
@@ -423,6 +446,7 @@ A line request answered with Retry keeps its slot and is named again from a new 
 If that lookup meets an uncorrectable set, the slot completes as a failed beat and is not resent.
 Retried requests, read bursts and write bursts take turns at the one lookup port (``tsp_io_lookup``).
 A read and a write bound for one slice take turns at its request port (``tsp_io_req_out``).
+A request offered to a slice keeps all its fields, data and strobes included, until the slice takes it, and a read request carries zero data and strobes, because the write path's data moves on to other slices while a read waits.
 
 At COMMIT the migration engine sends a rename notice with the old slice and the context.
 The bridge answers it (``tsp_io_notice``) once every line request that was sent to that slice before the notice has its response, counting a request that waits in the output stage as sent.
@@ -464,7 +488,8 @@ The set hazard of every input register is compared beside the arbitration, and t
 A writer in C owns the port in the next cycle, and nothing issues in that cycle.
 An operation whose set has a writer in R or D waits at arbitration, so no row is read before an older write has reached the SRAM.
 The tag compare, victim choice and new row of stage C are built in ``tsp_tt_compare``.
-The migration engine's ``SET_MOVING`` is answered with ``busy`` when the page is already moving and carries the page's current color in both cases.
+The migration engine's ``SET_MOVING`` carries the destination color, which stage C compares with the page's current color (its original color when it has no entry) in the same access.
+It is answered with ``busy`` when the page is already moving, and every answer carries the page's current color.
 
 A corrected entry is used at its corrected value, and the whole row goes back corrected with the next write of its set.
 A set that holds an uncorrectable entry is never written.
@@ -556,9 +581,10 @@ The steps of a context in each phase are given below.
 =========  ==========================================================================================================
 Phase      Steps of a context
 =========  ==========================================================================================================
-HOLD       ``TT_UPD_SET_MOVING``, which returns the current color; ``MIG_FILTER_SET`` to S and to D, and the wait for
-           both answers; ``MIG_DRAIN_POLL`` to S, repeated 8 cycles after each answer with ``done`` = 0. A victim move
-           sends its first ``MIG_FILTER_SET`` only once no other context still holds filter entries of the page
+HOLD       ``TT_UPD_SET_MOVING`` with the destination, which returns the current color; ``MIG_FILTER_SET`` to S and
+           to D, and the wait for both answers; ``MIG_DRAIN_POLL`` to S, repeated 8 cycles after each answer with
+           ``done`` = 0. A victim move sends its first ``MIG_FILTER_SET`` only once no other context still holds
+           filter entries of the page
 MOVE       ``MIG_LINE_TAKE`` of lines 0 to 63 in S, paced by the token bucket; ``MIG_LINE_INSTALL`` in D of every line
            taken with valid state, issued again after ``done`` = 0
 COMMIT     ``TT_UPD_COMMIT`` with the new color, ``MIG_RENAME`` to S and the rename notice, issued together, and the wait
@@ -569,8 +595,8 @@ RETIRE     ``MIG_DRAIN_POLL`` to S, repeated 8 cycles after each answer with ``d
            gone, then the completion
 =========  ==========================================================================================================
 
-The TT answers ``TT_UPD_SET_MOVING`` with ``ok`` = 0, ``busy`` = 0 and ``err`` = 0 when the page needs a new entry in a full set.
-The answer then carries the page's original color, and when that is the destination the command completes with ``BAD_ARG`` before any victim is picked.
+The TT answers ``TT_UPD_SET_MOVING`` with ``ok`` = 0, ``busy`` = 0 and ``err`` = 0, and changes nothing, when the page is already at the destination or needs a new entry in a full set.
+When the answered color is the destination, the command completes with ``BAD_ARG``, so a full set picks no victim for it.
 Otherwise the context sends ``TT_UPD_PICK_VICTIM``, which marks the chosen victim moving.
 The context moves the victim back to its original color through the same phases, completes it with ``VICTIM_MOVED`` and sends ``TT_UPD_SET_MOVING`` for its own page again.
 The table clears a page's moving mark at the end of RELEASE, while the context of that move still holds S's retiring entry, so the page can be picked as a victim before its move has completed.
@@ -583,8 +609,7 @@ Condition                                           Status          Context acti
 page held by another busy context, also while       ``BUSY_PAGE``   none
 its S entry retires
 ``TT_UPD_SET_MOVING`` answers ``busy``              ``BUSY_PAGE``   none
-current color equals the destination                ``BAD_ARG``     ``TT_UPD_CLEAR_MOVING`` of the new mark,
-                                                                    none when the set was full
+current color equals the destination                ``BAD_ARG``     none
 ``TT_UPD_PICK_VICTIM`` finds no victim              ``NO_VICTIM``   none
 ``SET_MOVING`` or ``PICK_VICTIM`` answers ``err``   ``TT_ERROR``    none
 ==================================================  ==============  ============================================
@@ -785,7 +810,7 @@ The hit targets are defined on read hits that need no snoop.
 Target                                Mechanism
 ====================================  ========================================================================
 0.9 lookups per cycle per slice       one issue per cycle, writes absorbed by twelve-entry tag queues, rare set conflicts
-First data within 12 cycles           the ten stages above plus one egress cycle
+First data within 12 cycles           the ten stages above plus one egress cycle, at most one REQ message waiting ahead of a read
 58 reads in flight per AXI port       four slices of 32 MSHRs, 32 writeback entries per slice, three-entry data queues
 384 MHz in ASAP7                      macro pins driven from flops, SRAM read, SECDED and compare in separate stages
 ====================================  ========================================================================

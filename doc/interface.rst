@@ -300,7 +300,9 @@ An ``Upgrade`` whose S copy was invalidated on the way                served as 
 A core's requests to different lines                                  may complete in any order
 I/O writes with the same AXI ID to one line                           take effect in issue order
 I/O requests with different IDs                                       free order
-A request to a set with an older request waiting in the replay queue  waits behind it, in the order of their first lookups
+A request to a set with an older request waiting in the replay queue  waits behind it, in the order of their first
+                                                                      lookups, unless the filter check holds or retries
+                                                                      one of them (section `Requests during a move`_)
 Two requests for lines of one set in one slice                        looked up in order, each after the directory update
                                                                       of the one before; the later lookup starts at least
                                                                       two cycles after the earlier
@@ -529,6 +531,20 @@ Kind   Name              Cause
 9      ``TT_UE``         uncorrectable translation-table entry met by a lookup (fatal)
 =====  ================  ===========================================================
 
+Every read of the data array that finds a poisoned word logs one ``DATA_UE`` record naming the line read: a hit of a read or an I/O write, a line take and a dirty victim's read.
+Data filled from memory logs none.
+A corrected word logs ``DATA_CE`` in the same cases, and a read that finds both logs only the ``DATA_UE`` record.
+The line, core and partition of these records are given below.
+
+=====================================  ============================  ===================  ==================================
+Read                                   Line                          Core                 Partition
+=====================================  ============================  ===================  ==================================
+hit of a core's request                the request's line            the requesting core  the request's
+hit of an I/O read or write            the request's line            0                    the request's
+``MIG_LINE_TAKE`` in S                 the taken line, its old name  0                    the line's allocating partition
+dirty victim of a miss or an install   the victim's line             0                    the victim's allocating partition
+=====================================  ============================  ===================  ==================================
+
 The line field of a translation-table record holds the PA page number of the lookup in name bits [47:12], and its core is the requesting core for a core's ``TtLookup`` and 0 otherwise.
 An ``IO_BURST`` record names the burst's first line in its unmoved form, with the PA color in both the shadow and the color bits, and has core 0 and the burst's partition.
 
@@ -612,6 +628,10 @@ Monitor counters
 The counter kinds are hits (0), misses (1) and usage (2) of a color in the current epoch or its snapshot copy, occupancy of a color (3) and occupancy of a partition in that slice (4).
 Usage counts the lines of a color hit for the first time in an epoch.
 I/O line requests count in the hit, miss and usage counters like core reads, and a line request sent again after ``Retry`` is a new lookup.
+A request that was looked up in S and is then held by a move (a replay that meets the filter entry) is looked up again in D and counted there as well.
+A line is counted by the first lookup of the epoch that hits it, the lookup that also counts the hit (section `Replacement and classification`_), even when the request then waits for a busy line or a snoop.
+Later passes of the same request, such as its replay after a fetch, a snoop or a wait, are not lookups and count nothing, so an epoch that begins while a request waits counts the line at the next hit.
+A line installed by a page move counts in D at its first hit there.
 Occupancy counts valid lines, and a way reserved for its MSHR stays counted as the line it was counted as.
 Hit, miss and usage counters are 32 bits wide and occupancy counters 16 bits, and every counter saturates at its maximum.
 Counter kinds 5 to 7 read 0.
@@ -653,12 +673,13 @@ The move time is counted from the cycle the engine accepts ``MIGRATE`` to the en
 Software may then remove the old color from a partition mask, or give it to another partition, without an old-name request failing the partition check.
 When every ``RenameAck`` is counted before S's part of RELEASE ends, S's entry is removed at that point and RETIRE takes no time.
 The engine sees the end of RETIRE at its next poll of S, which follows the previous one by 8 to 16 cycles.
-The context stays busy until the completion has been handed over to the engine's one-entry completion register, so one completed move can wait there while the completion queue is full and its context takes the next ``MIGRATE``.
-It completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
+The context stays busy until its completion has been handed over to the engine's completion register, which holds one completion of any context.
+A completed move can therefore wait there while the completion queue is full, and its context is meanwhile free for another ``MIGRATE``, or, after a victim move, goes on with the ``MIGRATE`` that needed the victim.
+A ``MIGRATE`` completes at once with ``BUSY_PAGE`` when the page is already moving or its previous move has not completed, with ``BAD_ARG`` when the destination is the page's current color, with ``NO_VICTIM`` when the page needs an entry in a full translation-table set without a return-permitted entry that is not moving, and with ``TT_ERROR`` when its set holds an uncorrectable entry.
 A move whose COMMIT, or whose clearing of the moving mark after RELEASE, meets an uncorrectable entry in its set still runs to its end, and the ``MIGRATE`` then completes with ``TT_ERROR`` and ``CPL1`` [7:0] the color the page left.
 A victim move completes with ``VICTIM_MOVED`` in either case.
-``BAD_ARG`` leaves the translation table as it was.
-It creates no entry and moves no victim, also when the page has no entry and its set is full.
+``BAD_ARG`` is decided without any change to the translation table.
+It creates no entry, never marks the page moving and moves no victim, also when the page has no entry and its set is full, so a core's ``TtLookup`` of the page is answered with its color and ``TT_LOOKUP`` reports it not moving ([9] = 0) at every point of the command.
 When a set is full and a victim qualifies, the victim page is first moved back to its original color in the same context, which frees its entry, and that move completes with ``VICTIM_MOVED``.
 The victim's entry is marked moving when it is picked, and stays marked until the victim move's RELEASE ends.
 In that time a ``MIGRATE`` of the victim page completes with ``BUSY_PAGE``, a core's ``TtLookup`` of it is answered with ``Retry``, ``TT_LOOKUP`` reports it moving ([9] = 1), and no other ``MIGRATE`` picks it as a victim.

@@ -47,6 +47,7 @@ Top-Level Testbench
 
 The top-level testbench (``dv/tb/tb_top.sv``) drives ``tsp_llc_top`` from 16 L1 agents on the mesh ports, a memory model on the four AXI master ports, a DMA agent on the AXI slave port and an APB driver.
 The scoreboard and the data checker compare the design's answers with the reference model, and each test ends with its count of passed and failed checks.
+The mesh model fails a test when a DN message that waits for ready is withdrawn or changes.
 The testbench runs under the team simulator and under Verilator, and every test of ``dv/tests/tests.list`` runs under both in ``make test``.
 
 The cover points are cover properties in the checker module ``tsp_tb_cover`` (``dv/tb/tsp_tb_cover.sv``), which is bound into ``tb_top``.
@@ -69,14 +70,19 @@ Test               Seeds        Checks
 smoke              1, 2         Register reset values, refused APB accesses, and misses and hits in every slice
                                 with its hit and miss counters checked against the model
 rand_coherence     1, 2, 3      16 cores on shared lines with backpressure, every grant and snoop against the model
-hit_rate           1, 2, 3, 4   At least 0.9 lookups per cycle and first data within 12 cycles for plain read hits
-                                from 16 cores, unloaded plain hits within 12 cycles, snooping hits reported only
-hit_rate_pairs     1            The same, on set orders read from a file, with one set twice within a few reads
+hit_rate           1, 2, 3, 4   At least 0.9 lookups per cycle in every slice and first data within 12 cycles
+                                for every plain read hit from 16 cores on independently drawn sets, unloaded
+                                plain hits within 12 cycles, snooping hits reported only
+hit_rate_perm      1, 2, 3, 4   The same on sets taken from a fresh permutation of each slice's sets per pass
+hit_rate_pairs     1            The permuted case on set orders read from a file, with one set twice within a
+                                few reads
 mem_stream         1            At least 58 reads in flight on average per memory port, clean and with dirty
                                 victims, with the read data rate reported
 isolation          1            A victim's hits and misses do not depend on aggressors on their own colors, and
                                 the counters of a color shared with an aggressor match the model
 rand_hot           1, 2         Many cores on few lines, long mesh delays and heavy backpressure
+dn_stall           1, 2         Loads, stores and evictions of 16 cores on 20 pages of one slice with DN ready
+                                held low for 8 to 60 cycles at a time, every response and snoop checked
 dma                1, 2         I/O reads and writes coherent with L1 copies, partial writes, same-ID order, refused bursts
 rand_dma           1, 2         I/O reads and writes among core traffic on the same lines
 dma_rd_wr_pages    1, 2         150 I/O bursts with a read and a write open together on two pages of two slices,
@@ -93,19 +99,25 @@ io_miss_usage      1, 2         One-word I/O write misses, then I/O and core rea
                                 miss, usage and occupancy counters read after each step and in the snapshot copy
 =================  ===========  ==================================================================================
 
-Each slice of ``hit_rate`` takes its sets from a fresh random permutation on every pass over them, and a set that comes twice within a few reads across two permutations makes the younger read wait until the older has left T1.
+In ``hit_rate`` core c sends its i-th read to slice (c + i) mod 16, so that every slice is offered one read in every cycle.
+The set of each read is drawn uniformly and independently over the slice's 1,024 sets, as under uniform traffic, and a line that the reading core has open is drawn again, because a core sends no second read of a line it has open.
+Two reads of one set therefore meet now and then within a few cycles.
+``hit_rate_perm`` takes each slice's sets from a fresh random permutation on every pass over them instead, so no set comes twice within a pass, and a set that comes twice within a few reads across two permutations makes the younger read wait until the older has left T1.
 The two simulators shuffle differently, so one seed gives each simulator its own set orders, and a seed can pass under one and fail under the other.
-``hit_rate_pairs`` reads the orders that Verilator drew for seed 1 from ``dv/tests/cases/hit_rate_pairs.sets``, so that both simulators run one stimulus.
-The log gives, for every slice, the slowest first data of the window with its core, set and cycle, and the count of reads over 12 cycles.
+``hit_rate_pairs`` reads the orders that Verilator drew for seed 1 of the permuted case from ``dv/tests/cases/hit_rate_pairs.sets``, so that both simulators run one stimulus.
+The log gives, for every slice, the lookup rate, the count of reads by cycles from REQ acceptance to first data, and the slowest read of the window with its core, set and cycle.
 The plusargs below serve the tracing of a late read.
 
 ==================  ======================================================================
 Plusarg             Effect
 ==================  ======================================================================
 ``+LATE_READS``     Logs every read of the window whose first data takes over 12 cycles
-``+SETS_OUT=file``  Writes the set orders of the uniform stream to the file
-``+SETS_IN=file``   Reads the set orders of the uniform stream from the file
+``+SETS_OUT=file``  Writes the set orders of the permuted case to the file
+``+SETS_IN=file``   Reads the set orders of the permuted case from the file
 ==================  ======================================================================
+
+In ``dn_stall`` a stall of 8 to 60 cycles on ``mesh_dn_ready_i`` starts with a chance of 0.04 in every cycle of a slice without one.
+The 16 cores keep up to six requests open each on 8 lines of each of 20 pages in one color of slice 6, so that each of the 8 sets holds more lines than ways.
 
 Errors, Resources and Reset
 ---------------------------
@@ -246,6 +258,7 @@ Slice Tests
 
 The slice bench (``dv/slice_tb/tb_slice.sv``) drives one ``tsp_slice`` from core, memory, translation-table and I/O models and checks every answer against one slice of the reference model.
 A shadow of the tag array is compared with every tag row the slice reads.
+A DN message that waits for ready must stay valid and unchanged until it is taken.
 The bench ``slice_layout`` runs the same cases on the layout slice, except ``ecc_tag_busy`` and ``ecc_tag_occ``, with the same seeds.
 
 Service, Errors and Reset
@@ -294,6 +307,13 @@ victim_color          1, 2        A miss of one color that evicts a line of anot
                                   slice one set holds lines of up to four colors
 ecc_data              1, 2, 3     A single data error corrected, and a double error poisoned and still poisoned when
                                   read again
+fault_names_line      1, 2        A line filled with every word poisoned logs nothing at its fill, a read hit names
+                                  it with the reader's core and partition, and the miss that evicts it dirty names it
+                                  with core 0 and its own partition. A dirty victim with a corrected word logs
+                                  ``DATA_CE`` the same way
+usage_first_hit       1, 2        Usage of a one-word I/O write miss rises only at the read after it, an I/O write
+                                  that snoops an M line counts once, and a hit that waits for a busy line counts in
+                                  its epoch, so the first hit after a snapshot during the wait counts again
 reset_traffic         1, 2, 3     Reset asserted away from the clock edge in mid traffic, and a request presented
                                   through initialization and accepted in its first cycle
 tt_lookup             1           32 TtLookup requests passed to the translation table and answered with TtResp, with
@@ -307,6 +327,10 @@ random_rd_err         1, 2, 3     ``random_stress`` with a memory read error pla
 measure               1           First-data latency of unloaded read hits (at most 12 cycles), the rate of uniform
                                   read hits (at least 0.9 per cycle) with one memory read per line, and read hits
                                   that snoop an owner, reported only
+hit_stream_random     1, 2        10,000 RdShared offered in every cycle on lines of random sets, each shared by two
+                                  cores with no owner: every hit gives first data within 12 cycles of acceptance,
+                                  and requests accepted and responses per cycle are at least 0.9 past the first
+                                  and before the last 500, with the latency histogram in the log
 ====================  ==========  ===================================================================================
 
 Page Moves and the Issue Cycle
@@ -323,6 +347,9 @@ mig_move              1, 2        A one-slice move with requests held in HOLD, a
                                   new name
 mig_hold_victim       1, 2        A miss of another page to a full set of the page's line 0 during HOLD evicts another
                                   way, and the TAKE that follows finds the page's line
+mig_fault_line        1, 2        A move of a page in partition 5 whose dirty line 2 holds a poisoned word, into a D
+                                  set full of poisoned dirty lines of partition 11. The take names line 2 with
+                                  partition 5, the install's victim is named with partition 11, and both carry core 0
 mig_hold_full         1, 2        Ten WriteBacks for eight line buffers and 40 reads for 32 entries during HOLD, with
                                   the surplus retried and every request served in D after the move
 mig_replay_drain      1, 2        HOLD waits for a request of the page in the replay queue
@@ -362,6 +389,12 @@ order_margin          1, 2        A read hit and a younger RdUnique or Upgrade o
                                   snoop that leaves DN ahead of the response to an older request of its line for the
                                   same core fails the case, and the log gives the smallest margin at DN and at egress
                                   entry
+dn_fill               1, 2        DN stopped for 100 cycles while read hits fill egress, offered in every cycle and
+                                  in every third cycle, and in each run one side message: a TT answer presented at
+                                  each cycle of the stop, or an ingress Error, the SnpInv of a RdUnique hit or the
+                                  back-invalidation of a miss's victim from each place of the REQ stream. Every
+                                  message leaves DN exactly once with the model's contents, and the log gives the
+                                  cycle and the responses ahead of each side message at egress
 fwd_pair              1, 2        Two read hits of one set at every gap: first data within 12 cycles, with the older
                                   row taken as written, from the queue and after its drain
 fwd_drain_read        1, 2        A read in the cycle its set's row leaves the queue for the SRAM
@@ -411,15 +444,17 @@ fault_merge     1, 2, 3      Records of every source in source order, drops coun
 hot_tracker     see below    Tracker counts, replacement, halving at snapshots, frees and lookups against a model
 io_bridge       1            Burst splitting, names and home slices, strobes, the current color and repeated
                              lookups of a moving page, unsupported bursts, TT errors, response order, same-ID
-                             order, Retry resends, SLVERR, poison, rename notices and bursts cut by a failed lookup
+                             order, Retry resends, SLVERR, poison, rename notices, bursts cut by a failed lookup,
+                             and a read held off by one slice while writes to others proceed, with every offer
+                             checked to keep all its fields while it waits
 ctrl            1            Register reset values and access types, unmapped addresses, partition masks, fault
                              records, counters and interrupt causes, the log's full and half-full rules, every
                              command and completion rule, the epoch timer and the monitor and tracker windows
 mem_master      1            ID routing, addresses rebuilt from names, errors and poison under random backpressure,
                              and round-robin fairness of reads and writes when every slice always requests
-tt              1            The reset sweep, lookups, victim choice and SET_MOVING answers against a model, one
-                             lookup per cycle, single and double errors in stored entries and random traffic from
-                             every port
+tt              1            The reset sweep, lookups, victim choice and SET_MOVING answers against a model, with
+                             SET_MOVING to the current color changing no row, one lookup per cycle, single and
+                             double errors in stored entries and random traffic from every port
 slice_smoke     1            A directed sequence from a miss to a writeback through the slice, I/O reads and
                              writes, a memory error, a partition violation, a busy victim, ECC, hit latency and
                              rate, and usage, with every control output known after reset
@@ -481,6 +516,9 @@ victim          1, 2         A full set gives up its return-permitted entry with
                              then NO_VICTIM
 bad_arg_full    1, 2         A page without an entry moved to its own color in a full set completes BAD_ARG before
                              any victim is picked
+bad_arg_color   1, 2         A page without an entry and one with an entry, each moved to its current color,
+                             complete BAD_ARG after one SET_MOVING each that carries the destination, with no entry
+                             created, marked or changed
 errors          1            BAD_ARG, BUSY_PAGE for a page moving in the engine or in the table, and TT_ERROR
 rate            1            Line moves at a rate of 20 per 256 cycles after the bucket is spent
 rate_reset      1            Line moves at the reset rate and depth

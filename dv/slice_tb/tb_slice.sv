@@ -137,7 +137,6 @@ module tb_slice;
     .trk_rd_addr_i    ('0)
   );
 
-  assign snapshot      = 1'b0;
   assign mon_rd_valid  = 1'b0;
   assign mon_rd_addr   = '0;
 
@@ -156,6 +155,7 @@ module tb_slice;
   `include "tb_slice_issue_tests.svh"
   `include "tb_slice_fwd_tests.svh"
   `include "tb_slice_pop_tests.svh"
+  `include "tb_slice_dn_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -230,6 +230,11 @@ module tb_slice;
       "issue_replay_pop":  test_issue_replay_pop();
       "issue_mig_pop":     test_issue_mig_pop();
       "order_margin":      test_order_margin();
+      "dn_fill":           test_dn_fill();
+      "hit_stream_random": test_hit_stream_random();
+      "usage_first_hit":   test_usage_first_hit();
+      "fault_names_line":  test_fault_names_line();
+      "mig_fault_line":    test_mig_fault_line();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
