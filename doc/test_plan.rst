@@ -244,12 +244,6 @@ Its two figures are checked only while the unloaded demand on the slice stays at
 The reason in the list gives the figures of its run in ``make test``: a demand of 0.627 requests per cycle, so both figures were checked, and a share of 0.77 during the move against its target of 0.80, with RELEASE ended after 386 cycles.
 The cause of the lost share has not been traced.
 
-Four tests that fail on the current design are listed as known issues in ``dv/tests/tests.list``, with the failure in each reason.
-In ``dma_rd_wr_pages`` the assertion ``IoIn_A_stable`` of the slice's I/O input fails, and the data checks pass.
-In ``io_miss_usage`` usage stays at 0 after the first hit of a line that a one-word write miss fetched.
-In ``ecc_victim_ue`` the victim's ``DATA_UE`` record names the missing line with its request's core and partition.
-In ``mig_same_color`` the TT_LOOKUP after the refused ``MIGRATE`` reports the page moving with an entry, and two TtLookups of each run get Retry.
-
 ``make mig-2000`` runs ``mig_random`` with seed 7 and 2,000 moves (``+MIGRATIONS=2000``) on the Verilator build of the top bench, and ``make mig-2000-team`` runs the same under the team simulator.
 Neither is part of ``make test``.
 
