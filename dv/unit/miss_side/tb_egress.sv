@@ -407,10 +407,11 @@ module tb_egress;
     end
 
     // side writes at the edge of a credit taken a cycle ahead
+    start_count = edge_exact;
     edge_sweep();
     $display("side writes at the last slot above the reserve: %0d, next issue on the last slot: %0d",
              edge_sides, edge_exact);
-    check(edge_exact != 0, "a side write at the edge left exactly one slot for the next issue");
+    check(edge_exact > start_count, "a side write of the sweep left exactly one slot for the next issue");
 
     // drain
     issue_pct = 0;
