@@ -107,14 +107,14 @@ hold DN ready, which leaves out the same properties.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-order_d4        DEPTH 4, 1 stage, reserve 3      prove, k-induction, depth 3               28 s  
-order_d6        DEPTH 6, 2 stages, reserve 4     prove, k-induction, depth 3               49 s  
-credit_slice    slice setting                    prove, abc pdr, unbounded                 92 s  
-progress_d4     DEPTH 4, 1 stage, reserve 3      prove, abc pdr, unbounded                 14 s  
-progress_slice  slice setting                    prove, abc pdr, unbounded                 101 s 
+order_d4        DEPTH 4, 1 stage, reserve 3      prove, k-induction, depth 3                28 s
+order_d6        DEPTH 6, 2 stages, reserve 4     prove, k-induction, depth 3                49 s
+credit_slice    slice setting                    prove, abc pdr, unbounded                  92 s
+progress_d4     DEPTH 4, 1 stage, reserve 3      prove, abc pdr, unbounded                  14 s
+progress_slice  slice setting                    prove, abc pdr, unbounded                 101 s
 ==============  ===============================  ========================================  ========
 
-The egress tasks were timed one at a time with ``formal/run_proof.sh`` while other work ran on the machine.
+The egress tasks were timed with ``formal/run_proof.sh``, two at a time, while other work ran on the machine.
 The wait bounds are tight: ``progress_d4`` passes with ``WAIT_BOUND`` 12 and ``progress_slice`` with 17, and
 each fails with a bound one lower.
 At the slice's setting a reserve of 9, one below the rule, fails IssueInCredit at step 12 of a bounded run from
@@ -442,5 +442,5 @@ Not proved
 The MSHRs, the pipeline stages, the arrays, the translation table, the memory master and the migration
 protocol have no property proofs here.
 Progress of the replay queue and of the writeback buffer is not proved, and no proof covers a unit at its
-full size except the slice arbiter's set rule, the page filter's RenameAck proofs and the M73 miter of the hot
-tracker.
+full size except the slice arbiter's set rule, the egress credit and progress proofs, the page filter's
+RenameAck proofs and the M73 miter of the hot tracker.
