@@ -232,3 +232,5 @@ The Murphi figures are from the models of the rename protocol, run single-thread
 | The `DATA_CE` record of a dirty victim's read is not checked at the top level | the top bench cannot plant a single-bit error in a stored line from the ports, so `ecc_victim_ue` checks the `DATA_UE` record alone. The slice bench's `fault_names_line` and `mig_fault_line` check the records of victims and line takes |
 | Top test `dn_stall` fails: an acknowledged WriteBack can be lost | with DN stalled in bursts on slice 6, a core's WriteBack of a line is accepted and acknowledged, the line is then evicted as a victim, its back-invalidation `SnpInv` is answered without data, and no memory write follows, so a later miss reads the data from before the store (3 stale reads on seed 2 under the team simulator and on seed 1 under Verilator, in the check run of this revision). The cause of this data loss was not traced, and the test is listed in the test list as a known issue |
 | Top test `reset_mid` seed 1 fails under Verilator | in the check run of this revision core 0 did not finish its operations after the reset in mid-traffic, while the team simulator passed the same seed. It passed under both simulators on release 1.0 and was not traced, so a hang after a reset under the changed REQ acceptance is not ruled out. Seed 1 is listed as a known issue for both simulators |
+| A hit that waits, and the replay of a one-word I/O write miss, promote the line's RRPV at the replay | `doc/interface.rst` updates replacement state at the first lookup only, so a line fetched for a one-word I/O write should stay at RRPV 2, but its replay promotes it to 0, and a hit that waits for a busy way or a snoop is promoted at its replay instead of its first lookup. Found by reading the RTL, no test checks it |
+| A way rebuilt after an uncorrectable tag error can count usage twice in one epoch | the rebuild writes the touched bit clear with the rest of the entry, so the line's next hit in the same epoch counts usage again. Found by reading the RTL, no test reaches it |
