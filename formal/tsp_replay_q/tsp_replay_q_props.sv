@@ -18,6 +18,8 @@ module tsp_replay_q_props
     input  tsp_mshr_retire_t mshr_retire_i,
     input  logic             wbb_retire_valid_i,
     input  tsp_wbb_id_t      wbb_retire_id_i,
+    input  logic             wbb_snoop_done_valid_i,
+    input  tsp_wbb_id_t      wbb_snoop_done_id_i,
     input  logic             out_ready_i,
     // seen by the testbench
     output tsp_replay_id_t   free_id_o,
@@ -53,6 +55,8 @@ module tsp_replay_q_props
       .mshr_retire_i      (mshr_retire_i),
       .wbb_retire_valid_i (wbb_retire_valid_i),
       .wbb_retire_id_i    (wbb_retire_id_i),
+      .wbb_snoop_done_valid_i(wbb_snoop_done_valid_i),
+      .wbb_snoop_done_id_i(wbb_snoop_done_id_i),
       .out_valid_o        (out_valid_o),
       .out_ready_i        (out_ready_i),
       .out_op_o           (out_op_o),
@@ -98,21 +102,25 @@ module tsp_replay_q_props
   assign pop_slot  = out_op_o.replay_id;
 
   function automatic logic retire_hit(tsp_dep_kind_e kind, tsp_mshr_id_t id, logic mshr_valid,
-                                      tsp_mshr_retire_t mshr, logic wbb_valid, tsp_wbb_id_t wbb);
+                                      tsp_mshr_retire_t mshr, logic wbb_valid, tsp_wbb_id_t wbb,
+                                      logic snoop_valid, tsp_wbb_id_t snoop);
     return (kind == DEP_MSHR && mshr_valid && mshr.id == id) ||
-        (kind == DEP_WBB && wbb_valid && tsp_mshr_id_t'(wbb) == id);
+        (kind == DEP_WBB && wbb_valid && tsp_mshr_id_t'(wbb) == id) ||
+        (kind == DEP_WBB_SNOOP && snoop_valid && tsp_mshr_id_t'(snoop) == id);
   endfunction
 
   always_comb begin
     enq_woken = enq_dep_i.kind == DEP_NONE || enq_dep_i.met ||
         retire_hit(enq_dep_i.kind, tsp_mshr_id_t'(enq_dep_i.id), mshr_retire_valid_i,
-                   mshr_retire_i, wbb_retire_valid_i, wbb_retire_id_i);
+                   mshr_retire_i, wbb_retire_valid_i, wbb_retire_id_i, wbb_snoop_done_valid_i,
+                   wbb_snoop_done_id_i);
     any_free    = 1'b0;
     free_seen   = '0;
     set_waiting = 1'b0;
     for (int i = 0; i < N; i++) begin
       wake[i] = retire_hit(kind_q[i], dep_id_q[i], mshr_retire_valid_i, mshr_retire_i,
-                           wbb_retire_valid_i, wbb_retire_id_i);
+                           wbb_retire_valid_i, wbb_retire_id_i, wbb_snoop_done_valid_i,
+                           wbb_snoop_done_id_i);
       blocked[i] = 1'b0;
       for (int j = 0; j < N; j++) begin
         blocked[i] |= before_q[i][j] && held_q[j] && set_q[j] == set_q[i];

@@ -35,6 +35,8 @@ module tsp_replay_q_props_tb;
   tsp_mshr_retire_t mshr_retire;
   logic             wbb_retire_valid;
   tsp_wbb_id_t      wbb_retire_id;
+  logic             wbb_snoop_done_valid;
+  tsp_wbb_id_t      wbb_snoop_done_id;
   logic             out_ready;
   tsp_replay_id_t   free_id;
   logic             out_valid;
@@ -53,6 +55,8 @@ module tsp_replay_q_props_tb;
       .mshr_retire_i      (mshr_retire),
       .wbb_retire_valid_i (wbb_retire_valid),
       .wbb_retire_id_i    (wbb_retire_id),
+      .wbb_snoop_done_valid_i(wbb_snoop_done_valid),
+      .wbb_snoop_done_id_i(wbb_snoop_done_id),
       .out_ready_i        (out_ready),
       .free_id_o          (free_id),
       .out_valid_o        (out_valid),
@@ -80,7 +84,7 @@ module tsp_replay_q_props_tb;
 
   function automatic tsp_dep_t random_dep(logic again);
     tsp_dep_t dep;
-    dep.kind = tsp_dep_kind_e'(again ? 1 + $urandom % 2 : $urandom % 3);
+    dep.kind = tsp_dep_kind_e'(again ? 1 + $urandom % 3 : $urandom % 4);
     dep.id   = MSHR_ID_W'($urandom % 4);
     dep.met  = ($urandom % 100) < 10;
     return dep;
@@ -116,6 +120,8 @@ module tsp_replay_q_props_tb;
     end
     wbb_retire_valid  = ($urandom % 100) < 20;
     wbb_retire_id     = tsp_wbb_id_t'($urandom % 4);
+    wbb_snoop_done_valid = ($urandom % 100) < 20;
+    wbb_snoop_done_id    = tsp_wbb_id_t'($urandom % 4);
 
     // one op of the pipeline finishes or waits again
     again_slot = NUM_REPLAY;

@@ -230,9 +230,10 @@ package tsp_slice_pkg;
   // ==========================================================================
 
   typedef enum logic [1:0] {
-    DEP_NONE = 2'd0,  // waits only for older requests of its set
-    DEP_MSHR = 2'd1,
-    DEP_WBB  = 2'd2
+    DEP_NONE      = 2'd0,  // waits only for older requests of its set
+    DEP_MSHR      = 2'd1,
+    DEP_WBB       = 2'd2,
+    DEP_WBB_SNOOP = 2'd3   // waits for the back-invalidation of a writeback entry
   } tsp_dep_kind_e;
 
   typedef struct packed {

@@ -32,6 +32,8 @@ module tsp_replay_q
     input  tsp_mshr_retire_t                  mshr_retire_i,
     input  logic                              wbb_retire_valid_i,
     input  tsp_wbb_id_t                       wbb_retire_id_i,
+    input  logic                              wbb_snoop_done_valid_i,
+    input  tsp_wbb_id_t                       wbb_snoop_done_id_i,
     // oldest request that may issue
     output logic                              out_valid_o,
     input  logic                              out_ready_i,
@@ -94,6 +96,10 @@ module tsp_replay_q
     end
     if (enq_dep_i.kind == DEP_WBB && wbb_retire_valid_i &&
         wbb_retire_id_i == tsp_wbb_id_t'(enq_dep_i.id)) begin
+      enq_met = 1'b1;
+    end
+    if (enq_dep_i.kind == DEP_WBB_SNOOP && wbb_snoop_done_valid_i &&
+        wbb_snoop_done_id_i == tsp_wbb_id_t'(enq_dep_i.id)) begin
       enq_met = 1'b1;
     end
   end
@@ -215,6 +221,10 @@ module tsp_replay_q
         end
         if (wbb_retire_valid_i && dep_kind_q[i] == DEP_WBB &&
             tsp_wbb_id_t'(dep_id_q[i]) == wbb_retire_id_i) begin
+          met_q[i] <= 1'b1;
+        end
+        if (wbb_snoop_done_valid_i && dep_kind_q[i] == DEP_WBB_SNOOP &&
+            tsp_wbb_id_t'(dep_id_q[i]) == wbb_snoop_done_id_i) begin
           met_q[i] <= 1'b1;
         end
         if (mshr_retire_valid_i && mshr_retire_i.err && mshr_retire_i.waiter_valid &&

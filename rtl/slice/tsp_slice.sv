@@ -319,8 +319,12 @@ module tsp_slice
   logic                            replay_cam_hit;
   logic                            wbb_lookup_hit;
   tsp_wbb_id_t                     wbb_lookup_id;
+  logic                            wbb_lookup_snooped;
   logic                            wbb_retire_valid;
   tsp_wbb_id_t                     wbb_retire_id;
+  logic                            wbb_done_valid;
+  tsp_snp_done_t                   wbb_done;
+  tsp_wbb_id_t                     wbb_done_id;
   logic                            epoch_valid;
   logic                            mshr_alloc_valid;
   tsp_mshr_alloc_t                 mshr_alloc;
@@ -371,8 +375,11 @@ module tsp_slice
       .replay_cam_hit_i   (replay_cam_hit),
       .wbb_hit_i          (wbb_lookup_hit),
       .wbb_id_i           (wbb_lookup_id),
+      .wbb_snooped_i      (wbb_lookup_snooped),
       .wbb_retire_valid_i (wbb_retire_valid),
       .wbb_retire_id_i    (wbb_retire_id),
+      .wbb_snoop_done_valid_i(wbb_done_valid),
+      .wbb_snoop_done_id_i(wbb_done_id),
       .epoch_valid_i      (epoch_valid),
       .exclude_i          (filter_ways),
       .mshr_alloc_valid_o (mshr_alloc_valid),
@@ -560,6 +567,8 @@ module tsp_slice
       .mshr_retire_i      (mshr_retire),
       .wbb_retire_valid_i (wbb_retire_valid),
       .wbb_retire_id_i    (wbb_retire_id),
+      .wbb_snoop_done_valid_i(wbb_done_valid),
+      .wbb_snoop_done_id_i(wbb_done_id),
       .out_valid_o        (rq_valid),
       .out_ready_i        (rq_ready),
       .out_op_o           (rq_op),
@@ -571,11 +580,11 @@ module tsp_slice
   // Writeback buffer and snoop engine
   // ==========================================================================
 
+  assign wbb_done_id = tsp_wbb_id_t'(wbb_done.id);
+
   logic                        wbb_snp_valid;
   logic                        wbb_snp_ready;
   tsp_snp_req_t                wbb_snp;
-  logic                        wbb_done_valid;
-  tsp_snp_done_t               wbb_done;
   logic                        dn_snp_valid;
   logic                        dn_snp_ready;
   tsp_dn_msg_t                 dn_snp;
@@ -599,6 +608,7 @@ module tsp_slice
       .lookup_line_i     (cam_line),
       .lookup_hit_o      (wbb_lookup_hit),
       .lookup_id_o       (wbb_lookup_id),
+      .lookup_snooped_o  (wbb_lookup_snooped),
       .retire_valid_o    (wbb_retire_valid),
       .retire_id_o       (wbb_retire_id),
       .snp_valid_o       (wbb_snp_valid),

@@ -35,8 +35,11 @@ module tsp_slice_pipe_tag
     input  logic                           replay_cam_hit_i,
     input  logic                           wbb_hit_i,
     input  tsp_wbb_id_t                    wbb_id_i,
+    input  logic                           wbb_snooped_i,
     input  logic                           wbb_retire_valid_i,
     input  tsp_wbb_id_t                    wbb_retire_id_i,
+    input  logic                           wbb_snoop_done_valid_i,
+    input  tsp_wbb_id_t                    wbb_snoop_done_id_i,
     input  logic                           epoch_valid_i,
     // ways held by the page filter
     input  logic            [NUM_WAYS-1:0] exclude_i,
@@ -134,12 +137,14 @@ module tsp_slice_pipe_tag
   assign cam_set_o      = line_set(t2_op_q.line);
   assign cam_line_o     = t2_op_q.line;
 
-  // T2 results, registered into T3. A WBB entry that retires while the op is
-  // between its lookup and its enqueue still counts as retired.
+  // T2 results, registered into T3. A WBB entry that retires, or ends its
+  // back-invalidation, while the op is between its lookup and its enqueue
+  // still counts as retired or snooped.
   logic                        set_wait_q;
   logic                        wbb_hit_q;
   tsp_wbb_id_t                 wbb_id_q;
   logic                        wbb_met_q;
+  logic                        wbb_snooped_q;
   logic                        epoch_valid_q;
   logic         [NUM_WAYS-1:0] owner_valid_q;
   tsp_mshr_id_t [NUM_WAYS-1:0] owner_id_q;
@@ -150,6 +155,7 @@ module tsp_slice_pipe_tag
       wbb_hit_q     <= 1'b0;
       wbb_id_q      <= '0;
       wbb_met_q     <= 1'b0;
+      wbb_snooped_q <= 1'b0;
       epoch_valid_q <= 1'b0;
       owner_valid_q <= '0;
       owner_id_q    <= '0;
@@ -158,6 +164,8 @@ module tsp_slice_pipe_tag
       wbb_hit_q     <= wbb_hit_i;
       wbb_id_q      <= wbb_id_i;
       wbb_met_q     <= wbb_hit_i && wbb_retire_valid_i && wbb_retire_id_i == wbb_id_i;
+      wbb_snooped_q <= wbb_hit_i && (wbb_snooped_i ||
+                                     (wbb_snoop_done_valid_i && wbb_snoop_done_id_i == wbb_id_i));
       epoch_valid_q <= epoch_valid_i && !snapshot_i;
       owner_valid_q <= way_owner_valid_i;
       owner_id_q    <= way_owner_id_i;
@@ -323,8 +331,11 @@ module tsp_slice_pipe_tag
       .wbb_hit_i          (wbb_hit_q),
       .wbb_id_i           (wbb_id_q),
       .wbb_met_i          (wbb_met_q),
+      .wbb_snooped_i      (wbb_snooped_q),
       .wbb_retire_valid_i (wbb_retire_valid_i),
       .wbb_retire_id_i    (wbb_retire_id_i),
+      .wbb_snoop_done_valid_i(wbb_snoop_done_valid_i),
+      .wbb_snoop_done_id_i(wbb_snoop_done_id_i),
       .epoch_valid_i      (epoch_valid_q),
       .owner_valid_i      (owner_valid_q),
       .owner_id_i         (owner_id_q),

@@ -27,8 +27,11 @@ module tsp_slice_tag_decide
     input  logic                           wbb_hit_i,
     input  tsp_wbb_id_t                    wbb_id_i,
     input  logic                           wbb_met_i,
+    input  logic                           wbb_snooped_i,
     input  logic                           wbb_retire_valid_i,
     input  tsp_wbb_id_t                    wbb_retire_id_i,
+    input  logic                           wbb_snoop_done_valid_i,
+    input  tsp_wbb_id_t                    wbb_snoop_done_id_i,
     input  logic                           epoch_valid_i,
     input  logic            [NUM_WAYS-1:0] owner_valid_i,
     input  tsp_mshr_id_t    [NUM_WAYS-1:0] owner_id_i,
@@ -85,6 +88,7 @@ module tsp_slice_tag_decide
   tsp_core_vec_t others;
   logic          owner_other;
   logic          is_sharer;
+  logic          snooped;
   tsp_mshr_id_t  hit_owner_id;
   tsp_mshr_id_t  victim_owner_id;
 
@@ -95,6 +99,8 @@ module tsp_slice_tag_decide
   assign others      = hit_entry_i.sharers & ~src_bit;
   assign owner_other = hit_entry_i.owner_valid && hit_entry_i.owner != op_i.src;
   assign is_sharer   = hit_entry_i.sharers[op_i.src];
+  assign snooped     = wbb_snooped_i ||
+                       (wbb_snoop_done_valid_i && wbb_snoop_done_id_i == wbb_id_i);
 
   always_comb begin
     hit_owner_id    = '0;
@@ -114,6 +120,7 @@ module tsp_slice_tag_decide
   logic            lookup_kind;
   logic            count_now;
   logic            needs_alloc;
+  logic            release_miss;
   logic            fetch;
   logic            snp_inv;
   tsp_core_vec_t   snp_targets;
@@ -132,6 +139,7 @@ module tsp_slice_tag_decide
     action       = ACT_NONE;
     reserve_wait = 1'b0;
     needs_alloc  = 1'b0;
+    release_miss = 1'b0;
     fetch        = 1'b0;
     snp_inv      = 1'b0;
     snp_targets  = '0;
@@ -177,7 +185,8 @@ module tsp_slice_tag_decide
                   end
                 end
                 REQ_WRITEBACK, REQ_EVICT: begin
-                  action = ACT_DONE;
+                  action       = ACT_DONE;
+                  release_miss = !hit;
                 end
                 default: begin
                   // RdUnique, Upgrade (served as RdUnique when not a sharer)
@@ -220,13 +229,21 @@ module tsp_slice_tag_decide
             end
           endcase
 
-          if (needs_alloc) begin
-            if (wbb_hit_i) begin
-              action   = ACT_WAIT;
-              dep.kind = DEP_WBB;
-              dep.id   = MSHR_ID_W'(wbb_id_i);
-              dep.met  = wbb_met_i || (wbb_retire_valid_i && wbb_retire_id_i == wbb_id_i);
-            end else if (victim_entry_i.valid && victim_entry_i.busy) begin
+          // A WriteBack or Evict whose line is a victim in the writeback buffer
+          // waits until every answer of the victim's back-invalidation is in.
+          // Its Ack could otherwise reach the core ahead of the SnpInv, which
+          // then finds the core's writeback buffer empty and returns no data.
+          if (release_miss && wbb_hit_i && !snooped) begin
+            action   = ACT_WAIT;
+            dep.kind = DEP_WBB_SNOOP;
+            dep.id   = MSHR_ID_W'(wbb_id_i);
+          end else if (needs_alloc && wbb_hit_i) begin
+            action   = ACT_WAIT;
+            dep.kind = DEP_WBB;
+            dep.id   = MSHR_ID_W'(wbb_id_i);
+            dep.met  = wbb_met_i || (wbb_retire_valid_i && wbb_retire_id_i == wbb_id_i);
+          end else if (needs_alloc) begin
+            if (victim_entry_i.valid && victim_entry_i.busy) begin
               action   = ACT_WAIT;
               dep.kind = DEP_MSHR;
               dep.id   = victim_owner_id;

@@ -27,6 +27,7 @@ module tsp_wbb
     input  tsp_line_t                     lookup_line_i,
     output logic                          lookup_hit_o,
     output tsp_wbb_id_t                   lookup_id_o,
+    output logic                          lookup_snooped_o,
     // entry freed
     output logic                          retire_valid_o,
     output tsp_wbb_id_t                   retire_id_o,
@@ -291,6 +292,9 @@ module tsp_wbb
   end
 
   assign lookup_hit_o = |lookup_match;
+
+  // the matched entry has every answer of its back-invalidation
+  assign lookup_snooped_o = |(lookup_match & ~snp_wait_q);
 
   // ==========================================================================
   // Back-invalidation

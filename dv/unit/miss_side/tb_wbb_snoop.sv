@@ -61,6 +61,7 @@ module tb_wbb_snoop;
   tsp_line_t                     lookup_line;
   logic                          lookup_hit;
   tsp_wbb_id_t                   lookup_id;
+  logic                          lookup_snooped;
   logic                          retire_valid;
   tsp_wbb_id_t                   retire_id;
   logic                          wbb_snp_valid;
@@ -106,6 +107,7 @@ module tb_wbb_snoop;
       .lookup_line_i     (lookup_line),
       .lookup_hit_o      (lookup_hit),
       .lookup_id_o       (lookup_id),
+      .lookup_snooped_o  (lookup_snooped),
       .retire_valid_o    (retire_valid),
       .retire_id_o       (retire_id),
       .snp_valid_o       (wbb_snp_valid),
@@ -180,6 +182,7 @@ module tb_wbb_snoop;
     tsp_poison_t    llc_poison;
     bit             write_expected;
     bit             write_seen;
+    bit             snooped;         // every answer of the back-invalidation is in
     bit             rsp_given;
     bit             err;
     int             last_hit_cycle;
@@ -228,6 +231,7 @@ module tb_wbb_snoop;
     e.llc_poison = '0;
     e.write_expected = 1'b0;
     e.write_seen = 1'b0;
+    e.snooped = 1'b0;
     e.rsp_given = 1'b0;
     e.err = 1'b0;
     e.last_hit_cycle = -10;
@@ -251,6 +255,9 @@ module tb_wbb_snoop;
   int           precedence_seen;
   int           immediate_seen;
   int           again_seen;
+  int           snooped_seen[2];
+  bit           took_done;
+  tsp_wbb_id_t  took_done_id;
   int           err_seen;
   int           resets_done;
   int           allocs_before_reset;
@@ -320,6 +327,7 @@ module tb_wbb_snoop;
   tsp_mem_wr_req_t took_mem_wr_req;
 
   task automatic book_transfers();
+    if (took_done) entries[took_done_id].snooped = 1'b1;
     if (took_alloc) begin
       entry_t e;
       e = empty_entry();
@@ -330,6 +338,7 @@ module tb_wbb_snoop;
       e.llc_data = random_data();
       e.llc_poison = random_poison();
       e.write_expected = took_alloc_req.dirty || took_l1_dirty;
+      e.snooped = (took_alloc_snoop.targets == '0);
       e.last_hit_cycle = -10;
       // the victim data follows three cycles later in the pipeline; later
       // arrivals check that snoop data keeps precedence
@@ -650,7 +659,15 @@ module tb_wbb_snoop;
     end else if (any_match < 0) begin
       check(!lookup_hit, "lookup hit a line with no entry");
     end
+    if (live_match >= 0) begin
+      check(lookup_snooped == entries[live_match].snooped, $sformatf(
+            "lookup of entry %0d: snooped %0b, expected %0b", live_match, lookup_snooped,
+            entries[live_match].snooped));
+      snooped_seen[entries[live_match].snooped]++;
+    end
     if (lookup_hit) entries[lookup_id].last_hit_cycle = cycle;
+    took_done = wbb_done_valid;
+    took_done_id = tsp_wbb_id_t'(wbb_done.id);
 
     took_alloc = alloc_valid && free_valid;
     took_alloc_id = free_id;
@@ -698,6 +715,7 @@ module tb_wbb_snoop;
     took_mshr = 0;
     took_snp = 0;
     took_mem_wr = 0;
+    took_done = 1'b0;
     looked_hit = 1'b1;
     alloc_before = 1'b0;
     check(!mshr_done_valid && !retire_valid && !fault_valid && !mem_wr_valid && !snp_valid,
@@ -731,6 +749,8 @@ module tb_wbb_snoop;
     precedence_seen = 0;
     immediate_seen = 0;
     again_seen = 0;
+    snooped_seen = '{0, 0};
+    took_done = 1'b0;
     looked_line = '0;
     looked_hit = 1'b1;
     alloc_before = 1'b0;
@@ -806,9 +826,13 @@ module tb_wbb_snoop;
     check(precedence_seen > 0, "snoop data arrived before late victim data at least once");
     check(immediate_seen > 0, "a victim with nothing to do was retired");
     check(again_seen > 0, "a line was allocated again while its old entry waited to retire");
+    check(snooped_seen[0] > 0 && snooped_seen[1] > 0,
+          "lookups hit entries both before and after their back-invalidation ended");
     check(err_seen > 0, "a write error was returned");
     check(resets_done == 1 && allocs_before_reset > 0, "reset came in the middle of traffic");
     $display("allocations of a line whose old entry was still held: %0d", again_seen);
+    $display("lookup hits before and after the back-invalidation ended: %0d, %0d", snooped_seen[0],
+             snooped_seen[1]);
     $display("after the reset: allocations %0d, retirements %0d, MSHR snoops %0d done %0d; %s %0d",
              allocs_total, retires_total, mshr_total, mshr_done_total, "memory writes in all",
              writes_total);
