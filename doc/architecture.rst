@@ -383,6 +383,7 @@ When the snoop or the fetch completes, the request replays, so a snooping hit ta
 
 A request that meets a busy way, an active MSHR or a writeback entry of its line waits in the replay queue.
 It is replayed when that entry retires.
+A ``WriteBack`` or ``Evict`` that meets a writeback entry of its line waits only until the entry's back-invalidation has all its answers (``DEP_WBB_SNOOP``), because its ``Ack`` must not reach the core ahead of the ``SnpInv``, while the memory write does not concern it.
 The queue offers the oldest woken request from a register, and the offer holds until the arbiter's two-entry stage takes it, as every valid/ready offer in the design must.
 A request that wakes while an offer waits goes after that offer, and requests of one set always leave in age order, because a request is eligible only when no older request of its set is held.
 Replacement state and the hit or miss classification are updated at the first lookup only.

@@ -234,7 +234,7 @@ A granted E line may be written by the core without telling the slice.
 A miss chooses a victim way.
 A victim that is dirty or has sharers is moved to the writeback buffer, which sends ``SnpInv`` to every sharer (back-invalidation), takes the newest dirty data and writes memory if the line is dirty.
 No memory read of a line is issued while a writeback of that line has not received its write response.
-A ``WriteBack`` or ``Evict`` whose line still has a writeback entry waits until that entry is freed and is then served by the table above, so the back-invalidation reaches the core ahead of the ``Ack``.
+A ``WriteBack`` or ``Evict`` whose line still has a writeback entry waits until every target of that entry's back-invalidation has answered, and is then served by the table above, so the ``SnpInv`` reaches the core ahead of the ``Ack``.
 
 Replacement and classification
 ------------------------------
