@@ -83,6 +83,11 @@ isolation          1            A victim's hits and misses do not depend on aggr
 rand_hot           1, 2         Many cores on few lines, long mesh delays and heavy backpressure
 dn_stall           1, 2         Loads, stores and evictions of 16 cores on 20 pages of one slice with DN ready
                                 held low for 8 to 60 cycles at a time, every response and snoop checked
+wb_victim_race     1, 2         An owner's WriteBack of an M line and another core's miss that evicts the line,
+                                the miss accepted from 32 cycles before the WriteBack to 16 after it, with DN held
+                                and up to 20 hits waiting in the slice: a victim SnpInv that crosses the WriteBack
+                                reaches the owner before its Ack, memory holds the stored data once the line has
+                                left the cache, and another core reads it back (known issue)
 dma                1, 2         I/O reads and writes coherent with L1 copies, partial writes, same-ID order, refused bursts
 rand_dma           1, 2         I/O reads and writes among core traffic on the same lines
 dma_rd_wr_pages    1, 2         150 I/O bursts with a read and a write open together on two pages of two slices,
@@ -118,6 +123,11 @@ Plusarg             Effect
 
 In ``dn_stall`` a stall of 8 to 60 cycles on ``mesh_dn_ready_i`` starts with a chance of 0.04 in every cycle of a slice without one.
 The 16 cores keep up to six requests open each on 8 lines of each of 20 pages in one color of slice 6, so that each of the 8 sets holds more lines than ways.
+
+Each case of ``wb_victim_race`` starts from a fresh set of slice 6 whose 16 ways are filled so that the next miss evicts the owner's line.
+The owner's WriteBack and the miss are held on the mesh and let go at chosen cycles, and the log gives, for each group of cases, the offsets at which a case failed.
+``+RACE_TRACE`` logs the port messages of every case whose miss is accepted first.
+The test is listed as a known issue in ``dv/tests/tests.list`` and does not fail ``make test``.
 
 Errors, Resources and Reset
 ---------------------------

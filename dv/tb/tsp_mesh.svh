@@ -38,6 +38,8 @@ class tsp_mesh;
   bit          dn_hold[NUM_CORES][NUM_SLICES];
   bit          req_hold[NUM_SLICES][NUM_CORES];
   bit          srsp_hold[NUM_SLICES][NUM_CORES];
+  // a held DN port keeps its ready low
+  bit          dn_port_hold[NUM_SLICES];
 
   // --------------------------------------------------------------------------
   // In flight, in order per (core, slice, channel)
@@ -99,6 +101,7 @@ class tsp_mesh;
       srsp_valid[s] = 1'b0;
       dn_waiting[s] = 1'b0;
       dn_stall_left[s] = 0;
+      dn_port_hold[s] = 1'b0;
       req_fire[s] = 1'b0;
       srsp_fire[s] = 1'b0;
       dn_fire[s] = 1'b0;
@@ -250,7 +253,7 @@ class tsp_mesh;
         dn_stall_left[s] = $urandom_range(dn_stall_max, dn_stall_min);
         dn_stalls[s]++;
       end
-      dn_ready[s] = dn_stall_left[s] == 0 && !(dn_bp_pct != 0 && dn_bp_slice_mask[s] && $urandom_range(99) < dn_bp_pct);
+      dn_ready[s] = !dn_port_hold[s] && dn_stall_left[s] == 0 && !(dn_bp_pct != 0 && dn_bp_slice_mask[s] && $urandom_range(99) < dn_bp_pct);
       vif.mesh_req_valid[s] = req_valid[s];
       if (req_valid[s]) vif.mesh_req[s] = req_q[s][req_core[s]][0].msg;
       vif.mesh_srsp_valid[s] = srsp_valid[s];

@@ -2616,6 +2616,7 @@ package tsp_tests_pkg;
   `include "tsp_mig_rule_tests.svh"
   `include "tsp_stall_tests.svh"
   `include "tsp_edge_tests.svh"
+  `include "tsp_race_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -2662,6 +2663,7 @@ package tsp_tests_pkg;
         if (t == null) t = create_rule_test(name, env);
         if (t == null) t = create_stall_test(name, env);
         if (t == null) t = create_edge_test(name, env);
+        if (t == null) t = create_race_test(name, env);
         return t;
       end
     endcase
