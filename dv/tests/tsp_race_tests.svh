@@ -200,20 +200,24 @@
       end
     endfunction
 
+    function string signed_text(int value);
+      return value < 0 ? $sformatf("%0d", value) : $sformatf("+%0d", value);
+    endfunction
+
     function string group_of(race_case_t c);
-      if (c.background != 0) return $sformatf("%s, %0d hits ahead, DN held to %+0d", c.variant, c.background, c.hold_to);
+      if (c.background != 0) return $sformatf("%s, %0d hits ahead, DN held to %s", c.variant, c.background, signed_text(c.hold_to));
       if (c.hold_from < c.hold_to) return $sformatf("%s, DN held over [%0d,%0d)", c.variant, c.hold_from, c.hold_to);
       return c.variant;
     endfunction
 
     function void build_cases();
-      int far[] = '{-32, -24, -16, -12, -8, -6, -5};
+      int early[] = '{-32, -24, -16, -12, -8, -6, -5};
       int hold[5][2] = '{'{-4, 12}, '{0, 8}, '{2, 16}, '{4, 30}, '{8, 40}};
       int unsigned fill[9] = '{4, 6, 8, 10, 12, 14, 15, 16, 20};
       int release_at[3] = '{0, 8, 16};
 
       // no stall, and the SnpInv crossing a WriteBack held on the mesh
-      foreach (far[i]) add("plain", far[i], 0, 0, 0);
+      foreach (early[i]) add("plain", early[i], 0, 0, 0);
       for (int d = -4; d <= 16; d++) add("plain", d, 0, 0, 0);
 
       // DN held around the Ack
@@ -223,7 +227,7 @@
       // hits queued in the held egress ahead of the pair
       foreach (fill[f])
         foreach (release_at[r]) begin
-          for (int i = 2; i < far.size(); i++) add("egress_full", far[i], fill[f], -int'(Lead), release_at[r]);
+          for (int i = 2; i < early.size(); i++) add("egress_full", early[i], fill[f], -int'(Lead), release_at[r]);
           for (int d = -4; d <= 16; d++) add("egress_full", d, fill[f], -int'(Lead), release_at[r]);
         end
     endfunction
@@ -263,7 +267,7 @@
         RACE_SRSP: what = $sformatf("SRSP core %0d tag %h %s", e.core, e.tag, e.has_data ? "with data" : "without data");
         default:   what = $sformatf("AW PA line %h", e.pa);
       endcase
-      return $sformatf("%+0d %s", e.cycle - base, what);
+      return $sformatf("%s %s", signed_text(int'(e.cycle - base)), what);
     endfunction
 
     task run_case(int unsigned index, race_case_t c);
@@ -290,7 +294,7 @@
       miss_pa = case_line(index, MissPage);
       owned = env.model.name_of(pa);
       missing = env.model.name_of(miss_pa);
-      what = $sformatf("%s case %0d (miss %+0d, %0d hits ahead, DN held [%0d,%0d))", c.variant, index, c.offset,
+      what = $sformatf("%s case %0d (miss %s, %0d hits ahead, DN held [%0d,%0d))", c.variant, index, signed_text(c.offset),
                        c.background, c.hold_from, c.hold_to);
       failed_before = tsp_log::failed;
 
@@ -410,7 +414,7 @@
           if (e.kind == RACE_DN && !dn_is_snoop(tsp_dn_op_e'(e.op)) &&
               (e.target & ~tsp_core_vec_t'((1 << Owner) | (1 << Evictor))) != '0)
             continue;
-          if (e.kind == RACE_DN && dn_is_snoop(tsp_dn_op_e'(e.op)) && !(e.line inside {owned, missing})) continue;
+          if (e.kind == RACE_DN && dn_is_snoop(tsp_dn_op_e'(e.op)) && e.line != owned && e.line != missing) continue;
           if (e.kind == RACE_AW && e.pa != pa && e.pa != miss_pa) continue;
           tsp_log::info({"    ", event_text(e, base, owned, missing)});
         end
