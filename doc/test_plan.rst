@@ -87,7 +87,7 @@ wb_victim_race     1, 2         An owner's WriteBack of an M line and another co
                                 the miss accepted from 32 cycles before the WriteBack to 16 after it, with DN held
                                 and up to 20 hits waiting in the slice: a victim SnpInv that crosses the WriteBack
                                 reaches the owner before its Ack, memory holds the stored data once the line has
-                                left the cache, and another core reads it back (known issue)
+                                left the cache, and another core reads it back
 dma                1, 2         I/O reads and writes coherent with L1 copies, partial writes, same-ID order, refused bursts
 rand_dma           1, 2         I/O reads and writes among core traffic on the same lines
 dma_rd_wr_pages    1, 2         150 I/O bursts with a read and a write open together on two pages of two slices,
@@ -127,7 +127,6 @@ The 16 cores keep up to six requests open each on 8 lines of each of 20 pages in
 Each case of ``wb_victim_race`` starts from a fresh set of slice 6 whose 16 ways are filled so that the next miss evicts the owner's line.
 The owner's WriteBack and the miss are held on the mesh and let go at chosen cycles, and the log gives, for each group of cases, the offsets at which a case failed.
 ``+RACE_TRACE`` logs the port messages of every case whose miss is accepted first.
-The test is listed as a known issue in ``dv/tests/tests.list`` and does not fail ``make test``.
 
 Errors, Resources and Reset
 ---------------------------
