@@ -334,8 +334,6 @@ module tsp_slice_pipe_tag
       .wbb_snooped_i      (wbb_snooped_q),
       .wbb_retire_valid_i (wbb_retire_valid_i),
       .wbb_retire_id_i    (wbb_retire_id_i),
-      .wbb_snoop_done_valid_i(wbb_snoop_done_valid_i),
-      .wbb_snoop_done_id_i(wbb_snoop_done_id_i),
       .epoch_valid_i      (epoch_valid_q),
       .owner_valid_i      (owner_valid_q),
       .owner_id_i         (owner_id_q),

@@ -30,8 +30,6 @@ module tsp_slice_tag_decide
     input  logic                           wbb_snooped_i,
     input  logic                           wbb_retire_valid_i,
     input  tsp_wbb_id_t                    wbb_retire_id_i,
-    input  logic                           wbb_snoop_done_valid_i,
-    input  tsp_wbb_id_t                    wbb_snoop_done_id_i,
     input  logic                           epoch_valid_i,
     input  logic            [NUM_WAYS-1:0] owner_valid_i,
     input  tsp_mshr_id_t    [NUM_WAYS-1:0] owner_id_i,
@@ -88,7 +86,6 @@ module tsp_slice_tag_decide
   tsp_core_vec_t others;
   logic          owner_other;
   logic          is_sharer;
-  logic          snooped;
   tsp_mshr_id_t  hit_owner_id;
   tsp_mshr_id_t  victim_owner_id;
 
@@ -99,8 +96,6 @@ module tsp_slice_tag_decide
   assign others      = hit_entry_i.sharers & ~src_bit;
   assign owner_other = hit_entry_i.owner_valid && hit_entry_i.owner != op_i.src;
   assign is_sharer   = hit_entry_i.sharers[op_i.src];
-  assign snooped     = wbb_snooped_i ||
-                       (wbb_snoop_done_valid_i && wbb_snoop_done_id_i == wbb_id_i);
 
   always_comb begin
     hit_owner_id    = '0;
@@ -233,7 +228,9 @@ module tsp_slice_tag_decide
           // waits until every answer of the victim's back-invalidation is in.
           // Its Ack could otherwise reach the core ahead of the SnpInv, which
           // then finds the core's writeback buffer empty and returns no data.
-          if (release_miss && wbb_hit_i && !snooped) begin
+          // A snoop that completes in T3 is left to the replay queue's wakeup
+          // in the enqueue cycle, to keep the snoop engine off the T3 decision.
+          if (release_miss && wbb_hit_i && !wbb_snooped_i) begin
             action   = ACT_WAIT;
             dep.kind = DEP_WBB_SNOOP;
             dep.id   = MSHR_ID_W'(wbb_id_i);
