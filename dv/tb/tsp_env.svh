@@ -286,6 +286,21 @@ class tsp_env;
     end
   endtask
 
+  // Waits for the operations that the test queued on core c, while its
+  // random traffic may go on: a core that draws new operations need never
+  // be idle.
+  task wait_test_ops(int unsigned c, longint limit = 20000);
+    longint start;
+    start = tsp_log::cycle;
+    while (!cores[c].test_ops_done()) begin
+      @(negedge vif.clk);
+      if (tsp_log::cycle - start > limit) begin
+        tsp_log::fail($sformatf("core %0d did not finish the operations of the test", c));
+        break;
+      end
+    end
+  endtask
+
   task wait_dma(longint limit = 20000);
     longint start;
     start = tsp_log::cycle;
@@ -306,6 +321,7 @@ class tsp_env;
     op.kind = kind;
     op.pa = pa;
     op.word = word;
+    op.from_test = 1'b1;
     cores[c].ops.push_back(op);
   endfunction
 

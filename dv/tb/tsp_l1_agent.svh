@@ -8,6 +8,7 @@ typedef struct {
   tsp_core_op_e kind;
   tsp_pa_line_t pa;
   int unsigned  word;
+  bit           from_test;  // queued by the test, not drawn by the random traffic
 } tsp_core_op_t;
 
 class tsp_l1_line;
@@ -27,6 +28,7 @@ class tsp_miss;
   int unsigned  word;
   longint       issued;
   tsp_req_msg_t msg;
+  bit           for_test;  // sent while a test's operation was tried
 endclass
 
 typedef struct {
@@ -89,6 +91,8 @@ class tsp_l1_agent;
   tsp_miss         retry_q[$];
   longint          retry_at[$];
   tsp_rename_due_t rename_q[$];
+  // set while the operation at the head of ops comes from the test
+  bit              trying_test_op;
 
   // to the mesh
   tsp_req_item_t   req_out[$];
@@ -135,6 +139,15 @@ class tsp_l1_agent;
     return ops.size() == 0 && miss.num() == 0 && retry_q.size() == 0 && req_out.size() == 0 && rename_q.size() == 0;
   endfunction
 
+  // Every operation that the test queued is done, with each request sent
+  // for it (TtLookup, eviction for room, the miss itself) answered. Random
+  // traffic may still be open.
+  function bit test_ops_done();
+    foreach (ops[i]) if (ops[i].from_test) return 1'b0;
+    foreach (miss[t]) if (miss[t].for_test) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function int unsigned outstanding();
     return miss.num();
   endfunction
@@ -179,6 +192,7 @@ class tsp_l1_agent;
     m.store = store;
     m.word = word;
     m.issued = tsp_log::cycle;
+    m.for_test = trying_test_op;
     m.msg = '0;
     m.msg.op = op;
     m.msg.src = tsp_core_id_t'(id);
@@ -337,10 +351,15 @@ class tsp_l1_agent;
       op.pa = pool[$urandom_range(pool.size() - 1)];
       op.kind = ($urandom_range(99) < store_pct) ? CORE_STORE : CORE_LOAD;
       op.word = $urandom_range(WORDS_PER_LINE - 1);
+      op.from_test = 1'b0;
       ops.push_back(op);
     end
 
-    if (ops.size() > 0 && try_op(ops[0])) void'(ops.pop_front());
+    if (ops.size() > 0) begin
+      trying_test_op = ops[0].from_test;
+      if (try_op(ops[0])) void'(ops.pop_front());
+      trying_test_op = 1'b0;
+    end
   endfunction
 
   // --------------------------------------------------------------------------

@@ -1376,7 +1376,9 @@ package tsp_tests_pkg;
                      "request waiting since the first cycle after reset was not accepted when initialization ended");
       tsp_log::check(env.early_valids == 0, $sformatf("%0d cycles with a valid raised during initialization", env.early_valids));
       env.mesh.hop_latency = 1;
-      env.wait_core(0);
+      // Every core's random traffic goes on from the release, so core 0 is
+      // seldom idle: only the load above is waited for.
+      env.wait_test_ops(0);
 
       // the line whose read was dropped is read again through the MSHRs that reset freed
       env.core_op(1, CORE_LOAD, held);
