@@ -428,11 +428,13 @@ wbb_snoop       1, 2, 3      Writeback buffer and snoop engine: back-invalidatio
 color_mon       1, 2, 3      Counting rules of the color monitor against a model: the snapshot cycle, epoch-valid
                              flops, allocation and eviction in one event, lost ways of three partitions, saturation
                              and reset in traffic
-egress          1, 2, 3      DN order and fields of responses, snoops and TT answers, at least 0.9 responses per
-                             cycle, backpressure and reset with messages queued, with the credit taken a cycle
-                             ahead for 8 stages from T1 to E, and DN stalls under an issue in every cycle with side
-                             writes at each cycle of the fill, which must reach a side write at the last slot
-                             above a reserve of 10 followed by an issue that takes the last free slot
+egress          1, 2, 3      DN order and fields of responses, snoops, TT answers (with Retry and Error), ingress
+                             Errors and the page filter's Retry and SnpRename, at least 0.9 responses per cycle,
+                             backpressure and reset with messages queued, with the credit taken a cycle ahead for
+                             8 stages from T1 to E, and DN stalls under an issue in every cycle with side writes
+                             of each writer and of all four at each cycle of the fill, which must reach a side
+                             write at the last slot above a reserve of 10 followed by an issue that takes the last
+                             free slot
 page_filter     see below    Holds, Retry answers, forwards, drains, victim exclusion and retirement of the page
                              filter against a model
 fault_merge     1, 2, 3      Records of every source in source order, drops counted once the FIFO is full,

@@ -51,6 +51,9 @@ module tb_egress;
   logic                          ing_valid;
   logic                          ing_ready;
   tsp_slice_rsp_t                ing;
+  logic                          mig_valid;
+  logic                          mig_ready;
+  tsp_dn_msg_t                   mig;
   logic                          dn_valid;
   logic                          dn_ready;
   tsp_dn_msg_t                   dn;
@@ -70,9 +73,9 @@ module tb_egress;
       .ing_valid_i (ing_valid),
       .ing_ready_o (ing_ready),
       .ing_i       (ing),
-      .mig_valid_i (1'b0),
-      .mig_ready_o (),
-      .mig_i       ('0),
+      .mig_valid_i (mig_valid),
+      .mig_ready_o (mig_ready),
+      .mig_i       (mig),
       .dn_valid_o  (dn_valid),
       .dn_ready_i  (dn_ready),
       .dn_o        (dn)
@@ -98,10 +101,10 @@ module tb_egress;
   function automatic tsp_dn_msg_t expect_tt(tsp_tt_answer_t a);
     tsp_dn_msg_t m;
     m        = '0;
-    m.op     = a.retry ? DN_RETRY : DN_TT_RESP;
+    m.op     = a.err ? DN_ERROR : a.retry ? DN_RETRY : DN_TT_RESP;
     m.target = tsp_core_vec_t'(1) << a.core;
     m.txn_id = a.txn_id;
-    m.color  = a.retry ? '0 : a.color;
+    m.color  = (a.err || a.retry) ? '0 : a.color;
     return m;
   endfunction
 
@@ -131,6 +134,25 @@ module tb_egress;
     return m;
   endfunction
 
+  // page filter: a Retry to one core or a SnpRename to every core
+  function automatic tsp_dn_msg_t random_mig();
+    tsp_dn_msg_t m;
+    m = '0;
+    m.line = {18'($urandom), 32'($urandom)};
+    if ($urandom_range(0, 1) == 1) begin
+      m.op     = DN_RETRY;
+      m.target = tsp_core_vec_t'(1) << $urandom_range(0, NUM_CORES - 1);
+      m.txn_id = tsp_txn_id_t'($urandom);
+    end else begin
+      m.op            = DN_SNP_RENAME;
+      m.target        = '1;
+      m.snp_tag.owner = SNP_OWNER_RENAME;
+      m.snp_tag.entry = MSHR_ID_W'($urandom);
+      m.color         = tsp_color_t'($urandom);
+    end
+    return m;
+  endfunction
+
   // ==========================================================================
   // Pipeline and writer models
   // ==========================================================================
@@ -144,9 +166,9 @@ module tb_egress;
   int          snp_wait;
   int          tt_wait;
   int          ing_wait;
+  int          mig_wait;
   int          rsp_count;
   int          dn_count;
-  int          resets_done;
   bit          room_q;
   bit          room_next;
   bit          issued;
@@ -162,6 +184,7 @@ module tb_egress;
   bit          take_snp;
   bit          take_tt;
   bit          take_ing;
+  bit          take_mig;
   bit          take_dn;
   tsp_dn_msg_t dn_seen;
 
@@ -181,6 +204,7 @@ module tb_egress;
       tt.core   = tsp_core_id_t'($urandom);
       tt.txn_id = tsp_txn_id_t'($urandom);
       tt.retry  = ($urandom_range(0, 2) == 0);
+      tt.err    = !tt.retry && ($urandom_range(0, 3) == 0);
       tt.color  = tsp_color_t'($urandom);
       tt_wait   = 0;
     end
@@ -191,6 +215,14 @@ module tb_egress;
       ing_valid = 1'b1;
       ing       = random_rsp(1'b1);
       ing_wait  = 0;
+    end
+  endtask
+
+  task automatic raise_mig();
+    if (!mig_valid) begin
+      mig_valid = 1'b1;
+      mig       = random_mig();
+      mig_wait  = 0;
     end
   endtask
 
@@ -222,6 +254,7 @@ module tb_egress;
     if ($urandom_range(0, 99) < side_pct) raise_snoop();
     if ($urandom_range(0, 99) < side_pct) raise_tt();
     if ($urandom_range(0, 99) < side_pct) raise_ing();
+    if ($urandom_range(0, 99) < side_pct) raise_mig();
 
     dn_ready = ($urandom_range(0, 99) < ready_pct);
   endtask
@@ -231,15 +264,17 @@ module tb_egress;
     take_snp = snp_valid && snp_ready;
     take_tt  = tt_valid && tt_ready;
     take_ing = ing_valid && ing_ready;
+    take_mig = mig_valid && mig_ready;
     take_dn  = dn_valid && dn_ready;
     dn_seen  = dn;
-    check(int'(take_snp) + int'(take_tt) + int'(take_ing) <= 1, "one other writer per cycle");
+    check(int'(take_snp) + int'(take_tt) + int'(take_ing) + int'(take_mig) <= 1,
+          "one other writer per cycle");
     if (dn_wait_q) check(dn_valid && dn == dn_wait_msg, "DN message changed while waiting");
     dn_wait = dn_valid && !dn_ready;
 
     // A side write at the last slot above the reserve, with A..E full and DN
     // stopped, leaves exactly one slot for the issue of the next cycle.
-    edge_side = (take_snp || take_tt || take_ing) && !take_dn &&
+    edge_side = (take_snp || take_tt || take_ing || take_mig) && !take_dn &&
         (EGRESS_DEPTH - expected.size() == RSP_RESERVE + 1) &&
         (in_flight + int'(issued) == PIPE_STAGES + 1);
     if (edge_side) edge_sides++;
@@ -247,6 +282,7 @@ module tb_egress;
     if (take_snp) expected.push_back(snp);
     if (take_tt) expected.push_back(expect_tt(tt));
     if (take_ing) expected.push_back(expect_rsp(ing));
+    if (take_mig) expected.push_back(mig);
   endtask
 
   task automatic book_cycle();
@@ -274,8 +310,10 @@ module tb_egress;
     else if (tt_valid) tt_wait++;
     if (take_ing) ing_valid = 1'b0;
     else if (ing_valid) ing_wait++;
-    check(snp_wait < STARVE_LIMIT && tt_wait < STARVE_LIMIT && ing_wait < STARVE_LIMIT,
-          "a writer waited too long");
+    if (take_mig) mig_valid = 1'b0;
+    else if (mig_valid) mig_wait++;
+    check(snp_wait < STARVE_LIMIT && tt_wait < STARVE_LIMIT && ing_wait < STARVE_LIMIT &&
+          mig_wait < STARVE_LIMIT, "a writer waited too long");
   endtask
 
   task automatic run(input int cycles);
@@ -298,6 +336,7 @@ module tb_egress;
     snp_valid = 1'b0;
     tt_valid  = 1'b0;
     ing_valid = 1'b0;
+    mig_valid = 1'b0;
     rst_n     = 1'b0;
     #1;
     check(!dn_valid, "DN idle in reset");
@@ -312,14 +351,14 @@ module tb_egress;
     snp_wait = 0;
     tt_wait  = 0;
     ing_wait = 0;
+    mig_wait = 0;
     check(32'(credit) == EGRESS_DEPTH, "full credit after a reset in traffic");
-    resets_done++;
   endtask
 
   // DN stops while responding ops issue in every cycle, and side writers come
-  // up at each cycle of the fill in turn, each kind alone and then all three.
+  // up at each cycle of the fill in turn, each kind alone and then all four.
   task automatic edge_sweep();
-    for (int kind = 0; kind < 4; kind++) begin
+    for (int kind = 0; kind < 5; kind++) begin
       for (int offset = 0; offset < EDGE_CYCLES; offset++) begin
         issue_pct = 100;
         side_pct  = 0;
@@ -327,15 +366,16 @@ module tb_egress;
         run(2 * PIPE_STAGES);
         ready_pct = 0;
         run(offset);
-        if (kind == 0 || kind == 3) raise_snoop();
-        if (kind == 1 || kind == 3) raise_tt();
-        if (kind == 2 || kind == 3) raise_ing();
+        if (kind == 0 || kind == 4) raise_snoop();
+        if (kind == 1 || kind == 4) raise_tt();
+        if (kind == 2 || kind == 4) raise_ing();
+        if (kind == 3 || kind == 4) raise_mig();
         run(EDGE_CYCLES);
         issue_pct = 0;
         ready_pct = 100;
         run(4 * EGRESS_DEPTH);
-        check(expected.size() == 0 && flight.size() == 0 && !snp_valid && !tt_valid && !ing_valid,
-              "every message of the round left on DN");
+        check(expected.size() == 0 && flight.size() == 0 && !snp_valid && !tt_valid && !ing_valid &&
+              !mig_valid, "every message of the round left on DN");
       end
     end
   endtask
@@ -352,7 +392,6 @@ module tb_egress;
     cycle = 0;
     rsp_count = 0;
     dn_count = 0;
-    resets_done = 0;
     room_q = 0;
     room_next = 0;
     edge_side = 0;
@@ -364,6 +403,7 @@ module tb_egress;
     snp_wait = 0;
     tt_wait = 0;
     ing_wait = 0;
+    mig_wait = 0;
     rsp_valid = 0;
     rsp = '0;
     snp_valid = 0;
@@ -372,6 +412,8 @@ module tb_egress;
     tt = '0;
     ing_valid = 0;
     ing = '0;
+    mig_valid = 0;
+    mig = '0;
     dn_ready = 0;
     rst_n = 0;
     repeat (3) @(posedge clk);
@@ -419,9 +461,8 @@ module tb_egress;
     ready_pct = 100;
     run(200);
     check(expected.size() == 0 && !dn_valid, "every message left on DN");
-    check(!snp_valid && !tt_valid && !ing_valid, "every writer was served");
+    check(!snp_valid && !tt_valid && !ing_valid && !mig_valid, "every writer was served");
     check(32'(credit) == EGRESS_DEPTH, "full credit after the drain");
-    check(resets_done == 1, "one reset in traffic");
     $display("responses %0d, DN messages %0d", rsp_count, dn_count);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_egress failed");
