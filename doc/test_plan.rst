@@ -387,8 +387,10 @@ dn_fill               1, 2        DN stopped for 100 cycles while read hits fill
                                   in every third cycle, and in each run one side message: a TT answer presented at
                                   each cycle of the stop, or an ingress Error, the SnpInv of a RdUnique hit or the
                                   back-invalidation of a miss's victim from each place of the REQ stream. Every
-                                  message leaves DN exactly once with the model's contents, and the log gives the
-                                  cycle and the responses ahead of each side message at egress
+                                  message leaves DN exactly once with the model's contents, each kind enters egress
+                                  at the last slot above the reserve of 10 beside a response while DN is stopped in
+                                  some run, and the log gives the cycle and the responses ahead of each side
+                                  message at its entry
 fwd_pair              1, 2        Two read hits of one set at every gap: first data within 12 cycles, with the older
                                   row taken as written, from the queue and after its drain
 fwd_drain_read        1, 2        A read in the cycle its set's row leaves the queue for the SRAM

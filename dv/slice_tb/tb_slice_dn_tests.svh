@@ -69,6 +69,9 @@
   localparam int unsigned DnDrain    = 1000;
   localparam int unsigned DnSideCore = 15;
   localparam int unsigned DnViolPart = 3;
+  // egress depth and the reserve for eight stages from T1 to E
+  localparam int unsigned DnEgressDepth = 16;
+  localparam int unsigned DnReserve     = 10;
 
   tsp_line_t dn_page[LINES_PER_PAGE];
   tsp_line_t dn_snoop_line;
@@ -76,20 +79,26 @@
   tsp_set_t  dn_victim_set;
   int        dn_victim_count;
 
-  // side message at the egress inputs, for the log of each run
+  // Entry of the side message into egress, for the log of each run. The
+  // edge is an entry at the last slot above the reserve beside a response
+  // while DN is stopped.
   bit     dn_probe_on;
   longint dn_probe_stop;
   int     dn_probe_rsp;
   longint dn_probe_side_cyc;
   int     dn_probe_side_rsp;
+  bit     dn_probe_edge;
 
   always @(posedge clk) begin
     if (rst_n && dn_probe_on) begin
       if (dn_probe_side_cyc < 0 &&
-          (dut.u_egress.tt_valid_i || dut.u_egress.ing_valid_i ||
+          ((dut.u_egress.tt_valid_i && dut.u_egress.tt_ready_o) ||
+           (dut.u_egress.ing_valid_i && dut.u_egress.ing_ready_o) ||
            (dut.u_egress.snp_valid_i && dut.u_egress.snp_ready_o))) begin
         dn_probe_side_cyc = cyc - dn_probe_stop;
         dn_probe_side_rsp = dn_probe_rsp;
+        dn_probe_edge     = !dn_ready && dut.u_egress.rsp_valid_i &&
+            (DnEgressDepth - int'(dut.u_egress.count_q) == DnReserve + 1);
       end
       if (dut.u_egress.rsp_valid_i) dn_probe_rsp++;
     end
@@ -165,6 +174,7 @@
     dn_probe_stop     = cyc;
     dn_probe_rsp      = 0;
     dn_probe_side_cyc = -1;
+    dn_probe_edge     = 1'b0;
     dn_probe_on       = 1'b1;
     start             = cyc;
     fork
@@ -238,7 +248,7 @@
 
     ok = (n_fail == fails_before);
     if (!ok || trace) begin
-      $display("dn_fill: %s pace %0d offset %2d: side message at egress in cycle %0d after the stop, behind %0d responses, %0d checks failed",
+      $display("dn_fill: %s pace %0d offset %2d: side message into egress in cycle %0d after the stop, behind %0d responses, %0d checks failed",
                side.name(), pace, offset, dn_probe_side_cyc, dn_probe_side_rsp, n_fail - fails_before);
     end
     if (!ok) return;
@@ -254,10 +264,12 @@
   endtask
 
   // The TT answer is swept over every cycle of the stop, the Error and the
-  // snoop over every place in the REQ stream.
+  // snoop over every place in the REQ stream. Each kind must enter egress at
+  // the edge in some run.
   task automatic test_dn_fill();
     int runs;
     int failed_runs;
+    int edge_runs[dn_side_e];
 
     quiet = 1'b1;
     dn_fill_setup();
@@ -267,6 +279,7 @@
       for (int side = DN_SIDE_TT; side <= DN_SIDE_VICTIM; side++) begin
         dn_side_e kind = dn_side_e'(side);
         int       offsets = (kind == DN_SIDE_TT) ? DnStopped : DnReads;
+        int       edges = 0;
         int       failed = 0;
         string    failed_at = "";
         string    entries = "";
@@ -275,6 +288,7 @@
           dn_fill_run(kind, offset, pace, runs, ok);
           runs++;
           entries = {entries, $sformatf(" %0d/%0d", dn_probe_side_cyc, dn_probe_side_rsp)};
+          if (dn_probe_edge) edges++;
           if (!ok) begin
             failed++;
             failed_at = {failed_at, $sformatf(" %0d", offset)};
@@ -282,16 +296,24 @@
           end
         end
         failed_runs += failed;
+        edge_runs[kind] = (edge_runs.exists(kind) ? edge_runs[kind] : 0) + edges;
         $display("dn_fill: %s, a read every %0d cycles, %0d offsets, failed at offsets:%s%s", kind.name(),
                  pace, offsets, failed == 0 ? " none" : failed_at,
                  failed < DnGiveUp ? "" : $sformatf(", the rest skipped after %0d failed runs", DnGiveUp));
         $display("dn_fill: %s, a read every %0d cycles, egress entry cycle after the stop / responses ahead, by offset:%s",
                  kind.name(), pace, entries);
+        $display("dn_fill: %s, a read every %0d cycles, %0d runs entered at the last slot above the reserve beside a response while DN was stopped",
+                 kind.name(), pace, edges);
       end
     end
     $display("dn_fill: %0d runs, %0d failed, %0d DN messages changed while waiting", runs, failed_runs,
              dn_hold_errors);
     check(failed_runs == 0, $sformatf("%0d of %0d runs failed", failed_runs, runs));
+    for (int side = DN_SIDE_TT; side <= DN_SIDE_VICTIM; side++) begin
+      check(edge_runs.exists(dn_side_e'(side)) && edge_runs[dn_side_e'(side)] > 0,
+            $sformatf("no %s run entered egress at the last slot above the reserve beside a response while DN was stopped",
+                      dn_side_e'(side).name()));
+    end
     wait_idle();
   endtask
 
