@@ -307,7 +307,8 @@ fault_names_line      1, 2        A line filled with every word poisoned logs no
                                   ``DATA_CE`` the same way
 usage_first_hit       1, 2        Usage of a one-word I/O write miss rises only at the read after it, an I/O write
                                   that snoops an M line counts once, and a hit that waits for a busy line counts in
-                                  its epoch, so the first hit after a snapshot during the wait counts again
+                                  its epoch, whose snapshot copy holds it, so the first hit after a snapshot during
+                                  the wait counts again
 reset_traffic         1, 2, 3     Reset asserted away from the clock edge in mid traffic, and a request presented
                                   through initialization and accepted in its first cycle
 tt_lookup             1           32 TtLookup requests passed to the translation table and answered with TtResp, with

@@ -1367,7 +1367,7 @@
     tsp_dn_msg_t  rsp;
     tsp_txn_id_t  miss_id;
     tsp_txn_id_t  busy_id;
-    longint       epoch_usage;
+    color_count_t snap;
 
     // a one-word I/O write miss fetches the line and merges on its replay,
     // so the read after it is the line's first hit
@@ -1400,14 +1400,21 @@
     repeat (10) @(posedge clk);
     check(!txns[txn_key(0, miss_id)].done, "testbench: the fill came before the busy hit");
     expect_counts(b, base, 1, 1, 1, "miss and a hit on the busy line");
-    epoch_usage = longint'(dut.u_color_mon.usage_q[color_b]);
     pulse_snapshot();
     repeat (5) @(posedge clk);
-    check(longint'(dut.u_color_mon.snap_usage_q[color_b]) == epoch_usage,
-          $sformatf("snapshot usage %0d, expected %0d", dut.u_color_mon.snap_usage_q[color_b],
-                    epoch_usage));
+
+    // the snapshot copy holds the epoch with the miss and the busy hit
+    snap.hits   = longint'(dut.u_color_mon.snap_hits_q[color_b]);
+    snap.misses = longint'(dut.u_color_mon.snap_misses_q[color_b]);
+    snap.usage  = longint'(dut.u_color_mon.snap_usage_q[color_b]);
+    check(snap.hits == base.hits + 1 && snap.misses == base.misses + 1 &&
+          snap.usage == base.usage + 1,
+          $sformatf("snapshot of color %0d: %0d hits, %0d misses and %0d usage, expected %0d, %0d and %0d",
+                    color_b, snap.hits, snap.misses, snap.usage, base.hits + 1, base.misses + 1,
+                    base.usage + 1));
     base = color_count(b);
-    check(base.usage == 0 && base.hits == 0, "epoch counters not cleared by the snapshot");
+    check(base.usage == 0 && base.hits == 0 && base.misses == 0,
+          "epoch counters not cleared by the snapshot");
     wait_rsp(0, miss_id, rsp);
     expect_rsp(rsp, DN_DATA, GRANT_E, "miss before the snapshot");
     wait_rsp(1, busy_id, rsp);
