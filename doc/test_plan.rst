@@ -455,8 +455,9 @@ ctrl            1            Register reset values and access types, unmapped ad
 mem_master      1            ID routing, addresses rebuilt from names, errors and poison under random backpressure,
                              and round-robin fairness of reads and writes when every slice always requests
 tt              1            The reset sweep, lookups, victim choice and SET_MOVING answers against a model, with
-                             SET_MOVING to the current color changing no row, one lookup per cycle, single and
-                             double errors in stored entries and random traffic from every port
+                             SET_MOVING to the current color changing no row and leaving TT_LOOKUP, a TtLookup and
+                             an I/O lookup without a moving mark, one lookup per cycle, single and double errors
+                             in stored entries and random traffic from every port
 slice_smoke     1            A directed sequence from a miss to a writeback through the slice, I/O reads and
                              writes, a memory error, a partition violation, a busy victim, ECC, hit latency and
                              rate, and usage, with every control output known after reset

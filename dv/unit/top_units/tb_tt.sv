@@ -762,6 +762,38 @@ module tb_tt;
   endtask
 `endif
 
+  // SET_MOVING to the page's current color answers that color with ok clear,
+  // writes no row, and leaves every lookup without a moving mark
+  task automatic expect_same_color(input tsp_pa_page_t page, input tsp_color_t current,
+                                   input bit present, input string what);
+    tsp_tt_update_rsp_t  rsp;
+    bit                  flag;
+    tsp_color_t          color;
+`ifndef TSP_GATE_LEVEL
+    logic [ROW_BITS-1:0] saved;
+    repeat (2) @(posedge clk);
+    saved = ram_row(page[9:0]);
+`endif
+    do_update(TT_UPD_SET_MOVING, page, current, rsp);
+    check(!rsp.ok && !rsp.busy && !rsp.err && rsp.color == current, $sformatf(
+          "SET_MOVING to the current color of a page %s: ok %0d busy %0d err %0d color %h",
+          what, rsp.ok, rsp.busy, rsp.err, rsp.color));
+    do_cmd(1'b0, page, 1'b0, flag, color);
+    check(flag == present && !last_cmd_moving && !last_cmd_err && color == current, $sformatf(
+          "TT_LOOKUP after SET_MOVING to the current color of a page %s", what));
+    do_core(10, page, flag, color);
+    check(!flag && !last_core_err && color == current, $sformatf(
+          "TtLookup after SET_MOVING to the current color of a page %s", what));
+    do_io(page, flag, color);
+    check(!flag && !last_io_err && color == current, $sformatf(
+          "I/O lookup after SET_MOVING to the current color of a page %s", what));
+`ifndef TSP_GATE_LEVEL
+    repeat (2) @(posedge clk);
+    check(ram_row(page[9:0]) == saved, $sformatf(
+          "row written by SET_MOVING to the current color of a page %s", what));
+`endif
+  endtask
+
   // stop the random drivers once every waiting request is taken
   task automatic drain();
     request_percent = 0;
@@ -1029,40 +1061,11 @@ module tb_tt;
     // ------------------------------------------------------------------------
     // without an entry, original color 9A, in a set with free ways
     page_a = make_page(26'h11E_0D9A, 10'h19A);
-`ifndef TSP_GATE_LEVEL
-    repeat (2) @(posedge clk);
-    saved_row = ram_row(10'h19A);
-`endif
-    do_update(TT_UPD_SET_MOVING, page_a, 8'h9A, rsp);
-    check(!rsp.ok && !rsp.busy && !rsp.err && rsp.color == 8'h9A,
-          "SET_MOVING to the original color of a page without an entry changes nothing");
-    do_cmd(1'b0, page_a, 1'b0, flag, color);
-    check(!flag && !last_cmd_moving && color == 8'h9A,
-          "no entry after SET_MOVING to the original color");
-    do_core(10, page_a, flag, color);
-    check(!flag && color == 8'h9A, "TtLookup after SET_MOVING to the original color");
-`ifndef TSP_GATE_LEVEL
-    repeat (2) @(posedge clk);
-    check(ram_row(10'h19A) == saved_row, "row written by SET_MOVING to the original color");
-`endif
+    expect_same_color(page_a, 8'h9A, 1'b0, "without an entry");
     // with an entry at color 14, original color B7
     page_b = make_page(26'h0C5_1314, 10'h2B7);
     move_page(page_b, 8'h14);
-`ifndef TSP_GATE_LEVEL
-    repeat (2) @(posedge clk);
-    saved_row = ram_row(10'h2B7);
-`endif
-    do_update(TT_UPD_SET_MOVING, page_b, 8'h14, rsp);
-    check(!rsp.ok && !rsp.busy && !rsp.err && rsp.color == 8'h14,
-          "SET_MOVING to the current color of a page with an entry changes nothing");
-    do_cmd(1'b0, page_b, 1'b0, flag, color);
-    check(flag && !last_cmd_moving && color == 8'h14, "entry not marked moving");
-    do_io(page_b, flag, color);
-    check(!flag && color == 8'h14, "I/O lookup after SET_MOVING to the current color");
-`ifndef TSP_GATE_LEVEL
-    repeat (2) @(posedge clk);
-    check(ram_row(10'h2B7) == saved_row, "row written by SET_MOVING to the current color");
-`endif
+    expect_same_color(page_b, 8'h14, 1'b1, "with an entry");
     // the set's last free way stays free for another page
     for (int w = 0; w < WAYS - 1; w++) begin
       fill[w] = make_page(26'h200 + 26'(w), 10'h0E7);
