@@ -82,12 +82,14 @@ isolation          1            A victim's hits and misses do not depend on aggr
                                 the counters of a color shared with an aggressor match the model
 rand_hot           1, 2         Many cores on few lines, long mesh delays and heavy backpressure
 dn_stall           1, 2         Loads, stores and evictions of 16 cores on 20 pages of one slice with DN ready
-                                held low for 8 to 60 cycles at a time, every response and snoop checked
+                                held low for 8 to 60 cycles at a time, every response and snoop checked, and a
+                                side message entering egress at the last slot above the reserve while DN waits
 dma                1, 2         I/O reads and writes coherent with L1 copies, partial writes, same-ID order, refused bursts
 rand_dma           1, 2         I/O reads and writes among core traffic on the same lines
 dma_rd_wr_pages    1, 2         150 I/O bursts with a read and a write open together on two pages of two slices,
                                 so that a read's line request waits for one slice while write beats go to the
-                                other, with every read beat checked and the slices' handshake assertions active
+                                other, which must happen at both slices, with every read beat checked and every
+                                waiting line request held unchanged
 regs_cmd           1            Command queue, completions, SNAPSHOT and interrupts
 epoch              1            Automatic snapshots under traffic lose and double no count
 snapshot_edge      1, 2         Counters read exactly and under traffic while every slice counts nearly every cycle
@@ -639,6 +641,10 @@ cover_mem_rd_err             Memory read error response                         
 cover_dn_data_poison         Data on DN with a poisoned word                              ecc
 cover_mshr_all_busy          Every MSHR of a slice in use                                 mshr_full
 cover_victim_back_inv        Dirty data answering a back-invalidation of a dirty victim   busy_victim
+cover_io_rd_wait             An I/O read line request waiting at its slice while another  dma_rd_wr_pages
+                             slice takes an I/O write line request
+cover_egress_edge            A side message entering egress at the last slot above the    dn_stall
+                             reserve beside a response while DN is stopped
 cover_reset_mid_traffic      Reset asserted in the cycle after a request was accepted     reset_mid
 cover_reset_mid_move         Reset asserted while a move is open                          mig_reset
 cover_mon_count_at_snapshot  Epoch snapshot in the cycle of a color monitor count         epoch

@@ -27,7 +27,11 @@ module tsp_tb_cover
   logic            [   NUM_SLICES-1:0] fault_fire;
   tsp_fault_t      [   NUM_SLICES-1:0] fault;
   logic            [   NUM_SLICES-1:0] io_req_fire;
+  logic            [   NUM_SLICES-1:0] io_req_wait;
   tsp_io_req_t     [   NUM_SLICES-1:0] io_req;
+  logic            [   NUM_SLICES-1:0] io_wr_fire;
+  logic            [   NUM_SLICES-1:0] io_rd_wait;
+  logic            [   NUM_SLICES-1:0] egress_edge;
   logic            [   NUM_SLICES-1:0] tt_answer_fire;
   tsp_tt_answer_t  [   NUM_SLICES-1:0] tt_answer;
   logic            [   NUM_SLICES-1:0] mig_fwd_fire;
@@ -57,6 +61,7 @@ module tsp_tb_cover
     assign fault_fire[s]     = tb_top.u_dut.fault_valid[s] && tb_top.u_dut.fault_ready[s];
     assign fault[s]          = tb_top.u_dut.fault[s];
     assign io_req_fire[s]    = tb_top.u_dut.io_req_valid[s] && tb_top.u_dut.io_req_ready[s];
+    assign io_req_wait[s]    = tb_top.u_dut.io_req_valid[s] && !tb_top.u_dut.io_req_ready[s];
     assign io_req[s]         = tb_top.u_dut.io_req[s];
     assign tt_answer_fire[s] = tb_top.u_dut.tt_answer_valid[s] && tb_top.u_dut.tt_answer_ready[s];
     assign tt_answer[s]      = tb_top.u_dut.tt_answer[s];
@@ -67,6 +72,11 @@ module tsp_tb_cover
         tb_top.u_dut.g_slice[s].u_slice.u_color_mon.evt_valid_i;
     assign trk_count_at_snapshot[s] = tb_top.u_dut.g_slice[s].u_slice.u_hot_tracker.snapshot_i &&
         tb_top.u_dut.g_slice[s].u_slice.u_hot_tracker.upd_valid_i;
+    // a side message enters egress at the last slot above the reserve of 10
+    // of its 16 slots, beside a response, while DN is stopped
+    assign egress_edge[s] = tb_top.u_dut.g_slice[s].u_slice.u_egress.side_push &&
+        tb_top.u_dut.g_slice[s].u_slice.u_egress.rsp_valid_i && !tb_top.u_dut.mesh_dn_ready_i[s] &&
+        (tb_top.u_dut.g_slice[s].u_slice.u_egress.count_q == 5'd5);
   end
 
   for (genvar c = 0; c < NUM_MIG_CTX; c++) begin : g_ctx
@@ -214,6 +224,15 @@ module tsp_tb_cover
     end
   end
 
+  // an I/O read line request waits at its slice while another slice takes a write
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) io_wr_fire[s] = io_req_fire[s] && io_req[s].write;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      io_rd_wait[s] = io_req_wait[s] && !io_req[s].write &&
+          ((io_wr_fire & ~(NUM_SLICES'(1) << s)) != '0);
+    end
+  end
+
   // ==========================================================================
   // Mesh requests
   // ==========================================================================
@@ -261,6 +280,24 @@ module tsp_tb_cover
   cover_dn_data_poison : cover property (@(posedge clk_i) disable iff (!rst_n) dn_data_poison);
   cover_mshr_all_busy  : cover property (@(posedge clk_i) disable iff (!rst_n) |mshr_none_free);
   cover_victim_back_inv: cover property (@(posedge clk_i) disable iff (!rst_n) wbb_snoop_data);
+  cover_io_rd_wait     : cover property (@(posedge clk_i) disable iff (!rst_n) |io_rd_wait);
+  cover_egress_edge    : cover property (@(posedge clk_i) disable iff (!rst_n) |egress_edge);
+
+  // The team simulator reports no cover properties, so a test reads this
+  // count, and beside it the offers that changed or left while they waited.
+  logic        [NUM_SLICES-1:0] io_held;
+  tsp_io_req_t [NUM_SLICES-1:0] io_held_req;
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (rst_n && io_rd_wait[s]) tb_top.tb_if.io_rd_wait_cycles[s] <= tb_top.tb_if.io_rd_wait_cycles[s] + 1;
+      if (rst_n && egress_edge[s]) tb_top.tb_if.egress_edge_writes[s] <= tb_top.tb_if.egress_edge_writes[s] + 1;
+      if (rst_n && io_held[s] && (!(io_req_wait[s] || io_req_fire[s]) || io_req[s] != io_held_req[s]))
+        tb_top.tb_if.io_req_changes[s] <= tb_top.tb_if.io_req_changes[s] + 1;
+      io_held[s]     <= rst_n && io_req_wait[s];
+      io_held_req[s] <= io_req[s];
+    end
+  end
 
   // Both points sample the port reset, so they have no disable clause.
   cover_reset_mid_traffic: cover property (@(posedge clk_i) (rst_ni && rst_n && (|req_fire)) ##1 !rst_ni);

@@ -111,4 +111,7 @@ interface tsp_tb_if
   int unsigned victim_l1_writebacks = 0;
   // cover point events counted for tests
   int unsigned dma_write_moving_cycles = 0;
+  int unsigned io_rd_wait_cycles[NUM_SLICES] = '{default: 0};
+  int unsigned io_req_changes[NUM_SLICES] = '{default: 0};
+  int unsigned egress_edge_writes[NUM_SLICES] = '{default: 0};
 endinterface

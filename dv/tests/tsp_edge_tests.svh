@@ -39,6 +39,13 @@
       int unsigned  bad;
       int unsigned  beats_total;
       int unsigned  read_beats;
+      int unsigned  waits_before[2];
+      int unsigned  changes_before[2];
+
+      foreach (slices[k]) begin
+        waits_before[k] = env.vif.io_rd_wait_cycles[slices[k]];
+        changes_before[k] = env.vif.io_req_changes[slices[k]];
+      end
 
       // each step opens a read on one page and a write on the other
       for (int i = 0; i < Bursts / 2; i++) begin
@@ -72,6 +79,21 @@
       end
       tsp_log::info($sformatf("%0d bursts of %0d beats (%0d read beats) to slices %0d and %0d, %0d not OKAY", bursts.size(),
                               beats_total, read_beats, slices[0], slices[1], bad));
+
+      // a read line request waited at its slice while the other slice took
+      // write lines, and no waiting line request changed
+      foreach (slices[k]) begin
+        int unsigned waited;
+        int unsigned changed;
+        waited = env.vif.io_rd_wait_cycles[slices[k]] - waits_before[k];
+        changed = env.vif.io_req_changes[slices[k]] - changes_before[k];
+        tsp_log::info($sformatf("slice %0d: %0d cycles in which a read line request waited while another slice took a write",
+                                slices[k], waited));
+        tsp_log::check(waited > 0, $sformatf("slice %0d: no read line request waited while another slice took a write",
+                                             slices[k]));
+        tsp_log::check(changed == 0, $sformatf("slice %0d: %0d I/O line requests changed or withdrawn while they waited",
+                                               slices[k], changed));
+      end
     endtask
   endclass
 

@@ -59,6 +59,11 @@
                               Slice, env.mesh.req_accepted[Slice], env.mesh.dn_stalls[Slice], env.mesh.dn_waits[Slice],
                               stalls, waits));
       tsp_log::check(env.mesh.dn_waits[Slice] > 0, $sformatf("slice %0d: no DN message met a stall", Slice));
+      tsp_log::info($sformatf("slice %0d: %0d side messages entered egress at the last slot above the reserve beside a response while DN was stopped",
+                              Slice, env.vif.egress_edge_writes[Slice]));
+      tsp_log::check(env.vif.egress_edge_writes[Slice] > 0,
+                     $sformatf("slice %0d: no side message entered egress at the last slot above the reserve while DN was stopped",
+                               Slice));
       begin
         int unsigned colors[$];
         colors.push_back(LocalColor);
