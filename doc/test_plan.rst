@@ -138,9 +138,10 @@ ecc                1            Single and double errors placed in the tag and d
 ecc_snoop          1, 2         A poisoned word in a line that a core made M reaches a reader through the
                                 owner's snoop answer, and memory through the line's later writeback
 ecc_victim_ue      1, 2         A line returned by memory with every word poisoned, made dirty by a store to one
-                                word and written back, then evicted by misses of other pages: every fault record
-                                is a DATA_UE of that line with its partition, and the writeback carries the
-                                poison of the other seven words to memory, in three slices
+                                word and written back, then evicted by misses of other pages: no record at the
+                                fill and writeback, exactly one DATA_UE at the eviction naming that line with its
+                                slice, core 0 and its partition, and the writeback carries the poison of the
+                                other seven words to memory, in three slices
 mem_err            1            Memory read and write error responses
 mshr_full          1, 2         More misses to one slice than it has MSHRs, on few sets
 busy_victim        1            A miss chooses a way whose line is being snooped for a hit
@@ -237,8 +238,9 @@ mig_io_moving_8          1, 2   The test ``mig_io_moving`` with 8-beat bursts, w
                                 in moves of the page is reported, because the specification gives no bound for it
 mig_same_color           1, 2   MIGRATE of a page to its current color, for pages with and without an entry, with a
                                 TT_LOOKUP pushed 0 to 4 cycles after it and a TtLookup of the page from a core in
-                                every cycle around it: BAD_ARG with result 0, TT_LOOKUP and every TtResp with the
-                                page's color and no moving mark, and no Retry
+                                every cycle around it: one completion, BAD_ARG with result 0, TT_LOOKUP with the
+                                page's color and no moving mark, and a TtResp with the page's color for every
+                                TtLookup, with no Retry
 =======================  =====  ====================================================================================
 
 ``mig_one_slice`` is listed as a known issue in ``dv/tests/tests.list`` and does not fail ``make test``.

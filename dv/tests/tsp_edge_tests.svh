@@ -301,6 +301,8 @@
       longint      answers;
       int unsigned tag_move;
       int unsigned tag_look;
+      int unsigned log_mark;
+      int unsigned found;
       color = color_of(page);
       present = env.model.tt_color.exists(page);
       want_result = {22'd0, 1'b0, present, color};
@@ -320,6 +322,7 @@
         probe_page(page);
       join_none
       env.wait_cycles(Lead);
+      log_mark = cpl_log.size();
       push_pair({16'd0, 8'(tag_move), 4'd0, 4'd1}, {16'd0, 8'(tag_look), 4'd0, 4'd2}, gap, done_at, refused);
       tsp_log::check(!refused, $sformatf("page %h %s: MIGRATE or TT_LOOKUP push refused", page, what));
       want[tag_move] = env.model.migrate_pushed(tag_move, page, color, done_at);
@@ -331,11 +334,16 @@
 
       // BAD_ARG with result 0, and TT_LOOKUP of the table as it was
       wait_tag(tag_move);
-      foreach (cpl_log[i])
-        if (cpl_log[i][7:0] == tag_move && cpl_log[i][11:8] == 4'd1)
+      found = 0;
+      for (int i = log_mark; i < cpl_log.size(); i++)
+        if (cpl_log[i][7:0] == tag_move && cpl_log[i][11:8] == 4'd1) begin
+          found++;
           tsp_log::check(cpl_log[i][19:16] == CPL_BAD_ARG && cpl_log[i][63:32] == 0,
                          $sformatf("MIGRATE of page %h to its color %h %s: status %0d result %h, expected BAD_ARG and 0",
                                    page, color, what, cpl_log[i][19:16], cpl_log[i][63:32]));
+        end
+      tsp_log::check(found == 1, $sformatf("MIGRATE of page %h to its color %h %s: %0d completions", page, color, what,
+                                           found));
       wait_cmd(tag_look, w);
       tsp_log::check(w[19:16] == CPL_OK && w[63:32] == want_result,
                      $sformatf("TT_LOOKUP of page %h pushed %0d cycles after the MIGRATE to its color %s: status %0d result %h, expected %h",
@@ -354,6 +362,9 @@
       tsp_log::check(env.cores[Probe].retries == retries,
                      $sformatf("page %h %s, gap %0d: %0d TtLookups answered with Retry", page, what, gap,
                                env.cores[Probe].retries - retries));
+      tsp_log::check(probes > 0 && env.cores[Probe].tt_resps - answers == probes,
+                     $sformatf("page %h %s, gap %0d: %0d TtLookups sent, %0d TtResp", page, what, gap, probes,
+                               env.cores[Probe].tt_resps - answers));
     endtask
 
     virtual task mig_body();
@@ -402,8 +413,10 @@
     endfunction
 
     // Reads and pops the whole log. Every record must be a DATA_UE of the
-    // line with its partition; the count of them is returned.
-    task read_records(tsp_line_t line, int unsigned part, tsp_line_t other, string when, output int unsigned found);
+    // line from its slice, with core 0 and the line's partition; the count
+    // of them is returned.
+    task read_records(tsp_line_t line, int unsigned unit, int unsigned part, tsp_line_t other, string when,
+                      output int unsigned found);
       bit [31:0] count;
       bit [31:0] rec[3];
       found = 0;
@@ -417,9 +430,11 @@
         got = {rec[2][17:0], rec[1]};
         tsp_log::info($sformatf("%s: record kind %0d unit %0d core %0d partition %0d line %h", when, rec[0][27:24],
                                 rec[0][20:16], rec[0][11:8], rec[0][3:0], got));
-        tsp_log::check(rec[0][31] && rec[0][27:24] == FAULT_DATA_UE && got == line && rec[0][3:0] == part,
-                       $sformatf("%s: record kind %0d partition %0d line %h%s, expected DATA_UE partition %0d line %h", when,
-                                 rec[0][27:24], rec[0][3:0], got, got == other ? " (the missing line)" : "", part, line));
+        tsp_log::check(rec[0][31] && rec[0][27:24] == FAULT_DATA_UE && got == line && rec[0][20:16] == unit &&
+                       rec[0][11:8] == 0 && rec[0][3:0] == part,
+                       $sformatf("%s: record kind %0d unit %0d core %0d partition %0d line %h%s, expected DATA_UE unit %0d core 0 partition %0d line %h",
+                                 when, rec[0][27:24], rec[0][20:16], rec[0][11:8], rec[0][3:0], got,
+                                 got == other ? " (the missing line)" : "", unit, part, line));
         found++;
       end
     endtask
@@ -457,7 +472,9 @@
       v = env.chk.current(pa);
       tsp_log::check(v.poison == ~(tsp_poison_t'(1) << word),
                      $sformatf("%s: model poison %b after a store to word %0d", what, v.poison, word));
-      read_records(line, env.cores[owner].part, line, {what, " after its fill and writeback"}, at_fill);
+      read_records(line, s, env.cores[owner].part, line, {what, " after its fill and writeback"}, at_fill);
+      tsp_log::check(at_fill == 0, $sformatf("%s: %0d records after its fill and writeback, expected none", what,
+                                             at_fill));
 
       // misses of other pages to the set until the model evicts the line
       set = env.model.get_set(s, line_set(line));
@@ -480,9 +497,10 @@
                      $sformatf("%s: memory image after its eviction: %s", what, env.chk.describe(data, poison, v)));
       tsp_log::check(poison == v.poison, $sformatf("%s: WUSER %b at the writeback, expected %b", what, poison, v.poison));
 
-      read_records(line, env.cores[owner].part, env.model.name_of(missing),
+      read_records(line, s, env.cores[owner].part, env.model.name_of(missing),
                    $sformatf("%s evicted by the miss of %h", what, env.model.name_of(missing)), at_evict);
-      tsp_log::check(at_evict >= 1, $sformatf("%s: no DATA_UE record when it was evicted", what));
+      tsp_log::check(at_evict == 1, $sformatf("%s: %0d DATA_UE records when it was evicted, expected 1", what,
+                                              at_evict));
       env.apb.rd(16'h001C, ue_after);
       tsp_log::check(ue_after - ue_before == at_fill + at_evict,
                      $sformatf("%s: UE_COUNT grew by %0d, %0d records read", what, ue_after - ue_before,
