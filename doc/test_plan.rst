@@ -82,7 +82,8 @@ isolation          1            A victim's hits and misses do not depend on aggr
                                 the counters of a color shared with an aggressor match the model
 rand_hot           1, 2         Many cores on few lines, long mesh delays and heavy backpressure
 dn_stall           1, 2         Loads, stores and evictions of 16 cores on 20 pages of one slice with DN ready
-                                held low for 8 to 60 cycles at a time, every response and snoop checked
+                                held low for 8 to 60 cycles at a time, every response and snoop checked, and a
+                                side message entering egress at the last slot above the reserve while DN waits
 wb_victim_race     1, 2         An owner's WriteBack of an M line and another core's miss that evicts the line,
                                 the miss accepted from 32 cycles before the WriteBack to 16 after it, with DN held
                                 and up to 20 hits waiting in the slice: a victim SnpInv that crosses the WriteBack
@@ -92,7 +93,8 @@ dma                1, 2         I/O reads and writes coherent with L1 copies, pa
 rand_dma           1, 2         I/O reads and writes among core traffic on the same lines
 dma_rd_wr_pages    1, 2         150 I/O bursts with a read and a write open together on two pages of two slices,
                                 so that a read's line request waits for one slice while write beats go to the
-                                other, with every read beat checked and the slices' handshake assertions active
+                                other, which must happen at both slices, with every read beat checked and every
+                                waiting line request held unchanged
 regs_cmd           1            Command queue, completions, SNAPSHOT and interrupts
 epoch              1            Automatic snapshots under traffic lose and double no count
 snapshot_edge      1, 2         Counters read exactly and under traffic while every slice counts nearly every cycle
@@ -145,9 +147,10 @@ ecc                1            Single and double errors placed in the tag and d
 ecc_snoop          1, 2         A poisoned word in a line that a core made M reaches a reader through the
                                 owner's snoop answer, and memory through the line's later writeback
 ecc_victim_ue      1, 2         A line returned by memory with every word poisoned, made dirty by a store to one
-                                word and written back, then evicted by misses of other pages: every fault record
-                                is a DATA_UE of that line with its partition, and the writeback carries the
-                                poison of the other seven words to memory, in three slices
+                                word and written back, then evicted by misses of other pages: no record at the
+                                fill and writeback, exactly one DATA_UE at the eviction naming that line with its
+                                slice, core 0 and its partition, and the writeback carries the poison of the
+                                other seven words to memory, in three slices
 mem_err            1            Memory read and write error responses
 mshr_full          1, 2         More misses to one slice than it has MSHRs, on few sets
 busy_victim        1            A miss chooses a way whose line is being snooped for a hit
@@ -244,8 +247,9 @@ mig_io_moving_8          1, 2   The test ``mig_io_moving`` with 8-beat bursts, w
                                 in moves of the page is reported, because the specification gives no bound for it
 mig_same_color           1, 2   MIGRATE of a page to its current color, for pages with and without an entry, with a
                                 TT_LOOKUP pushed 0 to 4 cycles after it and a TtLookup of the page from a core in
-                                every cycle around it: BAD_ARG with result 0, TT_LOOKUP and every TtResp with the
-                                page's color and no moving mark, and no Retry
+                                every cycle around it: one completion, BAD_ARG with result 0, TT_LOOKUP with the
+                                page's color and no moving mark, and a TtResp with the page's color for every
+                                TtLookup, with no Retry
 =======================  =====  ====================================================================================
 
 ``mig_one_slice`` is listed as a known issue in ``dv/tests/tests.list`` and does not fail ``make test``.
@@ -316,7 +320,8 @@ fault_names_line      1, 2        A line filled with every word poisoned logs no
                                   ``DATA_CE`` the same way
 usage_first_hit       1, 2        Usage of a one-word I/O write miss rises only at the read after it, an I/O write
                                   that snoops an M line counts once, and a hit that waits for a busy line counts in
-                                  its epoch, so the first hit after a snapshot during the wait counts again
+                                  its epoch, whose snapshot copy holds it, so the first hit after a snapshot during
+                                  the wait counts again
 reset_traffic         1, 2, 3     Reset asserted away from the clock edge in mid traffic, and a request presented
                                   through initialization and accepted in its first cycle
 tt_lookup             1           32 TtLookup requests passed to the translation table and answered with TtResp, with
@@ -396,8 +401,10 @@ dn_fill               1, 2        DN stopped for 100 cycles while read hits fill
                                   in every third cycle, and in each run one side message: a TT answer presented at
                                   each cycle of the stop, or an ingress Error, the SnpInv of a RdUnique hit or the
                                   back-invalidation of a miss's victim from each place of the REQ stream. Every
-                                  message leaves DN exactly once with the model's contents, and the log gives the
-                                  cycle and the responses ahead of each side message at egress
+                                  message leaves DN exactly once with the model's contents, each kind enters egress
+                                  at the last slot above the reserve of 10 beside a response while DN is stopped in
+                                  some run, and the log gives the cycle and the responses ahead of each side
+                                  message at its entry
 fwd_pair              1, 2        Two read hits of one set at every gap: first data within 12 cycles, with the older
                                   row taken as written, from the queue and after its drain
 fwd_drain_read        1, 2        A read in the cycle its set's row leaves the queue for the SRAM
@@ -437,11 +444,13 @@ wbb_snoop       1, 2, 3      Writeback buffer and snoop engine: back-invalidatio
 color_mon       1, 2, 3      Counting rules of the color monitor against a model: the snapshot cycle, epoch-valid
                              flops, allocation and eviction in one event, lost ways of three partitions, saturation
                              and reset in traffic
-egress          1, 2, 3      DN order and fields of responses, snoops and TT answers, at least 0.9 responses per
-                             cycle, backpressure and reset with messages queued, with the credit taken a cycle
-                             ahead for 8 stages from T1 to E, and DN stalls under an issue in every cycle with side
-                             writes at each cycle of the fill, which must reach a side write at the last slot
-                             above a reserve of 10 followed by an issue that takes the last free slot
+egress          1, 2, 3      DN order and fields of responses, snoops, TT answers (with Retry and Error), ingress
+                             Errors and the page filter's Retry and SnpRename, at least 0.9 responses per cycle,
+                             backpressure and reset with messages queued, with the credit taken a cycle ahead for
+                             8 stages from T1 to E, and DN stalls under an issue in every cycle with side writes
+                             of each writer and of all four at each cycle of the fill, which must reach a side
+                             write at the last slot above a reserve of 10 followed by an issue that takes the last
+                             free slot
 page_filter     see below    Holds, Retry answers, forwards, drains, victim exclusion and retirement of the page
                              filter against a model
 fault_merge     1, 2, 3      Records of every source in source order, drops counted once the FIFO is full,
@@ -459,8 +468,9 @@ ctrl            1            Register reset values and access types, unmapped ad
 mem_master      1            ID routing, addresses rebuilt from names, errors and poison under random backpressure,
                              and round-robin fairness of reads and writes when every slice always requests
 tt              1            The reset sweep, lookups, victim choice and SET_MOVING answers against a model, with
-                             SET_MOVING to the current color changing no row, one lookup per cycle, single and
-                             double errors in stored entries and random traffic from every port
+                             SET_MOVING to the current color changing no row and leaving TT_LOOKUP, a TtLookup and
+                             an I/O lookup without a moving mark, one lookup per cycle, single and double errors
+                             in stored entries and random traffic from every port
 slice_smoke     1            A directed sequence from a miss to a writeback through the slice, I/O reads and
                              writes, a memory error, a partition violation, a busy victim, ECC, hit latency and
                              rate, and usage, with every control output known after reset
@@ -642,6 +652,10 @@ cover_mem_rd_err             Memory read error response                         
 cover_dn_data_poison         Data on DN with a poisoned word                              ecc
 cover_mshr_all_busy          Every MSHR of a slice in use                                 mshr_full
 cover_victim_back_inv        Dirty data answering a back-invalidation of a dirty victim   busy_victim
+cover_io_rd_wait             An I/O read line request waiting at its slice while another  dma_rd_wr_pages
+                             slice takes an I/O write line request
+cover_egress_edge            A side message entering egress at the last slot above the    dn_stall
+                             reserve beside a response while DN is stopped
 cover_reset_mid_traffic      Reset asserted in the cycle after a request was accepted     reset_mid
 cover_reset_mid_move         Reset asserted while a move is open                          mig_reset
 cover_mon_count_at_snapshot  Epoch snapshot in the cycle of a color monitor count         epoch
