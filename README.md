@@ -51,6 +51,7 @@ The revision described here follows it and mends six defects found at the ports.
 A slice's DN FIFO could overflow under DN backpressure, because the egress reserve for pipeline responses was 8 slots where the eight stages from T1 to E need 10 (`EGRESS_RSP_RESERVE` in `tsp_arb_pkg` now derives it from the stage count).
 Read hits offered in every cycle on independently drawn sets waited in the REQ FIFO past 12 cycles, so a slice now accepts a REQ message only while at most one waits in its ingress.
 A waiting I/O read request changed its data field, the replay of a partial I/O write set the touched bit without counting usage, a `MIGRATE` to a page's current color marked the page moving before it completed `BAD_ARG`, and the data-error record of a dirty victim's read named the line that missed.
+It also mends a lost WriteBack: a WriteBack whose line had just been chosen as a victim was acknowledged at once, and under DN backpressure the Ack could reach the core ahead of the victim's back-invalidation, which then returned no data. Such a WriteBack or Evict now waits in the replay queue until every answer of that back-invalidation is in (`DEP_WBB_SNOOP`).
 Every figure of the tables below was measured by the make target named beside it, on this revision or on an earlier one in which the files that the figure depends on (the unit's RTL, the constraints and layout settings, the bench and its tests, the models) are the same.
 Figures that were not measured again after these changes are marked as figures of release 1.0.
 
@@ -91,7 +92,7 @@ A unit bench is built under Verilator only for the copies of `make mutants` and 
 `make gl-top` runs the top smoke bench on the top netlist of `make synth SYNTH_NETLIST=1`, and `make gl-unit-tsp_mig_engine` and `make gl-unit-tsp_tt` run the engine and translation table benches on their netlists of `make synth-unit`, also from unknown values.
 Every gate-level bench fails on any cycle after reset with an unknown valid, ready or handshake output, and each has an RTL twin (`make gl-slice-rtl`, `make gl-top-rtl` and `make gl-rtl-unit-<module>`) that runs it on the RTL from unknown values.
 These also run outside CI.
-The layout slice has 603,823 cells after synthesis (`make synth-slice`), past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
+The layout slice has 601,793 cells after synthesis (`make synth-slice`), past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
 A unit keeps the slice's clock and port delays at its own ports, timed from the clock at one of its own flops, which stands in for the register of the neighbouring unit on the same clock tree (`syn/constraints.sdc`).
 A module of `rtl/top` such as `tsp_tt` is built the same way at full size.
 The tools behind each step are listed in `tools/README.rst`.
@@ -122,15 +123,15 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | release 1.0, not run again on this revision: -72.3 ps after synthesis, 106 failing endpoints, all on the victim exclusion path (+6.1 ps by the synthesis estimate of the layout). With `SYNTH_SEED` 1 and 2: -79.6 and +32.8 ps. Best of the issue-cycle change: +128.4 ps on one of its earlier revisions | `make synth-slice` |
-| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | release 1.0, not run again on this revision: -298.0 ps after synthesis, 35,842 failing endpoints (-35.1 ps by the layout estimate, which leaves out paths between modules). With `SYNTH_SEED` 1 and 2: -271.0 ps (17,806 endpoints) and -53.0 ps (1,814 endpoints), on the same paths. Best of the issue-cycle change: +21.7 ps with no failing endpoint on one of its earlier revisions | `make synth` |
-| Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | every net routed and no DRC violation in all 18, and setup and hold met by all 18. The six units changed since release 1.0 (`tsp_slice_egress`, `tsp_slice_ingress`, `tsp_slice_pipe_tag`, `tsp_slice_pipe_data`, `tsp_tt` and `tsp_mig_engine`) were laid out again on this revision, the other twelve are figures of release 1.0 | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -158.2 ps after synthesis (601,793 cells), 1,067 failing endpoints, all on the victim exclusion path from the copies of the filter entry tags (+5.0 ps by the synthesis estimate of the layout). With `SYNTH_SEED` 1 and 2: -114.9 ps (155 endpoints) and -289.4 ps (1,043 endpoints), on the same path. Release 1.0 gave -72.3, -79.6 and +32.8 ps at seeds 0 to 2, and the best of the issue-cycle change was +128.4 ps on one of its earlier revisions | `make synth-slice` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -186.7 ps after synthesis (9,824,033 cells), 805 failing endpoints: 309 on the I/O read path (from its output slot into its candidate address, -186.7 ps), 256 on the victim exclusion path of the slices (-22.5 ps), 224 in the hot-page trackers (-95.4 ps) and 16 in the MSHRs (-27.1 ps); -30.7 ps by the layout estimate, which leaves out paths between modules. With `SYNTH_SEED` 1: -138.9 ps (4,763 endpoints, 4,720 of them on the victim exclusion path). With `SYNTH_SEED` 2: +77.7 ps with no failing endpoint (-36.6 ps by the layout estimate). Release 1.0 gave -298.0, -271.0 and -53.0 ps at seeds 0 to 2 | `make synth` |
+| Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | every net routed and no DRC violation in all 18, and setup and hold met by all 18. The eight units changed since release 1.0 (`tsp_slice_egress`, `tsp_slice_ingress`, `tsp_slice_pipe_tag`, `tsp_slice_pipe_data`, `tsp_replay_q`, `tsp_wbb`, `tsp_tt` and `tsp_mig_engine`) were laid out again on this revision, the other ten are figures of release 1.0 | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
 | Routed netlists of the 18 units above equal to their RTL | proved, exit status 0 | every one proved equivalent, with every unknown value of the RTL free (table below) | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to their RTL, and to their RTL before the address acceptance moved into `tsp_io_accept` | proved, exit status 0 | all four proved equivalent: the write path with 2,203 compare points (1,673 outputs and 530 RAM pins) in 8 s against this revision's RTL and 10 s against the old RTL, the read path with 1,616 compare points in 13 s and 25 s | `make synth-unit SYNTH_UNIT=<unit>`, then `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` and `make equiv-old EQUIV_TOP=<unit>` |
-| Gate-level test, netlist of synthesis of the layout slice (603,823 cells), four-state from unknown values | passes, every control output known from the first edge after reset | release 1.0, not run again on this revision: the slice smoke bench without its backdoor error injection: 2,765 checks passed and 0 failed, control outputs known on all 6,132 cycles after reset (seed 1), in 40 s. The same bench on the RTL from unknown values passes the same checks (`make gl-slice-rtl`) | `make synth-slice`, then `make gl-slice` |
-| Gate-level test, top netlist of synthesis (9,821,540 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | release 1.0, not run again on this revision: passes on the second attempt: the top smoke bench passed 1,047 checks and failed 0, with control outputs known on all 1,211 cycles after reset (seed 1), in 51 s and at most 10.2 GiB resident, under a limit of 16 GiB of virtual memory (`GL_TOP_MEMORY=16777216`), on one thread and with the platform's plain model of the flops without reset (known issues). The first attempt, under the default limit of 12 GiB, ran out of memory. The same bench on the RTL from unknown values passes its 1,047 checks (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top GL_TOP_MEMORY=16777216` |
+| Gate-level test, netlist of synthesis of the layout slice (601,793 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,765 checks passed and 0 failed, control outputs known on all 6,132 cycles after reset (seed 1), in 28 s. The same bench on the RTL from unknown values passes the same checks (`make gl-slice-rtl`) | `make synth-slice`, then `make gl-slice` |
+| Gate-level test, top netlist of synthesis (9,824,033 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | the top smoke bench passed 1,047 checks and failed 0, with control outputs known on all 1,211 cycles after reset (seed 1), in 45 s, under a limit of 16 GiB of virtual memory (`GL_TOP_MEMORY=16777216`), on one thread and with the platform's plain model of the flops without reset (known issues). Its resident memory was not recorded on this revision. The same bench on the RTL from unknown values passes its 1,047 checks (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top GL_TOP_MEMORY=16777216` |
 | Gate-level test, netlist of `tsp_mig_engine` (35,049 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 31 of 32 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 32 s of CPU time for the list. The same list on the RTL from unknown values gives the same (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
-| Gate-level test, netlist of `tsp_tt` (17,615 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 870,286 checks passed and 0 failed, without the RAM backdoor's error injection (seed 1), 3 s. The same bench on the RTL from unknown values passes the same checks (`make gl-rtl-unit-tsp_tt`) | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
+| Gate-level test, netlist of `tsp_tt` (17,615 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 870,328 checks passed and 0 failed, without the RAM backdoor's error injection (seed 1), 3 s. The same bench on the RTL from unknown values passes the same checks (`make gl-rtl-unit-tsp_tt`) | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 64 rows: 60 killed, M38 and M73 proved, M12 and M13 waived | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 131 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 3,277,246 in 241 s, safety and deadlock only | `make model` |
@@ -147,13 +148,13 @@ The flow time is the wall time of `make pnr` with two or three cores on a machin
 | `tsp_fault_merge` | 3,190 (0) | 5,364 (1,474) | +597.0 / +1,206.0 ps | +113.4 / +58.4 ps | 38.7 um | 102 s | met |
 | `tsp_slice_pipe_data` | 7,942 (0) | 22,221 (10,110) | +656.8 / +834.6 ps | +54.4 / +27.3 ps | 124.0 um, by its pins | 107 s | met |
 | `tsp_snoop_eng` | 8,411 (3) | 16,395 (6,144) | +791.1 / +893.2 ps | +108.0 / +51.3 ps | 124.0 um | 122 s | met |
-| `tsp_replay_q` | 11,780 (10) | 24,178 (8,538) | +497.5 / +751.5 ps | +75.9 / +45.6 ps | 105.3 um | 87 s | met |
+| `tsp_replay_q` | 11,934 (10) | 24,421 (8,714) | +502.0 / +756.4 ps | +74.8 / +45.0 ps | 105.5 um | 115 s | met |
 | `tsp_slice_arb` | 15,599 (0) | 33,401 (11,746) | +112.0 / +553.8 ps | +76.4 / +43.9 ps | 162.0 um, by its pins | 150 s | met |
 | `tsp_slice_io_rsp` | 14,914 (0) | 29,372 (12,722) | +1,151.3 / +1,457.0 ps | +95.2 / +45.8 ps | 78.5 um | 63 s | met |
-| `tsp_slice_pipe_tag` | 18,998 (0) | 43,308 (17,326) | +77.5 / +529.0 ps | +77.2 / +36.6 ps | 148.0 um, by its pins | 167 s | met |
+| `tsp_slice_pipe_tag` | 18,366 (0) | 42,183 (17,267) | +39.8 / +527.5 ps | +33.2 / +29.0 ps | 148.0 um, by its pins | 122 s | met |
 | `tsp_mshr` | 18,886 (18) | 38,082 (11,801) | +270.8 / +641.3 ps | +110.3 / +53.0 ps | 137.8 um | 289 s | met |
 | `tsp_color_mon` | 19,450 (0) | 28,577 (7,627) | +413.6 / +707.2 ps | +114.6 / +55.3 ps | 92.6 um | 268 s | met |
-| `tsp_wbb` | 21,008 (18) | 38,445 (11,018) | +138.8 / +578.3 ps | +64.2 / +49.4 ps | 138.8 um | 315 s | met |
+| `tsp_wbb` | 21,033 (18) | 38,503 (10,963) | +151.5 / +582.4 ps | +76.3 / +51.4 ps | 138.9 um | 156 s | met |
 | `tsp_slice_ingress` | 23,410 (0) | 49,128 (16,664) | +66.5 / +500.0 ps | +115.8 / +54.2 ps | 198.0 um, by its pins | 248 s | met |
 | `tsp_data_array` | 28,736 (48) | 58,783 (19,470) | +826.8 / +1,286.9 ps | +84.5 / +16.3 ps | 592.5 um | 281 s | met |
 | `tsp_slice_egress` | 35,861 (0) | 66,084 (23,755) | +647.1 / +820.1 ps | +90.6 / +42.7 ps | 123.5 um | 3,285 s | met |
@@ -171,13 +172,13 @@ Every unknown value of the RTL was left free (`EQUIV_X_DONT_CARE` at its default
 | `tsp_fault_merge` | 73 | 5 s |
 | `tsp_slice_pipe_data` | 3,568 | 3 s |
 | `tsp_snoop_eng` | 2,468 | 4 s |
-| `tsp_replay_q` | 3,000 | 10 s |
+| `tsp_replay_q` | 3,000 | 22 s |
 | `tsp_slice_arb` | 1,490 | 8 s |
 | `tsp_slice_io_rsp` | 533 | 4 s |
-| `tsp_slice_pipe_tag` | 3,859 | 31 s |
+| `tsp_slice_pipe_tag` | 3,859 | 9 s |
 | `tsp_mshr` | 5,279 | 24 s |
 | `tsp_color_mon` | 289 | 31 s |
-| `tsp_wbb` | 4,970 | 19 s |
+| `tsp_wbb` | 4,971 | 7 s |
 | `tsp_slice_ingress` | 2,774 | 9 s |
 | `tsp_data_array` | 13,426 | 15 s |
 | `tsp_slice_egress` | 624 | 57 s |
@@ -196,10 +197,10 @@ The Murphi figures are from the models of the rename protocol, run single-thread
 | --- | --- |
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
-| Full-size timing is not closed | `make synth` misses 2.60 ns by 298.0 ps with 35,842 failing endpoints, 35,088 of them on the victim exclusion path of the slices, from the copies of the filter entry tags through the T3 compare and the SRRIP choice into the replay queue, MSHR and page filter registers, 720 from the migration engine's operation queue read pointer (`u_op_stage.u_op_q`) into the page filters' fence, rename answer and rename-sent registers, and 34 from the translation table's decision stage. The layout estimate of the same run, which buffers nets of high fan-out and leaves out paths between modules, gives -35.1 ps. `make synth-slice` misses by 72.3 ps with 106 endpoints, every one on the victim exclusion path from the copies of the filter entry tags through the T3 compare and the SRRIP choice into the MSHR, writeback buffer and replay queue entries. With `SYNTH_SEED` 1 and 2 `make synth` gave -271.0 and -53.0 ps and `make synth-slice` -79.6 and +32.8 ps, so the slack of these paths moves by about 300 ps between seeds, and at seed 0 on the text before this revision's three fixes `make synth` missed by 315.5 ps on the I/O read path, from its output slot through the request port's slice choice back into its name registers. The best figures were +21.7 ps (`make synth`) and +128.4 ps (`make synth-slice`) on earlier revisions of the issue-cycle change. The changes left are the exclusion compare on the row that enters the T3 register, a register on the engine's operation before the slices' filters, and the I/O read path's target slice taken from a register |
+| Full-size timing is not closed | at `SYNTH_SEED` 0 `make synth` misses 2.60 ns by 186.7 ps with 805 failing endpoints, 309 of them on the I/O read path, from its output slot through the request port's slice choice back into its candidate address, 256 on the victim exclusion path of the slices, from the copies of the filter entry tags through the T3 compare and the SRRIP choice into the tag row write, 224 in the hot-page trackers and 16 in the MSHRs. `make synth-slice` misses by 158.2 ps with 1,067 endpoints, every one on the victim exclusion path into the tag row write and the replay queue. The slack of these paths moves by about 300 ps between seeds: `make synth` gave -138.9 ps at seed 1 and met the clock at seed 2 (+77.7 ps), and `make synth-slice` gave -114.9 and -289.4 ps. Against release 1.0 (`make synth-slice` -72.3, -79.6 and +32.8 ps at seeds 0 to 2) the layout slice has lost about 100 ps on the victim exclusion path. This revision's mends add terms to the T3 decision on that path (the first-hit term of the touched bit and the wait of a WriteBack on its victim's back-invalidation), but the loss was not traced to them. Each unit of the layout slice meets the clock in its own layout, `tsp_slice_pipe_tag` with +39.8 ps at WC. The changes left are the exclusion compare on the row that enters the T3 register, a register on the engine's operation before the slices' filters, and the I/O read path's target slice taken from a register |
 | The saturating migration test accepts fewer requests unloaded than before the issue checks were taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.350 requests per cycle to S and D against 1.478 on the revision before that change, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates and `mig_bandwidth` rose from 0.83 to 0.853. Trials that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request did not change it, and the cause was not traced |
 | Top test `mig_one_slice` fails: a move between two colors of one slice leaves the demand 76.8% of its unloaded figure (target 80%) | each line of such a move costs two passes of one pipeline (design review row 14), so 400 cycles and an 80% share cannot both hold at a saturating load. The test offers the two colors of slice 6 a demand that does not saturate it, 0.627 requests per cycle unloaded, below the 0.85 at which 128 passes and an 80% share no longer fit in 400 cycles, yet only 0.482 per cycle is accepted until the end of RELEASE (386 cycles after the push). The cause of the lost share was not traced. The test is listed as a known issue |
-| The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 603,823 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, on an earlier revision of 535,531 cells, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic, the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check, was 1,433 cells, 426 of them registers, on an earlier revision, counted by one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
+| The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 601,793 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, on an earlier revision of 535,531 cells, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic, the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check, was 1,433 cells, 426 of them registers, on an earlier revision, counted by one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 13,332 ports on `tsp_page_filter`, which needs a perimeter of 1,279.9 um), so their dies are sized 2% to 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
 | The hold repair after global routing reaches its buffer cap in eight units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing. In `tsp_page_filter`, `tsp_replay_q`, `tsp_slice_arb`, `tsp_slice_egress`, `tsp_slice_io_rsp`, `tsp_slice_pipe_data`, `tsp_slice_pipe_tag` and `tsp_tag_array` it stops at the flow's cap of buffers (25,557 in `tsp_tag_array`) with paths still under the margin. Every unit meets hold at both corners, with +16.3 ps at BC in `tsp_data_array` and +17.0 ps in `tsp_mig_engine` the least, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
 | The I/O paths are proved equal to their form before `tsp_io_accept` only through the netlist of the new form | `make equiv-old` proves the netlists of synthesis of this revision's `tsp_io_wr_path` and `tsp_io_rd_path` against the RTL before the change, and `make equiv` proves the same netlists against this revision's RTL. Mode replace checks one way, that every power-up of the netlist acts as some power-up of the RTL, so the two forms of the RTL are not compared with each other directly. The check the other way round, of a netlist of the old write path against this revision's RTL (synthesized by hand, outside the make targets), ended without an answer (exit status 2) after 129 s, because the old register names lack the instance `u_accept` and the registers paired by behaviour with the wrong bits. With the names aligned by hand it again ended without an answer, after 463 s, because the old form counts its burst numbers in registers of its own (`split_num_q` and `resp_num_q`) that the new form takes from the burst table's pointers, and a power-up of the old netlist with those counters apart from the pointers is no power-up of the new RTL |
@@ -226,11 +227,9 @@ The Murphi figures are from the models of the rename protocol, run single-thread
 | In the layout slice, lost ways are lowered in the color of the line looked up | the color monitor takes one color for every lost way of a pass, the color of the op's line, as `doc/interface.rst` gives it (the set's color). With 256 sets two of the four local color bits lie in the tag, so a lost way of another color lowers the wrong color counter. The partition counters take each way's own field. `ecc_tag_busy` and `ecc_tag_occ` are not in the layout list, so no test reaches the case |
 | The fence rule of the page filter is proved only to depth 15 | the task `fence_bmc` of `make formal` checks, to depth 15, that every counted RenameAck finds its context's S entry with its SnpRename sent and that no fence is counted twice, so a retiring entry never ends early. Unbounded proofs of it (k-induction and PDR, on the full and on a reduced unit) had not ended after about 30 minutes, and depth 20 after 9. On this revision it passed in 346 s in `make check` beside the other steps. That a fence has no older old-name request of its core behind it follows from its place in the request class and is checked by the Murphi models and `mig_fence_order`, not by a proof of the RTL |
 | The replay queue's proof leaves its payload out | the payload is in a register-file RAM that the prover does not read; the simulation run of the same properties checks it |
-| Full-size synthesis and the gate-level runs of the layout slice and the top were not run again after the six mends | `make synth`, `make synth-slice`, `make gl-slice`, `make gl-slice-rtl`, `make gl-top` and `make gl-top-rtl` give the figures of release 1.0 in the results table. The six changed units were synthesized, laid out and proved one by one on this revision (`make synth-unit`, `make pnr`, `make equiv`), and the engine and translation table benches ran on their new netlists |
 | The review rows of the stride prefetcher and of the drain gap have no test | the prefetcher (review rows P1 and P3) is not built in this revision. An operation issued up to the cycle in which S sets its filter entry can still pick a line of the page as its victim (row P2), and the drain poll ends after that victim reaches the writeback buffer only because the poll's first compare comes about eight cycles after the set, which no assertion or stage-count bound ties to the writeback stage and no test reaches. No test makes a way with a corrected RRPV or sharer bit a victim (row P4), although the RTL never excludes a corrected way (`doc/design_review.rst`) |
 | While DN is stopped, a request that needs a snoop waits for DN before it issues | the slice bench's `dn_fill` shows a RdUnique hit with sharers, or a miss whose victim has sharers, behind 8 to 10 read hits held in egress waiting until DN reopens, with about 8 slots free. It costs time only, and every message is delivered once |
 | The `DATA_CE` record of a dirty victim's read is not checked at the top level | the top bench cannot plant a single-bit error in a stored line from the ports, so `ecc_victim_ue` checks the `DATA_UE` record alone. The slice bench's `fault_names_line` and `mig_fault_line` check the records of victims and line takes |
-| Top test `dn_stall` fails: an acknowledged WriteBack can be lost | with DN stalled in bursts on slice 6, a core's WriteBack of a line is accepted and acknowledged, the line is then evicted as a victim, its back-invalidation `SnpInv` is answered without data, and no memory write follows, so a later miss reads the data from before the store (3 stale reads on seed 2 under the team simulator and on seed 1 under Verilator, in the check run of this revision). The cause of this data loss was not traced, and the test is listed in the test list as a known issue |
-| Top test `reset_mid` seed 1 fails under Verilator | in the check run of this revision core 0 did not finish its operations after the reset in mid-traffic, while the team simulator passed the same seed. It passed under both simulators on release 1.0 and was not traced, so a hang after a reset under the changed REQ acceptance is not ruled out. Seed 1 is listed as a known issue for both simulators |
 | A hit that waits, and the replay of a one-word I/O write miss, promote the line's RRPV at the replay | `doc/interface.rst` updates replacement state at the first lookup only, so a line fetched for a one-word I/O write should stay at RRPV 2, but its replay promotes it to 0, and a hit that waits for a busy way or a snoop is promoted at its replay instead of its first lookup. Found by reading the RTL, no test checks it |
+| Some cases of the egress reserve, `MIGRATE` and WriteBack race tests are covered only in part | at one read every third cycle, `dn_fill` brings only the TT answer to the last egress slot above the reserve, and the Error, snoop and victim kinds reach it only in the sweep at one read per cycle, once each. The slice and top checks of that edge take the specification's figures (16 slots, a reserve of 10), so a change of `EGRESS_RSP_RESERVE` must be followed in the benches. The engine bench's `bad_arg_color` passes on the engine before the `BAD_ARG` mend as well, because the fault lay in the translation table's answer, which the TT bench and `mig_same_color` check. `wb_victim_race` sweeps one WriteBack of an M line against one evicting miss, and does not sweep an `Evict` of an E line, several WriteBacks in flight or a full writeback buffer |
 | A way rebuilt after an uncorrectable tag error can count usage twice in one epoch | the rebuild writes the touched bit clear with the rest of the entry, so the line's next hit in the same epoch counts usage again. Found by reading the RTL, no test reaches it |
