@@ -124,7 +124,7 @@ TEAM_LIST_JOBS ?= 4
 # The Verilator build and runs of the top bench are the longest chain, so the lists of the
 # team simulator run at a lower priority beside them. The longest tests of a list start first.
 TEAM_NICE      ?= 5
-LIST_FIRST_top ?= isolation
+LIST_FIRST_top ?= isolation wb_victim_race
 
 # The slice bench's lists hold over 60 runs each, so two run side by side, each slot with
 # its own compile cache.

@@ -84,7 +84,7 @@ rand_hot           1, 2         Many cores on few lines, long mesh delays and he
 dn_stall           1, 2         Loads, stores and evictions of 16 cores on 20 pages of one slice with DN ready
                                 held low for 8 to 60 cycles at a time, every response and snoop checked, and a
                                 side message entering egress at the last slot above the reserve while DN waits
-wb_victim_race     1, 2         An owner's WriteBack of an M line and another core's miss that evicts the line,
+wb_victim_race     1            An owner's WriteBack of an M line and another core's miss that evicts the line,
                                 the miss accepted from 32 cycles before the WriteBack to 16 after it, with DN held
                                 and up to 20 hits waiting in the slice: a victim SnpInv that crosses the WriteBack
                                 reaches the owner before its Ack, memory holds the stored data once the line has
@@ -129,6 +129,9 @@ The 16 cores keep up to six requests open each on 8 lines of each of 20 pages in
 Each case of ``wb_victim_race`` starts from a fresh set of slice 6 whose 16 ways are filled so that the next miss evicts the owner's line.
 The owner's WriteBack and the miss are held on the mesh and let go at chosen cycles, and the log gives, for each group of cases, the offsets at which a case failed.
 ``+RACE_TRACE`` logs the port messages of every case whose miss is accepted first.
+By default the test runs 226 cases: the 28 without a stall, DN held over two of the five windows, and 6, 10 or 15 hits waiting with DN let go 0 or 8 cycles after the WriteBack's release.
+``+RACE_FULL`` runs the whole sweep of 835 cases (five windows, 4 to 20 hits, DN let go 0, 8 or 16 cycles after), which takes about 500,000 cycles.
+Its cases do not depend on the seed, so one seed is listed.
 
 Errors, Resources and Reset
 ---------------------------

@@ -210,11 +210,30 @@
       return c.variant;
     endfunction
 
+    // The whole sweep (+RACE_FULL) takes about 500,000 cycles, which the
+    // Verilator build of the bench runs in over half an hour, so by default
+    // the stall and egress groups keep a subset of about 135,000 cycles.
     function void build_cases();
       int early[] = '{-32, -24, -16, -12, -8, -6, -5};
-      int hold[5][2] = '{'{-4, 12}, '{0, 8}, '{2, 16}, '{4, 30}, '{8, 40}};
-      int unsigned fill[9] = '{4, 6, 8, 10, 12, 14, 15, 16, 20};
-      int release_at[3] = '{0, 8, 16};
+      int hold_full[5][2] = '{'{-4, 12}, '{0, 8}, '{2, 16}, '{4, 30}, '{8, 40}};
+      int unsigned fill_full[9] = '{4, 6, 8, 10, 12, 14, 15, 16, 20};
+      int release_full[3] = '{0, 8, 16};
+      int hold[][2];
+      int unsigned fill[];
+      int release_at[];
+
+      if ($test$plusargs("RACE_FULL")) begin
+        hold = new[5];
+        foreach (hold_full[h]) hold[h] = hold_full[h];
+        fill = fill_full;
+        release_at = release_full;
+      end else begin
+        hold = new[2];
+        hold[0] = hold_full[0];
+        hold[1] = hold_full[3];
+        fill = '{6, 10, 15};
+        release_at = '{0, 8};
+      end
 
       // no stall, and the SnpInv crossing a WriteBack held on the mesh
       foreach (early[i]) add("plain", early[i], 0, 0, 0);
