@@ -310,9 +310,11 @@
              dn_hold_errors);
     check(failed_runs == 0, $sformatf("%0d of %0d runs failed", failed_runs, runs));
     for (int side = DN_SIDE_TT; side <= DN_SIDE_VICTIM; side++) begin
-      check(edge_runs.exists(dn_side_e'(side)) && edge_runs[dn_side_e'(side)] > 0,
+      dn_side_e kind;
+      kind = dn_side_e'(side);
+      check(edge_runs.exists(kind) && edge_runs[kind] > 0,
             $sformatf("no %s run entered egress at the last slot above the reserve beside a response while DN was stopped",
-                      dn_side_e'(side).name()));
+                      kind.name()));
     end
     wait_idle();
   endtask
