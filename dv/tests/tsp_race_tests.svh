@@ -210,9 +210,9 @@
       return c.variant;
     endfunction
 
-    // The whole sweep (+RACE_FULL) takes about 500,000 cycles, which the
-    // Verilator build of the bench runs in over half an hour, so by default
-    // the stall and egress groups keep a subset of about 135,000 cycles.
+    // The whole sweep (+RACE_FULL) takes about 500,000 cycles, over half an
+    // hour in the bench's Verilator build, so by default the stall and
+    // egress groups keep a subset of about 135,000 cycles.
     function void build_cases();
       int early[] = '{-32, -24, -16, -12, -8, -6, -5};
       int hold_full[5][2] = '{'{-4, 12}, '{0, 8}, '{2, 16}, '{4, 30}, '{8, 40}};
