@@ -119,8 +119,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Demand to S and D during that move, share of unloaded | at least 80% | 98.0% at 0.880 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
 | The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 384 cycles after the push, share 86.7% (1.161 of 1.340 requests per cycle), completion after 711 cycles; seed 2: 384 cycles, share 94.7% (1.273 of 1.345), completion after 984 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
 | Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 386 cycles, completion 615 cycles after the push, demand share 79.5% at 0.613 requests per cycle unloaded, a listed known issue | `make test` (top bench, `mig_one_slice`) |
-| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 97.1% of line points (1,070 of 1,102), 97.6% of branch points (1,717 of 1,760), 104 runs | `make coverage` |
-| Cover points of the test plan, the same runs | every point hit, or listed with its reason | 47 of 48 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
+| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 97.1% of line points (1,069 of 1,101), 97.5% of branch points (1,722 of 1,766), 106 runs, in the check run named in the last row, whose two runs of `wb_victim_race` left no coverage data | `make coverage` |
+| Cover points of the test plan, the same runs | every point hit, or listed with its reason | 49 of 50 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -158.2 ps after synthesis (601,793 cells), 1,067 failing endpoints, all on the victim exclusion path from the copies of the filter entry tags (+5.0 ps by the synthesis estimate of the layout). With `SYNTH_SEED` 1 and 2: -114.9 ps (155 endpoints) and -289.4 ps (1,043 endpoints), on the same path. Release 1.0 gave -72.3, -79.6 and +32.8 ps at seeds 0 to 2, and the best of the issue-cycle change was +128.4 ps on one of its earlier revisions | `make synth-slice` |
@@ -132,10 +132,10 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Gate-level test, top netlist of synthesis (9,824,033 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | the top smoke bench passed 1,047 checks and failed 0, with control outputs known on all 1,211 cycles after reset (seed 1), in 45 s, under a limit of 16 GiB of virtual memory (`GL_TOP_MEMORY=16777216`), on one thread and with the platform's plain model of the flops without reset (known issues). Its resident memory was not recorded on this revision. The same bench on the RTL from unknown values passes its 1,047 checks (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top GL_TOP_MEMORY=16777216` |
 | Gate-level test, netlist of `tsp_mig_engine` (35,049 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 31 of 32 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 32 s of CPU time for the list. The same list on the RTL from unknown values gives the same (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
 | Gate-level test, netlist of `tsp_tt` (17,615 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 870,328 checks passed and 0 failed, without the RAM backdoor's error injection (seed 1), 3 s. The same bench on the RTL from unknown values passes the same checks (`make gl-rtl-unit-tsp_tt`) | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
-| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 64 rows: 60 killed, M38 and M73 proved, M12 and M13 waived | `make formal`, then `make mutants` |
+| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 65 rows. In the check run: 55 killed, M38 and M73 proved, M12 and M13 waived, and the five rows of the slice bench (M78, M94 to M97) not built. After the mend, `make mutants MUTANT_UNITS="wbb_snoop slice"`: every row of the two benches killed, M98 among them, except the waived M12 and M13 | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 131 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 3,277,246 in 241 s, safety and deadlock only | `make model` |
-| `make check` on a clean clone with CI set and an empty HOME | about half an hour | the last run, on this revision before the marks of `dn_stall` and `reset_mid` seed 1, ended after 5,024 s of wall time on a machine shared with a layout run, with every step passed except `make test` (515 runs passed, 3 failed: `dn_stall` seeds 1 and 2 and `reset_mid` seed 1, now listed as known issues), `make formal` passed, coverage as above. The revision with the marks was not run through `.ci/run` before landing | `.ci/run` |
+| `make check` on a clean clone with CI set and an empty HOME | about half an hour | the last run, on revision `2694839`, ended after 3,452 s of wall time with `make lint`, `make elab`, `make formal` and `make coverage` passed and two steps failed. In `make test` (520 runs passed) both runs of `wb_victim_race` under Verilator were stopped at the 1,800 s limit of a run, and in `make mutants` the five rows of the slice bench did not build under Verilator. Both were mended after that run: the test now runs a subset of 226 cases on one seed by default, and the slice bench's edge check no longer calls a method on a cast. The mended revision was not run through `.ci/run` as a whole. On it, the Verilator build of the top bench passed `wb_victim_race` (seed 1, 226 cases, 0 failed) in 711 s, and `make mutants` of the writeback buffer and slice benches ran every row of those benches | `.ci/run` |
 
 Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`.
 Each layout routed every net with no router DRC violation, and recovery and removal were timed from clock tree synthesis on.
