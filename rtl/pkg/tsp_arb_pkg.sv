@@ -23,8 +23,18 @@ package tsp_arb_pkg;
   localparam int unsigned IO_CNT_W = $clog2(IO_RSP_FIFO_DEPTH + 1);
   localparam int unsigned STAGE_CNT_W = $clog2(NUM_STAGES + 1);
 
+  // ==========================================================================
+  // Room shared with other writers
+  // ==========================================================================
+
+  // cycles by which the room checks lead the issue (tsp_arb_room)
+  localparam int unsigned ROOM_LEAD = 1;
+  // A write of another writer is not seen by the op in A, nor by an op that
+  // issues on room taken before the write, one per cycle of lead.
+  localparam int unsigned ROOM_LEAD_ISSUES = 1 + ROOM_LEAD;
+
   // egress slots that only pipeline responses may take
-  localparam int unsigned EGRESS_RSP_RESERVE = NUM_STAGES + 2;
+  localparam int unsigned EGRESS_RSP_RESERVE = NUM_STAGES + ROOM_LEAD_ISSUES;
 
   // ==========================================================================
   // Record of an op in flight

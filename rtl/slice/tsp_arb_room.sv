@@ -79,6 +79,11 @@ module tsp_arb_room
 
   assign room_o = room_q;
 
+  // the reserves of the other writers in tsp_arb_pkg count on this one register
+  if (ROOM_LEAD != 1) begin : g_bad_lead
+    $error("ROOM_LEAD must equal the one register of the room checks");
+  end
+
   // room of each bank's tag queue for an op issued now
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin

@@ -213,7 +213,7 @@ module tsp_slice_egress
   // The arbiter takes its credit a cycle ahead, so a side write at the last
   // slot above the reserve can meet the ops in T1..E, the one in A and the
   // one that issues in the next cycle on the credit taken before that write.
-  if (RSP_RESERVE < PIPE_STAGES + 2) begin : g_short_reserve
+  if (RSP_RESERVE < PIPE_STAGES + ROOM_LEAD_ISSUES) begin : g_short_reserve
     $error("RSP_RESERVE must cover the ops in A..E and the next issue");
   end
 
