@@ -35,6 +35,9 @@ package tsp_arb_pkg;
 
   // egress slots that only pipeline responses may take
   localparam int unsigned EGRESS_RSP_RESERVE = NUM_STAGES + ROOM_LEAD_ISSUES;
+  // free I/O response entries beyond the I/O ops in T1..E that a side answer
+  // needs, its own entry included
+  localparam int unsigned IO_SIDE_MARGIN = ROOM_LEAD_ISSUES + 1;
 
   // ==========================================================================
   // Record of an op in flight

@@ -463,22 +463,26 @@ module tsp_slice
   // I/O responses
   // ==========================================================================
 
-  // An ingress denial or a filter Retry leaves a slot for every I/O op in
-  // flight and for one more issued in the same cycle, and never writes beside
-  // the E stage. A denial goes ahead of a Retry.
+  // The arbiter takes its I/O room a cycle ahead, so an ingress denial or a
+  // filter Retry also leaves room for the ops that issue on room taken before
+  // it (IO_SIDE_MARGIN). Neither writes beside the E stage, and a denial goes
+  // ahead of a Retry.
   logic        io_fifo_valid;
   tsp_io_rsp_t io_fifo_in;
   logic        io_side_room;
+  logic        io_side_write;
   logic        filt_io_rsp_valid;
   logic        filt_io_rsp_ready;
   tsp_io_rsp_t filt_io_rsp;
 
   assign io_side_room = !pipe_io_rsp_valid &&
-                        ({1'b0, io_rsp_free} >= ({1'b0, io_inflight} + (IO_CNT_W + 1)'(2)));
+      ({1'b0, io_rsp_free} >=
+       ({1'b0, io_inflight} + (IO_CNT_W + 1)'(tsp_arb_pkg::IO_SIDE_MARGIN)));
   assign ing_io_rsp_ready = io_side_room;
   assign filt_io_rsp_ready = io_side_room && !ing_io_rsp_valid;
-  assign io_fifo_valid = pipe_io_rsp_valid || (ing_io_rsp_valid && ing_io_rsp_ready) ||
+  assign io_side_write = (ing_io_rsp_valid && ing_io_rsp_ready) ||
                          (filt_io_rsp_valid && filt_io_rsp_ready);
+  assign io_fifo_valid = pipe_io_rsp_valid || io_side_write;
 
   always_comb begin
     if (pipe_io_rsp_valid) begin
@@ -862,6 +866,17 @@ module tsp_slice
   // ==========================================================================
 
   `TSP_ASSERT(IoRspNeverRefused_A, io_fifo_valid |-> io_rsp_count < IO_CNT_W'(IO_RSP_FIFO_DEPTH))
+
+`ifndef SYNTHESIS
+  // responses owed after a side write: T1..E, the op in A and the next issue
+  logic [IO_CNT_W:0] io_rsp_owed;
+
+  assign io_rsp_owed = {1'b0, io_inflight} +
+      (IO_CNT_W + 1)'(issue_valid && issue_op.dest == DEST_IO) + (IO_CNT_W + 1)'(1);
+
+  `TSP_ASSERT(IoSideLeavesRoom_A, io_side_write |-> io_rsp_owed < {1'b0, io_rsp_free})
+`endif
+
   `TSP_ASSERT(OneIoWriter_A, !(pipe_io_rsp_valid && ing_io_rsp_valid && ing_io_rsp_ready))
   `TSP_ASSERT(OneIoSideWriter_A,
               !(ing_io_rsp_valid && ing_io_rsp_ready && filt_io_rsp_valid && filt_io_rsp_ready))
