@@ -262,7 +262,8 @@ Hold-buffer room         entries and line buffers, with the write still to come 
 The last stage that keeps a set busy for its tag row is one constant of ``tsp_arb_pkg`` (``TAG_BUSY_STAGE``), which is 0, the index of T1.
 The flight term of the set hazard is taken for the stage each operation will be in during the issue cycle, so a read of a set issues as early as with a check taken in that cycle.
 Credits freed and queued data writes drained at the edge are not counted, which can delay an issue by a cycle but never lets a stale check pass.
-The egress credit can also fall at the edge, by a message of another writer, and the egress reserve keeps room for the issue that follows (section `Snoop engine and egress`_).
+The egress credit and the free entries of the I/O response FIFO can also fall at the edge, by a message of another writer, and the room that those writers leave covers the issue that follows (sections `Snoop engine and egress`_ and `I/O responses`_).
+The MSHRs, writeback entries, replay slots and tag and data write queues are taken only by operations in the pipeline, apart from the tag queues' initialization sweep, which ends before the first issue.
 A pick that enters an empty completion or replay stage is checked in its first cycle there, because the pick itself comes late, and can issue in the cycle after.
 A REQ message that reaches an empty ingress FIFO goes straight into the candidate register, so a request reaches the arbiter in the cycle after its acceptance and first data stays at ten cycles.
 The choice between the mesh and the I/O stream is made from flops, so an I/O request goes ahead of a REQ message that reaches an empty FIFO in the same cycle.
@@ -430,11 +431,32 @@ page filter              ``Retry`` responses and ``SnpRename``
 
 A pipeline response never waits.
 The arbiter issues an operation with a core response only while the egress credit, a registered count of free entries, covers every such operation in T1 to E and the new one.
-The other writers enter only while more entries are free than ``EGRESS_RSP_RESERVE`` in ``tsp_arb_pkg``, which is ``NUM_STAGES + 2`` (10 with the eight stages from T1 to E).
-Because the arbiter takes the credit a cycle ahead, a message that another writer puts in at a clock edge is not seen by the issue in the next cycle.
-The reserve covers the operations in T1 to E and in A at that edge, and the operation issued in the next cycle.
-``tsp_slice_egress`` stops elaboration if its reserve is smaller than its stage count plus two.
+The room checks are taken ``ROOM_LEAD`` (one) cycle ahead of the issue, so a message that another writer puts in at a clock edge is not seen by the operation in A at that edge, nor by the operation issued in the next cycle.
+``tsp_arb_pkg`` counts these two issues as ``ROOM_LEAD_ISSUES`` and derives from it the room that the other writers of egress and of the I/O response FIFO must leave.
+The other writers of egress enter only while more entries are free than ``EGRESS_RSP_RESERVE``, which is ``NUM_STAGES + ROOM_LEAD_ISSUES`` (10 with the eight stages from T1 to E).
+``tsp_slice_egress`` stops elaboration if its reserve is smaller than its stage count plus ``ROOM_LEAD_ISSUES``, and ``tsp_arb_room`` stops it if ``ROOM_LEAD`` differs from the one register of its checks.
 While another writer waits for room, the credit only shrinks, so the pipeline drains and a steady stream of responses under DN backpressure cannot starve the other writers.
+
+I/O responses
+-------------
+
+The I/O response FIFO (``tsp_slice_io_rsp``) holds ``IO_RSP_FIFO_DEPTH`` (8) responses toward the I/O bridge and takes one write per cycle.
+The bridge takes responses from one slice at a time and holds the others' ready low, so the FIFO can fill.
+Its writers are given below.
+
+=======================  ====================================================================
+Writer                   Responses
+=======================  ====================================================================
+pipeline, stage E        the response of an I/O operation (data, write completion or error)
+ingress                  SLVERR of a partition violation (``IO_RSP_DENIED``)
+page filter              ``IO_RSP_RETRY`` of a request for a filtered page
+=======================  ====================================================================
+
+The arbiter issues an I/O operation only while the free entries cover every I/O operation in T1 to E and the new one, a check that is taken a cycle ahead as for egress.
+The ingress and the page filter write only in a cycle without a pipeline write, the ingress first.
+Such a side answer enters only while the free entries are at least the I/O operations in T1 to E plus ``IO_SIDE_MARGIN`` in ``tsp_arb_pkg``, which is ``ROOM_LEAD_ISSUES + 1`` (3).
+It thereby leaves room for the operation in A, the operation issued in the next cycle on room taken before the answer, and the answer itself.
+The assertion ``IoSideLeavesRoom_A`` in ``tsp_slice`` checks every side answer against the responses still owed.
 
 Color monitor
 -------------
