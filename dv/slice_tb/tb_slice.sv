@@ -156,6 +156,7 @@ module tb_slice;
   `include "tb_slice_fwd_tests.svh"
   `include "tb_slice_pop_tests.svh"
   `include "tb_slice_dn_tests.svh"
+  `include "tb_slice_io_room_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -235,6 +236,8 @@ module tb_slice;
       "usage_first_hit":   test_usage_first_hit();
       "fault_names_line":  test_fault_names_line();
       "mig_fault_line":    test_mig_fault_line();
+      "io_room":           test_io_room(IO_SIDE_DENIED);
+      "io_room_retry":     test_io_room(IO_SIDE_RETRY);
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
