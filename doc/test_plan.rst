@@ -408,6 +408,18 @@ dn_fill               1, 2        DN stopped for 100 cycles while read hits fill
                                   at the last slot above the reserve of 10 beside a response while DN is stopped in
                                   some run, and the log gives the cycle and the responses ahead of each side
                                   message at its entry
+io_room               1, 2        300 rounds with the I/O response port held low, each with 0 to 4 I/O read hits,
+                                  then 6 to 12 read misses in different sets whose fills return 40 cycles after their
+                                  reads, and 1 to 4 reads of partition 7, whose mask is clear for every color of the
+                                  slice, offered 30 to 70 cycles after the last miss, one cycle later in each round.
+                                  Once the port opens every request has exactly one answer: OKAY with the line's data
+                                  and one memory read for each miss, none for a hit, and the denied status (SLVERR)
+                                  with a ``PART_VIOL`` record and no memory read for partition 7. Some round must
+                                  offer a read of partition 7 before its last fill returns, with more answers than
+                                  the FIFO holds, and the log gives the answers checked and the side answers that
+                                  entered the FIFO with 6 or 7 answers ahead
+io_room_retry         1, 2        The rounds of ``io_room`` with reads of a page whose S filter entry is set in place
+                                  of the reads of partition 7, each answered with Retry and no memory read
 fwd_pair              1, 2        Two read hits of one set at every gap: first data within 12 cycles, with the older
                                   row taken as written, from the queue and after its drain
 fwd_drain_read        1, 2        A read in the cycle its set's row leaves the queue for the SRAM
