@@ -186,10 +186,11 @@
     bit          all_done;
     string       what;
 
-    what  = $sformatf("%s round %0d (%0d hits, %0d misses, %0d side requests, offset %0d)",
+    what  = $sformatf("%s round %0d (hits %0d, misses %0d, side requests %0d, offset %0d)",
                       side == IO_SIDE_DENIED ? "io_room" : "io_room_retry", round, hits, misses,
                       sides, offset);
     stats = '{default: 0};
+    $display("[cycle %0d] %s", cyc, what);
 
     // response port low
     io_rsp_bp_pct = 100;
