@@ -65,9 +65,9 @@
   // Steps
   // ==========================================================================
 
-  // An I/O read that nobody waits for. The bridge sends reads with zero data
-  // and strobes. Only a request that may be looked up is given to the model,
-  // so that a memory read of a side line is one the model does not expect.
+  // An I/O read that nobody waits for, with zero data and strobes as the
+  // bridge sends it. Side requests are never looked up, so the model is not
+  // told of them.
   function automatic tsp_io_tag_t io_room_send(tsp_line_t line, tsp_part_t part, bit looked_up);
     tsp_io_req_t req;
     tsp_io_tag_t tag;
