@@ -89,6 +89,18 @@
     return make_line(set, IoRoomLineTag + io_room_serial);
   endfunction
 
+  // Names are picked with if, because a choice between string literals of
+  // different lengths is padded to the longer one in Verilator.
+  function automatic string io_room_name(io_side_e side);
+    if (side == IO_SIDE_DENIED) return "io_room";
+    return "io_room_retry";
+  endfunction
+
+  function automatic string io_room_answer(io_side_e side);
+    if (side == IO_SIDE_DENIED) return "SLVERR of partition 7";
+    return "page filter Retry";
+  endfunction
+
   task automatic io_room_wait_taken(tsp_io_tag_t tags[$], string what);
     longint start = cyc;
     bit     all_taken;
@@ -187,8 +199,7 @@
     string       what;
 
     what  = $sformatf("%s round %0d (hits %0d, misses %0d, side requests %0d, offset %0d)",
-                      side == IO_SIDE_DENIED ? "io_room" : "io_room_retry", round, hits, misses,
-                      sides, offset);
+                      io_room_name(side), round, hits, misses, sides, offset);
     stats = '{default: 0};
     $display("[cycle %0d] %s", cyc, what);
 
@@ -268,8 +279,9 @@
       bit          hit = (i < hits);
       tsp_io_tag_t tag = hit ? hit_tags[i] : miss_tags[i - hits];
       tsp_line_t   line = hit ? hit_lines[i] : miss_lines[i - hits];
-      string       name = $sformatf("%s: %s %0d, line %h", what, hit ? "hit" : "miss",
-                                    hit ? i : i - hits, line);
+      string       name;
+      if (hit) name = $sformatf("%s: hit %0d, line %h", what, i, line);
+      else name = $sformatf("%s: miss %0d, line %h", what, i - hits, line);
       check(reads_of(line, rd_mark) == (hit ? 0 : 1),
             $sformatf("%s: %0d memory reads", name, reads_of(line, rd_mark)));
       if (!io_txns[tag].done) begin
@@ -344,7 +356,7 @@
   // ==========================================================================
 
   task automatic test_io_room(io_side_e side);
-    string          name = (side == IO_SIDE_DENIED) ? "io_room" : "io_room_retry";
+    string          name = io_room_name(side);
     int             rounds;
     int             run;
     int             failed;
@@ -389,7 +401,7 @@
              failed == 0 ? "" : {", at rounds", failed_at},
              failed < IoRoomGiveUp ? "" : $sformatf(", the rest skipped after %0d failed rounds", IoRoomGiveUp));
     $display("%s: %0d I/O responses checked, %0d of them side answers (%s)", name, total.responses,
-             total.side_answers, side == IO_SIDE_DENIED ? "SLVERR of partition 7" : "page filter Retry");
+             total.side_answers, io_room_answer(side));
     $display("%s: %0d side requests taken before the last fill of their round came back from memory, in %0d rounds with more answers than the FIFO holds",
              name, total.side_early, contested);
     $display("%s: side answers that entered the %0d-entry FIFO with %0d ahead: %0d, with %0d ahead: %0d, after the port opened: %0d",
