@@ -402,7 +402,7 @@
              failed < IoRoomGiveUp ? "" : $sformatf(", the rest skipped after %0d failed rounds", IoRoomGiveUp));
     $display("%s: %0d I/O responses checked, %0d of them side answers (%s)", name, total.responses,
              total.side_answers, io_room_answer(side));
-    $display("%s: %0d side requests taken before the last fill of their round came back from memory, in %0d rounds with more answers than the FIFO holds",
+    $display("%s: %0d side requests taken before the last fill of their round came back from memory, %0d rounds with such a request and more answers than the FIFO holds",
              name, total.side_early, contested);
     $display("%s: side answers that entered the %0d-entry FIFO with %0d ahead: %0d, with %0d ahead: %0d, after the port opened: %0d",
              name, IoRoomDepth, IoRoomDepth - 1, total.side_last_slot, IoRoomDepth - 2,
