@@ -156,6 +156,7 @@ module tb_slice;
   `include "tb_slice_fwd_tests.svh"
   `include "tb_slice_pop_tests.svh"
   `include "tb_slice_dn_tests.svh"
+  `include "tb_slice_rrpv_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -235,6 +236,12 @@ module tb_slice;
       "usage_first_hit":   test_usage_first_hit();
       "fault_names_line":  test_fault_names_line();
       "mig_fault_line":    test_mig_fault_line();
+      "rrpv_busy_hit":     test_rrpv_busy_hit();
+      "rrpv_snoop_hit":    test_rrpv_snoop_hit();
+      "rrpv_io_word":      test_rrpv_io_word();
+      "rrpv_busy_victim":  test_rrpv_busy_victim();
+      "rrpv_wb_wait":      test_rrpv_wb_wait();
+      "rrpv_controls":     test_rrpv_controls();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
