@@ -344,6 +344,30 @@ hit_stream_random     1, 2        10,000 RdShared offered in every cycle on line
                                   and before the last 500, with the latency histogram in the log
 ====================  ==========  ===================================================================================
 
+Replacement State
+-----------------
+
+The cases below each fill one set from the ports and, after every step, read the RRPV, the line and the dirty bit of its 16 ways through the backdoor.
+They compare these with the test's own SRRIP model, which ages at a miss's first lookup, inserts at the pass that allocates and promotes a hit at its first lookup.
+Every tag row written to the set between two readouts must hold the RRPVs of one of the two.
+
+====================  ==========  ===================================================================================
+Case                  Seeds       Checks
+====================  ==========  ===================================================================================
+rrpv_busy_hit         1, 2        A hit on a way whose fill is held back is at RRPV 0 after its first lookup, before
+                                  the fill returns, and neither the fill nor the hit's replays change an RRPV
+rrpv_snoop_hit        1, 2        A RdShared hit that snoops the owner, with the answer held, is at 0 after its first
+                                  lookup, and its replay changes nothing
+rrpv_io_word          1, 2        A one-word I/O write miss to a full set ages it and inserts at 2 at its first
+                                  lookup, and after the fill and the merge the line is still at 2 and dirty
+rrpv_busy_victim      1, 2        A miss whose victim is a way with a fill held back ages the set at its first lookup,
+                                  and its replay changes only the victim, to 2
+rrpv_wb_wait          1, 2        A read of a line just evicted dirty, with its memory write held back, ages the set
+                                  at its first lookup, and its replay after the write response inserts the line alone
+rrpv_controls         1, 2        A plain miss and hit, a full-line I/O write miss inserted at 2 and dirty, and a
+                                  WriteBack and two Evicts that change no RRPV
+====================  ==========  ===================================================================================
+
 Page Moves and the Issue Cycle
 ------------------------------
 

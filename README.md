@@ -230,6 +230,6 @@ The Murphi figures are from the models of the rename protocol, run single-thread
 | The review rows of the stride prefetcher and of the drain gap have no test | the prefetcher (review rows P1 and P3) is not built in this revision. An operation issued up to the cycle in which S sets its filter entry can still pick a line of the page as its victim (row P2), and the drain poll ends after that victim reaches the writeback buffer only because the poll's first compare comes about eight cycles after the set, which no assertion or stage-count bound ties to the writeback stage and no test reaches. No test makes a way with a corrected RRPV or sharer bit a victim (row P4), although the RTL never excludes a corrected way (`doc/design_review.rst`) |
 | While DN is stopped, a request that needs a snoop waits for DN before it issues | the slice bench's `dn_fill` shows a RdUnique hit with sharers, or a miss whose victim has sharers, behind 8 to 10 read hits held in egress waiting until DN reopens, with about 8 slots free. It costs time only, and every message is delivered once |
 | The `DATA_CE` record of a dirty victim's read is not checked at the top level | the top bench cannot plant a single-bit error in a stored line from the ports, so `ecc_victim_ue` checks the `DATA_UE` record alone. The slice bench's `fault_names_line` and `mig_fault_line` check the records of victims and line takes |
-| A hit that waits, and the replay of a one-word I/O write miss, promote the line's RRPV at the replay | `doc/interface.rst` updates replacement state at the first lookup only, so a line fetched for a one-word I/O write should stay at RRPV 2, but its replay promotes it to 0, and a hit that waits for a busy way or a snoop is promoted at its replay instead of its first lookup. Found by reading the RTL, no test checks it |
+| The replacement state of a request that waits is written at its replay | `doc/interface.rst` updates replacement state at the first lookup only. A hit on a way whose fill is outstanding is promoted to 0 only at its replay, a miss that waits for a busy victim or for the writeback entry of its own line ages the set only at its replay, and the replay that merges a one-word I/O write miss promotes the line from 2 to 0, where it should stay at 2. The slice bench's `rrpv_busy_hit`, `rrpv_io_word`, `rrpv_busy_victim` and `rrpv_wb_wait` fail on it in the team simulator's runs of seeds 1 and 2, on both slice builds, and are listed as known issues. A RdShared hit that starts its own snoop is promoted at its first lookup (`rrpv_snoop_hit`) |
 | Some cases of the egress reserve, `MIGRATE` and WriteBack race tests are covered only in part | at one read every third cycle, `dn_fill` brings only the TT answer to the last egress slot above the reserve, and the Error, snoop and victim kinds reach it only in the sweep at one read per cycle, once each. The slice and top checks of that edge take the specification's figures (16 slots, a reserve of 10), so a change of `EGRESS_RSP_RESERVE` must be followed in the benches. The engine bench's `bad_arg_color` passes on the engine before the `BAD_ARG` mend as well, because the fault lay in the translation table's answer, which the TT bench and `mig_same_color` check. `wb_victim_race` sweeps one WriteBack of an M line against one evicting miss, and does not sweep an `Evict` of an E line, several WriteBacks in flight or a full writeback buffer |
 | A way rebuilt after an uncorrectable tag error can count usage twice in one epoch | the rebuild writes the touched bit clear with the rest of the entry, so the line's next hit in the same epoch counts usage again. Found by reading the RTL, no test reaches it |
