@@ -349,7 +349,7 @@ Replacement State
 
 The cases below each fill one set from the ports and, after every step, read the RRPV, the line and the dirty bit of its 16 ways through the backdoor.
 They compare these with the test's own SRRIP model, which ages at a miss's first lookup, inserts at the pass that allocates and promotes a hit at its first lookup.
-Every tag row written to the set between two readouts must hold the RRPVs of one of the two.
+After each step other than the filling of the set, every tag row written to the set since the last readout must hold the RRPVs of that readout or of the new one.
 
 ====================  ==========  ===================================================================================
 Case                  Seeds       Checks
