@@ -157,6 +157,7 @@ module tb_slice;
   `include "tb_slice_pop_tests.svh"
   `include "tb_slice_dn_tests.svh"
   `include "tb_slice_io_room_tests.svh"
+  `include "tb_slice_rrpv_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -238,6 +239,12 @@ module tb_slice;
       "mig_fault_line":    test_mig_fault_line();
       "io_room":           test_io_room(IO_SIDE_DENIED);
       "io_room_retry":     test_io_room(IO_SIDE_RETRY);
+      "rrpv_busy_hit":     test_rrpv_busy_hit();
+      "rrpv_snoop_hit":    test_rrpv_snoop_hit();
+      "rrpv_io_word":      test_rrpv_io_word();
+      "rrpv_busy_victim":  test_rrpv_busy_victim();
+      "rrpv_wb_wait":      test_rrpv_wb_wait();
+      "rrpv_controls":     test_rrpv_controls();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
