@@ -10,6 +10,9 @@ class tsp_dma_burst;
   logic [2:0]              size = 3'd6;
   logic [1:0]              burst = 2'b01;
   logic [IO_AXI_USER_W-1:0] part;
+  // set by a test that keeps every other request of the burst's sets away
+  // until its response, so that the model can look it up in order
+  bit                      ordered;
   tsp_line_data_t          data[$];
   tsp_byte_mask_t          strb[$];
   // results
@@ -118,7 +121,8 @@ class tsp_dma_agent;
       b_wait.push_back(b);
       if (b.supported())
         for (int i = 0; i <= b.len; i++) begin
-          model.io_access(b.beat_pa(i));
+          if (b.ordered) model.io_lookup(b.beat_pa(i), 1'b1, b.strb[i], b.part);
+          else model.io_access(b.beat_pa(i));
           chk.dma_write_issued(b.beat_pa(i), b.strb[i], b.data[i], b.uid);
         end
     end
@@ -134,7 +138,10 @@ class tsp_dma_agent;
       b = ar_todo.pop_front();
       b.issued = tsp_log::cycle;
       r_wait.push_back(b);
-      if (b.supported()) for (int i = 0; i <= b.len; i++) model.io_access(b.beat_pa(i));
+      if (b.supported())
+        for (int i = 0; i <= b.len; i++)
+          if (b.ordered) model.io_lookup(b.beat_pa(i), 1'b0, '0, b.part);
+          else model.io_access(b.beat_pa(i));
     end
     if (b_fire) begin
       tsp_dma_burst b;

@@ -1523,6 +1523,77 @@ class tsp_ref_model;
     counters_exact[line_slice(line)] = 1'b0;
   endfunction
 
+  // An I/O line request that the test has ordered against every other request
+  // of its set, looked up when its burst is accepted. A partial write that
+  // misses is filled at RRPV 2 and keeps that value when it merges on its
+  // replay. Anything the model cannot order falls back to io_access.
+  function void io_lookup(tsp_pa_line_t pa, bit write, tsp_byte_mask_t strb, int unsigned part);
+    tsp_line_t     line;
+    tsp_ref_set    set;
+    tsp_ref_way    way;
+    tsp_core_vec_t targets;
+    int unsigned   slice;
+    int unsigned   lcolor;
+    u64_t          set_key;
+    int            w;
+
+    line = name_of(pa);
+    slice = line_slice(line);
+    set_key = u64_t'(slice) * NUM_SETS + u64_t'(line_set(line));
+    set = get_set(slice, line_set(line));
+    if (!pa_exact(pa) || !part_allowed(part, line_color(line)) || tag_ue_plan.exists(set_key) ||
+        set.fill_err_pending() || (rd_err_plan.exists(pa_key(pa)) && rd_err_plan[pa_key(pa)] > 0) || ever_moved(pa)) begin
+      io_access(pa);
+      return;
+    end
+    lcolor = line_local_color(line);
+    w = set.find(line);
+
+    // hit
+    if (w >= 0) begin
+      hits[slice][lcolor]++;
+      hit_log[slice][part].push_back(1'b1);
+      if (log_lookups) lookup_log[slice].push_back('{line, 1'b1, tsp_log::cycle});
+      way = set.ways[w];
+      way.rrpv = RRPV_HIT;
+      targets = way.sharers;
+      if (way.owner_valid) targets[way.owner] = 1'b1;
+      if (write) begin
+        if (targets != '0) push_snoop(slice, DN_SNP_INV, line, targets, way.alloc_id);
+        way.sharers = '0;
+        way.owner_valid = 1'b0;
+        way.dirty = 1'b1;
+      end else if (way.owner_valid) begin
+        targets = '0;
+        targets[way.owner] = 1'b1;
+        push_snoop(slice, DN_SNP_SHR, line, targets, way.alloc_id);
+        way.sharers[way.owner] = 1'b1;
+        way.owner_valid = 1'b0;
+      end
+      return;
+    end
+
+    // miss: a full write needs no fetch
+    misses[slice][lcolor]++;
+    hit_log[slice][part].push_back(1'b0);
+    if (log_lookups) lookup_log[slice].push_back('{line, 1'b0, tsp_log::cycle});
+    w = set.victim();
+    way = set.ways[w];
+    if (way.valid) evict(slice, way);
+    if (!(write && strb == '1)) exp_mem_rd[pa_key(pa)]++;
+    way.valid = 1'b1;
+    way.dirty = write;
+    way.line = line;
+    way.sharers = '0;
+    way.owner_valid = 1'b0;
+    way.rrpv = RRPV_INSERT;
+    way.part = part;
+    way.fill_err = 1'b0;
+    way.alloc_id = ++alloc_count;
+    occ_color[slice][lcolor]++;
+    occ_part[slice][part]++;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Snoops at DN and their responses
   // --------------------------------------------------------------------------
