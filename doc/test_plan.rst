@@ -104,6 +104,12 @@ trk_window         1, 2         Tracker windows read under traffic and at rest
 trk_snap_cycle     1            A tracker snapshot in the cycle of a count increment
 io_miss_usage      1, 2         One-word I/O write misses, then I/O and core reads of their lines, with the hit,
                                 miss, usage and occupancy counters read after each step and in the snapshot copy
+rrpv_io_merge      1, 2         15 lines fill a set, a 16th line W enters its last way, the 15 are hit and a 17th
+                                line takes the SRRIP victim. W enters by a one-word I/O write miss (four sets in
+                                three slices), a core read, a full I/O write, a one-word I/O write hit, or a
+                                one-word write miss and its own I/O read. Each way's tag, dirty bit, directory
+                                state and RRPV is compared with the model after every step, with the memory
+                                traffic, the data and the hit, miss and occupancy counters
 =================  ===========  ==================================================================================
 
 In ``hit_rate`` core c sends its i-th read to slice (c + i) mod 16, so that every slice is offered one read in every cycle.

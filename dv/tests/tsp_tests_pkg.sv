@@ -2619,6 +2619,7 @@ package tsp_tests_pkg;
   `include "tsp_stall_tests.svh"
   `include "tsp_edge_tests.svh"
   `include "tsp_race_tests.svh"
+  `include "tsp_rrpv_tests.svh"
 
   // ==========================================================================
   // Test selection
@@ -2666,6 +2667,7 @@ package tsp_tests_pkg;
         if (t == null) t = create_stall_test(name, env);
         if (t == null) t = create_edge_test(name, env);
         if (t == null) t = create_race_test(name, env);
+        if (t == null) t = create_rrpv_test(name, env);
         return t;
       end
     endcase
