@@ -286,8 +286,8 @@ module tsp_slice_tag_decide
       .fetch_i            (fetch),
       .snp_inv_i          (snp_inv),
       .snp_targets_i      (snp_targets),
-      .lookup_kind_i      (lookup_kind),
       .count_now_i        (count_now),
+      .needs_alloc_i      (needs_alloc),
       .mshr_free_id_i     (mshr_free_id_i),
       .wbb_free_id_i      (wbb_free_id_i),
       .rq_free_id_i       (rq_free_id_i),
@@ -318,7 +318,9 @@ module tsp_slice_tag_decide
   // lines that already list the reader would otherwise fill the bank's write
   // queue, which drains only in cycles without a read of that bank. The check
   // looks at the hit way's fields, not at the whole row, to stay off the
-  // uncorrectable-flag path into the write queue.
+  // uncorrectable-flag path into the write queue. A replay of a counted
+  // request changes no RRPV or touched bit, so only its directory state is
+  // compared.
   logic hit_same;
   logic dir_same;
 
@@ -339,7 +341,11 @@ module tsp_slice_tag_decide
 
   always_comb begin
     hit_same = epoch_valid_i && !ce_any && !ue_any && lookup_kind && action == ACT_DONE;
-    hit_same &= hit_entry_i.rrpv == RRPV_HIT && hit_entry_i.touched && dir_same;
+    if (op_i.counted) begin
+      hit_same &= dir_same;
+    end else begin
+      hit_same &= hit_entry_i.rrpv == RRPV_HIT && hit_entry_i.touched && dir_same;
+    end
   end
 
   // ==========================================================================

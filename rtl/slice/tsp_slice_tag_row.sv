@@ -42,8 +42,8 @@ module tsp_slice_tag_row
     input  logic                           fetch_i,
     input  logic                           snp_inv_i,
     input  tsp_core_vec_t                  snp_targets_i,
-    input  logic                           lookup_kind_i,
     input  logic                           count_now_i,
+    input  logic                           needs_alloc_i,
     // free entries
     input  tsp_mshr_id_t                   mshr_free_id_i,
     input  tsp_wbb_id_t                    wbb_free_id_i,
@@ -188,7 +188,7 @@ module tsp_slice_tag_row
   end
 
   // A snooped line whose entry was lost is kept dirty, because its dirty bit
-  // went with the entry, and at the RRPV of the hit that started the snoop.
+  // went with the entry, and is placed at the RRPV of a first-lookup hit.
   always_comb begin
     snoop_entry         = '0;
     snoop_entry.valid   = 1'b1;
@@ -202,6 +202,19 @@ module tsp_slice_tag_row
   // A miss that allocates and a line install replace the victim alike.
   assign replace       = action_i == ACT_ALLOC || install_ok;
   assign replace_entry = install_ok ? moved_entry : new_entry;
+
+  // RRPVs change only at a request's first lookup, where a hit promotes its
+  // way and a miss ages the set, also when either then waits. A miss that
+  // allocates at a later pass only inserts its line. Both terms are taken from
+  // the decision's early terms, not from the allocation, to keep them off the
+  // victim choice.
+  logic first_miss;
+  logic promote;
+  logic age;
+
+  assign first_miss = count_now_i && needs_alloc_i;
+  assign promote    = count_now_i && hit;
+  assign age        = first_miss || install_ok;
 
   always_comb begin
     row_d                 = clean_row_i;
@@ -267,7 +280,6 @@ module tsp_slice_tag_row
         row_wr                   = 1'b1;
         hit_write                = 1'b1;
         hit_next.busy            = 1'b1;
-        hit_next.rrpv            = RRPV_HIT;
         mshr_alloc_valid_o       = 1'b1;
         mshr_alloc_o.snoop       = 1'b1;
         mshr_alloc_o.way         = hit_way_i;
@@ -284,11 +296,6 @@ module tsp_slice_tag_row
         rq_done_valid_o = op_i.replay;
         ds.rsp_valid    = 1'b1;
         ds.way          = hit_way_i;
-        if (lookup_kind_i) begin
-          row_wr        = 1'b1;
-          hit_write     = 1'b1;
-          hit_next.rrpv = RRPV_HIT;
-        end
         unique case (op_i.kind)
           OPK_CORE: begin
             unique case (op_i.req_op)
@@ -352,6 +359,9 @@ module tsp_slice_tag_row
             ds.rsp_src = DSRC_READ;
           end
           default: begin
+            // A partial write that fetched its line merges at its replay, which
+            // promotes nothing, so the dirty bit needs a row write of its own.
+            row_wr         = 1'b1;
             hit_write      = 1'b1;
             hit_next.dirty = 1'b1;
             ds.data_rd     = 1'b1;
@@ -391,14 +401,28 @@ module tsp_slice_tag_row
       end
     endcase
 
+    // promotion at the first lookup of a hit
+    if (promote) begin
+      row_wr        = 1'b1;
+      hit_write     = 1'b1;
+      hit_next.rrpv = RRPV_HIT;
+    end
+
     // The touched bit is written by the pass that counts the line's first hit
     // of the epoch and by no other. A hit on a busy way counts at its first
-    // lookup and waits, so that pass writes the bit although it changes
-    // nothing else, and a replay of a counted request leaves the bit alone.
+    // lookup and waits, and a replay of a counted request leaves the bit alone.
     if (evt_first) begin
       row_wr           = 1'b1;
       hit_write        = 1'b1;
       hit_next.touched = 1'b1;
+    end
+
+    // aging of the set
+    if (age) begin
+      row_wr = 1'b1;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        row_d[w].rrpv = rrpv_aged_i[w];
+      end
     end
 
     // victim replacement
@@ -406,9 +430,6 @@ module tsp_slice_tag_row
       row_wr    = 1'b1;
       evt_alloc = 1'b1;
       evt_evict = victim_entry_i.valid;
-      for (int w = 0; w < NUM_WAYS; w++) begin
-        row_d[w].rrpv = rrpv_aged_i[w];
-      end
       for (int w = 0; w < NUM_WAYS; w++) begin
         if (victim_onehot_i[w]) begin
           row_d[w] = replace_entry;
@@ -528,10 +549,17 @@ module tsp_slice_tag_row
   // ==========================================================================
 
   logic completion;
+  logic request;
 
   assign completion = t3_valid_i && op_i.kind inside {OPK_FILL, OPK_SNOOP};
+  assign request    = t3_valid_i && op_i.kind inside {OPK_CORE, OPK_IO_RD, OPK_IO_WR};
 
   `TSP_ASSERT(TakenNeverBusy_A, is_take && hit |-> !hit_entry_i.busy)
+  `TSP_ASSERT(FirstHitPromoted_A, promote |-> row_wr && row_d[hit_way_i].rrpv == RRPV_HIT)
+  `TSP_ASSERT(InsertedAtTwo_A, replace && !install_ok |-> row_d[victim_i].rrpv == RRPV_INSERT)
+  `TSP_ASSERT(IoWriteLeavesDirty_A,
+              t3_valid_i && action_i == ACT_DONE && op_i.kind == OPK_IO_WR |->
+              row_wr && row_d[hit_way_i].dirty)
   `TSP_ASSERT(InstallNeverPresent_A, is_install |-> !hit)
   `TSP_ASSERT(InstallIsSrripChoice_A, install_ok |-> !exclude_i[victim_i])
   `TSP_ASSERT(FirstHitWritesTouched_A, evt_first |-> row_wr && row_d[hit_way_i].touched)
@@ -554,6 +582,13 @@ module tsp_slice_tag_row
                 row_wr && row_d[w].valid && row_d[w].owner_valid |->
                 row_d[w].sharers == (tsp_core_vec_t'(1) << row_d[w].owner))
     `TSP_ASSERT(BusyIsValid_A, row_wr && row_d[w].busy |-> row_d[w].valid)
+    // replacement state changes only at a first lookup, but for the inserted way
+    `TSP_ASSERT(LaterPassKeepsRrpv_A,
+                row_wr && request && !count_now_i && !(replace && victim_onehot_i[w]) |->
+                row_d[w].rrpv == clean_row_i[w].rrpv)
+    `TSP_ASSERT(FirstMissAges_A,
+                first_miss && !(replace && victim_onehot_i[w]) |->
+                row_wr && row_d[w].rrpv == rrpv_aged_i[w])
     // a touched bit is set only by the pass that counts the way's first hit
     `TSP_ASSERT(TouchedOnlyAtFirstHit_A,
                 row_wr && row_d[w].touched && !clean_row_i[w].touched |-> evt_first && match_i[w])
