@@ -332,6 +332,7 @@ A read hit (RdShared, RdUnique, Upgrade or I/O read) leaves the row as it is whe
 For a RdShared that leaves other sharers, that state is the reader's own sharer bit with no owner.
 For a RdUnique or Upgrade, and a RdShared that leaves no other sharer, it is the reader as owner and only sharer.
 An I/O read needs no directory change, and an I/O write needs the dirty bit already set.
+A replay of a request that an earlier pass counted changes no RRPV or touched bit, so it needs only that directory state.
 
 The arbiter does not issue an operation that could overflow a queue.
 For data it counts the queued and in-flight writes of the bank, and refuses any operation of a bank whose queue would be full, so that a full queue always drains.
@@ -397,6 +398,9 @@ Ways that hold a line of a page with an active page-filter entry are never chose
 The choice itself ignores the busy bit.
 If the chosen way is busy, or the line has a writeback entry, the request waits, and every later request to the set waits behind it.
 This keeps a set's replacement decisions a function of the order of its requests alone, independent of memory latency and so of other tenants' traffic.
+The first lookup of a hit writes RRPV 0 to its way, and the first lookup of a miss writes the aged RRPVs of the set, also when the request then waits.
+Both are selected by the pass's count of the lookup together with the hit or with its need to allocate, not by the victim or its busy bit, which keeps them off the victim choice.
+A later pass writes no RRPV but that of the way that it allocates (``LaterPassKeepsRrpv_A``).
 
 Partition check
 ---------------

@@ -248,6 +248,24 @@ A way reserved for its MSHR after an uncorrectable tag error is also set to RRPV
 If the chosen way is busy, or the requested line still has a writeback entry, the request waits, and every later request to the same set waits behind it.
 A request is classified as a hit when its tag matches a valid way (busy or not) at its first lookup, otherwise as a miss.
 Replacement state and the hit and miss counters are updated at the first lookup only.
+The first lookup is the pass that classifies the request.
+The following table gives the RRPV update of the first lookup and of every other pass of a request, such as its replay after a wait, a fetch or a snoop.
+
+==================================  ==============================================================================
+Pass of a request                   RRPV update
+==================================  ==============================================================================
+first lookup, hit                   the hit way is set to 0, whether the request is then served, starts a snoop or
+                                    waits for a busy way
+first lookup, miss                  every way of the set is aged, whether the request then allocates or waits for
+                                    a busy victim or for a writeback entry of its line, and an allocated way is set
+                                    to 2
+other pass, allocating miss         the victim is chosen as above from the RRPVs that the set then holds and is set
+                                    to 2, and every other way keeps its RRPV
+any other pass                      none
+==================================  ==============================================================================
+
+A partial I/O write that fetched its line therefore merges its data at another pass, which sets the line dirty and leaves its RRPV unchanged.
+A line installed by a page move takes its victim and ages the set as the first lookup of a miss, in its one pass.
 ``WriteBack`` and ``Evict`` are not classified and change no counter, RRPV or touched bit.
 A pass that waits for a way reserved after an uncorrectable tag error is not a lookup in this sense (section `Uncorrectable tag errors`_).
 The sequence of hits and misses of a set therefore depends only on the order of the requests to that set.
@@ -896,8 +914,9 @@ snoop               valid, dirty, the MSHR's line, the partition the line had wh
                     and none for ``SnpInv``
 ==================  ===================================================================================
 
-The RRPV is the value that the pass allocating the MSHR gave the way, 2 for the inserted line of a miss and 0 for the hit that started a snoop.
-This places the line in the replacement order as if the error had not occurred, and only the aging since that pass is lost with the entry.
+The RRPV is 2 after a fill, the value at which a miss inserts its line, and 0 after a snoop, the value that a hit takes at its first lookup.
+This places the line in the replacement order as if the error had not occurred, except that every RRPV change since the MSHR's pass is lost with the entry.
+A snoop started at a later pass of its request left the way's RRPV as it was, so its line can be rebuilt at a lower RRPV than it held.
 
 The dirty bit of a snooped line is lost with its entry, so the line is kept dirty to avoid losing its data, and its next eviction writes memory even if the data is clean.
 The request that waited for the snoop is then replayed and served by the service rules from that state.
