@@ -205,9 +205,9 @@ module tsp_slice_tag_row
 
   // RRPVs change only at a request's first lookup, where a hit promotes its
   // way and a miss ages the set, also when either then waits. A miss that
-  // allocates at a later pass only inserts its line. Both terms are taken from
-  // the decision's early terms, not from the allocation, to keep them off the
-  // victim choice.
+  // allocates at a later pass only inserts its line. Both are selected by the
+  // count of the lookup, not by the allocation, to keep them off the victim
+  // choice. A line install ages the set only in the pass that takes its victim.
   logic first_miss;
   logic promote;
   logic age;
