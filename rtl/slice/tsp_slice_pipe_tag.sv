@@ -382,6 +382,8 @@ module tsp_slice_pipe_tag
   // the directory decision end at flops instead of fanning out into every
   // slot of the bank queues. The write reaches its queue in D1, and the
   // arbiter keeps the set busy and counts the write until then.
+  // Row and set are loaded in every T3 pass, so that the late row write
+  // drives only the valid flop. The array reads them only with the valid.
   logic         tag_wr_valid_q;
   tsp_set_t     tag_wr_set_q;
   tsp_tag_row_t tag_wr_row_q;
@@ -395,7 +397,7 @@ module tsp_slice_pipe_tag
   end
 
   always_ff @(posedge clk_i) begin
-    if (row_wr) begin
+    if (t3_valid_q) begin
       tag_wr_set_q <= set;
       tag_wr_row_q <= row_d;
     end
@@ -498,6 +500,7 @@ module tsp_slice_pipe_tag
 
   `TSP_ASSERT(TagReadLinedUp_A, tag_rd_valid_i == t3_valid_q)
   `TSP_ASSERT_ONEHOT0(OneHitWay_A, match)
+  `TSP_ASSERT(RowWriteInPass_A, row_wr |-> t3_valid_q)
   `TSP_ASSERT(WriteInD1_A, tag_wr_valid_o |-> d1_valid_o && line_set(d1_o.op.line) == tag_wr_set_o)
   `TSP_ASSERT(
       CompletionOwnsWay_A,
