@@ -29,8 +29,8 @@ The target is ASAP7 at 384 MHz on one clock.
 - 32 MSHRs and a 32-entry writeback buffer per slice, a replay queue that keeps each set's requests in order.
 - An issue cycle whose checks (page filter, set hazard, credits, hold-buffer room) are taken a cycle ahead from registered state and corrected for what changed at the last edge, with held requests written into the hold buffer from a register.
 - A tag read of a set takes the row written to that set during its T1 to T2, or the newest row queued for that set, so an operation holds its set for its tag row only while it is in T1.
-- REQ acceptance while at most one REQ message waits in a slice's ingress, so a read hit keeps its 12-cycle budget at one request per cycle, and an egress reserve for pipeline responses derived from the pipeline's stage count.
-- SRRIP replacement whose decisions depend only on the order of a set's requests.
+- REQ acceptance while at most one REQ message waits in a slice's ingress, so a read hit keeps its 12-cycle budget at one request per cycle, and reserves for pipeline responses in egress and in the I/O response FIFO derived from the pipeline's stage count and the one-cycle lead of the issue checks.
+- SRRIP replacement whose decisions depend only on the order of a set's requests, with replacement state written only at a request's first lookup.
 - Partition check of every read and I/O request against a 256-bit color mask per partition.
 - SECDED on every tag way and every 64-bit data word, with poison carried through the arrays, the mesh and memory.
 - Four AXI4 memory masters that rebuild the physical address from the shadow bits.
@@ -47,11 +47,15 @@ The target is ASAP7 at 384 MHz on one clock.
 ## Revisions
 
 Release 1.0 of the block is revision `20859bb`.
-The revision described here follows it and mends six defects found at the ports.
-A slice's DN FIFO could overflow under DN backpressure, because the egress reserve for pipeline responses was 8 slots where the eight stages from T1 to E need 10 (`EGRESS_RSP_RESERVE` in `tsp_arb_pkg` now derives it from the stage count).
+The revision described here follows it and mends defects found at the ports.
+A slice's DN FIFO could overflow under DN backpressure, because the egress reserve for pipeline responses was 8 slots where the eight stages from T1 to E need 10.
+The same fault lay in the slice's I/O response FIFO, where an ingress SLVERR or a page filter Retry could take the entry that the next I/O issue counted on, and a response was lost.
+Both reserves are now derived in `tsp_arb_pkg` from the stage count and the one-cycle lead of the arbiter's room checks (`EGRESS_RSP_RESERVE` and `IO_SIDE_MARGIN`).
 Read hits offered in every cycle on independently drawn sets waited in the REQ FIFO past 12 cycles, so a slice now accepts a REQ message only while at most one waits in its ingress.
 A waiting I/O read request changed its data field, the replay of a partial I/O write set the touched bit without counting usage, a `MIGRATE` to a page's current color marked the page moving before it completed `BAD_ARG`, and the data-error record of a dirty victim's read named the line that missed.
 It also mends a lost WriteBack: a WriteBack whose line had just been chosen as a victim was acknowledged at once, and under DN backpressure the Ack could reach the core ahead of the victim's back-invalidation, which then returned no data. Such a WriteBack or Evict now waits in the replay queue until every answer of that back-invalidation is in (`DEP_WBB_SNOOP`).
+Replacement state is now written only at a request's first lookup, where a hit is promoted and a miss ages the set, also when the request then waits. The replay that merged a one-word I/O write miss promoted its line, so the line was kept and another way evicted.
+The tag row write register of the tag pipeline is loaded in every T3 pass, so that the late row write enables only its valid bit, which recovers most of the setup slack that the layout slice had lost since release 1.0.
 Every figure of the tables below was measured by the make target named beside it, on this revision or on an earlier one in which the files that the figure depends on (the unit's RTL, the constraints and layout settings, the bench and its tests, the models) are the same.
 Figures that were not measured again after these changes are marked as figures of release 1.0.
 
@@ -92,7 +96,7 @@ A unit bench is built under Verilator only for the copies of `make mutants` and 
 `make gl-top` runs the top smoke bench on the top netlist of `make synth SYNTH_NETLIST=1`, and `make gl-unit-tsp_mig_engine` and `make gl-unit-tsp_tt` run the engine and translation table benches on their netlists of `make synth-unit`, also from unknown values.
 Every gate-level bench fails on any cycle after reset with an unknown valid, ready or handshake output, and each has an RTL twin (`make gl-slice-rtl`, `make gl-top-rtl` and `make gl-rtl-unit-<module>`) that runs it on the RTL from unknown values.
 These also run outside CI.
-The layout slice has 601,793 cells after synthesis (`make synth-slice`), past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
+The layout slice has 608,487 cells after synthesis (`make synth-slice`), past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
 A unit keeps the slice's clock and port delays at its own ports, timed from the clock at one of its own flops, which stands in for the register of the neighbouring unit on the same clock tree (`syn/constraints.sdc`).
 A module of `rtl/top` such as `tsp_tt` is built the same way at full size.
 The tools behind each step are listed in `tools/README.rst`.
@@ -118,24 +122,24 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Page move of 64 resident lines, 16 dirty, slice to slice, `MIGRATE` accepted to the end of RELEASE in D | at most 400 cycles | 384 cycles; the completion, which waits for every RenameAck fence, 564 cycles after the push | `make test` (top bench, `mig_bandwidth`) |
 | Demand to S and D during that move, share of unloaded | at least 80% | 98.0% at 0.880 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
 | The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 384 cycles after the push, share 86.7% (1.161 of 1.340 requests per cycle), completion after 711 cycles; seed 2: 384 cycles, share 94.7% (1.273 of 1.345), completion after 984 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
-| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 386 cycles, completion 615 cycles after the push, demand share 79.5% at 0.613 requests per cycle unloaded, a listed known issue | `make test` (top bench, `mig_one_slice`) |
-| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 97.1% of line points (1,069 of 1,101), 97.5% of branch points (1,722 of 1,766), 106 runs, in the check run named in the last row, whose two runs of `wb_victim_race` left no coverage data | `make coverage` |
+| Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 386 cycles, completion 615 cycles after the push, demand share 79.5% at 0.613 requests per cycle unloaded (seed 1; under Verilator 384 cycles and 77.6% at 0.608), a listed known issue | `make test` (top bench, `mig_one_slice`) |
+| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 97.1% of line points (1,069 of 1,101), 97.5% of branch points (1,726 of 1,770), 109 runs, in the check run named in the last row | `make coverage` |
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 49 of 50 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -158.2 ps after synthesis (601,793 cells), 1,067 failing endpoints, all on the victim exclusion path from the copies of the filter entry tags (+5.0 ps by the synthesis estimate of the layout). With `SYNTH_SEED` 1 and 2: -114.9 ps (155 endpoints) and -289.4 ps (1,043 endpoints), on the same path. Release 1.0 gave -72.3, -79.6 and +32.8 ps at seeds 0 to 2, and the best of the issue-cycle change was +128.4 ps on one of its earlier revisions | `make synth-slice` |
-| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -186.7 ps after synthesis (9,824,033 cells), 805 failing endpoints: 309 on the I/O read path (from its output slot into its candidate address, -186.7 ps), 256 on the victim exclusion path of the slices (-22.5 ps), 224 in the hot-page trackers (-95.4 ps) and 16 in the MSHRs (-27.1 ps); -30.7 ps by the layout estimate, which leaves out paths between modules. With `SYNTH_SEED` 1: -138.9 ps (4,763 endpoints, 4,720 of them on the victim exclusion path). With `SYNTH_SEED` 2: +77.7 ps with no failing endpoint (-36.6 ps by the layout estimate). Release 1.0 gave -298.0, -271.0 and -53.0 ps at seeds 0 to 2 | `make synth` |
-| Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | every net routed and no DRC violation in all 18, and setup and hold met by all 18. The eight units changed since release 1.0 (`tsp_slice_egress`, `tsp_slice_ingress`, `tsp_slice_pipe_tag`, `tsp_slice_pipe_data`, `tsp_replay_q`, `tsp_wbb`, `tsp_tt` and `tsp_mig_engine`) were laid out again on this revision, the other ten are figures of release 1.0 | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -149.7 ps after synthesis (608,487 cells), 54 failing endpoints, all on the victim exclusion path from the copies of the filter entry tags through the T3 compare and the victim choice: 26 into the tag row write register, 16 into the replay queue's wakeup flags, 9 into the writeback buffer's entry states and 3 into the replay queue's free count (+1.7 ps by the synthesis estimate of the layout). With `SYNTH_SEED` 1: -111.0 ps (21 endpoints, the worst into the replay queue's wakeup flags, +9.2 ps by the estimate). With `SYNTH_SEED` 2: -141.9 ps (21 endpoints, the worst into the writeback buffer's entry states, +11.6 ps by the estimate). Release 1.0 gave -72.3, -79.6 and +32.8 ps at seeds 0 to 2, and the previous revision `6397bf3` -158.2, -114.9 and -289.4 ps (known issues) | `make synth-slice` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -146.1 ps after synthesis (9,847,453 cells), 1,170 failing endpoints: 636 on the I/O bridge's paths (from a burst's response register into the read data register, -146.1 ps, and from the read path's output slot into its candidate address and the names of both paths), 512 in the slices' page filters, from the engine's operation queue into the fence and RenameAck registers (-46.1 ps), and 22 in the fault log's lost count (-31.1 ps); -25.1 ps by the layout estimate, which leaves out paths between modules. With `SYNTH_SEED` 1: -468.4 ps (5,387 endpoints, 2,975 of them on the I/O bridge's paths, the worst from the write path's output slot into the read path's names, 1,840 on the victim exclusion path into the slices' tag row write registers, -27.5 ps, 547 in the page filters and 25 in the fault log; -27.5 ps by the layout estimate). With `SYNTH_SEED` 2: -35.8 ps (214 endpoints, 192 into the tag row write registers, -29.2 ps, and 22 in the fault log, -35.8 ps; -31.6 ps by the layout estimate). Release 1.0 gave -298.0, -271.0 and -53.0 ps at seeds 0 to 2, and the previous revision `6397bf3` -186.7, -138.9 and +77.7 ps | `make synth` |
+| Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | every net routed and no DRC violation in all 18, and setup and hold met by all 18. The eight units changed since release 1.0 (`tsp_slice_egress`, `tsp_slice_ingress`, `tsp_slice_pipe_tag`, `tsp_slice_pipe_data`, `tsp_replay_q`, `tsp_wbb`, `tsp_tt` and `tsp_mig_engine`) were laid out again after their last change, `tsp_slice_pipe_tag` on this revision, and the other ten are figures of release 1.0. The package of `tsp_slice_egress` and `tsp_slice_arb` changed since their layouts only in the names of the constants behind the egress reserve, and both synthesize to the same netlist, byte for byte, as before that change, so their figures stand | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
 | Routed netlists of the 18 units above equal to their RTL | proved, exit status 0 | every one proved equivalent, with every unknown value of the RTL free (table below) | `make equiv EQUIV_TOP=<unit>` |
 | Netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to their RTL, and to their RTL before the address acceptance moved into `tsp_io_accept` | proved, exit status 0 | all four proved equivalent: the write path with 2,203 compare points (1,673 outputs and 530 RAM pins) in 8 s against this revision's RTL and 10 s against the old RTL, the read path with 1,616 compare points in 13 s and 25 s | `make synth-unit SYNTH_UNIT=<unit>`, then `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` and `make equiv-old EQUIV_TOP=<unit>` |
-| Gate-level test, netlist of synthesis of the layout slice (601,793 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,765 checks passed and 0 failed, control outputs known on all 6,132 cycles after reset (seed 1), in 28 s. The same bench on the RTL from unknown values passes the same checks (`make gl-slice-rtl`) | `make synth-slice`, then `make gl-slice` |
-| Gate-level test, top netlist of synthesis (9,824,033 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | the top smoke bench passed 1,047 checks and failed 0, with control outputs known on all 1,211 cycles after reset (seed 1), in 45 s, under a limit of 16 GiB of virtual memory (`GL_TOP_MEMORY=16777216`), on one thread and with the platform's plain model of the flops without reset (known issues). Its resident memory was not recorded on this revision. The same bench on the RTL from unknown values passes its 1,047 checks (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top GL_TOP_MEMORY=16777216` |
+| Gate-level test, netlist of synthesis of the layout slice (608,487 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,765 checks passed and 0 failed, control outputs known on all 6,132 cycles after reset (seed 1). The same bench on the RTL from unknown values passes the same checks (`make gl-slice-rtl`) | `make synth-slice`, then `make gl-slice` |
+| Gate-level test, top netlist of synthesis (9,847,453 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | the top smoke bench passed 1,047 checks and failed 0, with control outputs known on all 1,211 cycles after reset (seed 1), in 37 s of wall time for `make gl-top`, under a limit of 16 GiB of virtual memory (`GL_TOP_MEMORY=16777216`), on one thread and with the platform's plain model of the flops without reset (known issues). Its resident memory was not recorded on this revision. The same bench on the RTL from unknown values passes its 1,047 checks (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top GL_TOP_MEMORY=16777216` |
 | Gate-level test, netlist of `tsp_mig_engine` (35,049 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 31 of 32 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 32 s of CPU time for the list. The same list on the RTL from unknown values gives the same (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
 | Gate-level test, netlist of `tsp_tt` (17,615 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 870,328 checks passed and 0 failed, without the RAM backdoor's error injection (seed 1), 3 s. The same bench on the RTL from unknown values passes the same checks (`make gl-rtl-unit-tsp_tt`) | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
-| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 65 rows. In the check run: 55 killed, M38 and M73 proved, M12 and M13 waived, and the five rows of the slice bench (M78, M94 to M97) not built. After the mend, `make mutants MUTANT_UNITS="wbb_snoop slice"`: every row of the two benches killed, M98 among them, except the waived M12 and M13 | `make formal`, then `make mutants` |
+| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 66 rows in the check run: 62 killed, M38 and M73 proved, and M12 and M13 waived. M94 left the table because its line is gone, and M99 and M100 were added for the first-lookup rule | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 131 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 3,277,246 in 241 s, safety and deadlock only | `make model` |
-| `make check` on a clean clone with CI set and an empty HOME | about half an hour | the last run, on revision `2694839`, ended after 3,452 s of wall time with `make lint`, `make elab`, `make formal` and `make coverage` passed and two steps failed. In `make test` (520 runs passed) both runs of `wb_victim_race` under Verilator were stopped at the 1,800 s limit of a run, and in `make mutants` the five rows of the slice bench did not build under Verilator. Both were mended after that run: the test now runs a subset of 226 cases on one seed by default, and the slice bench's edge check no longer calls a method on a cast. The mended revision was not run through `.ci/run` as a whole. On it, the Verilator build of the top bench passed `wb_victim_race` (seed 1, 226 cases, 0 failed) in 711 s, and `make mutants` of the writeback buffer and slice benches ran every row of those benches | `.ci/run` |
+| `make check` on a clean clone with CI set and an empty HOME | about half an hour | passed on revision `d652967` in 2,576 s of wall time, with 556 test runs passed and 0 failed (3 known issues ran and failed as listed), on a machine shared with synthesis and layout runs. That revision has the RTL, benches and tests of this one, and only the documents changed after it | `.ci/run` |
 
 Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`.
 Each layout routed every net with no router DRC violation, and recovery and removal were timed from clock tree synthesis on.
@@ -151,7 +155,7 @@ The flow time is the wall time of `make pnr` with two or three cores on a machin
 | `tsp_replay_q` | 11,934 (10) | 24,421 (8,714) | +502.0 / +756.4 ps | +74.8 / +45.0 ps | 105.5 um | 115 s | met |
 | `tsp_slice_arb` | 15,599 (0) | 33,401 (11,746) | +112.0 / +553.8 ps | +76.4 / +43.9 ps | 162.0 um, by its pins | 150 s | met |
 | `tsp_slice_io_rsp` | 14,914 (0) | 29,372 (12,722) | +1,151.3 / +1,457.0 ps | +95.2 / +45.8 ps | 78.5 um | 63 s | met |
-| `tsp_slice_pipe_tag` | 18,366 (0) | 42,183 (17,267) | +39.8 / +527.5 ps | +33.2 / +29.0 ps | 148.0 um, by its pins | 122 s | met |
+| `tsp_slice_pipe_tag` | 18,216 (0) | 42,118 (17,319) | +52.9 / +533.6 ps | +40.0 / +27.1 ps | 148.0 um, by its pins | 212 s | met |
 | `tsp_mshr` | 18,886 (18) | 38,082 (11,801) | +270.8 / +641.3 ps | +110.3 / +53.0 ps | 137.8 um | 289 s | met |
 | `tsp_color_mon` | 19,450 (0) | 28,577 (7,627) | +413.6 / +707.2 ps | +114.6 / +55.3 ps | 92.6 um | 268 s | met |
 | `tsp_wbb` | 21,033 (18) | 38,503 (10,963) | +151.5 / +582.4 ps | +76.3 / +51.4 ps | 138.9 um | 156 s | met |
@@ -175,7 +179,7 @@ Every unknown value of the RTL was left free (`EQUIV_X_DONT_CARE` at its default
 | `tsp_replay_q` | 3,000 | 22 s |
 | `tsp_slice_arb` | 1,490 | 8 s |
 | `tsp_slice_io_rsp` | 533 | 4 s |
-| `tsp_slice_pipe_tag` | 3,859 | 9 s |
+| `tsp_slice_pipe_tag` | 3,859 | 13 s |
 | `tsp_mshr` | 5,279 | 24 s |
 | `tsp_color_mon` | 289 | 31 s |
 | `tsp_wbb` | 4,971 | 7 s |
@@ -197,22 +201,21 @@ The Murphi figures are from the models of the rename protocol, run single-thread
 | --- | --- |
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
-| Full-size timing is not closed | at `SYNTH_SEED` 0 `make synth` misses 2.60 ns by 186.7 ps with 805 failing endpoints, 309 of them on the I/O read path, from its output slot through the request port's slice choice back into its candidate address, 256 on the victim exclusion path of the slices, from the copies of the filter entry tags through the T3 compare and the SRRIP choice into the tag row write, 224 in the hot-page trackers and 16 in the MSHRs. `make synth-slice` misses by 158.2 ps with 1,067 endpoints, every one on the victim exclusion path into the tag row write and the replay queue. The slack of these paths moves by about 300 ps between seeds: `make synth` gave -138.9 ps at seed 1 and met the clock at seed 2 (+77.7 ps), and `make synth-slice` gave -114.9 and -289.4 ps. Against release 1.0 (`make synth-slice` -72.3, -79.6 and +32.8 ps at seeds 0 to 2) the layout slice has lost about 100 ps on the victim exclusion path. This revision's mends add terms to the T3 decision on that path (the first-hit term of the touched bit and the wait of a WriteBack on its victim's back-invalidation), but the loss was not traced to them. Each unit of the layout slice meets the clock in its own layout, `tsp_slice_pipe_tag` with +39.8 ps at WC. The changes left are the exclusion compare on the row that enters the T3 register, a register on the engine's operation before the slices' filters, and the I/O read path's target slice taken from a register |
+| Full-size timing is not closed, and the layout slice has less setup slack than in release 1.0 | `make synth` misses 2.60 ns at every seed: -146.1 ps at `SYNTH_SEED` 0, mostly on the I/O bridge's paths and on the engine's operation queue into the slices' page filters, -468.4 ps at seed 1 on the I/O paths from the write path's output slot into the names of both paths, and -35.8 ps at seed 2 on the fault log's lost count and the slices' tag row write. `make synth-slice` misses by 149.7, 111.0 and 141.9 ps at seeds 0 to 2, every failing endpoint on the victim exclusion path, from the copies of the filter entry tags through the T3 compare and the victim choice into the tag row write register, the replay queue's wakeup flags and free count and the writeback buffer's entry states. Release 1.0 gave -72.3, -79.6 and +32.8 ps for the layout slice, so each seed is worse by 31 to 175 ps. The loss was traced to the row write of the T3 decision, which comes after the victim choice and was the load enable of the 1,104 flops of the tag row write register. That register now loads in every T3 pass, which alone gave -32.1, -27.7 and +5.9 ps. The terms of the first-lookup replacement rule then cost the rest, through the late enqueue enable of the replay queue, the allocation enables of the writeback buffer and the MSHRs, and the aging select of a line install, which depends on the victim. Three further trials kept the behaviour and did not help over the seeds: the allocation decided ahead of the WriteBack wait with a flat allocation term, the payload registers of the writeback buffer and the MSHRs loaded on an early enable, and the MSHR compare of the replay queue's wakeup in the enqueue cycle taken out (-320.0, -158.0 and -260.9 ps). That compare can never fire in the slice, because an MSHR retire and an enqueue come from the one operation in T3, but it was kept. The slack of these paths moves by 80 to 300 ps between seeds and between revisions of unrelated text, and the synthesis estimate of the layout, which buffers the high-fanout enables, is positive at every seed of the layout slice (+1.7, +9.2 and +11.6 ps). Each unit of the layout slice meets the clock in its own layout, `tsp_slice_pipe_tag` with +52.9 ps at WC. The changes left are registers on the T3 enables of the replay queue, the writeback buffer and the MSHRs, the exclusion compare on the row that enters the T3 register, a register on the engine's operation before the slices' filters, and the I/O read path's target slice taken from a register |
 | The saturating migration test accepts fewer requests unloaded than before the issue checks were taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.350 requests per cycle to S and D against 1.478 on the revision before that change, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates and `mig_bandwidth` rose from 0.83 to 0.853. Trials that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request did not change it, and the cause was not traced |
-| Top test `mig_one_slice` fails: a move between two colors of one slice leaves the demand 76.8% of its unloaded figure (target 80%) | each line of such a move costs two passes of one pipeline (design review row 14), so 400 cycles and an 80% share cannot both hold at a saturating load. The test offers the two colors of slice 6 a demand that does not saturate it, 0.627 requests per cycle unloaded, below the 0.85 at which 128 passes and an 80% share no longer fit in 400 cycles, yet only 0.482 per cycle is accepted until the end of RELEASE (386 cycles after the push). The cause of the lost share was not traced. The test is listed as a known issue |
-| The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 601,793 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, on an earlier revision of 535,531 cells, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic, the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check, was 1,433 cells, 426 of them registers, on an earlier revision, counted by one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
+| Top test `mig_one_slice` fails: a move between two colors of one slice leaves the demand 79.5% of its unloaded figure (target 80%) | each line of such a move costs two passes of one pipeline (design review row 14), so 400 cycles and an 80% share cannot both hold at a saturating load. The test offers the two colors of slice 6 a demand that does not saturate it, 0.613 requests per cycle unloaded, below the 0.85 at which 128 passes and an 80% share no longer fit in 400 cycles, yet only 0.487 per cycle is accepted until the end of RELEASE (386 cycles after the push, seed 1 under the team simulator; 77.6% under Verilator). The cause of the lost share was not traced. The test is listed as a known issue |
+| The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 608,487 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, on an earlier revision of 535,531 cells, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic, the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check, was 1,433 cells, 426 of them registers, on an earlier revision, counted by one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 13,332 ports on `tsp_page_filter`, which needs a perimeter of 1,279.9 um), so their dies are sized 2% to 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
 | The hold repair after global routing reaches its buffer cap in eight units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing. In `tsp_page_filter`, `tsp_replay_q`, `tsp_slice_arb`, `tsp_slice_egress`, `tsp_slice_io_rsp`, `tsp_slice_pipe_data`, `tsp_slice_pipe_tag` and `tsp_tag_array` it stops at the flow's cap of buffers (25,557 in `tsp_tag_array`) with paths still under the margin. Every unit meets hold at both corners, with +16.3 ps at BC in `tsp_data_array` and +17.0 ps in `tsp_mig_engine` the least, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
 | The I/O paths are proved equal to their form before `tsp_io_accept` only through the netlist of the new form | `make equiv-old` proves the netlists of synthesis of this revision's `tsp_io_wr_path` and `tsp_io_rd_path` against the RTL before the change, and `make equiv` proves the same netlists against this revision's RTL. Mode replace checks one way, that every power-up of the netlist acts as some power-up of the RTL, so the two forms of the RTL are not compared with each other directly. The check the other way round, of a netlist of the old write path against this revision's RTL (synthesized by hand, outside the make targets), ended without an answer (exit status 2) after 129 s, because the old register names lack the instance `u_accept` and the registers paired by behaviour with the wrong bits. With the names aligned by hand it again ended without an answer, after 463 s, because the old form counts its burst numbers in registers of its own (`split_num_q` and `resp_num_q`) that the new form takes from the burst table's pointers, and a power-up of the old netlist with those counters apart from the pointers is no power-up of the new RTL |
-| The RRPV that a snoop completion writes into a way rebuilt after an uncorrectable tag error is not checked | the replay of the snoop's own request follows in the next pass of the set and promotes the line to 0 whatever the completion wrote, so `tag_ue_snoop` passes with either value (seed 1 also passed on the revision that wrote 3). The RRPV of a rebuilt fill is checked by `tag_ue_fill` and by the slice bench's `ecc_tag_busy` |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
 | The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
 | `cover_data_grant_m` is not hit and is listed in `dv/coverage/cover_waivers.tsv` | `doc/interface.rst` grants only S or E with Data, because a core makes an E line M by writing it, so no grant of M exists to be covered. `ecc_snoop` hits `cover_srsp_poison`, and `mig_tt_full_victim` hits `cover_victim_l1_data`, now written for a line held in M that the victim move renames and that its core later writes back under the new name |
 | The Murphi models run cut-down configurations without their liveness properties | rumur's liveness pass cannot end within five minutes on this machine, so both models check safety and deadlock only, and a move that stays open while agents keep retrying is not found. The message model leaves out I/O reads, a two-line page, TLB refills, a second or victim move and the replay queue, and the pipeline model leaves out SRRIP state, I/O requests, more than one core, TT lookups, partition checks, ECC and data queue pressure (`doc/protocol_models.rst`). Two deliberate model bugs, an I/O request held instead of retried and a drain that ignores the writeback buffer, survive a full search in `make model-mutants` |
 | The testbench's model keeps some `MIGRATE` outcomes, and the owner of some victim moves, open until a completion | the engine decides `BUSY_PAGE`, `NO_VICTIM` and the need for a victim move from the translation-table set when it accepts the command, and takes the set again for that command after each of its victim moves has completed, so a `MIGRATE` accepted in between can take the freed entry and the first one then needs another victim move. The ports show these takes and the events that change the set (the end of RELEASE and the hand-over of a completion) only as windows. Where a window overlaps a take, the model allows each outcome that the specification gives for either order. When the victim moves of two open `MIGRATE` commands may pick the same page, a SnpRename or Retry of that page is kept with both until a completion names the owner (`VICTIM_MOVED` with its tag, or another status of the other command) or the context in the SnpRename's `snp_tag` rules one out, and the owner's outcomes are not narrowed in that time. `mig_random` prints how many outcomes and victim owners were left open. A command's context is learned only from a SnpRename whose owner is settled, and a SnpRename whose page only a victim move of a command of another known context may move is reported as having no page move, even where an exchange with a victim move whose owner is still open would fit (not seen in any run). The model opens a second victim move only when software reads the first one's completion, so a hold or Retry of the second victim's page between the hand-over and that read would be reported as a mismatch. A TtLookup Retry of a page that only such an open victim move may be moving is accepted without deciding the victim, so a Retry of a page whose victim move then does not take place is not caught. The sequence that failed seed 7 under the team simulator before (tags 5b and 5c, whose victim moves could both take page 19d9a) is not reached by that seed on this model, whose state the test uses to pick its pages, so this handling was exercised only by the like cases of other runs (66 open owners in `make mig-2000`, up to 5 in the 120-move runs of seeds 1 to 9) |
-| The top netlist's gate-level run needs more than its default memory limit, and runs only with a plainer model of the flops without reset | the top netlist keeps `tsp_slice` as one module, but the simulator builds each of its 16 instances apart (`tools/README.rst`). With 9,821,540 cells the run ran out of memory under the default limit of 12 GiB of virtual memory (`GL_TOP_MEMORY`), and passed under 16 GiB in 51 s with at most 10.2 GiB resident, so it needs about 16 GiB free. It fits only with `dff.v`, the ASAP7 platform's plain model of the flops without reset, in place of the library's UDP model, with which every start of the simulator ran out of memory on an earlier revision (9.4 GiB resident at the end on one thread). Every such flop is clocked by `clk_i`, which is known after time 0, so both models give the same values, but the library's model of these flops is not run at the top level |
+| The top netlist's gate-level run needs more than its default memory limit, and runs only with a plainer model of the flops without reset | the top netlist keeps `tsp_slice` as one module, but the simulator builds each of its 16 instances apart (`tools/README.rst`). On an earlier revision, with 9,821,540 cells, the run ran out of memory under the default limit of 12 GiB of virtual memory (`GL_TOP_MEMORY`), and passed under 16 GiB in 51 s with at most 10.2 GiB resident, so it needs about 16 GiB free. It fits only with `dff.v`, the ASAP7 platform's plain model of the flops without reset, in place of the library's UDP model, with which every start of the simulator ran out of memory on an earlier revision (9.4 GiB resident at the end on one thread). Every such flop is clocked by `clk_i`, which is known after time 0, so both models give the same values, but the library's model of these flops is not run at the top level |
 | The specification gives no bound on the wait of an I/O burst to a page that software keeps moving | an I/O request that meets a filter entry is retried once the page's translation-table entry stops moving, and a `MIGRATE` queued behind busy contexts can move the page again before the retry lands. `mig_io_moving` (three contexts held in RETIRE, each next `MIGRATE` of the page queued behind them, 20 moves) sees its 4-beat read complete after one move of the page and its write after two, on seeds 1 and 2 under both simulators, within the test's bound of two moves, which is not a figure of the specification. `mig_io_moving_8` runs the same with 8-beat bursts, whose read waits through six moves of the page and whose write through seven, on seeds 1 and 2 under both simulators. It checks their data and reports these counts without a bound |
-| A gate-level run from unknown values starts some register bits known | synthesis removes register bits that never change, 12,270 in the top, 11,713 in the layout slice, 127 in the engine and 130 in the translation table, and takes a bit that no reset sets at the one value that is ever written to it. Such a bit starts unknown in the RTL but is a constant in the netlist, so the gate-level runs cannot show an unknown value that comes from it |
+| A gate-level run from unknown values starts some register bits known | synthesis removes register bits that never change (on an earlier revision 12,270 in the top, 11,713 in the layout slice, 127 in the engine and 130 in the translation table), and takes a bit that no reset sets at the one value that is ever written to it. Such a bit starts unknown in the RTL but is a constant in the netlist, so the gate-level runs cannot show an unknown value that comes from it |
 | The gate-level runs leave out what needs the inside of a block | the translation table bench plants no ECC errors at gate level, because that needs the RAM backdoor, and it reads the order of service from the flops of the R stage, so its check of one access per cycle cannot fail there. The engine bench does not count how long a victim move waits for a retiring move, which needs the context phases. The slice smoke bench leaves out its ECC error injection and its count of replay paths |
 | The engine bench's budget case takes 415 cycles at the reset rate (limit 400) | its slice models answer every operation after 10 cycles, later than the slices, which end the same move in 381 to 385 cycles in `mig_bandwidth` and `mig_bandwidth_sat`. The case is listed as a known issue in its test list |
 | The order of an older response ahead of a younger operation's snoop of the same set holds only by a margin of the pipeline latencies | with the tag row bypass a younger operation of a set reaches T3 two cycles before the older one's response enters egress at E. Its first snoop takes two cycles from T3 to egress through the MSHR or writeback buffer FIFO and the snoop engine's FIFO, and egress takes a snoop behind a response of the same cycle, so the response still goes first. This holds while `DATA_RD_LATENCY` is at most three and neither FIFO passes a word through in the cycle it is written, which no assertion checks. The slice bench checks in every case that a response leaves DN ahead of a later snoop of its line to the same core, and `order_margin` reaches the exact margin, with snoops that enter egress in the cycle of the older response and leave DN one cycle after it (seeds 1 and 2). The bench ties a snoop to its request through the reference model, so a snoop of a case that runs without the model, or of a set outside the model's exact tracking, is counted and not checked |
@@ -230,6 +233,6 @@ The Murphi figures are from the models of the rename protocol, run single-thread
 | The review rows of the stride prefetcher and of the drain gap have no test | the prefetcher (review rows P1 and P3) is not built in this revision. An operation issued up to the cycle in which S sets its filter entry can still pick a line of the page as its victim (row P2), and the drain poll ends after that victim reaches the writeback buffer only because the poll's first compare comes about eight cycles after the set, which no assertion or stage-count bound ties to the writeback stage and no test reaches. No test makes a way with a corrected RRPV or sharer bit a victim (row P4), although the RTL never excludes a corrected way (`doc/design_review.rst`) |
 | While DN is stopped, a request that needs a snoop waits for DN before it issues | the slice bench's `dn_fill` shows a RdUnique hit with sharers, or a miss whose victim has sharers, behind 8 to 10 read hits held in egress waiting until DN reopens, with about 8 slots free. It costs time only, and every message is delivered once |
 | The `DATA_CE` record of a dirty victim's read is not checked at the top level | the top bench cannot plant a single-bit error in a stored line from the ports, so `ecc_victim_ue` checks the `DATA_UE` record alone. The slice bench's `fault_names_line` and `mig_fault_line` check the records of victims and line takes |
-| A hit that waits, and the replay of a one-word I/O write miss, promote the line's RRPV at the replay | `doc/interface.rst` updates replacement state at the first lookup only, so a line fetched for a one-word I/O write should stay at RRPV 2, but its replay promotes it to 0, and a hit that waits for a busy way or a snoop is promoted at its replay instead of its first lookup. Found by reading the RTL, no test checks it |
 | Some cases of the egress reserve, `MIGRATE` and WriteBack race tests are covered only in part | at one read every third cycle, `dn_fill` brings only the TT answer to the last egress slot above the reserve, and the Error, snoop and victim kinds reach it only in the sweep at one read per cycle, once each. The slice and top checks of that edge take the specification's figures (16 slots, a reserve of 10), so a change of `EGRESS_RSP_RESERVE` must be followed in the benches. The engine bench's `bad_arg_color` passes on the engine before the `BAD_ARG` mend as well, because the fault lay in the translation table's answer, which the TT bench and `mig_same_color` check. `wb_victim_race` sweeps one WriteBack of an M line against one evicting miss, and does not sweep an `Evict` of an E line, several WriteBacks in flight or a full writeback buffer |
+| Some cases of the I/O response FIFO and replacement tests are covered only in part | the slice bench's `io_room` and `io_room_retry` take hits and misses from the way they choose their lines, not from a model, and infer from the order of the answers how full the FIFO was, because its count is not seen at the ports. They do not check the data of a denied answer, and `io_room_retry` leaves its filter entry set at its end. The elaboration check of `ROOM_LEAD` compares a constant with 1, so a second register stage of the room checks would need the constant changed by hand, and `IoSideLeavesRoom_A` reads the same in-flight count as the logic it checks (that count is checked by `HeldCountsExact_A`). The slice bench's `rrpv_*` tests read the set after a fixed 40 cycles instead of after the exact pass, accept either the old or the new RRPVs in a row written between two readouts, and choose the same victim at the first lookup and at the replay, so a replay that chooses again from a set without a way at 3 is not reached. No test drives a wait for a way reserved after an uncorrectable tag error, a RdUnique, Upgrade or I/O read hit that waits, or a line install against the rule. The top test `rrpv_io_merge` relies on the test keeping every other request away from the sets of its ordered bursts, which nothing checks, and the model's I/O paths with sharers are written but not reached. The load of the tag row write register in every T3 pass costs power that was not measured |
 | A way rebuilt after an uncorrectable tag error can count usage twice in one epoch | the rebuild writes the touched bit clear with the rest of the entry, so the line's next hit in the same epoch counts usage again. Found by reading the RTL, no test reaches it |
