@@ -19,7 +19,7 @@ module tsp_page_filter_props
     input logic                                              op_ready_i,
     input logic                                              issue_valid_i,
     input tsp_slice_op_t                                     issue_op_i,
-    input tsp_tag_row_t                                      t3_row_i,
+    input logic          [  NUM_WAYS-1:0][   NUM_FILTER-1:0] t3_cmp_i,
     input logic                                              pipe_rsp_valid_i,
     input tsp_mig_rsp_t                                      pipe_rsp_i,
     input logic          [  NUM_MSHR-1:0]                    mshr_valid_i,
@@ -60,6 +60,7 @@ module tsp_page_filter_props
     tsp_slice_op_t                op;
     logic                         op_next_valid;
     tsp_slice_op_t                op_next;
+    tsp_tag_t      [NUM_FILTER-1:0] cmp_tag;
     logic          [NUM_WAYS-1:0] exclude;
     logic                         dn_valid;
     tsp_dn_msg_t                  dn;
@@ -100,7 +101,8 @@ module tsp_page_filter_props
       .op_next_o        (out.op_next), \
       .issue_valid_i    (issue_valid_i), \
       .issue_op_i       (issue_op_i), \
-      .t3_row_i         (t3_row_i), \
+      .cmp_tag_o        (out.cmp_tag), \
+      .t3_cmp_i         (t3_cmp_i), \
       .exclude_o        (out.exclude), \
       .pipe_rsp_valid_i (pipe_rsp_valid_i), \
       .pipe_rsp_i       (pipe_rsp_i), \

@@ -8,6 +8,7 @@ module tsp_replay_q_props
 (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  logic             enq_load_i,
     input  logic             enq_valid_i,
     input  tsp_slice_op_t    enq_op_i,
     input  tsp_dep_t         enq_dep_i,
@@ -39,6 +40,7 @@ module tsp_replay_q_props
   tsp_replay_q u_dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .enq_load_i         (enq_load_i),
       .enq_valid_i        (enq_valid_i),
       .enq_op_i           (enq_op_i),
       .enq_dep_i          (enq_dep_i),
@@ -277,6 +279,12 @@ module tsp_replay_q_props
   AsmDoneNotAgain:
   assume property (@(posedge clk_i) !rst_ni || !(done_valid_i && enq_again &&
                                                  done_id_i == enq_op_i.replay_id));
+  // every enqueue comes with the op's load, and a replay that is loaded waits
+  // again or completes in the same cycle, as a replay in T3 does
+  AsmEnqInLoad: assume property (@(posedge clk_i) !rst_ni || !enq_valid_i || enq_load_i);
+  AsmLoadAgainEnds:
+  assume property (@(posedge clk_i) !rst_ni || !(enq_load_i && enq_op_i.replay) || enq_again ||
+                   (done_valid_i && done_id_i == enq_op_i.replay_id));
   AsmReadyWithValid: assume property (@(posedge clk_i) !rst_ni || !out_ready_i || out_valid_o);
 
   // ==========================================================================

@@ -25,6 +25,7 @@ module tsp_replay_q_props_tb;
   // Wrapper
   // ==========================================================================
 
+  logic             enq_load;
   logic             enq_valid;
   tsp_slice_op_t    enq_op;
   tsp_dep_t         enq_dep;
@@ -45,6 +46,7 @@ module tsp_replay_q_props_tb;
   tsp_replay_q_props u_props (
       .clk_i              (clk),
       .rst_ni             (rst_n),
+      .enq_load_i         (enq_load),
       .enq_valid_i        (enq_valid),
       .enq_op_i           (enq_op),
       .enq_dep_i          (enq_dep),
@@ -150,9 +152,19 @@ module tsp_replay_q_props_tb;
     end else if (($urandom % 100) < 45 && (u_props.held_q != '1)) begin
       enq_valid = 1'b1;
     end
+    // the op of the pass is loaded whether or not it enters: a completing
+    // replay, or a new request that does not wait
+    enq_load = enq_valid || (($urandom % 100) < 50);
+    if (!enq_valid && done_slot != NUM_REPLAY) begin
+      enq_load         = 1'b1;
+      enq_op           = u_props.op_q[done_slot];
+      enq_op.replay    = 1'b1;
+      enq_op.replay_id = tsp_replay_id_t'(done_slot);
+    end
 
     out_ready = out_valid && (($urandom % 100) < 60);
     if (!rst_n) begin
+      enq_load   = 1'b0;
       enq_valid  = 1'b0;
       done_valid = 1'b0;
       out_ready  = 1'b0;

@@ -20,8 +20,10 @@ module tsp_filter_exclude
     /* verilator lint_off UNUSEDSIGNAL */  // the marks read the set of the op
     input  tsp_slice_op_t                  issue_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // T3 row and the ways that hold lines of filtered pages
-    input  tsp_tag_row_t                   t3_row_i,
+    // entry tags for the tag array's compare of the row entering T3, its
+    // matches in T3, and the ways that hold lines of filtered pages
+    output tsp_tag_t     [NUM_FILTER-1:0] cmp_tag_o,
+    input  logic         [  NUM_WAYS-1:0][NUM_FILTER-1:0] t3_cmp_i,
     output logic         [  NUM_WAYS-1:0] exclude_o
 );
 
@@ -45,8 +47,9 @@ module tsp_filter_exclude
 
   // At issue, the entries whose page has lines in the op's set are marked, and
   // the marks follow the op through T1, TP and T2. Only the marked entries
-  // compare their tag with the 16 ways in T3.
+  // exclude the ways whose tag matched theirs.
   localparam int unsigned T3_STAGE = TAG_RD_LATENCY;
+  localparam int unsigned T2_STAGE = T3_STAGE - 1;
 
   logic [T3_STAGE:0][NUM_FILTER-1:0] near_q;
   logic [NUM_FILTER-1:0]             near_t3;
@@ -68,12 +71,13 @@ module tsp_filter_exclude
   assign near_t3 = near_q[T3_STAGE];
 
   // ==========================================================================
-  // Compare in T3
+  // Compare of the row entering T3
   // ==========================================================================
 
   // The tags are copied every cycle into flops of their own, which feed only
-  // these compares. An entry stays valid from its mark to T3 and a page is
-  // only written into a free entry, so a marked entry's copy is its tag.
+  // the tag array's compare, made in T2 on the row that enters its read
+  // register. An entry stays valid from its mark to T3 and a page is only
+  // written into a free entry, so a marked entry's copy is its tag in T2.
   tsp_tag_t [NUM_FILTER-1:0] tag_q;
 
   always_ff @(posedge clk_i) begin
@@ -82,13 +86,11 @@ module tsp_filter_exclude
     end
   end
 
+  assign cmp_tag_o = tag_q;
+
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
-      exclude_o[w] = 1'b0;
-      for (int e = 0; e < NUM_FILTER; e++) begin
-        exclude_o[w] |= near_t3[e] && !ent_retire_i[e] && t3_row_i[w].valid &&
-            t3_row_i[w].tag == tag_q[e];
-      end
+      exclude_o[w] = |(t3_cmp_i[w] & near_t3 & ~ent_retire_i);
     end
   end
 
@@ -97,7 +99,8 @@ module tsp_filter_exclude
   // ==========================================================================
 
   for (genvar e = 0; e < NUM_FILTER; e++) begin : g_entry_check
-    `TSP_ASSERT(MarkedTagCurrent_A, near_t3[e] |-> tag_q[e] == page_tag(ent_page_i[e]))
+    `TSP_ASSERT(MarkedTagCurrent_A,
+                near_q[T2_STAGE][e] && ent_valid_i[e] |-> tag_q[e] == page_tag(ent_page_i[e]))
   end
 
 endmodule

@@ -47,8 +47,9 @@ module tsp_page_filter
     /* verilator lint_off UNUSEDSIGNAL */  // the drain and the exclusion read the page of the op
     input  tsp_slice_op_t                                     issue_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // T3 row, ways of filtered pages
-    input  tsp_tag_row_t                                      t3_row_i,
+    // entry tags for the compare of the row entering T3, its matches, ways of filtered pages
+    output tsp_tag_t      [NUM_FILTER-1:0]                    cmp_tag_o,
+    input  logic          [  NUM_WAYS-1:0][NUM_FILTER-1:0]    t3_cmp_i,
     output logic          [  NUM_WAYS-1:0]                    exclude_o,
     // E stage answers of line moves
     input  logic                                              pipe_rsp_valid_i,
@@ -540,7 +541,8 @@ module tsp_page_filter
       .ent_retire_i(ent_retire_q),
       .ent_page_i  (ent_page_q),
       .issue_op_i  (issue_op_i),
-      .t3_row_i    (t3_row_i),
+      .cmp_tag_o   (cmp_tag_o),
+      .t3_cmp_i    (t3_cmp_i),
       .exclude_o   (exclude_o)
   );
 

@@ -13,6 +13,7 @@ module tsp_replay_q
     input  logic                              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // T3: a new request takes free_id_o, a replay that waits again keeps its slot
+    input  logic                              enq_load_i,
     input  logic                              enq_valid_i,
     input  tsp_slice_op_t                     enq_op_i,
     input  tsp_dep_t                          enq_dep_i,
@@ -59,7 +60,9 @@ module tsp_replay_q
   // older_q[i][j]: slot j entered before slot i; same_set_q adds "and to the same set"
   logic          [NUM_REPLAY-1:0][NUM_REPLAY-1:0] older_q;
   logic          [NUM_REPLAY-1:0][NUM_REPLAY-1:0] older_same_q;
-  logic          [ REPLAY_ID_W:0]                 free_count_q;
+  logic          [ REPLAY_ID_W:0]                 free_base_q;
+  logic                                           took_q;
+  logic          [ REPLAY_ID_W:0]                 free_count;
   tsp_slice_op_t [NUM_REPLAY-1:0]                 op_q;
 
   // line data, strobes and poison, kept in a RAM
@@ -86,6 +89,19 @@ module tsp_replay_q
   assign enq_again = enq_valid_i && enq_op_i.replay;
   assign enq_slot  = enq_op_i.replay ? enq_op_i.replay_id : free_id_o;
   assign pop       = out_valid_o && out_ready_i;
+
+  // The op, its set and its dependency are written in every T3 pass, into
+  // the free slot or into the slot of a replay, before the decision to
+  // enqueue is known, so that the late enqueue enable reaches only the state
+  // bits. A free slot's fields are never read, and a replay in T3 still owns
+  // its slot and either waits again or ends.
+  logic load_free;
+  logic load_again;
+  logic load_slot;
+
+  assign load_free  = enq_load_i && !enq_op_i.replay && free_count != '0;
+  assign load_again = enq_load_i && enq_op_i.replay;
+  assign load_slot  = load_free || load_again;
 
   // a wakeup in the enqueue cycle is not lost
   always_comb begin
@@ -117,7 +133,11 @@ module tsp_replay_q
     end
   end
 
-  assign free_count_o = free_count_q;
+  // The count register leaves out the request that entered in the last
+  // cycle, which a flop of its own subtracts, so the late enqueue loads only
+  // that flop and never the count's adder.
+  assign free_count   = free_base_q - (REPLAY_ID_W + 1)'(took_q);
+  assign free_count_o = free_count;
 
   // ==========================================================================
   // Set check
@@ -208,7 +228,8 @@ module tsp_replay_q
       set_q        <= '0;
       older_q      <= '0;
       older_same_q <= '0;
-      free_count_q <= ALL_FREE;
+      free_base_q  <= ALL_FREE;
+      took_q       <= 1'b0;
       for (int i = 0; i < NUM_REPLAY; i++) begin
         dep_kind_q[i] <= DEP_NONE;
       end
@@ -249,13 +270,16 @@ module tsp_replay_q
         err_q[drop_id_i]    <= 1'b0;
       end
 
-      if (enq_valid_i) begin
-        valid_q[enq_slot]    <= 1'b1;
-        issued_q[enq_slot]   <= 1'b0;
-        met_q[enq_slot]      <= enq_met;
+      if (load_slot) begin
         dep_kind_q[enq_slot] <= enq_dep_i.kind;
         dep_id_q[enq_slot]   <= enq_dep_i.id;
         set_q[enq_slot]      <= enq_set;
+      end
+
+      if (enq_valid_i) begin
+        valid_q[enq_slot]  <= 1'b1;
+        issued_q[enq_slot] <= 1'b0;
+        met_q[enq_slot]    <= enq_met;
       end
 
       if (enq_new) begin
@@ -265,7 +289,7 @@ module tsp_replay_q
       // The free slot's row and column are written in every cycle, whether
       // or not a request enters it, so that the order matrices stay off the
       // T3 decision. Rows and columns of free slots are never read.
-      if (free_count_q != '0) begin
+      if (free_count != '0) begin
         for (int j = 0; j < NUM_REPLAY; j++) begin
           older_q[j][free_id_o] <= 1'b0;
           older_same_q[j][free_id_o] <= 1'b0;
@@ -275,8 +299,9 @@ module tsp_replay_q
         end
       end
 
-      free_count_q <= free_count_q - (REPLAY_ID_W + 1)'(enq_new) +
-          (REPLAY_ID_W + 1)'(done_valid_i) + (REPLAY_ID_W + 1)'(drop_valid_i);
+      free_base_q <= free_count + (REPLAY_ID_W + 1)'(done_valid_i) +
+          (REPLAY_ID_W + 1)'(drop_valid_i);
+      took_q <= enq_new;
     end
   end
 
@@ -306,7 +331,7 @@ module tsp_replay_q
 
   for (genvar i = 0; i < NUM_REPLAY; i++) begin : g_payload
     always_ff @(posedge clk_i) begin
-      if (enq_valid_i && enq_slot == tsp_replay_id_t'(i)) begin
+      if (load_slot && enq_slot == tsp_replay_id_t'(i)) begin
         op_q[i]        <= enq_op_i;
         op_q[i].strb   <= '0;
         op_q[i].poison <= '0;
@@ -334,8 +359,13 @@ module tsp_replay_q
     end
   end
 
-  `TSP_ASSERT(FreeCountExact_A, free_count_q == free_seen)
-  `TSP_ASSERT(EnqNewHasSlot_A, enq_new |-> free_count_q != '0)
+  `TSP_ASSERT(FreeCountExact_A, free_count == free_seen)
+  `TSP_ASSERT(EnqNewHasSlot_A, enq_new |-> free_count != '0)
+  `TSP_ASSERT(EnqInLoad_A, enq_valid_i |-> enq_load_i)
+  `TSP_ASSERT(LoadAgainOwnsSlot_A,
+              load_again |-> valid_q[enq_op_i.replay_id] && issued_q[enq_op_i.replay_id])
+  `TSP_ASSERT(LoadAgainEnds_A,
+              load_again |-> enq_again || (done_valid_i && done_id_i == enq_op_i.replay_id))
   `TSP_ASSERT(EnqAgainOwnsSlot_A,
               enq_again |-> valid_q[enq_op_i.replay_id] && issued_q[enq_op_i.replay_id])
   `TSP_ASSERT(DoneOwnsSlot_A, done_valid_i |-> valid_q[done_id_i] && issued_q[done_id_i])

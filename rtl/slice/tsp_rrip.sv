@@ -73,21 +73,23 @@ module tsp_rrip
 
   // The first candidate of every level is found beside the search for the
   // top level and picked by it at the end, which keeps the late exclusion
-  // mask off the level search.
+  // mask off the level search. Each way looks at all lower ways at once
+  // rather than through a chain.
+  logic     [3:0][NUM_WAYS-1:0] at_level;
   logic     [3:0][NUM_WAYS-1:0] first_at;
   tsp_way_t [3:0]               victim_at;
 
   always_comb begin
     for (int l = 0; l < 4; l++) begin
-      logic seen;
-      seen         = 1'b0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        at_level[l][w] = candidate[w] && rrpv_i[w] == tsp_rrpv_t'(l);
+      end
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        first_at[l][w] = at_level[l][w] && (at_level[l] & ((NUM_WAYS'(1) << w) - 1'b1)) == '0;
+      end
       victim_at[l] = '0;
       for (int w = 0; w < NUM_WAYS; w++) begin
-        first_at[l][w] = candidate[w] && rrpv_i[w] == tsp_rrpv_t'(l) && !seen;
-        if (first_at[l][w]) begin
-          victim_at[l] = tsp_way_t'(w);
-        end
-        seen |= candidate[w] && rrpv_i[w] == tsp_rrpv_t'(l);
+        victim_at[l] |= first_at[l][w] ? tsp_way_t'(w) : '0;
       end
     end
   end

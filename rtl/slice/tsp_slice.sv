@@ -97,6 +97,10 @@ module tsp_slice
   tsp_set_t                                               tag_rd_set;
   logic                                                   tag_rd_valid_out;
   tsp_tag_row_t                                           tag_row;
+  tsp_tag_t                                               tag_rd_tag;
+  logic           [      NUM_WAYS-1:0]                    tag_match;
+  tsp_tag_t       [    NUM_FILTER-1:0]                    tag_cmp_tag;
+  logic           [      NUM_WAYS-1:0][   NUM_FILTER-1:0] tag_cmp;
   logic           [      NUM_WAYS-1:0]                    tag_ce;
   logic           [      NUM_WAYS-1:0]                    tag_ue;
   logic                                                   tag_wr_valid;
@@ -134,6 +138,10 @@ module tsp_slice
       .rd_row_o   (tag_row),
       .rd_ce_o    (tag_ce),
       .rd_ue_o    (tag_ue),
+      .rd_tag_i   (tag_rd_tag),
+      .rd_match_o (tag_match),
+      .rd_cmp_tag_i(tag_cmp_tag),
+      .rd_cmp_o   (tag_cmp),
       .wr_valid_i (tag_wr_valid),
       .wr_set_i   (tag_wr_set),
       .wr_row_i   (tag_wr_row),
@@ -336,6 +344,7 @@ module tsp_slice
   logic                            wbb_alloc_valid;
   tsp_wbb_alloc_t                  wbb_alloc;
   tsp_wbb_id_t                     wbb_free_id;
+  logic                            rq_enq_load;
   logic                            rq_enq_valid;
   tsp_slice_op_t                   rq_enq_op;
   tsp_dep_t                        rq_enq_dep;
@@ -362,6 +371,8 @@ module tsp_slice
       .tag_rd_valid_o     (tag_rd_valid),
       .tag_rd_set_o       (tag_rd_set),
       .tag_rd_valid_i     (tag_rd_valid_out),
+      .tag_rd_tag_o       (tag_rd_tag),
+      .tag_match_i        (tag_match),
       .tag_row_i          (tag_row),
       .tag_ce_i           (tag_ce),
       .tag_ue_i           (tag_ue),
@@ -390,6 +401,7 @@ module tsp_slice
       .wbb_alloc_valid_o  (wbb_alloc_valid),
       .wbb_alloc_o        (wbb_alloc),
       .wbb_free_id_i      (wbb_free_id),
+      .rq_enq_load_o      (rq_enq_load),
       .rq_enq_valid_o     (rq_enq_valid),
       .rq_enq_op_o        (rq_enq_op),
       .rq_enq_dep_o       (rq_enq_dep),
@@ -556,6 +568,7 @@ module tsp_slice
   tsp_replay_q u_replay_q (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .enq_load_i         (rq_enq_load),
       .enq_valid_i        (rq_enq_valid),
       .enq_op_i           (rq_enq_op),
       .enq_dep_i          (rq_enq_dep),
@@ -728,7 +741,8 @@ module tsp_slice
       .op_next_o        (mig_next_op),
       .issue_valid_i    (issue_valid),
       .issue_op_i       (issue_op),
-      .t3_row_i         (tag_row),
+      .cmp_tag_o        (tag_cmp_tag),
+      .t3_cmp_i         (tag_cmp),
       .exclude_o        (filter_ways),
       .pipe_rsp_valid_i (pipe_mig_rsp_valid),
       .pipe_rsp_i       (pipe_mig_rsp),

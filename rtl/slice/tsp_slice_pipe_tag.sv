@@ -21,6 +21,8 @@ module tsp_slice_pipe_tag
     output logic                           tag_rd_valid_o,
     output tsp_set_t                       tag_rd_set_o,
     input  logic                           tag_rd_valid_i,
+    output tsp_tag_t                       tag_rd_tag_o,
+    input  logic            [NUM_WAYS-1:0] tag_match_i,
     input  tsp_tag_row_t                   tag_row_i,
     input  logic            [NUM_WAYS-1:0] tag_ce_i,
     input  logic            [NUM_WAYS-1:0] tag_ue_i,
@@ -54,6 +56,7 @@ module tsp_slice_pipe_tag
     output tsp_wbb_alloc_t                 wbb_alloc_o,
     input  tsp_wbb_id_t                    wbb_free_id_i,
     // T3: replay queue
+    output logic                           rq_enq_load_o,
     output logic                           rq_enq_valid_o,
     output tsp_slice_op_t                  rq_enq_op_o,
     output tsp_dep_t                       rq_enq_dep_o,
@@ -133,6 +136,7 @@ module tsp_slice_pipe_tag
 
   assign tag_rd_valid_o = t1_valid_q;
   assign tag_rd_set_o   = line_set(t1_op_q.line);
+  assign tag_rd_tag_o   = line_tag(t2_op_q.line);
 
   assign cam_set_o      = line_set(t2_op_q.line);
   assign cam_line_o     = t2_op_q.line;
@@ -193,7 +197,9 @@ module tsp_slice_pipe_tag
   assign ce_any  = |tag_ce_i;
 
   // Uncorrectable ways are dropped; touched bits of an epoch that ended are
-  // cleared by whatever row write comes first.
+  // cleared by whatever row write comes first. The ways that match the op's
+  // tag come from the array's compare in T2, which leaves out uncorrectable
+  // ways, so the tag compare is off the T3 decision.
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
       clean_row[w] = tag_row_i[w];
@@ -204,9 +210,10 @@ module tsp_slice_pipe_tag
       if (!epoch_valid_q) begin
         clean_row[w].touched = 1'b0;
       end
-      match[w] = clean_row[w].valid && clean_row[w].tag == tag;
     end
   end
+
+  assign match = tag_match_i;
 
   always_comb begin
     hit_way = '0;
@@ -423,6 +430,7 @@ module tsp_slice_pipe_tag
   assign wbb_alloc_o.owner       = victim_entry.owner;
   assign wbb_alloc_o.part        = victim_entry.part;
 
+  assign rq_enq_load_o           = t3_valid_q;
   assign rq_done_id_o            = op.replay_id;
 
   assign epoch_set_valid_o       = row_wr;
@@ -499,7 +507,11 @@ module tsp_slice_pipe_tag
   // ==========================================================================
 
   `TSP_ASSERT(TagReadLinedUp_A, tag_rd_valid_i == t3_valid_q)
-  `TSP_ASSERT_ONEHOT0(OneHitWay_A, match)
+  `TSP_ASSERT(OneHitWay_A, t3_valid_q |-> $onehot0(match))
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_match_check
+    `TSP_ASSERT(MatchOfCleanRow_A,
+                t3_valid_q |-> match[w] == (clean_row[w].valid && clean_row[w].tag == tag))
+  end
   `TSP_ASSERT(RowWriteInPass_A, row_wr |-> t3_valid_q)
   `TSP_ASSERT(WriteInD1_A, tag_wr_valid_o |-> d1_valid_o && line_set(d1_o.op.line) == tag_wr_set_o)
   `TSP_ASSERT(

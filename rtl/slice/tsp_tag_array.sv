@@ -9,6 +9,7 @@ module tsp_tag_array
   import tsp_slice_pkg::*;
 #(
     parameter  int unsigned WQ_DEPTH   = 2,
+    parameter  int unsigned CMP_TAGS   = NUM_FILTER,
     localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1)
 ) (
     input  logic                                         clk_i,
@@ -23,6 +24,12 @@ module tsp_tag_array
     output tsp_tag_row_t                                 rd_row_o,
     output logic         [ NUM_WAYS-1:0]                 rd_ce_o,
     output logic         [ NUM_WAYS-1:0]                 rd_ue_o,
+    // tag of the read, and its ways that match without an uncorrectable error
+    input  tsp_tag_t                                     rd_tag_i,
+    output logic         [ NUM_WAYS-1:0]                 rd_match_o,
+    // tags compared with every valid way of the row that is read
+    input  tsp_tag_t     [ CMP_TAGS-1:0]                 rd_cmp_tag_i,
+    output logic         [ NUM_WAYS-1:0][  CMP_TAGS-1:0] rd_cmp_o,
     // full-row write into the bank queue
     input  logic                                         wr_valid_i,
     input  tsp_set_t                                     wr_set_i,
@@ -369,8 +376,45 @@ module tsp_tag_array
     );
   end
 
+  // The tag of the read and the compare tags are matched against the row on
+  // its way into the read register, so that the matches leave at flops beside
+  // the row. The queued row and the corrected row are compared apart and
+  // picked after.
+  typedef logic [NUM_WAYS-1:0][CMP_TAGS-1:0] cmp_t;
+
+  function automatic logic [NUM_WAYS-1:0] row_match(tsp_tag_row_t row, tsp_tag_t tag);
+    logic [NUM_WAYS-1:0] hit;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      hit[w] = row[w].valid && (row[w].tag == tag);
+    end
+    return hit;
+  endfunction
+
+  function automatic cmp_t row_cmp(tsp_tag_row_t row, tsp_tag_t [CMP_TAGS-1:0] cmp_tag);
+    cmp_t hit;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      for (int c = 0; c < CMP_TAGS; c++) begin
+        hit[w][c] = row[w].valid && (row[w].tag == cmp_tag[c]);
+      end
+    end
+    return hit;
+  endfunction
+
+  logic [NUM_WAYS-1:0] late_match;
+  logic [NUM_WAYS-1:0] read_match;
+  cmp_t                late_cmp;
+  cmp_t                read_cmp;
+
+  assign late_match = row_match(late_row, rd_tag_i);
+  assign read_match = row_match(read_row, rd_tag_i) & ~read_ue;
+
+  assign late_cmp   = row_cmp(late_row, rd_cmp_tag_i);
+  assign read_cmp   = row_cmp(read_row, rd_cmp_tag_i);
+
   logic                        rd_out_valid_q;
   tsp_tag_row_t                rd_row_q;
+  logic         [NUM_WAYS-1:0] rd_match_q;
+  cmp_t                        rd_cmp_q;
   logic         [NUM_WAYS-1:0] rd_ce_q;
   logic         [NUM_WAYS-1:0] rd_ue_q;
 
@@ -388,7 +432,9 @@ module tsp_tag_array
 
   always_ff @(posedge clk_i) begin
     if (rd_valid_q) begin
-      rd_row_q <= late_hit ? late_row : read_row;
+      rd_row_q   <= late_hit ? late_row : read_row;
+      rd_match_q <= late_hit ? late_match : read_match;
+      rd_cmp_q   <= late_hit ? late_cmp : read_cmp;
     end
   end
 
@@ -396,6 +442,8 @@ module tsp_tag_array
   assign rd_row_o   = rd_row_q;
   assign rd_ce_o    = rd_ce_q;
   assign rd_ue_o    = rd_ue_q;
+  assign rd_match_o = rd_match_q;
+  assign rd_cmp_o   = rd_cmp_q;
 
   // ==========================================================================
   // Assertions
@@ -410,5 +458,8 @@ module tsp_tag_array
   `TSP_ASSERT(RdSetKnown_A, rd_valid_i |-> !$isunknown(rd_set_i))
   `TSP_ASSERT(WrSetKnown_A, wr_valid_i |-> !$isunknown(wr_set_i))
   `TSP_ASSERT(ReadDataKnown_A, rd_valid_o |-> !$isunknown({rd_ce_o, rd_ue_o}))
+  `TSP_ASSERT(ReadMatchOfRow_A,
+              rd_valid_o |-> rd_match_o == (row_match(rd_row_o, $past(rd_tag_i)) & ~rd_ue_o))
+  `TSP_ASSERT(ReadCompareOfRow_A, rd_valid_o |-> rd_cmp_o == row_cmp(rd_row_o, $past(rd_cmp_tag_i)))
 
 endmodule

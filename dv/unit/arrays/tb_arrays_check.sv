@@ -16,6 +16,7 @@ module tb_arrays_check #(
   import tsp_pkg::*;
   import tsp_slice_pkg::TAG_RD_LATENCY;
   import tsp_slice_pkg::DATA_RD_LATENCY;
+  import tsp_slice_pkg::NUM_FILTER;
 
   localparam int unsigned TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
   localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1);
@@ -68,6 +69,10 @@ module tb_arrays_check #(
   tsp_line_data_t                                         data_wr_data;
   tsp_poison_t                                            data_wr_poison;
 
+  tsp_tag_t                                               tag_lookup;
+  logic           [      NUM_WAYS-1:0]                    tag_match;
+  tsp_tag_t       [    NUM_FILTER-1:0]                    tag_cmp_tag;
+  logic           [      NUM_WAYS-1:0][   NUM_FILTER-1:0] tag_cmp;
   logic                                                   tag_init_done;
   logic                                                   tag_rd_valid;
   tsp_tag_row_t                                           tag_rd_row;
@@ -98,6 +103,10 @@ module tb_arrays_check #(
       .rd_row_o   (tag_rd_row),
       .rd_ce_o    (tag_rd_ce),
       .rd_ue_o    (tag_rd_ue),
+      .rd_tag_i   (tag_lookup),
+      .rd_match_o (tag_match),
+      .rd_cmp_tag_i(tag_cmp_tag),
+      .rd_cmp_o   (tag_cmp),
       .wr_valid_i (tag_wr),
       .wr_set_i   (tag_wr_set),
       .wr_row_i   (tag_wr_row),
@@ -258,6 +267,8 @@ module tb_arrays_check #(
 
   int fwd_reads;           // read that takes a queued row
   int late_rows;           // read that takes a row written in its T1..T2
+  int cmp_hits;            // way of a read row that matches a compare tag
+  int match_hits;          // way of a read row that matches the tag of the read
   int fwd_two_rows;        // ... while the queue holds two or more rows of the set
   int fwd_from_later_slot; // ... from a slot other than the head
   int fwd_then_drain;      // ... and its bank drains in the next cycle
@@ -358,11 +369,25 @@ module tb_arrays_check #(
       for (int w = 0; w < NUM_WAYS; w++) begin
         if (expect_out.tag_ue[w]) begin
           check(tag_rd_ue[w] && !tag_rd_ce[w], $sformatf("tag way %0d uncorrectable", w));
+          check(!tag_match[w], $sformatf("uncorrectable tag way %0d matches", w));
         end else begin
+          bit hit;
+          hit = expect_out.row[w].valid && expect_out.row[w].tag == tag_lookup;
+          check(tag_match[w] == hit, $sformatf(
+                "tag way %0d match %b, expected %b", w, tag_match[w], hit));
+          match_hits += int'(hit);
           check(tag_rd_row[w] == expect_out.row[w], $sformatf(
                 "tag way %0d read %h expected %h", w, tag_rd_row[w], expect_out.row[w]));
           check(tag_rd_ce[w] == expect_out.tag_ce[w] && !tag_rd_ue[w], $sformatf(
                 "tag way %0d flags ce %b ue %b", w, tag_rd_ce[w], tag_rd_ue[w]));
+          for (int c = 0; c < NUM_FILTER; c++) begin
+            bit same;
+            same = expect_out.row[w].valid && expect_out.row[w].tag == tag_cmp_tag[c];
+            check(tag_cmp[w][c] == same, $sformatf(
+                  "tag way %0d compare with tag %0d gives %b, expected %b", w, c, tag_cmp[w][c],
+                  same));
+            cmp_hits += int'(same);
+          end
         end
       end
     end
@@ -452,6 +477,20 @@ module tb_arrays_check #(
     if (req.tag_write) check(tag_room(tag_bank), "testbench: tag write to a full queue");
     if (req.data_write) check(data_room(data_bank), "testbench: data write to a full queue");
 
+    // read and compare tags: the tags of the row that leaves at this edge, of
+    // the row written now, or any
+    unique case ($urandom_range(3))
+      0: tag_lookup = tsp_tag_t'({$urandom, $urandom});
+      1: tag_lookup = req.tag_row[$urandom_range(NUM_WAYS-1)].tag;
+      default: tag_lookup = expect_pipe[RD_LATENCY-2].row[$urandom_range(NUM_WAYS-1)].tag;
+    endcase
+    for (int c = 0; c < NUM_FILTER; c++) begin
+      unique case ($urandom_range(3))
+        0: tag_cmp_tag[c] = tsp_tag_t'({$urandom, $urandom});
+        1: tag_cmp_tag[c] = req.tag_row[$urandom_range(NUM_WAYS-1)].tag;
+        default: tag_cmp_tag[c] = expect_pipe[RD_LATENCY-2].row[$urandom_range(NUM_WAYS-1)].tag;
+      endcase
+    end
     tag_rd         = req.read;
     data_rd        = issued.data_valid;
     data_reads += int'(issued.data_valid);
@@ -764,6 +803,8 @@ module tb_arrays_check #(
     data_reads = 0;
     rst_n = 1'b0;
     tag_rd = 1'b0;
+    tag_cmp_tag = '0;
+    tag_lookup = '0;
     data_rd = 1'b0;
     rd_set = '0;
     rd_way = '0;
@@ -777,6 +818,8 @@ module tb_arrays_check #(
     data_wr_poison = '0;
     fwd_reads = 0;
     late_rows = 0;
+    cmp_hits = 0;
+    match_hits = 0;
     fwd_two_rows = 0;
     fwd_from_later_slot = 0;
     fwd_then_drain = 0;
@@ -993,6 +1036,8 @@ module tb_arrays_check #(
     check(fwd_ce > 0 && fwd_ue > 0, "no forwarded row with an error");
     check(sram_error_hidden > 0, "no SRAM error under a queued row");
     check(late_rows > 0, "no row written during a read of its set");
+    check(cmp_hits > 1000, $sformatf("%0d ways matched a compare tag", cmp_hits));
+    check(match_hits > 1000, $sformatf("%0d ways matched the tag of the read", match_hits));
     $display("%s: %0d single and %0d double errors, %0d data reads", NAME, count_ce, count_ue,
              data_reads);
     $display("%s: %0d forwards, %0d with two rows of the set, %0d behind the head, %0d before a drain",

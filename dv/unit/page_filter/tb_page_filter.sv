@@ -60,6 +60,9 @@ module tb_page_filter;
   logic                                                issue_valid;
   tsp_slice_op_t                                       issue_op;
   tsp_tag_row_t                                        t3_row;
+  tsp_tag_t      [    NUM_FILTER-1:0]                    cmp_tag;
+  tsp_tag_t      [    NUM_FILTER-1:0]                    cmp_tag_t3;
+  logic          [      NUM_WAYS-1:0][   NUM_FILTER-1:0] t3_cmp;
   logic          [NUM_WAYS-1:0]                        exclude;
   logic                                                pipe_rsp_valid;
   tsp_mig_rsp_t                                        pipe_rsp;
@@ -113,7 +116,8 @@ module tb_page_filter;
       .op_next_o        (op_next),
       .issue_valid_i    (issue_valid),
       .issue_op_i       (issue_op),
-      .t3_row_i         (t3_row),
+      .cmp_tag_o        (cmp_tag),
+      .t3_cmp_i         (t3_cmp),
       .exclude_o        (exclude),
       .pipe_rsp_valid_i (pipe_rsp_valid),
       .pipe_rsp_i       (pipe_rsp),
@@ -142,6 +146,19 @@ module tb_page_filter;
       .set_s_valid_o    (set_s_valid),
       .set_s_page_o     (set_s_page)
   );
+
+  // tag array compare: the filter's tags as they stood in T2 against the row in T3
+  always_ff @(posedge clk) begin
+    cmp_tag_t3 <= cmp_tag;
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      for (int e = 0; e < NUM_FILTER; e++) begin
+        t3_cmp[w][e] = t3_row[w].valid && t3_row[w].tag == cmp_tag_t3[e];
+      end
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < NUM_FILTER; e++) begin
