@@ -325,6 +325,9 @@ A row that left its queue before the read's T1 is in the flops at the macro pins
 A row write of the read's set that enters its queue in the read's T1, TP or T2 is missed by that compare.
 Its row, as written, is kept beside the read, the newest such row replaces the corrected row in front of the T3 register, and its error flags read as clear.
 The select is a compare of registered sets, so it adds one multiplexer after the decoders and stays off the T3 decision.
+The row entering the T3 register is also compared in T2 with the tag of the read and with the page filter's entry tags (see the page filter), and the matches are registered beside the row.
+A way matches the read's tag only when it is valid and has no uncorrectable error, so the hit ways reach the T3 decision from flops.
+The corrected row and the late-written row are compared apart, and the match is picked by the same select as the row.
 A forwarded row passes the same decoders as an SRAM row, so an error in a queued row is corrected, logged and handled exactly as it would be after the drain.
 An SRAM row in error under a newer queued row of its set is never read, and the drain overwrites it.
 
@@ -388,6 +391,8 @@ It is replayed when that entry retires.
 A ``WriteBack`` or ``Evict`` that meets a writeback entry of its line waits only until the entry's back-invalidation has all its answers (``DEP_WBB_SNOOP``), because its ``Ack`` must not reach the core ahead of the ``SnpInv``, while the memory write does not concern it.
 The queue offers the oldest woken request from a register, and the offer holds until the arbiter's two-entry stage takes it, as every valid/ready offer in the design must.
 A request that wakes while an offer waits goes after that offer, and requests of one set always leave in age order, because a request is eligible only when no older request of its set is held.
+Every T3 pass writes its request, set and dependency into the queue's free slot, or into its own slot if it is a replay, before the decision to enqueue is known, and the decision then sets only the slot's valid, issued and woken bits.
+A free slot's fields are never read, and a replay in T3 still owns its slot and either waits again or ends in that pass.
 Replacement state and the hit or miss classification are updated at the first lookup only.
 
 Replacement
@@ -841,8 +846,10 @@ The interface leaves the following rules to the slice.
 
 Victim exclusion uses two steps.
 At issue, the entries whose page has lines in the op's set are marked, by comparing the page's color bits with the set's, and the marks follow the op through T1, TP and T2.
-In T3, the tag of every valid way is compared with the tag of each marked entry, and matching ways are excluded from SRRIP.
-The entry tags for this compare are copied every cycle into flops that feed nothing else, which is exact because an entry stays valid from its mark to T3 and a page is only written into a free entry.
+In T2, the tag array compares the tag of every valid way of the row entering its T3 register with the tag of each filter entry, and registers the matches beside the row.
+In T3, a way is excluded from SRRIP when it matched a marked entry that is not retiring, which is two gates behind flops.
+The entry tags for the compare are copied every cycle into flops that feed nothing else, which is exact because an entry stays valid from its mark to T3 and a page is only written into a free entry.
+The row compared is the corrected row or the late-written row that enters the T3 register, so the exclusion is the same as a compare in T3 and no corrected way is excluded unless its corrected tag matches.
 A retiring entry is never marked.
 The filter match of the request-class candidate is taken by the arbiter a cycle ahead, beside the set hazard, from the filter's entries and change flags.
 

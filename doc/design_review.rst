@@ -193,7 +193,9 @@ Sixth round
 ===========
 
 The plan was reviewed again for the stride prefetcher and for moving the victim exclusion compare into T2, with the engine's operations registered at the slice boundary.
-Neither change is built in this revision, and the prefetcher is later work, so the fixes below are the plan's and not yet the specification's.
+The prefetcher is later work, so its fixes below are the plan's and not yet the specification's.
+This revision compares in T2, on the corrected row that enters the T3 register rather than on the tags as read, so a corrected way is excluded only when its corrected tag matches, exactly as the earlier compare in T3 did.
+The engine's operations leave the engine from registers instead of passing a register at the slice boundary, so they reach the slices in the same cycle as before.
 The rows carry the numbers P1 to P4 of that round, and the last column gives what covers each case in this revision.
 
 =====  ===========================================================  ========  ===========================================================  ======================================================================================
@@ -205,7 +207,7 @@ P1     A victim partition prefetches a stride stream while 15       high      Tw
        free MSHRs or loses its stream entry to an aggressor read,             It waits for credits, victims and WBB lines like any miss
        so a read that hit alone now misses and use case 2 fails               and is dropped only at a filter entry of its page. No
        with prefetching on                                                    prefetch decision depends on another partition
-P2     An operation of page Q in T2 when S's entry for P is set     medium    An operation issued before the set may still pick a line of  None. This revision compares in T3 with marks taken at issue, so an operation issued
+P2     An operation of page Q in T2 when S's entry for P is set     medium    An operation issued before the set may still pick a line of  None. This revision excludes with marks taken at issue, so an operation issued
        picks a line of P in T3 from a registered exclusion that               the page. The drain starts only after every such operation   up to the cycle in which S takes ``MIG_FILTER_SET`` may still evict a line of the
        predates the entry. A drain polled at once would end before            has passed the stage at which its victim enters the WBB, a   page, and that victim is in the WBB five cycles after the take. S's first drain poll
        that victim reaches the WBB, and D could later read memory             gap derived from the stage count and checked by an           follows D's ``MIG_FILTER_SET`` answer through the engine and compares eight cycles
@@ -219,8 +221,8 @@ P3     The queue head of the first prefetch plan changed without    medium    No
        a full queue), and its checks from the cycle before                    registered state as for any candidate that enters an empty   its check) and the direct-check assertion on every prefetch issue are left for that
        belonged to the entry that left. A hazard missed that way              stage                                                        work
        erases a sharer bit with a full-row write
-P4     A stuck bit in a way's RRPV or sharer field is corrected on  low       A corrected way is excluded only when the corrected bit      None. This revision excludes no corrected way: the exclusion compares the filter
-       every read. If every corrected way were excluded, that way             lies in its tag or valid field, and the pass writes the      entries with the corrected row in T3, SRRIP reads the corrected RRPV, and a pass that
+P4     A stuck bit in a way's RRPV or sharer field is corrected on  low       A corrected way is excluded only when the corrected bit      None. This revision excludes no corrected way: the tag array compares the filter
+       every read. If every corrected way were excluded, that way             lies in its tag or valid field, and the pass writes the      entries with the corrected row in T2, SRRIP reads the corrected RRPV, and a pass that
        would never be a victim again                                          corrected row back                                           corrects a way writes its row back, so the case cannot arise. No test makes a
                                                                                                                                            corrected way a victim. Slice ``ecc_tag`` and ``fwd_ecc`` correct one bit of a way
                                                                                                                                            that then hits, and the bench flips a bit once instead of holding it stuck. The plan's
