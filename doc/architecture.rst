@@ -671,6 +671,7 @@ The entry read in the previous cycle is not read again, so a stalled install cos
 With take and install answers about 10 cycles after issue, 16 entries carry about 0.7 line moves per cycle, above a token rate of 0.5.
 
 One operation leaves the engine per cycle, from the head of a two-entry operation queue (``tsp_mig_op_stage``) that drives all 16 ports with valid raised for the target slice only.
+The head and the valid of each port are registers of their own, loaded from the queue's next state, so the operation and its valids reach the slices straight from flops and the target slice's ready only picks the next head.
 The queue takes an install chosen round-robin among the waiting buffer entries, or else an operation or take of a context, chosen round-robin among the contexts.
 Installs go before takes because they free buffer entries.
 The choice is made whenever the queue has room, which its own count gives, so it never waits for the target slice's ready, which depends on the operation and reaches the engine late.

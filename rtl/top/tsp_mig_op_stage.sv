@@ -54,11 +54,19 @@ module tsp_mig_op_stage
     tsp_mig_op_t   op;
   } op_entry_t;
 
-  logic                            op_valid;
-  op_entry_t                       op_head;
   op_entry_t                       op_in;
+  op_entry_t                       op_head_q;
+  op_entry_t                       op_head_d;
+  op_entry_t                       op_spare_q;
+  op_entry_t                       op_spare_d;
+  logic          [            1:0] op_count_q;
+  logic          [            1:0] op_count_d;
+  logic          [ NUM_SLICES-1:0] port_valid_q;
+  logic          [ NUM_SLICES-1:0] port_valid_d;
+  logic                            op_valid;
   logic                            op_free;
   logic                            op_load;
+  logic                            op_pop;
   tsp_mig_op_t                     op_d;
   tsp_slice_id_t                   op_slice_d;
   logic          [NUM_MIG_CTX-1:0] ctx_req;
@@ -137,28 +145,56 @@ module tsp_mig_op_stage
   // Queue and ports
   // ==========================================================================
 
-  // The head's slice field has no reset, so the ready is gated by the head's
-  // valid to stay known before the first operation is queued.
-  tsp_fifo #(
-      .T    (op_entry_t),
-      .DEPTH(2)
-  ) u_op_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (op_load),
-      .in_ready_o (op_free),
-      .in_data_i  (op_in),
-      .out_valid_o(op_valid),
-      .out_ready_i(op_valid && mig_ready_i[op_head.slice]),
-      .out_data_o (op_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // room is taken from its ready
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  // The queue keeps its head in a register of its own and a decoded valid for
+  // each slice, so the ports leave straight from flops and the ready of the
+  // target slice is picked by the registered valids. The spare holds the
+  // second entry and takes the old head when the head leaves, which keeps the
+  // stale op shown while the queue is empty the one a two-entry ring shows.
+  assign op_valid = (op_count_q != '0);
+  assign op_free  = (op_count_q != 2'd2);
+  assign op_pop   = |(port_valid_q & mig_ready_i);
 
+  always_comb begin
+    op_count_d = op_count_q;
+    if (op_load && !op_pop) begin
+      op_count_d = op_count_q + 1'b1;
+    end else if (op_pop && !op_load) begin
+      op_count_d = op_count_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (op_pop) begin
+      op_head_d  = (op_load && op_count_q == 2'd1) ? op_in : op_spare_q;
+      op_spare_d = op_head_q;
+    end else begin
+      op_head_d  = (op_load && op_count_q == '0) ? op_in : op_head_q;
+      op_spare_d = (op_load && op_count_q == 2'd1) ? op_in : op_spare_q;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_port_valid
+    assign port_valid_d[s] = (op_count_d != '0) && (op_head_d.slice == tsp_slice_id_t'(s));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_count_q   <= '0;
+      port_valid_q <= '0;
+    end else begin
+      op_count_q   <= op_count_d;
+      port_valid_q <= port_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    op_head_q  <= op_head_d;
+    op_spare_q <= op_spare_d;
+  end
+
+  assign mig_valid_o = port_valid_q;
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_op_port
-    assign mig_valid_o[s] = op_valid && (op_head.slice == tsp_slice_id_t'(s));
-    assign mig_o[s]       = op_head.op;
+    assign mig_o[s] = op_head_q.op;
   end
 
   // ==========================================================================
@@ -170,11 +206,45 @@ module tsp_mig_op_stage
   end
 
   `TSP_ASSERT(OneOpSource_A, $onehot0({install_fire, ctx_fire}))
-  `TSP_ASSERT(NoForwardOp_A, op_valid |-> (op_head.op.op != MIG_FORWARD))
+  `TSP_ASSERT(NoForwardOp_A, op_valid |-> (op_head_q.op.op != MIG_FORWARD))
   `TSP_ASSERT(TakeAllowed_A, take_o |-> take_ok_i)
   `TSP_ASSERT(OneGrant_A, $onehot0({ctl_grant_o, take_grant_o}))
-  `TSP_ASSERT(OpKnown_A, op_valid |-> !$isunknown({op_head.slice, op_head.op.op, op_head.op.ctx,
-                                                   op_head.op.page}))
+  `TSP_ASSERT(OpKnown_A, op_valid |-> !$isunknown({op_head_q.slice, op_head_q.op.op,
+                                                   op_head_q.op.ctx, op_head_q.op.page}))
   `TSP_ASSERT_KNOWN(ValidKnown_A, mig_valid_o)
+
+  // queue registers
+  `TSP_ASSERT(PortValid_A, port_valid_q == (op_valid ? (NUM_SLICES'(1) << op_head_q.slice) : '0))
+  `TSP_ASSERT(NoLoadWhenFull_A, op_load |-> op_free)
+  `TSP_ASSERT(CountInRange_A, op_count_q <= 2'd2)
+
+`ifndef SYNTHESIS
+  // Reference queue fed with the same loads and pops, whose head the head
+  // register must show whenever an op waits.
+  op_entry_t ref_head;
+  logic      ref_valid;
+  logic      ref_free;
+
+  tsp_fifo #(
+      .T    (op_entry_t),
+      .DEPTH(2)
+  ) u_ref_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (op_load),
+      .in_ready_o (ref_free),
+      .in_data_i  (op_in),
+      .out_valid_o(ref_valid),
+      .out_ready_i(op_pop),
+      .out_data_o (ref_head),
+      /* verilator lint_off PINCONNECTEMPTY */  // the count is checked through the flags
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  `TSP_ASSERT(RefValid_A, op_valid == ref_valid)
+  `TSP_ASSERT(RefFree_A, op_free == ref_free)
+  `TSP_ASSERT(RefHead_A, op_valid |-> (op_head_q == ref_head))
+`endif
 
 endmodule
