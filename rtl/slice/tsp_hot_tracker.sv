@@ -44,6 +44,7 @@ module tsp_hot_tracker
   localparam int unsigned ODD_W = $clog2(NUM_CORES + 1);
 
   typedef logic [NUM_ENTRIES-1:0] entry_vec_t;
+  typedef logic [TRK_TOTAL_W-2:0] half_total_t;
 
   // ==========================================================================
   // Input register
@@ -85,10 +86,13 @@ module tsp_hot_tracker
   tsp_page_t       [NUM_ENTRIES-1:0] page_q;
   tsp_trk_counts_t [NUM_ENTRIES-1:0] counts_q;
   tsp_trk_total_t  [NUM_ENTRIES-1:0] total_q;
+  half_total_t     [NUM_ENTRIES-1:0] half_q;
   entry_vec_t                        hit_vec;
   entry_vec_t                        free_vec;
   entry_vec_t                        victim;
   entry_vec_t                        replace_vec;
+  entry_vec_t                        step_vec;
+  tsp_trk_total_t  [NUM_ENTRIES-1:0] total_base;
   logic                              hit;
   logic                              free_new;
 
@@ -129,21 +133,6 @@ module tsp_hot_tracker
   assign hit      = |hit_vec;
   assign free_new = free_valid_q && upd_valid_q && !hit && free_same_q;
 
-  // The totals are compared pairwise in parallel so that the victim is ready
-  // early in the cycle that uses it.
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      victim[i] = 1'b1;
-      for (int unsigned j = 0; j < NUM_ENTRIES; j++) begin
-        if (j < i) begin
-          victim[i] = victim[i] && (total_q[i] < total_q[j]);
-        end else if (j > i) begin
-          victim[i] = victim[i] && (total_q[i] <= total_q[j]);
-        end
-      end
-    end
-  end
-
   // A replaced entry starts at a count of one for the requesting core, or
   // empty when it is freed or halved in the same cycle.
   tsp_trk_counts_t counts_fill;
@@ -156,29 +145,75 @@ module tsp_hot_tracker
 
   assign fill = !snapshot_q && !(free_valid_q && free_new);
 
-  // The victim arrives late, so every entry computes its next state without a
-  // replacement first and the replacement is chosen by the last multiplexer.
+  // base total of the hit entry
+  tsp_trk_total_t hit_total;
+  half_total_t    hit_half;
+  tsp_trk_total_t hit_base;
+
+  always_comb begin
+    hit_total = '0;
+    hit_half  = '0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      hit_total = hit_total | (hit_vec[i] ? total_q[i] : '0);
+      hit_half  = hit_half | (hit_vec[i] ? half_q[i] : '0);
+    end
+  end
+
+  assign hit_base = snapshot_q ? tsp_trk_total_t'(hit_half) : hit_total;
+
+  // The low bits of the request's count are picked with a decoded core, one
+  // bit per entry, to keep the bump early.
+  tsp_core_vec_t core_dec;
+
+  assign core_dec = tsp_core_vec_t'(1) << upd_core_q;
+
+  // The replace select drives every bit of an entry, so every entry computes
+  // its next state without a replacement first and the replacement is chosen
+  // by the last multiplexer.
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_entry
     tsp_trk_count_t              core_count;
+    tsp_core_vec_t               core_full;
+    tsp_core_vec_t               core_odd;
+    tsp_core_vec_t               core_three;
+    logic                        count_full;
+    logic                        count_odd;
+    logic                        count_three;
     logic                        hit_here;
     logic                        bump;
     logic                        replace;
     logic                        freed;
     tsp_trk_counts_t             counts_inc;
     tsp_trk_counts_t             counts_half;
-    logic            [ODD_W-1:0] odd_count;
-    tsp_trk_total_t              total_half;
+    logic            [ODD_W-1:0] bit1_count;
+    logic                        half_step;
+    half_total_t                 half_inc;
+    half_total_t                 quarter;
+    half_total_t                 quarter_inc;
+    tsp_trk_total_t              total_inc;
     logic                        keep_half;
     logic                        valid_keep;
     tsp_trk_counts_t             counts_keep;
     tsp_trk_total_t              total_keep;
+    half_total_t                 half_keep;
 
-    assign core_count = counts_q[i][upd_core_q];
-    assign hit_here = upd_valid_q && hit_vec[i];
+    always_comb begin
+      for (int unsigned k = 0; k < NUM_CORES; k++) begin
+        core_full[k]  = counts_q[i][k] == COUNT_MAX;
+        core_odd[k]   = counts_q[i][k][0];
+        core_three[k] = counts_q[i][k][1:0] == 2'b11;
+      end
+    end
+
+    assign core_count  = counts_q[i][upd_core_q];
+    assign count_full  = |(core_dec & core_full);
+    assign count_odd   = |(core_dec & core_odd);
+    assign count_three = |(core_dec & core_three);
+    assign hit_here    = upd_valid_q && hit_vec[i];
     assign replace = upd_valid_q && !hit && victim[i];
     assign replace_vec[i] = replace;
-    assign bump = hit_here && (core_count != COUNT_MAX);
+    assign bump = hit_here && !count_full;
     assign freed = free_valid_q && free_vec[i];
+    assign step_vec[i] = bump && !freed && (!snapshot_q || count_odd);
 
     // counts after this cycle's increment
     always_comb begin
@@ -188,19 +223,25 @@ module tsp_hot_tracker
       end
     end
 
-    // The halved total is (total - odd counts) / 2 of the counts before the
-    // increment, plus one when the increment makes an odd count even.
+    // The halved total after the increment is the registered half total plus
+    // one when the increment makes an odd count even. The half total of the
+    // halved counts is (half total - counts with bit 1 set) / 2 of the counts
+    // before the increment, plus one when the increment carries into bit 2.
     always_comb begin
-      odd_count = '0;
+      bit1_count = '0;
       for (int unsigned k = 0; k < NUM_CORES; k++) begin
-        odd_count = odd_count + ODD_W'(counts_q[i][k][0]);
+        bit1_count = bit1_count + ODD_W'(counts_q[i][k][1]);
         counts_half[k] = counts_inc[k] >> 1;
       end
     end
 
-    assign total_half = tsp_trk_total_t'((total_q[i] - TRK_TOTAL_W'(odd_count)) >> 1) +
-                        tsp_trk_total_t'(bump && core_count[0]);
-    assign keep_half = (total_q[i] != TRK_TOTAL_W'(odd_count)) || (bump && core_count[0]);
+    // The bump is late, so it selects between sums formed without it.
+    assign half_step   = bump && count_odd;
+    assign quarter     = (half_q[i] - half_total_t'(bit1_count)) >> 1;
+    assign half_inc    = half_step ? half_q[i] + 1'b1 : half_q[i];
+    assign quarter_inc = (bump && count_three) ? quarter + 1'b1 : quarter;
+    assign total_inc   = bump ? total_q[i] + 1'b1 : total_q[i];
+    assign keep_half   = (half_q[i] != '0) || half_step;
 
     // next state without a replacement
     always_comb begin
@@ -208,14 +249,28 @@ module tsp_hot_tracker
         valid_keep  = 1'b0;
         counts_keep = '0;
         total_keep  = '0;
+        half_keep   = '0;
       end else if (snapshot_q) begin
         valid_keep  = valid_q[i] && keep_half;
         counts_keep = counts_half;
-        total_keep  = total_half;
+        total_keep  = tsp_trk_total_t'(half_inc);
+        half_keep   = quarter_inc;
       end else begin
         valid_keep  = valid_q[i];
         counts_keep = counts_inc;
-        total_keep  = total_q[i] + TRK_TOTAL_W'(bump);
+        total_keep  = total_inc;
+        half_keep   = half_inc;
+      end
+    end
+
+    // next total without a replacement or a bump
+    always_comb begin
+      if (freed) begin
+        total_base[i] = '0;
+      end else if (snapshot_q) begin
+        total_base[i] = tsp_trk_total_t'(half_q[i]);
+      end else begin
+        total_base[i] = total_q[i];
       end
     end
 
@@ -225,16 +280,95 @@ module tsp_hot_tracker
         page_q[i]   <= '0;
         counts_q[i] <= '0;
         total_q[i]  <= '0;
+        half_q[i]   <= '0;
       end else if (replace) begin
         valid_q[i]  <= fill;
         page_q[i]   <= upd_page_q;
         counts_q[i] <= fill ? counts_fill : '0;
         total_q[i]  <= fill ? tsp_trk_total_t'(1) : '0;
+        half_q[i]   <= '0;
       end else begin
         valid_q[i]  <= valid_keep;
         counts_q[i] <= counts_keep;
         total_q[i]  <= total_keep;
+        half_q[i]   <= half_keep;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Victim
+  // ==========================================================================
+
+  // The order of every pair of totals is kept in a register, so the victim
+  // is a single AND of registered terms ahead of the replace select. The next
+  // order compares the totals without a replacement or a bump, and the late
+  // replacement and bump only select the answer at the register.
+  localparam int unsigned NUM_PAIRS = NUM_ENTRIES * (NUM_ENTRIES - 1) / 2;
+
+  typedef logic [NUM_PAIRS-1:0] pair_vec_t;
+
+  // place of the pair a < b
+  function automatic int unsigned pair_index(int unsigned a, int unsigned b);
+    return a * NUM_ENTRIES - a * (a + 1) / 2 + b - a - 1;
+  endfunction
+
+  pair_vec_t  order_q;
+  pair_vec_t  order_d;
+  entry_vec_t base_zero;
+  entry_vec_t base_one_or_less;
+  entry_vec_t base_at_hit;
+  entry_vec_t base_above_hit;
+
+  // least total first, lowest index on a tie
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      victim[i] = 1'b1;
+      for (int unsigned j = 0; j < NUM_ENTRIES; j++) begin
+        if (j < i) begin
+          victim[i] = victim[i] && !order_q[pair_index(j, i)];
+        end else if (j > i) begin
+          victim[i] = victim[i] && order_q[pair_index(i, j)];
+        end
+      end
+    end
+  end
+
+  // base against 0, 1 and the hit entry's step
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      base_zero[i]        = total_base[i] == '0;
+      base_one_or_less[i] = total_base[i] <= tsp_trk_total_t'(1);
+      base_at_hit[i]      = total_base[i] == hit_base;
+      base_above_hit[i]   = (total_base[i] - 1'b1) == hit_base;
+    end
+  end
+
+  // next order, a replaced entry at 0 or 1 and a bumped entry one step up
+  always_comb begin
+    for (int unsigned a = 0; a < NUM_ENTRIES; a++) begin
+      for (int unsigned b = a + 1; b < NUM_ENTRIES; b++) begin
+        if (replace_vec[a]) begin
+          order_d[pair_index(a, b)] = !fill || !base_zero[b];
+        end else if (replace_vec[b]) begin
+          order_d[pair_index(a, b)] = fill ? base_one_or_less[a] : base_zero[a];
+        end else if (step_vec[a]) begin
+          order_d[pair_index(a, b)] = (total_base[a] <= total_base[b]) && !base_at_hit[b];
+        end else if (step_vec[b]) begin
+          order_d[pair_index(a, b)] = (total_base[a] <= total_base[b]) || base_above_hit[a];
+        end else begin
+          order_d[pair_index(a, b)] = total_base[a] <= total_base[b];
+        end
+      end
+    end
+  end
+
+  // every total is 0 after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q <= '1;
+    end else begin
+      order_q <= order_d;
     end
   end
 
@@ -321,13 +455,31 @@ module tsp_hot_tracker
   // Assertions
   // ==========================================================================
 
-  logic [ODD_W+TRK_COUNT_W-1:0] count_sum[NUM_ENTRIES];
+  logic       [ODD_W+TRK_COUNT_W-1:0] count_sum   [NUM_ENTRIES];
+  logic       [ODD_W+TRK_COUNT_W-1:0] half_sum    [NUM_ENTRIES];
+  entry_vec_t                         least_total;
+
+  // least total of the registers, lowest index first
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      least_total[i] = 1'b1;
+      for (int unsigned j = 0; j < NUM_ENTRIES; j++) begin
+        if (j < i) begin
+          least_total[i] = least_total[i] && (total_q[i] < total_q[j]);
+        end else if (j > i) begin
+          least_total[i] = least_total[i] && (total_q[i] <= total_q[j]);
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       count_sum[i] = '0;
+      half_sum[i]  = '0;
       for (int unsigned k = 0; k < NUM_CORES; k++) begin
         count_sum[i] = count_sum[i] + (ODD_W + TRK_COUNT_W)'(counts_q[i][k]);
+        half_sum[i]  = half_sum[i] + (ODD_W + TRK_COUNT_W)'(counts_q[i][k] >> 1);
       end
     end
   end
@@ -338,10 +490,18 @@ module tsp_hot_tracker
     `TSP_ASSERT(FreeMatchesName_A,
                 free_valid_q |-> (free_vec[i] == (valid_q[i] && (page_q[i] == free_page_q))))
     `TSP_ASSERT(TotalMatchesCounts_A, TRK_TOTAL_W'(count_sum[i]) == total_q[i])
+    `TSP_ASSERT(HalfMatchesCounts_A, half_sum[i] == (ODD_W + TRK_COUNT_W)'(half_q[i]))
     `TSP_ASSERT(ValidIffCounted_A, valid_q[i] == (total_q[i] != '0))
   end
 
+  for (genvar a = 0; a < NUM_ENTRIES; a++) begin : g_check_order
+    for (genvar b = a + 1; b < NUM_ENTRIES; b++) begin : g_pair
+      `TSP_ASSERT(OrderMatchesTotals_A, order_q[pair_index(a, b)] == (total_q[a] <= total_q[b]))
+    end
+  end
+
   `TSP_ASSERT_ONEHOT0(OneHit_A, hit_vec)
+  `TSP_ASSERT(VictimIsLeast_A, victim == least_total)
   `TSP_ASSERT_ONEHOT0(OneVictim_A, victim)
   `TSP_ASSERT(VictimExists_A, |victim)
   `TSP_ASSERT_ONEHOT0(OneLookupHit_A, lookup_vec)
