@@ -50,18 +50,20 @@ module tsp_hot_tracker
   // Input register
   // ==========================================================================
 
-  logic         upd_valid_q;
-  tsp_page_t    upd_page_q;
-  tsp_core_id_t upd_core_q;
-  logic         snapshot_q;
-  logic         free_valid_q;
-  tsp_page_t    free_page_q;
+  logic          upd_valid_q;
+  tsp_page_t     upd_page_q;
+  tsp_core_id_t  upd_core_q;
+  tsp_core_vec_t core_dec_q;
+  logic          snapshot_q;
+  logic          free_valid_q;
+  tsp_page_t     free_page_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       upd_valid_q  <= 1'b0;
       upd_page_q   <= '0;
       upd_core_q   <= '0;
+      core_dec_q   <= tsp_core_vec_t'(1);
       snapshot_q   <= 1'b0;
       free_valid_q <= 1'b0;
       free_page_q  <= '0;
@@ -69,6 +71,7 @@ module tsp_hot_tracker
       upd_valid_q  <= upd_valid_i;
       upd_page_q   <= upd_page_i;
       upd_core_q   <= upd_core_i;
+      core_dec_q   <= tsp_core_vec_t'(1) << upd_core_i;
       snapshot_q   <= snapshot_i;
       free_valid_q <= free_valid_i;
       free_page_q  <= free_page_i;
@@ -93,6 +96,7 @@ module tsp_hot_tracker
   entry_vec_t                        replace_vec;
   entry_vec_t                        step_vec;
   tsp_trk_total_t  [NUM_ENTRIES-1:0] total_base;
+  entry_vec_t                        valid_next;
   logic                              hit;
   logic                              free_new;
 
@@ -109,6 +113,8 @@ module tsp_hot_tracker
   entry_vec_t                        free_match_d;
   entry_vec_t                        free_match_q;
   logic                              free_same_q;
+  logic                              upd_miss_d;
+  logic                              upd_miss_q;
 
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_match
     assign upd_match_d[i] = replace_vec[i] ? (upd_page_q == upd_page_i) : (page_q[i] == upd_page_i);
@@ -116,22 +122,29 @@ module tsp_hot_tracker
                                               (page_q[i] == free_page_i);
   end
 
+  // The miss of an update is registered with the match, because it selects
+  // the replacement of every bit of the victim and would otherwise wait for
+  // the OR of every entry's hit.
+  assign upd_miss_d = upd_valid_i && !(|(upd_match_d & valid_next));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       upd_match_q  <= '0;
       free_match_q <= '0;
       free_same_q  <= 1'b0;
+      upd_miss_q   <= 1'b0;
     end else begin
       upd_match_q  <= upd_match_d;
       free_match_q <= free_match_d;
       free_same_q  <= free_page_i == upd_page_i;
+      upd_miss_q   <= upd_miss_d;
     end
   end
 
   assign hit_vec  = valid_q & upd_match_q;
   assign free_vec = valid_q & free_match_q;
   assign hit      = |hit_vec;
-  assign free_new = free_valid_q && upd_valid_q && !hit && free_same_q;
+  assign free_new = free_valid_q && upd_miss_q && free_same_q;
 
   // A replaced entry starts at a count of one for the requesting core, or
   // empty when it is freed or halved in the same cycle.
@@ -160,12 +173,6 @@ module tsp_hot_tracker
   end
 
   assign hit_base = snapshot_q ? tsp_trk_total_t'(hit_half) : hit_total;
-
-  // The low bits of the request's count are picked with a decoded core, one
-  // bit per entry, to keep the bump early.
-  tsp_core_vec_t core_dec;
-
-  assign core_dec = tsp_core_vec_t'(1) << upd_core_q;
 
   // The replace select drives every bit of an entry, so every entry computes
   // its next state without a replacement first and the replacement is chosen
@@ -196,6 +203,8 @@ module tsp_hot_tracker
     tsp_trk_total_t              total_keep;
     half_total_t                 half_keep;
 
+    // The low bits of the request's count are picked one bit per entry with
+    // the registered decoded core, to keep the bump early.
     always_comb begin
       for (int unsigned k = 0; k < NUM_CORES; k++) begin
         core_full[k]  = counts_q[i][k] == COUNT_MAX;
@@ -205,15 +214,16 @@ module tsp_hot_tracker
     end
 
     assign core_count  = counts_q[i][upd_core_q];
-    assign count_full  = |(core_dec & core_full);
-    assign count_odd   = |(core_dec & core_odd);
-    assign count_three = |(core_dec & core_three);
+    assign count_full  = |(core_dec_q & core_full);
+    assign count_odd   = |(core_dec_q & core_odd);
+    assign count_three = |(core_dec_q & core_three);
     assign hit_here    = upd_valid_q && hit_vec[i];
-    assign replace = upd_valid_q && !hit && victim[i];
+    assign replace = upd_miss_q && victim[i];
     assign replace_vec[i] = replace;
     assign bump = hit_here && !count_full;
     assign freed = free_valid_q && free_vec[i];
     assign step_vec[i] = bump && !freed && (!snapshot_q || count_odd);
+    assign valid_next[i] = replace ? fill : valid_keep;
 
     // counts after this cycle's increment
     always_comb begin
@@ -500,6 +510,8 @@ module tsp_hot_tracker
     end
   end
 
+  `TSP_ASSERT(MissIsNoHit_A, upd_miss_q == (upd_valid_q && !hit))
+  `TSP_ASSERT(CoreDecoded_A, core_dec_q == (tsp_core_vec_t'(1) << upd_core_q))
   `TSP_ASSERT_ONEHOT0(OneHit_A, hit_vec)
   `TSP_ASSERT(VictimIsLeast_A, victim == least_total)
   `TSP_ASSERT_ONEHOT0(OneVictim_A, victim)
