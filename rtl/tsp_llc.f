@@ -9,6 +9,7 @@ rtl/top/tsp_tt_in.sv
 rtl/top/tsp_tt_compare.sv
 rtl/top/tsp_tt_answer.sv
 rtl/top/tsp_tt.sv
+rtl/top/tsp_rr_arb_flat.sv
 rtl/top/tsp_io_burst_q.sv
 rtl/top/tsp_io_relook.sv
 rtl/top/tsp_io_burst_num.sv

@@ -150,7 +150,8 @@ module tsp_io_bridge
   tsp_pa_line_t                        wr_cand_pa;
   logic                                rd_line_busy;
   logic                                wr_line_busy;
-  logic                                wr_load_new;
+  logic                                wr_load_ready;
+  logic                                wr_out_free;
   tsp_io_slot_e      [IO_RD_SLOTS-1:0] rd_state;
   tsp_io_slot_e      [IO_WR_SLOTS-1:0] wr_state;
   tsp_line_t         [IO_RD_SLOTS-1:0] rd_name;
@@ -158,11 +159,13 @@ module tsp_io_bridge
 
   logic                                rd_out_valid;
   tsp_io_slot_t                        rd_out_slot;
+  tsp_slice_id_t                       rd_out_target;
   tsp_line_t                           rd_out_name;
   tsp_part_t                           rd_out_part;
   logic                                rd_out_fire;
   logic                                wr_out_valid;
   tsp_io_slot_t                        wr_out_slot;
+  tsp_slice_id_t                       wr_out_target;
   tsp_line_t                           wr_out_name;
   tsp_part_t                           wr_out_part;
   tsp_byte_mask_t                      wr_out_strb;
@@ -214,6 +217,7 @@ module tsp_io_bridge
       .slot_name_o        (rd_name),
       .out_valid_o        (rd_out_valid),
       .out_slot_o         (rd_out_slot),
+      .out_target_o       (rd_out_target),
       .out_name_o         (rd_out_name),
       .out_part_o         (rd_out_part),
       .out_fire_i         (rd_out_fire),
@@ -266,7 +270,8 @@ module tsp_io_bridge
       .renamed_slice_i    (rename_slice_i),
       .cand_pa_o          (wr_cand_pa),
       .line_busy_i        (wr_line_busy),
-      .load_new_o         (wr_load_new),
+      .load_ready_o       (wr_load_ready),
+      .out_free_o         (wr_out_free),
       .slot_state_o       (wr_state),
       .slot_name_o        (wr_name),
       .s_axi_wvalid_i     (s_axi_wvalid_i),
@@ -276,6 +281,7 @@ module tsp_io_bridge
       .s_axi_wlast_i      (s_axi_wlast_i),
       .out_valid_o        (wr_out_valid),
       .out_slot_o         (wr_out_slot),
+      .out_target_o       (wr_out_target),
       .out_name_o         (wr_out_name),
       .out_part_o         (wr_out_part),
       .out_strb_o         (wr_out_strb),
@@ -352,9 +358,16 @@ module tsp_io_bridge
     end
   end
 
-  // a write to the same line in the same cycle goes first
-  assign wr_line_busy = wr_busy_line;
-  assign rd_line_busy = rd_busy_line || (wr_load_new && (wr_cand_pa == rd_cand_pa));
+  // A write to the same line in the same cycle goes first. Its load is
+  // formed again here from the write path's terms, so that the read path's
+  // choice does not wait for the write path's widely buffered load.
+  logic wr_same_ready;
+  logic wr_same_load;
+
+  assign wr_same_ready = wr_load_ready && (wr_cand_pa == rd_cand_pa);
+  assign wr_same_load  = s_axi_wvalid_i && wr_out_free && wr_same_ready;
+  assign wr_line_busy  = wr_busy_line;
+  assign rd_line_busy  = rd_busy_line || wr_same_load;
 
   // ==========================================================================
   // Output stages
@@ -365,11 +378,13 @@ module tsp_io_bridge
       .rst_ni        (rst_ni),
       .rd_valid_i    (rd_out_valid),
       .rd_slot_i     (rd_out_slot),
+      .rd_target_i   (rd_out_target),
       .rd_name_i     (rd_out_name),
       .rd_part_i     (rd_out_part),
       .rd_fire_o     (rd_out_fire),
       .wr_valid_i    (wr_out_valid),
       .wr_slot_i     (wr_out_slot),
+      .wr_target_i   (wr_out_target),
       .wr_name_i     (wr_out_name),
       .wr_part_i     (wr_out_part),
       .wr_strb_i     (wr_out_strb),
@@ -385,17 +400,28 @@ module tsp_io_bridge
   // ==========================================================================
 
   logic [NUM_SLICES-1:0] rsp_grant;
-  logic [   SLICE_W-1:0] rsp_grant_idx;
+  logic [NUM_SLICES-1:0] rsp_sel;
 
-  tsp_rr_arb #(
+  tsp_rr_arb_flat #(
       .N(NUM_SLICES)
   ) u_rsp_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (io_rsp_valid_i),
-      .accept_i   (|io_rsp_valid_i),
-      .grant_o    (rsp_grant),
-      .grant_idx_o(rsp_grant_idx)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (io_rsp_valid_i),
+      .accept_i(|io_rsp_valid_i),
+      .grant_o (rsp_grant)
+  );
+
+  // A second arbiter of the same order selects the response data, so the
+  // ready outputs do not drive the wide select.
+  tsp_rr_arb_flat #(
+      .N(NUM_SLICES)
+  ) u_rsp_sel_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (io_rsp_valid_i),
+      .accept_i(|io_rsp_valid_i),
+      .grant_o (rsp_sel)
   );
 
   assign io_rsp_ready_o = rsp_grant;
@@ -408,9 +434,15 @@ module tsp_io_bridge
     end
   end
 
+  // AND-OR select on the one-hot grant
   always_ff @(posedge clk_i) begin
     if (|io_rsp_valid_i) begin
-      rsp_q <= io_rsp_i[rsp_grant_idx];
+      rsp_q <= '0;
+      for (int i = 0; i < NUM_SLICES; i++) begin
+        if (rsp_sel[i]) begin
+          rsp_q <= io_rsp_i[i];
+        end
+      end
     end
   end
 
@@ -465,6 +497,7 @@ module tsp_io_bridge
       RspWhileSent_A,
       rsp_valid_q |-> (rsp_write ? (wr_state[rsp_slot] == SLOT_SENT) : (rd_state[rsp_slot] == SLOT_SENT)))
   `TSP_ASSERT_ONEHOT0(RspGrantOnehot_A, io_rsp_ready_o)
+  `TSP_ASSERT(RspSelMatches_A, rsp_sel == rsp_grant)
   `TSP_ASSERT_KNOWN(AxiValidKnown_A, {s_axi_rvalid_o, s_axi_bvalid_o, s_axi_awready_o,
                                       s_axi_arready_o, s_axi_wready_o})
 

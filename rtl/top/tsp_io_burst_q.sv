@@ -66,6 +66,7 @@ module tsp_io_burst_q
   tsp_color_t                    color_q      [DEPTH];
   tsp_io_lookup_e    [DEPTH-1:0] lookup_q;
   logic              [DEPTH-1:0] moved_q;
+  logic              [DEPTH-1:0] unsplit_q;
   logic              [DEPTH-1:0] bad_q;
   logic              [PTR_W-1:0] tail_q;
   logic              [PTR_W-1:0] split_q;
@@ -91,21 +92,38 @@ module tsp_io_burst_q
   // Lookup choice
   // ==========================================================================
 
-  // oldest unsplit entry that needs a lookup; a page seen moving waits out the gap
+  // Oldest unsplit entry that needs a lookup. A page seen moving waits out the
+  // gap. Each entry's need comes from its own flags, with the entries between
+  // the split head and the tail marked in unsplit_q, and an entry is chosen
+  // when no entry nearer the split head needs a lookup, so the choice is a
+  // level deep and not a search along the entries.
+  logic              [DEPTH-1:0] need;
+  logic              [DEPTH-1:0] choice;
+  tsp_io_burst_idx_t [DEPTH-1:0] distance;
+
   always_comb begin
-    tsp_io_burst_idx_t idx;
-    lookup_want_o = 1'b0;
-    lookup_idx_o  = '0;
-    for (int k = DEPTH - 1; k >= 0; k--) begin
-      idx = split_idx + tsp_io_burst_idx_t'(k);
-      if ((PTR_W'(k) < PTR_W'(tail_q - split_q)) && (lookup_q[idx] == LOOKUP_NEED) &&
-          (!moved_q[idx] || (gap_q == '0))) begin
-        lookup_want_o = 1'b1;
-        lookup_idx_o  = idx;
+    for (int e = 0; e < DEPTH; e++) begin
+      distance[e] = tsp_io_burst_idx_t'(e) - split_idx;
+      need[e] = unsplit_q[e] && (lookup_q[e] == LOOKUP_NEED) && (!moved_q[e] || (gap_q == '0));
+    end
+  end
+
+  always_comb begin
+    lookup_idx_o = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      choice[e] = need[e];
+      for (int j = 0; j < DEPTH; j++) begin
+        if (need[j] && (distance[j] < distance[e])) begin
+          choice[e] = 1'b0;
+        end
+      end
+      if (choice[e]) begin
+        lookup_idx_o = tsp_io_burst_idx_t'(e);
       end
     end
   end
 
+  assign lookup_want_o     = |need;
   assign lookup_page_o     = burst_q[lookup_idx_o].page;
 
   // ==========================================================================
@@ -155,16 +173,19 @@ module tsp_io_burst_q
       split_q  <= '0;
       resp_q   <= '0;
       gap_q    <= '0;
-      lookup_q <= '{default: LOOKUP_NEED};
-      moved_q  <= '0;
+      lookup_q  <= '{default: LOOKUP_NEED};
+      moved_q   <= '0;
+      unsplit_q <= '0;
     end else begin
       if (alloc_i) begin
-        tail_q             <= tail_q + 1'b1;
-        lookup_q[tail_idx] <= alloc_burst_i.bad ? LOOKUP_READY : LOOKUP_NEED;
-        moved_q[tail_idx]  <= 1'b0;
+        tail_q              <= tail_q + 1'b1;
+        lookup_q[tail_idx]  <= alloc_burst_i.bad ? LOOKUP_READY : LOOKUP_NEED;
+        moved_q[tail_idx]   <= 1'b0;
+        unsplit_q[tail_idx] <= 1'b1;
       end
       if (split_pop_i) begin
-        split_q <= split_q + 1'b1;
+        split_q              <= split_q + 1'b1;
+        unsplit_q[split_idx] <= 1'b0;
       end
       if (resp_pop_i) begin
         resp_q <= resp_q + 1'b1;
@@ -225,6 +246,11 @@ module tsp_io_burst_q
   `TSP_ASSERT(SplitBehindTail_A, PTR_W'(tail_q - split_q) <= PTR_W'(DEPTH))
   `TSP_ASSERT(RespBehindSplit_A, PTR_W'(split_q - resp_q) <= PTR_W'(tail_q - resp_q))
   `TSP_ASSERT(TakeWanted_A, lookup_take_i |-> lookup_want_o)
+  `TSP_ASSERT_ONEHOT0(OneChoice_A, choice)
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_unsplit_entry
+    `TSP_ASSERT(UnsplitMatches_A, unsplit_q[i] == (PTR_W'(distance[i]) < PTR_W'(tail_q - split_q)))
+  end
   `TSP_ASSERT(AnswerPending_A, answer_valid_i |-> (lookup_q[answer_idx_i] == LOOKUP_PENDING))
   `TSP_ASSERT(NoTakeOfAnswered_A,
               (lookup_take_i && answer_valid_i) |-> (lookup_idx_o != answer_idx_i))

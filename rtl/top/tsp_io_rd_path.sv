@@ -60,11 +60,12 @@ module tsp_io_rd_path
     output tsp_line_t    [IO_RD_SLOTS-1:0] slot_name_o,
 
     // line request
-    output logic         out_valid_o,
-    output tsp_io_slot_t out_slot_o,
-    output tsp_line_t    out_name_o,
-    output tsp_part_t    out_part_o,
-    input  logic         out_fire_i,
+    output logic          out_valid_o,
+    output tsp_io_slot_t  out_slot_o,
+    output tsp_slice_id_t out_target_o,
+    output tsp_line_t     out_name_o,
+    output tsp_part_t     out_part_o,
+    input  logic          out_fire_i,
 
     // slice responses to read slots
     input logic           rsp_valid_i,
@@ -178,14 +179,23 @@ module tsp_io_rd_path
   // ==========================================================================
 
   logic         [AXI_LEN_W-1:0] beat_q;
-  logic         [AXI_LEN_W-1:0] beat_d;
+  logic         [AXI_LEN_W-1:0] beat_step;
   tsp_pa_line_t                 cand_pa_q;
+  tsp_pa_line_t                 cand_hold_pa;
+  tsp_pa_line_t                 cand_step_pa;
+  tsp_pa_line_t                 cand_pop_pa;
   logic                         cand_last;
   logic                         cand_valid;
 
   assign cand_last  = (beat_q == head.len);
   assign cand_valid = head_valid && !head.bad;
   assign cand_pa_o  = cand_pa_q;
+
+  // next candidates for a held, a stepped and a popped head
+  assign beat_step    = beat_q + 1'b1;
+  assign cand_hold_pa = beat_pa(head.page, head.first, beat_q[LINE_IN_PAGE_W-1:0]);
+  assign cand_step_pa = beat_pa(head.page, head.first, beat_step[LINE_IN_PAGE_W-1:0]);
+  assign cand_pop_pa  = beat_pa(next_page, next_first, '0);
 
   // ==========================================================================
   // Retry lookups and resend choice
@@ -197,6 +207,7 @@ module tsp_io_rd_path
   logic                            resend_any;
   tsp_io_slot_t                    resend_slot;
   tsp_pa_line_t                    answer_pa;
+  tsp_slice_id_t                   answer_target;
   logic                            slot_named;
   logic                            slot_failed;
 
@@ -231,6 +242,7 @@ module tsp_io_rd_path
 
   assign slot_lookup_page_o = page_of(name_q[slot_lookup_slot_o]);
   assign answer_pa          = line_to_pa(name_q[slot_answer_slot_i]);
+  assign answer_target      = line_slice(pa_to_line(answer_pa, answer_color_i));
 
   // An uncorrectable set gives no color, so the slot completes with an error
   // and zero data and is never resent.
@@ -241,62 +253,82 @@ module tsp_io_rd_path
   // Output stage
   // ==========================================================================
 
-  logic         out_valid_q;
-  tsp_io_slot_t out_slot_q;
-  logic         out_free;
-  logic         load_resend;
+  logic          out_valid_q;
+  tsp_io_slot_t  out_slot_q;
+  tsp_slice_id_t out_target_q;
+  tsp_slice_id_t resend_target;
+  logic          out_free;
+  logic          load_resend;
 
   assign out_free    = !out_valid_q || out_fire_i;
   assign load_resend = out_free && resend_any;
   assign load_new    = out_free && !resend_any && cand_valid && slot_free && !line_busy_i;
   assign split_pop   = (head_valid && head.bad) || (load_new && cand_last);
 
+  // the target follows every rename of the slot that it stands for
+  assign resend_target = (slot_named && (slot_answer_slot_i == resend_slot)) ? answer_target :
+                                                                               slot_slice[resend_slot];
+
   // The candidate line is formed a cycle ahead, for the head and beat that
   // follow this cycle's step, so that the same-line check starts at a register.
   // A head that turned bad pops at any beat, so every pop clears the count.
-  always_comb begin
-    beat_d = beat_q;
-    if (split_pop) begin
-      beat_d = '0;
-    end else if (load_new) begin
-      beat_d = beat_q + 1'b1;
-    end
-  end
-
+  // The three next candidates are summed from registers, and the late load
+  // only selects among them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_slot_q  <= '0;
-      beat_q      <= '0;
-      cand_pa_q   <= '0;
+      out_valid_q  <= 1'b0;
+      out_slot_q   <= '0;
+      out_target_q <= '0;
+      beat_q       <= '0;
+      cand_pa_q    <= '0;
     end else begin
-      if (load_resend || load_new) begin
-        out_valid_q <= 1'b1;
-        out_slot_q  <= load_resend ? resend_slot : alloc_slot;
-      end else if (out_fire_i) begin
-        out_valid_q <= 1'b0;
+      if (load_resend) begin
+        out_valid_q  <= 1'b1;
+        out_slot_q   <= resend_slot;
+        out_target_q <= resend_target;
+      end else if (load_new) begin
+        out_valid_q  <= 1'b1;
+        out_slot_q   <= alloc_slot;
+        out_target_q <= line_slice(pa_to_line(cand_pa_q, head_color));
+      end else begin
+        if (out_fire_i) begin
+          out_valid_q <= 1'b0;
+        end
+        if (slot_named && (slot_answer_slot_i == out_slot_q)) begin
+          out_target_q <= answer_target;
+        end
       end
-      beat_q    <= beat_d;
-      cand_pa_q <= split_pop ? beat_pa(next_page, next_first, beat_d[LINE_IN_PAGE_W-1:0]) :
-                               beat_pa(head.page, head.first, beat_d[LINE_IN_PAGE_W-1:0]);
+      if (split_pop) begin
+        beat_q    <= '0;
+        cand_pa_q <= cand_pop_pa;
+      end else if (load_new) begin
+        beat_q    <= beat_step;
+        cand_pa_q <= cand_step_pa;
+      end else begin
+        cand_pa_q <= cand_hold_pa;
+      end
     end
   end
 
-  assign out_valid_o = out_valid_q;
-  assign out_slot_o  = out_slot_q;
-  assign out_name_o  = name_q[out_slot_q];
-  assign out_part_o  = part_q[out_slot_q];
+  assign out_valid_o  = out_valid_q;
+  assign out_slot_o   = out_slot_q;
+  assign out_target_o = out_target_q;
+  assign out_name_o   = name_q[out_slot_q];
+  assign out_part_o   = part_q[out_slot_q];
 
   // ==========================================================================
   // R channel
   // ==========================================================================
 
-  logic [AXI_LEN_W-1:0] r_beat_q;
-  logic                 r_last;
-  logic                 r_from_slot;
-  logic                 r_ready_beat;
-  logic                 r_load;
-  logic                 rvalid_q;
+  logic           [AXI_LEN_W-1:0] r_beat_q;
+  logic                           r_last;
+  logic                           r_from_slot;
+  logic                           r_ready_beat;
+  logic                           r_load;
+  logic                           rvalid_q;
+  logic                           r_zero_q;
+  tsp_line_data_t                 r_data_q;
+  tsp_poison_t                    r_poison_q;
 
   // A bad burst still answers from the slots of the lines it sent before it
   // turned bad, and gives SLVERR for the beats after them.
@@ -321,17 +353,19 @@ module tsp_io_rd_path
     end
   end
 
+  // A beat past a bad burst's lines gives zero data. The zero is applied
+  // behind the register, so the late choice of the beat's source does not
+  // drive the wide data select.
   always_ff @(posedge clk_i) begin
     if (r_load) begin
       s_axi_rid_o   <= resp.id;
       s_axi_rlast_o <= r_last;
+      r_zero_q      <= !r_from_slot;
+      r_data_q      <= data_q[retire_slot];
+      r_poison_q    <= poison_q[retire_slot];
       if (!r_from_slot) begin
-        s_axi_rdata_o <= '0;
-        s_axi_ruser_o <= '0;
         s_axi_rresp_o <= AXI_RESP_SLVERR;
       end else begin
-        s_axi_rdata_o <= data_q[retire_slot];
-        s_axi_ruser_o <= poison_q[retire_slot];
         s_axi_rresp_o <= (err_q[retire_slot] || (|poison_q[retire_slot])) ?
             AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end
@@ -339,6 +373,8 @@ module tsp_io_rd_path
   end
 
   assign s_axi_rvalid_o = rvalid_q;
+  assign s_axi_rdata_o  = r_zero_q ? '0 : r_data_q;
+  assign s_axi_ruser_o  = r_zero_q ? '0 : r_poison_q;
 
   // ==========================================================================
   // Slot state
@@ -415,6 +451,8 @@ module tsp_io_rd_path
   `TSP_ASSERT(RespPopClean_A,
               resp_pop |->
               ((resp_slots & ~(IO_RD_SLOTS'(r_retire) << retire_slot)) == '0) ##1 (r_beat_q == '0))
+  `TSP_ASSERT(ZeroBeatSlverr_A, (s_axi_rvalid_o && r_zero_q) |-> (s_axi_rresp_o == AXI_RESP_SLVERR))
+  `TSP_ASSERT(OutTargetMatches_A, out_valid_q |-> (out_target_q == slot_slice[out_slot_q]))
   `TSP_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
 
 endmodule

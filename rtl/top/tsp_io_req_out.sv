@@ -14,15 +14,17 @@ module tsp_io_req_out
     /* verilator lint_on SYNCASYNCNET */
 
     // read path output stage
-    input  logic         rd_valid_i,
-    input  tsp_io_slot_t rd_slot_i,
-    input  tsp_line_t    rd_name_i,
-    input  tsp_part_t    rd_part_i,
-    output logic         rd_fire_o,
+    input  logic          rd_valid_i,
+    input  tsp_io_slot_t  rd_slot_i,
+    input  tsp_slice_id_t rd_target_i,
+    input  tsp_line_t     rd_name_i,
+    input  tsp_part_t     rd_part_i,
+    output logic          rd_fire_o,
 
     // write path output stage
     input  logic           wr_valid_i,
     input  tsp_io_slot_t   wr_slot_i,
+    input  tsp_slice_id_t  wr_target_i,
     input  tsp_line_t      wr_name_i,
     input  tsp_part_t      wr_part_i,
     input  tsp_byte_mask_t wr_strb_i,
@@ -48,8 +50,9 @@ module tsp_io_req_out
   // Offers
   // ==========================================================================
 
-  assign rd_target = line_slice(rd_name_i);
-  assign wr_target = line_slice(wr_name_i);
+  // each target is held in a register beside its slot, not read through the name
+  assign rd_target = rd_target_i;
+  assign wr_target = wr_target_i;
   assign same_target = rd_valid_i && wr_valid_i && (rd_target == wr_target);
 
   // a request offered and not taken stays on its port until it is taken
@@ -107,6 +110,8 @@ module tsp_io_req_out
 
   `TSP_ASSERT(RdStallHeld_A, rd_stall_q |-> rd_offer)
   `TSP_ASSERT(WrStallHeld_A, wr_stall_q |-> wr_offer)
+  `TSP_ASSERT(RdTargetMatches_A, rd_valid_i |-> (rd_target_i == line_slice(rd_name_i)))
+  `TSP_ASSERT(WrTargetMatches_A, wr_valid_i |-> (wr_target_i == line_slice(wr_name_i)))
   `TSP_ASSERT(OnePortEach_A, (rd_offer && wr_offer) |-> (rd_target != wr_target))
   `TSP_ASSERT_KNOWN(IoReqValidKnown_A, io_req_valid_o)
 

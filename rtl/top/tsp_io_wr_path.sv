@@ -56,7 +56,8 @@ module tsp_io_wr_path
     // same-line check
     output tsp_pa_line_t                   cand_pa_o,
     input  logic                           line_busy_i,
-    output logic                           load_new_o,
+    output logic                           load_ready_o,
+    output logic                           out_free_o,
     output tsp_io_slot_e [IO_WR_SLOTS-1:0] slot_state_o,
     output tsp_line_t    [IO_WR_SLOTS-1:0] slot_name_o,
 
@@ -70,6 +71,7 @@ module tsp_io_wr_path
     // line request
     output logic           out_valid_o,
     output tsp_io_slot_t   out_slot_o,
+    output tsp_slice_id_t  out_target_o,
     output tsp_line_t      out_name_o,
     output tsp_part_t      out_part_o,
     output tsp_byte_mask_t out_strb_o,
@@ -98,9 +100,12 @@ module tsp_io_wr_path
   tsp_part_t      [IO_WR_SLOTS-1:0] part_q;
   logic           [IO_WR_SLOTS-1:0] err_q;
   tsp_byte_mask_t [IO_WR_SLOTS-1:0] strb_q;
+  tsp_line_t      [IO_WR_SLOTS-1:0] slot_name;
+  tsp_part_t      [IO_WR_SLOTS-1:0] slot_part;
+  tsp_byte_mask_t [IO_WR_SLOTS-1:0] slot_strb;
 
   assign slot_state_o = state_q;
-  assign slot_name_o  = name_q;
+  assign slot_name_o  = slot_name;
 
   // ==========================================================================
   // Address acceptance and burst table
@@ -180,12 +185,21 @@ module tsp_io_wr_path
   // ==========================================================================
 
   logic         [AXI_LEN_W-1:0] beat_q;
-  logic         [AXI_LEN_W-1:0] beat_d;
+  logic         [AXI_LEN_W-1:0] beat_step;
   tsp_pa_line_t                 cand_pa_q;
+  tsp_pa_line_t                 cand_hold_pa;
+  tsp_pa_line_t                 cand_step_pa;
+  tsp_pa_line_t                 cand_pop_pa;
   logic                         cand_last;
 
   assign cand_last = (beat_q == head.len);
   assign cand_pa_o = cand_pa_q;
+
+  // next candidates for a held, a stepped and a popped head
+  assign beat_step    = beat_q + 1'b1;
+  assign cand_hold_pa = beat_pa(head.page, head.first, beat_q[LINE_IN_PAGE_W-1:0]);
+  assign cand_step_pa = beat_pa(head.page, head.first, beat_step[LINE_IN_PAGE_W-1:0]);
+  assign cand_pop_pa  = beat_pa(next_page, next_first, '0);
 
   // ==========================================================================
   // Retry lookups and resend choice
@@ -197,12 +211,13 @@ module tsp_io_wr_path
   logic                            resend_any;
   tsp_io_slot_t                    resend_slot;
   tsp_pa_line_t                    answer_pa;
+  tsp_slice_id_t                   answer_target;
   logic                            slot_named;
   logic                            slot_failed;
 
   for (genvar i = 0; i < IO_WR_SLOTS; i++) begin : g_slot_view
     assign resend_mask[i] = (state_q[i] == SLOT_RESEND);
-    assign slot_slice[i]  = line_slice(name_q[i]);
+    assign slot_slice[i]  = line_slice(slot_name[i]);
   end
 
   assign retry_valid = rsp_valid_i && rsp_retry_i;
@@ -229,8 +244,9 @@ module tsp_io_wr_path
       .resend_slot_o  (resend_slot)
   );
 
-  assign slot_lookup_page_o = page_of(name_q[slot_lookup_slot_o]);
-  assign answer_pa          = line_to_pa(name_q[slot_answer_slot_i]);
+  assign slot_lookup_page_o = page_of(slot_name[slot_lookup_slot_o]);
+  assign answer_pa          = line_to_pa(slot_name[slot_answer_slot_i]);
+  assign answer_target      = line_slice(pa_to_line(answer_pa, answer_color_i));
 
   // An uncorrectable set gives no color, so the slot completes with an error
   // and is never resent.
@@ -241,59 +257,77 @@ module tsp_io_wr_path
   // Output stage
   // ==========================================================================
 
-  logic         out_valid_q;
-  tsp_io_slot_t out_slot_q;
-  logic         out_free;
-  logic         load_resend;
-  logic         w_fire;
+  logic          out_valid_q;
+  tsp_io_slot_t  out_slot_q;
+  tsp_slice_id_t out_target_q;
+  tsp_slice_id_t resend_target;
+  logic          out_free;
+  logic          load_ready;
+  logic          load_resend;
+  logic          w_fire;
 
   assign out_free = !out_valid_q || out_fire_i;
 
   // a W beat becomes a line request
-  assign s_axi_wready_o = head_valid &&
-                          (head.bad || (out_free && !resend_any && slot_free && !line_busy_i));
+  assign load_ready = !head.bad && !resend_any && slot_free && !line_busy_i;
+  assign s_axi_wready_o = head_valid && (head.bad || (out_free && load_ready));
   assign w_fire = s_axi_wvalid_i && s_axi_wready_o;
   assign load_resend = out_free && resend_any;
   assign load_new = w_fire && !head.bad;
   assign split_pop = w_fire && cand_last;
-  assign load_new_o = load_new;
+  assign load_ready_o = head_valid && load_ready;
+  assign out_free_o = out_free;
+
+  // the target follows every rename of the slot that it stands for
+  assign resend_target = (slot_named && (slot_answer_slot_i == resend_slot)) ? answer_target :
+                                                                               slot_slice[resend_slot];
 
   // The candidate line is formed a cycle ahead, for the head and beat that
   // follow this cycle's step, so that the same-line check starts at a register.
-  always_comb begin
-    beat_d = beat_q;
-    if (w_fire) begin
-      beat_d = cand_last ? '0 : beat_q + 1'b1;
-    end
-  end
-
+  // The three next candidates are summed from registers, and the late W beat
+  // only selects among them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_slot_q  <= '0;
-      beat_q      <= '0;
-      cand_pa_q   <= '0;
+      out_valid_q  <= 1'b0;
+      out_slot_q   <= '0;
+      out_target_q <= '0;
+      beat_q       <= '0;
+      cand_pa_q    <= '0;
     end else begin
       if (load_resend) begin
-        out_valid_q <= 1'b1;
-        out_slot_q  <= resend_slot;
+        out_valid_q  <= 1'b1;
+        out_slot_q   <= resend_slot;
+        out_target_q <= resend_target;
       end else if (load_new) begin
-        out_valid_q <= 1'b1;
-        out_slot_q  <= alloc_slot;
-      end else if (out_fire_i) begin
-        out_valid_q <= 1'b0;
+        out_valid_q  <= 1'b1;
+        out_slot_q   <= alloc_slot;
+        out_target_q <= line_slice(pa_to_line(cand_pa_q, head_color));
+      end else begin
+        if (out_fire_i) begin
+          out_valid_q <= 1'b0;
+        end
+        if (slot_named && (slot_answer_slot_i == out_slot_q)) begin
+          out_target_q <= answer_target;
+        end
       end
-      beat_q    <= beat_d;
-      cand_pa_q <= split_pop ? beat_pa(next_page, next_first, beat_d[LINE_IN_PAGE_W-1:0]) :
-                               beat_pa(head.page, head.first, beat_d[LINE_IN_PAGE_W-1:0]);
+      if (split_pop) begin
+        beat_q    <= '0;
+        cand_pa_q <= cand_pop_pa;
+      end else if (w_fire) begin
+        beat_q    <= beat_step;
+        cand_pa_q <= cand_step_pa;
+      end else begin
+        cand_pa_q <= cand_hold_pa;
+      end
     end
   end
 
-  assign out_valid_o = out_valid_q;
-  assign out_slot_o  = out_slot_q;
-  assign out_name_o  = name_q[out_slot_q];
-  assign out_part_o  = part_q[out_slot_q];
-  assign out_strb_o  = strb_q[out_slot_q];
+  assign out_valid_o  = out_valid_q;
+  assign out_slot_o   = out_slot_q;
+  assign out_target_o = out_target_q;
+  assign out_name_o   = slot_name[out_slot_q];
+  assign out_part_o   = slot_part[out_slot_q];
+  assign out_strb_o   = slot_strb[out_slot_q];
 
   // ==========================================================================
   // Write data
@@ -431,14 +465,47 @@ module tsp_io_wr_path
     end
   end
 
+  // A new slot's fields are written a cycle after its load, from registers
+  // taken in every cycle, so the late load never drives the wide enables of
+  // the slots. In that cycle the slot is read from those registers.
+  logic           [IO_WR_SLOTS-1:0] new_sel_q;
+  tsp_line_t                        new_name_q;
+  tsp_part_t                        new_part_q;
+  tsp_byte_mask_t                   new_strb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_sel_q <= '0;
+    end else begin
+      for (int i = 0; i < IO_WR_SLOTS; i++) begin
+        new_sel_q[i] <= load_new && (alloc_slot == tsp_io_slot_t'(i));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
+    new_name_q <= pa_to_line(cand_pa_q, head_color);
+    new_part_q <= head.part;
+    new_strb_q <= s_axi_wstrb_i;
+  end
+
+  for (genvar i = 0; i < IO_WR_SLOTS; i++) begin : g_slot_fields
+    assign slot_name[i] = new_sel_q[i] ? new_name_q : name_q[i];
+    assign slot_part[i] = new_sel_q[i] ? new_part_q : part_q[i];
+    assign slot_strb[i] = new_sel_q[i] ? new_strb_q : strb_q[i];
+  end
+
+  // a fresh name of the same cycle goes last, as it did after the load
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < IO_WR_SLOTS; i++) begin
+      if (new_sel_q[i]) begin
+        name_q[i] <= new_name_q;
+        part_q[i] <= new_part_q;
+        strb_q[i] <= new_strb_q;
+      end
+    end
     if (slot_named) begin
       name_q[slot_answer_slot_i] <= pa_to_line(answer_pa, answer_color_i);
-    end
-    if (load_new) begin
-      name_q[alloc_slot] <= pa_to_line(cand_pa_q, head_color);
-      part_q[alloc_slot] <= head.part;
-      strb_q[alloc_slot] <= s_axi_wstrb_i;
     end
   end
 
@@ -470,9 +537,22 @@ module tsp_io_wr_path
   for (genvar i = 0; i < IO_WR_SLOTS; i++) begin : g_failed_slot
     `TSP_ASSERT(FailedNotNamed_A,
                 (slot_failed && (slot_answer_slot_i == tsp_io_slot_t'(i))) |=>
-                ($stable(name_q[i]) && (state_q[i] == SLOT_DONE)))
+                ($stable(slot_name[i]) && (state_q[i] == SLOT_DONE)))
   end
 
+  `TSP_ASSERT_ONEHOT0(NewSlotOnehot_A, new_sel_q)
+  `TSP_ASSERT(NewSlotLoaded_A, (|new_sel_q) == $past(load_new))
+
+  for (genvar i = 0; i < IO_WR_SLOTS; i++) begin : g_new_slot
+    `TSP_ASSERT(NewSlotFields_A,
+                new_sel_q[i] |-> ({slot_name[i], slot_part[i]} == $past(
+                    {pa_to_line(cand_pa_q, head_color), head.part}
+                )))
+    `TSP_ASSERT(NewSlotSent_A, new_sel_q[i] |-> (state_q[i] == SLOT_SENT))
+  end
+
+  `TSP_ASSERT(OutTargetMatches_A, out_valid_q |-> (out_target_q == slot_slice[out_slot_q]))
+  `TSP_ASSERT(LoadReadyMatches_A, load_new == (s_axi_wvalid_i && out_free_o && load_ready_o))
   `TSP_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
 
 endmodule

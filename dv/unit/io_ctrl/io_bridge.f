@@ -5,6 +5,7 @@ rtl/common/tsp_fifo.sv
 rtl/common/tsp_rr_arb.sv
 rtl/common/tsp_ram_tiles.sv
 rtl/common/tsp_ram_1p.sv
+rtl/top/tsp_rr_arb_flat.sv
 rtl/top/tsp_io_burst_q.sv
 rtl/top/tsp_io_relook.sv
 rtl/top/tsp_io_burst_num.sv
