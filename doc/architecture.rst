@@ -102,7 +102,7 @@ Unit                      Instantiated in                           Function
 ``tsp_io_lookup``         ``tsp_io_bridge``                         page lookup port
 ``tsp_io_req_out``        ``tsp_io_bridge``                         line request ports to the slices
 ``tsp_io_notice``         ``tsp_io_bridge``                         rename notice answer
-``tsp_rr_arb_flat``       ``tsp_io_bridge``                         round-robin arbiter of ``tsp_rr_arb``'s order whose grant takes
+``tsp_rr_arb_flat``       ``tsp_io_bridge``, ``tsp_fault_log``      round-robin arbiter of ``tsp_rr_arb``'s order whose grant takes
                                                                     one AND-OR level after the requests
 ``tsp_ctrl``              ``tsp_llc_top``                           APB control block
 ``tsp_ctrl_regs``         ``tsp_ctrl``                              register file, interrupts and epoch timer

@@ -52,23 +52,38 @@ module tsp_fault_log
   // ==========================================================================
 
   logic       [NUM_SOURCES-1:0] grant;
-  logic       [      SRC_W-1:0] grant_idx;
+  logic       [NUM_SOURCES-1:0] select;
+  logic       [      SRC_W-1:0] select_idx;
   logic                         rec_valid_q;
   tsp_fault_t                   rec_q;
+  logic                         rec_ce_q;
   logic       [     LOST_W-1:0] lost_pulses_q;
 
-  tsp_rr_arb #(
+  tsp_rr_arb_flat #(
       .N(NUM_SOURCES)
   ) u_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (src_valid_i),
+      .accept_i(|src_valid_i),
+      .grant_o (grant)
+  );
+
+  // A second arbiter of the same order selects the record, so the ready
+  // outputs do not drive the wide select.
+  tsp_rr_arb #(
+      .N(NUM_SOURCES)
+  ) u_select_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (src_valid_i),
       .accept_i   (|src_valid_i),
-      .grant_o    (grant),
-      .grant_idx_o(grant_idx)
+      .grant_o    (select),
+      .grant_idx_o(select_idx)
   );
 
-  `TSP_ASSERT(GrantInRange_A, |src_valid_i |-> grant_idx < SRC_W'(NUM_SOURCES))
+  `TSP_ASSERT(GrantInRange_A, |src_valid_i |-> select_idx < SRC_W'(NUM_SOURCES))
+  `TSP_ASSERT(SelectMatches_A, select == grant)
 
   // every record is taken, logged or counted as lost
   logic [LOST_W-1:0] lost_sum;
@@ -95,10 +110,12 @@ module tsp_fault_log
   // AND-OR select on the one-hot grant, so no index can reach past the last source
   always_ff @(posedge clk_i) begin
     if (|src_valid_i) begin
-      rec_q <= '0;
+      rec_q    <= '0;
+      rec_ce_q <= 1'b0;
       for (int i = 0; i < NUM_SOURCES; i++) begin
-        if (grant[i]) begin
-          rec_q <= src_i[i];
+        if (select[i]) begin
+          rec_q    <= src_i[i];
+          rec_ce_q <= fault_is_correctable(src_i[i].kind);
         end
       end
     end
@@ -115,7 +132,7 @@ module tsp_fault_log
 
   // A correctable record stops at half full, so a stuck bit cannot hide a later
   // uncorrectable error. A pop in the same cycle does not make room.
-  assign correctable = fault_is_correctable(rec_q.kind);
+  assign correctable = rec_ce_q;
   assign admit = rec_valid_q && (count_o < FULL_COUNT) && !(correctable && (count_o >= HALF_COUNT));
   assign drop = rec_valid_q && !admit;
 
@@ -142,15 +159,21 @@ module tsp_fault_log
   tsp_reg_data_t ue_count_q;
   tsp_reg_data_t viol_count_q;
   tsp_reg_data_t lost_count_q;
+  tsp_reg_data_t lost_keep_sum;
+  tsp_reg_data_t lost_drop_sum;
   logic          is_ce;
   logic          is_ue;
   logic          is_viol;
   logic          is_mem;
 
-  assign is_ce   = rec_valid_q && correctable;
-  assign is_ue   = rec_valid_q && (rec_q.kind inside {FAULT_TAG_UE, FAULT_DATA_UE, FAULT_TT_UE});
+  assign is_ce = rec_valid_q && correctable;
+  assign is_ue = rec_valid_q && (rec_q.kind inside {FAULT_TAG_UE, FAULT_DATA_UE, FAULT_TT_UE});
   assign is_viol = rec_valid_q && (rec_q.kind == FAULT_PART_VIOL);
-  assign is_mem  = rec_valid_q && (rec_q.kind inside {FAULT_MEM_RD_ERR, FAULT_MEM_WR_ERR});
+  assign is_mem = rec_valid_q && (rec_q.kind inside {FAULT_MEM_RD_ERR, FAULT_MEM_WR_ERR});
+
+  // Both lost sums are taken from registers, and the late drop only selects.
+  assign lost_keep_sum = sat_add(lost_count_q, lost_pulses_q);
+  assign lost_drop_sum = sat_add(lost_count_q, lost_pulses_q + 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,10 +182,16 @@ module tsp_fault_log
       viol_count_q <= '0;
       lost_count_q <= '0;
     end else begin
-      ce_count_q   <= sat_add(ce_count_q, LOST_W'(is_ce));
-      ue_count_q   <= sat_add(ue_count_q, LOST_W'(is_ue));
-      viol_count_q <= sat_add(viol_count_q, LOST_W'(is_viol));
-      lost_count_q <= sat_add(lost_count_q, lost_pulses_q + LOST_W'(drop));
+      if (is_ce) begin
+        ce_count_q <= sat_add(ce_count_q, LOST_W'(1));
+      end
+      if (is_ue) begin
+        ue_count_q <= sat_add(ue_count_q, LOST_W'(1));
+      end
+      if (is_viol) begin
+        viol_count_q <= sat_add(viol_count_q, LOST_W'(1));
+      end
+      lost_count_q <= drop ? lost_drop_sum : lost_keep_sum;
     end
   end
 
@@ -186,6 +215,7 @@ module tsp_fault_log
   // ==========================================================================
 
   `TSP_ASSERT(AdmitHasRoom_A, admit |-> push_ready)
+  `TSP_ASSERT(RecCeMatches_A, rec_valid_q |-> (rec_ce_q == fault_is_correctable(rec_q.kind)))
   `TSP_ASSERT(CountInRange_A, count_o <= FULL_COUNT)
   `TSP_ASSERT(CeBelowHalf_A, (admit && correctable) |-> (count_o < HALF_COUNT))
   `TSP_ASSERT(PopNonEmpty_A, pop_i |-> head_valid_o)
