@@ -326,17 +326,24 @@ module tsp_replay_q_props
   // ==========================================================================
 
 `ifdef FORMAL
-  HelpValid: assert property (@(posedge clk_i) !rst_ni || u_dut.valid_q == held_q);
-  HelpIssued: assert property (@(posedge clk_i) !rst_ni || (u_dut.issued_q & held_q) == issued_q);
+  HelpValid: assert property (@(posedge clk_i) !rst_ni || u_dut.slot_valid == held_q);
+  HelpIssued: assert property (@(posedge clk_i) !rst_ni || (u_dut.slot_issued & held_q) == issued_q);
+  // the last enqueue took a free slot when new, and its own slot when a replay
+  HelpPendNew:
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.took_q ||
+                   (u_dut.pend_q && !u_dut.valid_q[u_dut.pend_slot_q]));
+  HelpPendAgain:
+  assert property (@(posedge clk_i) !rst_ni || !(u_dut.pend_q && !u_dut.took_q) ||
+                   u_dut.valid_q[u_dut.pend_slot_q]);
   HelpIssuedFree: assert property (@(posedge clk_i) !rst_ni || (issued_q & ~held_q) == '0);
-  HelpErr: assert property (@(posedge clk_i) !rst_ni || (u_dut.err_q & held_q) == (err_q & held_q));
+  HelpErr: assert property (@(posedge clk_i) !rst_ni || (u_dut.slot_err & held_q) == (err_q & held_q));
   HelpOffer:
   assert property (@(posedge clk_i) !rst_ni || !out_valid_o ||
                    (ready[u_dut.out_id_q] && (before_q[u_dut.out_id_q] & start_ready) == '0));
 
   for (genvar i = 0; i < N; i++) begin : g_help
     HelpWoken:
-    assert property (@(posedge clk_i) !rst_ni || !held_q[i] || u_dut.met_q[i] == woken_q[i]);
+    assert property (@(posedge clk_i) !rst_ni || !held_q[i] || u_dut.slot_met[i] == woken_q[i]);
     HelpDep:
     assert property (@(posedge clk_i) !rst_ni || !held_q[i] ||
                      (u_dut.dep_kind_q[i] == kind_q[i] &&

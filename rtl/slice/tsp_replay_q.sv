@@ -63,6 +63,16 @@ module tsp_replay_q
   logic          [ REPLAY_ID_W:0]                 free_base_q;
   logic                                           took_q;
   logic          [ REPLAY_ID_W:0]                 free_count;
+  // the enqueue of the last cycle, folded into the slot bits at this edge
+  logic                                           pend_q;
+  tsp_replay_id_t                                 pend_slot_q;
+  logic                                           pend_met_q;
+  logic          [NUM_REPLAY-1:0]                 pend_hot;
+  // slot bits with the last enqueue applied
+  logic          [NUM_REPLAY-1:0]                 slot_valid;
+  logic          [NUM_REPLAY-1:0]                 slot_issued;
+  logic          [NUM_REPLAY-1:0]                 slot_met;
+  logic          [NUM_REPLAY-1:0]                 slot_err;
   tsp_slice_op_t [NUM_REPLAY-1:0]                 op_q;
 
   // line data, strobes and poison, kept in a RAM
@@ -121,13 +131,38 @@ module tsp_replay_q
   end
 
   // ==========================================================================
+  // Last enqueue
+  // ==========================================================================
+
+  // The late enqueue loads only a few flops. Its slot's valid, issued, woken
+  // and error bits take it at the next edge, and until then every reader sees
+  // the slot bits with the enqueue applied, as if they had taken it at once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q      <= 1'b0;
+      pend_slot_q <= '0;
+      pend_met_q  <= 1'b0;
+    end else begin
+      pend_q      <= enq_valid_i;
+      pend_slot_q <= enq_slot;
+      pend_met_q  <= enq_met;
+    end
+  end
+
+  assign pend_hot    = pend_q ? (NUM_REPLAY'(1) << pend_slot_q) : '0;
+  assign slot_valid  = valid_q | pend_hot;
+  assign slot_issued = issued_q & ~pend_hot;
+  assign slot_met    = (met_q & ~pend_hot) | (pend_hot & {NUM_REPLAY{pend_met_q}});
+  assign slot_err    = err_q & ~(took_q ? pend_hot : '0);
+
+  // ==========================================================================
   // Free slot
   // ==========================================================================
 
   always_comb begin
     free_id_o = '0;
     for (int i = NUM_REPLAY - 1; i >= 0; i--) begin
-      if (!valid_q[i]) begin
+      if (!slot_valid[i]) begin
         free_id_o = tsp_replay_id_t'(i);
       end
     end
@@ -146,7 +181,7 @@ module tsp_replay_q
   always_comb begin
     cam_hit_o = 1'b0;
     for (int i = 0; i < NUM_REPLAY; i++) begin
-      if (valid_q[i] && set_q[i] == cam_set_i) begin
+      if (slot_valid[i] && set_q[i] == cam_set_i) begin
         cam_hit_o = 1'b1;
       end
     end
@@ -171,7 +206,8 @@ module tsp_replay_q
 
   always_comb begin
     for (int i = 0; i < NUM_REPLAY; i++) begin
-      eligible[i] = valid_q[i] && !issued_q[i] && met_q[i] && ((older_same_q[i] & valid_q) == '0) &&
+      eligible[i] = slot_valid[i] && !slot_issued[i] && slot_met[i] &&
+          ((older_same_q[i] & slot_valid) == '0) &&
           !(out_valid_q && out_id_q == tsp_replay_id_t'(i));
     end
     for (int i = 0; i < NUM_REPLAY; i++) begin
@@ -206,7 +242,7 @@ module tsp_replay_q
     out_op_o           = op_q[out_id_q];
     out_op_o.replay    = 1'b1;
     out_op_o.replay_id = out_id_q;
-    out_op_o.err       = err_q[out_id_q];
+    out_op_o.err       = slot_err[out_id_q];
     out_op_o.strb      = payload_rdata.strb;
     out_op_o.poison    = payload_rdata.poison;
     out_op_o.data      = payload_rdata.data;
@@ -234,6 +270,16 @@ module tsp_replay_q
         dep_kind_q[i] <= DEP_NONE;
       end
     end else begin
+      // the last enqueue first, so that this cycle's events override it
+      if (pend_q) begin
+        valid_q[pend_slot_q]  <= 1'b1;
+        issued_q[pend_slot_q] <= 1'b0;
+        met_q[pend_slot_q]    <= pend_met_q;
+        if (took_q) begin
+          err_q[pend_slot_q] <= 1'b0;
+        end
+      end
+
       // wakeups
       for (int i = 0; i < NUM_REPLAY; i++) begin
         if (mshr_retire_valid_i && dep_kind_q[i] == DEP_MSHR &&
@@ -276,15 +322,6 @@ module tsp_replay_q
         set_q[enq_slot]      <= enq_set;
       end
 
-      if (enq_valid_i) begin
-        valid_q[enq_slot]  <= 1'b1;
-        issued_q[enq_slot] <= 1'b0;
-        met_q[enq_slot]    <= enq_met;
-      end
-
-      if (enq_new) begin
-        err_q[enq_slot] <= 1'b0;
-      end
 
       // The free slot's row and column are written in every cycle, whether
       // or not a request enters it, so that the order matrices stay off the
@@ -293,8 +330,8 @@ module tsp_replay_q
         for (int j = 0; j < NUM_REPLAY; j++) begin
           older_q[j][free_id_o] <= 1'b0;
           older_same_q[j][free_id_o] <= 1'b0;
-          older_q[free_id_o][j] <= valid_q[j] && (tsp_replay_id_t'(j) != free_id_o);
-          older_same_q[free_id_o][j] <= valid_q[j] && (tsp_replay_id_t'(j) != free_id_o) &&
+          older_q[free_id_o][j] <= slot_valid[j] && (tsp_replay_id_t'(j) != free_id_o);
+          older_same_q[free_id_o][j] <= slot_valid[j] && (tsp_replay_id_t'(j) != free_id_o) &&
               (set_q[j] == enq_set);
         end
       end
@@ -344,7 +381,7 @@ module tsp_replay_q
     assign entry_line_o[i] = op_q[i].line;
   end
 
-  assign entry_valid_o = valid_q;
+  assign entry_valid_o = slot_valid;
 
   // ==========================================================================
   // Assertions
@@ -355,7 +392,7 @@ module tsp_replay_q
   always_comb begin
     free_seen = '0;
     for (int i = 0; i < NUM_REPLAY; i++) begin
-      free_seen = free_seen + (REPLAY_ID_W + 1)'(!valid_q[i]);
+      free_seen = free_seen + (REPLAY_ID_W + 1)'(!slot_valid[i]);
     end
   end
 
@@ -363,22 +400,22 @@ module tsp_replay_q
   `TSP_ASSERT(EnqNewHasSlot_A, enq_new |-> free_count != '0)
   `TSP_ASSERT(EnqInLoad_A, enq_valid_i |-> enq_load_i)
   `TSP_ASSERT(LoadAgainOwnsSlot_A,
-              load_again |-> valid_q[enq_op_i.replay_id] && issued_q[enq_op_i.replay_id])
+              load_again |-> slot_valid[enq_op_i.replay_id] && slot_issued[enq_op_i.replay_id])
   `TSP_ASSERT(LoadAgainEnds_A,
               load_again |-> enq_again || (done_valid_i && done_id_i == enq_op_i.replay_id))
   `TSP_ASSERT(EnqAgainOwnsSlot_A,
-              enq_again |-> valid_q[enq_op_i.replay_id] && issued_q[enq_op_i.replay_id])
-  `TSP_ASSERT(DoneOwnsSlot_A, done_valid_i |-> valid_q[done_id_i] && issued_q[done_id_i])
+              enq_again |-> slot_valid[enq_op_i.replay_id] && slot_issued[enq_op_i.replay_id])
+  `TSP_ASSERT(DoneOwnsSlot_A, done_valid_i |-> slot_valid[done_id_i] && slot_issued[done_id_i])
   `TSP_ASSERT(DoneNotEnq_A, done_valid_i && enq_valid_i |-> done_id_i != enq_slot)
-  `TSP_ASSERT(DropOwnsSlot_A, drop_valid_i |-> valid_q[drop_id_i] && issued_q[drop_id_i])
+  `TSP_ASSERT(DropOwnsSlot_A, drop_valid_i |-> slot_valid[drop_id_i] && slot_issued[drop_id_i])
   `TSP_ASSERT(DropNotDone_A, drop_valid_i && done_valid_i |-> drop_id_i != done_id_i)
   `TSP_ASSERT(DropNotEnq_A, drop_valid_i && enq_valid_i |-> drop_id_i != enq_slot)
   `TSP_ASSERT(PopWithValid_A, out_ready_i |-> out_valid_o)
   `TSP_ASSERT_HANDSHAKE(Out_A, out_valid_o, out_ready_i, out_op_o)
   // replays leave in age order within a set
-  `TSP_ASSERT(SetOrder_A, pop |-> (older_same_q[out_id_q] & valid_q) == '0)
+  `TSP_ASSERT(SetOrder_A, pop |-> (older_same_q[out_id_q] & slot_valid) == '0)
   `TSP_ASSERT(OfferEligible_A,
-              out_valid_o |-> valid_q[out_id_q] && !issued_q[out_id_q] && met_q[out_id_q])
+              out_valid_o |-> slot_valid[out_id_q] && !slot_issued[out_id_q] && slot_met[out_id_q])
   `TSP_ASSERT(NoWaitOnNothing_A, enq_valid_i |-> enq_dep_i.kind != DEP_NONE || !enq_op_i.replay)
   `TSP_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
 
