@@ -416,8 +416,8 @@ The properties are listed below.
 ==================  =================================================================================
 Property            Meaning
 ==================  =================================================================================
-HelpFreeAfterReset  in reset and in the first cycle after it, the product holds no valid entry, no count
-                    and no registered update or free
+HelpFreeAfterReset  in reset and in the first cycle after it, the product holds no valid entry, no count,
+                    no half total, every pairwise order bit set, and no registered update, miss or free
 SamePorts           every output of the product and of the M73 copy is equal in every cycle
 SameState           every flop of the two copies except the registered snapshot is equal in every cycle
 SameSnapshot        the registered snapshots are equal from the second cycle after reset

@@ -89,7 +89,7 @@ module tsp_hot_tracker_props
   `define TSP_HOT_TRACKER_STATE(u) { \
       u.upd_valid_q, u.upd_page_q, u.upd_core_q, u.free_valid_q, u.free_page_q, \
       u.upd_match_q, u.free_match_q, u.free_same_q, \
-      u.valid_q, u.page_q, u.counts_q, u.total_q, \
+      u.valid_q, u.page_q, u.counts_q, u.total_q, u.core_dec_q, u.upd_miss_q, u.half_q, u.order_q, \
       u.lookup_valid_q, u.lookup_page_q, u.lookup_rsp_valid_q, u.lookup_found_q, \
       u.lookup_counts_q, u.rd_data_q}
 
@@ -105,6 +105,7 @@ module tsp_hot_tracker_props
   HelpFreeAfterReset:
   assert property (@(posedge clk_i) settled_q ||
                    (u_gold.valid_q == '0 && u_gold.counts_q == '0 && u_gold.total_q == '0 &&
+                    u_gold.half_q == '0 && u_gold.order_q == '1 && !u_gold.upd_miss_q &&
                     !u_gold.upd_valid_q && !u_gold.free_valid_q));
   SamePorts: assert property (@(posedge clk_i) gold == mutant);
   SameState: assert property (@(posedge clk_i) same_state);
