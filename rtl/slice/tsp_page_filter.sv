@@ -279,6 +279,19 @@ module tsp_page_filter
   assign mig_ready_o = accept_ok;
   assign mig_take    = mig_valid_i && mig_ready_o;
 
+  // A filter set in the S role or a rename clears its context's rename
+  // state. The context and the op are decoded beside the ready, which the
+  // clear takes last, so the late ready does not pass through the decode.
+  logic [NUM_MIG_CTX-1:0] rename_clear;
+
+  always_comb begin
+    for (int c = 0; c < NUM_MIG_CTX; c++) begin
+      rename_clear[c] = mig_valid_i && mig_i.ctx == MIG_CTX_W'(c) &&
+          (mig_i.op == MIG_RENAME || (mig_i.op == MIG_FILTER_SET && !mig_i.role_dest)) &&
+          accept_ok;
+    end
+  end
+
   // a line move as a pipeline op
   tsp_slice_op_t move_op;
 
@@ -755,19 +768,13 @@ module tsp_page_filter
             pend_done_q[mig_i.ctx] <= 1'b1;
             ent_retire_q[mig_id]   <= 1'b0;
             if (!mig_i.role_dest) begin
-              drained_q[mig_i.ctx]     <= 1'b0;
-              renaming_q[mig_i.ctx]    <= 1'b0;
-              rename_sent_q[mig_i.ctx] <= 1'b0;
-              ack_q[mig_i.ctx]         <= '0;
-              fence_q[mig_i.ctx]       <= '0;
-              released_q[mig_i.ctx]    <= 1'b0;
+              drained_q[mig_i.ctx]  <= 1'b0;
+              renaming_q[mig_i.ctx] <= 1'b0;
+              released_q[mig_i.ctx] <= 1'b0;
             end
           end
           MIG_RENAME: begin
-            renaming_q[mig_i.ctx]    <= 1'b1;
-            rename_sent_q[mig_i.ctx] <= 1'b0;
-            ack_q[mig_i.ctx]         <= '0;
-            fence_q[mig_i.ctx]       <= '0;
+            renaming_q[mig_i.ctx] <= 1'b1;
           end
           MIG_RELEASE: begin
             ent_release_q[mig_id] <= 1'b1;
@@ -775,6 +782,13 @@ module tsp_page_filter
           default: begin
           end
         endcase
+      end
+      for (int c = 0; c < NUM_MIG_CTX; c++) begin
+        if (rename_clear[c]) begin
+          rename_sent_q[c] <= 1'b0;
+          ack_q[c]         <= '0;
+          fence_q[c]       <= '0;
+        end
       end
     end
   end
