@@ -393,8 +393,11 @@ It is replayed when that entry retires.
 A ``WriteBack`` or ``Evict`` that meets a writeback entry of its line waits only until the entry's back-invalidation has all its answers (``DEP_WBB_SNOOP``), because its ``Ack`` must not reach the core ahead of the ``SnpInv``, while the memory write does not concern it.
 The queue offers the oldest woken request from a register, and the offer holds until the arbiter's two-entry stage takes it, as every valid/ready offer in the design must.
 A request that wakes while an offer waits goes after that offer, and requests of one set always leave in age order, because a request is eligible only when no older request of its set is held.
-Every T3 pass writes its request, set and dependency into the queue's free slot, or into its own slot if it is a replay, before the decision to enqueue is known, and the decision then sets only the slot's valid, issued and woken bits.
+Every T3 pass writes its request, set and dependency into the queue's free slot, or into its own slot if it is a replay, before the decision to enqueue is known.
 A free slot's fields are never read, and a replay in T3 still owns its slot and either waits again or ends in that pass.
+The decision to enqueue loads only a register of the last enqueue, and the slot's valid, issued, woken and error bits take it at the next edge, ahead of that cycle's own events.
+Every reader of those bits sees them with the last enqueue applied, so the queue answers exactly as if the bits had taken it at once.
+The free count is kept the same way, as a register without the last new request and a flop that subtracts it.
 Replacement state and the hit or miss classification are updated at the first lookup only.
 
 Replacement

@@ -129,6 +129,9 @@ The wrapper keeps, for every slot, whether it holds a request, whether the reque
 whether its dependency has retired, its set, its error flag and which slots entered before it.
 The pipeline may finish an issued request or make it wait again at any later cycle, and a request that waits
 again keeps its line.
+As in the slice, every enqueue comes with the load of its op, a new request's op may be loaded without entering,
+and a replay whose op is loaded waits again or finishes in that cycle.
+The invariants read the slot bits with the last enqueue applied, as the queue's readers do.
 The properties are listed below.
 
 ==============  =====================================================================================
@@ -428,12 +431,11 @@ The task is given below.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-m73_equal       full package sizes, 32 entries   prove, k-induction, depth 2                 600 s
+m73_equal       full package sizes, 32 entries   prove, k-induction, depth 2                 592 s
 ==============  ===============================  ========================================  ========
 
 The time was measured by running only this task through the ``formal-proofs`` target of ``formal/formal.mk``,
-one job, beside other jobs on a shared machine under heavy load, so it is a wall-clock time (the solver used
-about 560 s of processor time, nearly all of it in the last induction step).
+one job, beside other jobs on a shared machine under heavy load, so it is a wall-clock time.
 Left out: the unit's own assertions, which run in the tracker's bench.
 
 Not proved
