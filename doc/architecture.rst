@@ -193,8 +193,8 @@ I0     REQ or I/O request accepted into the ingress FIFO, partition check
 A      round-robin arbitration among three classes, page filter, set hazard and credit check
 T1     tag row request, one of four banks, into the flops at the macro pins
 TP     tag macro read
-T2     bank select and SECDED correction of the 16 ways, MSHR, writeback and replay lookups
-T3     compare, directory decision, SRRIP victim, MSHR, writeback and replay checks, tag row into the write register
+T2     bank select and SECDED correction of the 16 ways, compares of the row with the read's tag and the filter's tags, MSHR, writeback and replay lookups
+T3     hit ways and victim exclusion from registers, directory decision, SRRIP victim, MSHR, writeback and replay checks, tag row into the write register
 D1     data row request, one of four banks, into the flops at the macro pins, tag row into its bank queue
 DP     data macro read
 D2     row and bank select, data SECDED correction

@@ -68,6 +68,8 @@ Proofs
 
 The times below were measured by ``make formal`` on an 8-core machine with all proofs running in parallel,
 3 minutes 27 seconds in all, so each proof shared the machine with the others.
+The replay queue's time is from the check run of this revision, where the proofs also shared the machine with
+the other steps.
 
 Slice egress FIFO
 -----------------
@@ -153,7 +155,7 @@ The task is given below.
 ==============  ===============================  ========================================  ========
 Task            Size                             Mode and depth                            Time
 ==============  ===============================  ========================================  ========
-slots_n4        4 slots                          prove, k-induction, depth 3               143 s
+slots_n4        4 slots                          prove, k-induction, depth 3                30 s
 ==============  ===============================  ========================================  ========
 
 The payload of a slot is read from its RAM one cycle before it is offered, so a request that becomes ready

@@ -55,7 +55,15 @@ Read hits offered in every cycle on independently drawn sets waited in the REQ F
 A waiting I/O read request changed its data field, the replay of a partial I/O write set the touched bit without counting usage, a `MIGRATE` to a page's current color marked the page moving before it completed `BAD_ARG`, and the data-error record of a dirty victim's read named the line that missed.
 It also mends a lost WriteBack: a WriteBack whose line had just been chosen as a victim was acknowledged at once, and under DN backpressure the Ack could reach the core ahead of the victim's back-invalidation, which then returned no data. Such a WriteBack or Evict now waits in the replay queue until every answer of that back-invalidation is in (`DEP_WBB_SNOOP`).
 Replacement state is now written only at a request's first lookup, where a hit is promoted and a miss ages the set, also when the request then waits. The replay that merged a one-word I/O write miss promoted its line, so the line was kept and another way evicted.
-The tag row write register of the tag pipeline is loaded in every T3 pass, so that the late row write enables only its valid bit, which recovers most of the setup slack that the layout slice had lost since release 1.0.
+The tag row write register of the tag pipeline is loaded in every T3 pass, so that the late row write enables only its valid bit.
+That alone recovered, from the revision `6397bf3`, 8.5, 3.9 and 147.5 ps of the 85.9, 35.3 and 322.2 ps of setup slack that the layout slice had lost since release 1.0 at `SYNTH_SEED` 0 to 2, and left every seed below its figure of release 1.0.
+The longest paths of T3 are now shorter at their causes.
+The tag array compares the row entering its T3 register, in T2, with the tag of the read and with the page filter's entry tags, so the hit ways and the victim exclusion reach the T3 decision from registers.
+The replay queue writes a request's op, set and dependency in every T3 pass, and the late decision to enqueue loads only a register that its slot bits take at the next edge.
+The hot-page tracker keeps the pairwise order of its entries' totals in registers, and the page filter decodes a context's rename clears beside its ready.
+At the top level, the migration engine's operation ports leave from a head register and a valid register per slice, and the I/O bridge and the fault log take their slot, load, response and lost-count choices from registers.
+These changes keep the block's ports as they were in every cycle, with the exceptions listed in the known issues.
+With them the layout slice meets 2.60 ns at every seed (+73.3, +99.0 and +36.6 ps at `SYNTH_SEED` 0 to 2, against -72.3, -79.6 and +32.8 ps in release 1.0), and the full top gives +77.0 and +66.8 ps at seeds 0 and 1 but -50.3 ps at seed 2, which stays below the +77.7 ps of the revision `6397bf3` (known issues).
 Every figure of the tables below was measured by the make target named beside it, on this revision or on an earlier one in which the files that the figure depends on (the unit's RTL, the constraints and layout settings, the bench and its tests, the models) are the same.
 Figures that were not measured again after these changes are marked as figures of release 1.0.
 
@@ -96,7 +104,7 @@ A unit bench is built under Verilator only for the copies of `make mutants` and 
 `make gl-top` runs the top smoke bench on the top netlist of `make synth SYNTH_NETLIST=1`, and `make gl-unit-tsp_mig_engine` and `make gl-unit-tsp_tt` run the engine and translation table benches on their netlists of `make synth-unit`, also from unknown values.
 Every gate-level bench fails on any cycle after reset with an unknown valid, ready or handshake output, and each has an RTL twin (`make gl-slice-rtl`, `make gl-top-rtl` and `make gl-rtl-unit-<module>`) that runs it on the RTL from unknown values.
 These also run outside CI.
-The layout slice has 608,487 cells after synthesis (`make synth-slice`), past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
+The layout slice has 616,637 cells after synthesis (`make synth-slice`), past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
 A unit keeps the slice's clock and port delays at its own ports, timed from the clock at one of its own flops, which stands in for the register of the neighbouring unit on the same clock tree (`syn/constraints.sdc`).
 A module of `rtl/top` such as `tsp_tt` is built the same way at full size.
 The tools behind each step are listed in `tools/README.rst`.
@@ -123,23 +131,23 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Demand to S and D during that move, share of unloaded | at least 80% | 98.0% at 0.880 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
 | The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 384 cycles after the push, share 86.7% (1.161 of 1.340 requests per cycle), completion after 711 cycles; seed 2: 384 cycles, share 94.7% (1.273 of 1.345), completion after 984 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
 | Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 386 cycles, completion 615 cycles after the push, demand share 79.5% at 0.613 requests per cycle unloaded (seed 1; under Verilator 384 cycles and 77.6% at 0.608), a listed known issue | `make test` (top bench, `mig_one_slice`) |
-| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 97.1% of line points (1,069 of 1,101), 97.5% of branch points (1,726 of 1,770), 109 runs, in the check run named in the last row | `make coverage` |
+| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 97.3% of line points (1,139 of 1,171), 97.6% of branch points (1,788 of 1,832), 109 runs, in the check run named in the last row | `make coverage` |
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 49 of 50 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | -149.7 ps after synthesis (608,487 cells), 54 failing endpoints, all on the victim exclusion path from the copies of the filter entry tags through the T3 compare and the victim choice: 26 into the tag row write register, 16 into the replay queue's wakeup flags, 9 into the writeback buffer's entry states and 3 into the replay queue's free count (+1.7 ps by the synthesis estimate of the layout). With `SYNTH_SEED` 1: -111.0 ps (21 endpoints, the worst into the replay queue's wakeup flags, +9.2 ps by the estimate). With `SYNTH_SEED` 2: -141.9 ps (21 endpoints, the worst into the writeback buffer's entry states, +11.6 ps by the estimate). Release 1.0 gave -72.3, -79.6 and +32.8 ps at seeds 0 to 2, and the previous revision `6397bf3` -158.2, -114.9 and -289.4 ps (known issues) | `make synth-slice` |
-| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | -146.1 ps after synthesis (9,847,453 cells), 1,170 failing endpoints: 636 on the I/O bridge's paths (from a burst's response register into the read data register, -146.1 ps, and from the read path's output slot into its candidate address and the names of both paths), 512 in the slices' page filters, from the engine's operation queue into the fence and RenameAck registers (-46.1 ps), and 22 in the fault log's lost count (-31.1 ps); -25.1 ps by the layout estimate, which leaves out paths between modules. With `SYNTH_SEED` 1: -468.4 ps (5,387 endpoints, 2,975 of them on the I/O bridge's paths, the worst from the write path's output slot into the read path's names, 1,840 on the victim exclusion path into the slices' tag row write registers, -27.5 ps, 547 in the page filters and 25 in the fault log; -27.5 ps by the layout estimate). With `SYNTH_SEED` 2: -35.8 ps (214 endpoints, 192 into the tag row write registers, -29.2 ps, and 22 in the fault log, -35.8 ps; -31.6 ps by the layout estimate). Release 1.0 gave -298.0, -271.0 and -53.0 ps at seeds 0 to 2, and the previous revision `6397bf3` -186.7, -138.9 and +77.7 ps | `make synth` |
-| Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | every net routed and no DRC violation in all 18, and setup and hold met by all 18. The eight units changed since release 1.0 (`tsp_slice_egress`, `tsp_slice_ingress`, `tsp_slice_pipe_tag`, `tsp_slice_pipe_data`, `tsp_replay_q`, `tsp_wbb`, `tsp_tt` and `tsp_mig_engine`) were laid out again after their last change, `tsp_slice_pipe_tag` on this revision, and the other ten are figures of release 1.0. The package of `tsp_slice_egress` and `tsp_slice_arb` changed since their layouts only in the names of the constants behind the egress reserve, and both synthesize to the same netlist, byte for byte, as before that change, so their figures stand | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | +73.3 ps after synthesis (616,637 cells), no failing endpoint, the worst into the replay queue's register of the last enqueue (its woken bit) from the page filter's retire flags through the victim exclusion and the T3 decision (+3.5 ps by the synthesis estimate of the layout). With `SYNTH_SEED` 1: +99.0 ps (618,508 cells), the worst inside the MSHRs, from an entry's valid bit into the registered compare of the line lookup (+4.5 ps by the estimate). With `SYNTH_SEED` 2: +36.6 ps (616,186 cells), on the same MSHR path (+10.1 ps by the estimate). Release 1.0 gave -72.3, -79.6 and +32.8 ps at seeds 0 to 2, and the previous revision `9ad0efc` -149.7, -111.0 and -141.9 ps | `make synth-slice` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | +77.0 ps after synthesis (10,072,981 cells), no failing endpoint, the worst into the slices' writeback buffer entry states from the page filter's retire flags through the victim exclusion and the T3 decision (-24.9 ps by the layout estimate, which leaves out paths between modules). With `SYNTH_SEED` 1: +66.8 ps (10,070,313 cells), no failing endpoint, the worst inside the slices' MSHRs, from an entry's valid bit into the registered compare of the line lookup (-28.3 ps by the estimate). With `SYNTH_SEED` 2: -50.3 ps (10,069,908 cells), 512 failing endpoints, all in the slices' tag row write registers on the same path through the victim exclusion, the victim choice and the row update (-26.4 ps by the estimate; known issues). Release 1.0 gave -298.0, -271.0 and -53.0 ps at seeds 0 to 2, the revision `6397bf3` -186.7, -138.9 and +77.7 ps, and the previous revision `9ad0efc` -146.1, -468.4 and -35.8 ps | `make synth` |
+| Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | every net routed and no DRC violation in all 18, and setup and hold met by all 18. The eleven units changed since release 1.0 (`tsp_slice_egress`, `tsp_slice_ingress`, `tsp_slice_pipe_tag`, `tsp_slice_pipe_data`, `tsp_replay_q`, `tsp_wbb`, `tsp_tag_array`, `tsp_page_filter`, `tsp_hot_tracker`, `tsp_tt` and `tsp_mig_engine`) were laid out again after their last change, `tsp_slice_pipe_tag`, `tsp_replay_q`, `tsp_tag_array`, `tsp_page_filter`, `tsp_hot_tracker` and `tsp_mig_engine` on this revision, and the other seven are figures of release 1.0. The package of `tsp_slice_egress` and `tsp_slice_arb` changed since their layouts only in the names of the constants behind the egress reserve, and both synthesize to the same netlist, byte for byte, as before that change, so their figures stand | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
 | Routed netlists of the 18 units above equal to their RTL | proved, exit status 0 | every one proved equivalent, with every unknown value of the RTL free (table below) | `make equiv EQUIV_TOP=<unit>` |
-| Netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to their RTL, and to their RTL before the address acceptance moved into `tsp_io_accept` | proved, exit status 0 | all four proved equivalent: the write path with 2,203 compare points (1,673 outputs and 530 RAM pins) in 8 s against this revision's RTL and 10 s against the old RTL, the read path with 1,616 compare points in 13 s and 25 s | `make synth-unit SYNTH_UNIT=<unit>`, then `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` and `make equiv-old EQUIV_TOP=<unit>` |
-| Gate-level test, netlist of synthesis of the layout slice (608,487 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,765 checks passed and 0 failed, control outputs known on all 6,132 cycles after reset (seed 1). The same bench on the RTL from unknown values passes the same checks (`make gl-slice-rtl`) | `make synth-slice`, then `make gl-slice` |
-| Gate-level test, top netlist of synthesis (9,847,453 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | the top smoke bench passed 1,047 checks and failed 0, with control outputs known on all 1,211 cycles after reset (seed 1), in 37 s of wall time for `make gl-top`, under a limit of 16 GiB of virtual memory (`GL_TOP_MEMORY=16777216`), on one thread and with the platform's plain model of the flops without reset (known issues). Its resident memory was not recorded on this revision. The same bench on the RTL from unknown values passes its 1,047 checks (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top GL_TOP_MEMORY=16777216` |
-| Gate-level test, netlist of `tsp_mig_engine` (35,049 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 31 of 32 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle, 32 s of CPU time for the list. The same list on the RTL from unknown values gives the same (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
+| Netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to their RTL | proved, exit status 0 | both proved equivalent on this revision, the write path with 2,208 compare points in 8 s and the read path with 1,620 in 18 s. Both were also proved equal to their RTL before the address acceptance moved into `tsp_io_accept` on the revision before this one; their ports have changed since, so that proof no longer applies (known issues) | `make synth-unit SYNTH_UNIT=<unit>`, then `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
+| Gate-level test, netlist of synthesis of the layout slice (616,637 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,765 checks passed and 0 failed, control outputs known on all 6,132 cycles after reset (seed 1). The same bench on the RTL from unknown values passes the same checks (`make gl-slice-rtl`) | `make synth-slice`, then `make gl-slice` |
+| Gate-level test, top netlist of synthesis (10,072,981 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | the top smoke bench passed 1,047 checks and failed 0, with control outputs known on all 1,211 cycles after reset (seed 1), under a limit of 16 GiB of virtual memory (`GL_TOP_MEMORY=16777216`), on one thread and with the platform's plain model of the flops without reset (known issues). Its wall time and resident memory were not recorded on this revision. The same bench on the RTL from unknown values passes its 1,047 checks (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top GL_TOP_MEMORY=16777216` |
+| Gate-level test, netlist of `tsp_mig_engine` (34,854 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 31 of 32 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle. The same list on the RTL from unknown values gives the same (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
 | Gate-level test, netlist of `tsp_tt` (17,615 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 870,328 checks passed and 0 failed, without the RAM backdoor's error injection (seed 1), 3 s. The same bench on the RTL from unknown values passes the same checks (`make gl-rtl-unit-tsp_tt`) | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
-| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 66 rows in the check run: 62 killed, M38 and M73 proved, and M12 and M13 waived. M94 left the table because its line is gone, and M99 and M100 were added for the first-lookup rule | `make formal`, then `make mutants` |
+| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 68 rows in the check run: 64 killed, M38 and M73 proved, and M12 and M13 waived. M89 moved with the victim exclusion compare into the tag array, and M101 and M102 were added on the lines that took the late T3 terms off the slice's longest path | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 131 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 3,277,246 in 241 s, safety and deadlock only | `make model` |
-| `make check` on a clean clone with CI set and an empty HOME | about half an hour | passed on revision `d652967` in 2,576 s of wall time, with 556 test runs passed and 0 failed (3 known issues ran and failed as listed), on a machine shared with synthesis and layout runs. That revision has the RTL, benches and tests of this one, and only the documents changed after it | `.ci/run` |
+| `make check` on a clean clone with CI set and an empty HOME | about half an hour | passed on revision `014537d` in 2,977 s of wall time, with 556 test runs passed and 0 failed (3 known issues ran and failed as listed), on a machine shared with synthesis and layout runs. That revision has the RTL, benches and tests of this one, and only the documents changed after it | `.ci/run` |
 
 Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`.
 Each layout routed every net with no router DRC violation, and recovery and removal were timed from clock tree synthesis on.
@@ -152,21 +160,21 @@ The flow time is the wall time of `make pnr` with two or three cores on a machin
 | `tsp_fault_merge` | 3,190 (0) | 5,364 (1,474) | +597.0 / +1,206.0 ps | +113.4 / +58.4 ps | 38.7 um | 102 s | met |
 | `tsp_slice_pipe_data` | 7,942 (0) | 22,221 (10,110) | +656.8 / +834.6 ps | +54.4 / +27.3 ps | 124.0 um, by its pins | 107 s | met |
 | `tsp_snoop_eng` | 8,411 (3) | 16,395 (6,144) | +791.1 / +893.2 ps | +108.0 / +51.3 ps | 124.0 um | 122 s | met |
-| `tsp_replay_q` | 11,934 (10) | 24,421 (8,714) | +502.0 / +756.4 ps | +74.8 / +45.0 ps | 105.5 um | 115 s | met |
-| `tsp_slice_arb` | 15,599 (0) | 33,401 (11,746) | +112.0 / +553.8 ps | +76.4 / +43.9 ps | 162.0 um, by its pins | 150 s | met |
+| `tsp_replay_q` | 11,872 (10) | 24,063 (8,416) | +515.4 / +760.6 ps | +72.9 / +46.1 ps | 105.5 um | 105 s | met |
 | `tsp_slice_io_rsp` | 14,914 (0) | 29,372 (12,722) | +1,151.3 / +1,457.0 ps | +95.2 / +45.8 ps | 78.5 um | 63 s | met |
-| `tsp_slice_pipe_tag` | 18,216 (0) | 42,118 (17,319) | +52.9 / +533.6 ps | +40.0 / +27.1 ps | 148.0 um, by its pins | 212 s | met |
+| `tsp_slice_arb` | 15,599 (0) | 33,401 (11,746) | +112.0 / +553.8 ps | +76.4 / +43.9 ps | 162.0 um, by its pins | 150 s | met |
+| `tsp_slice_pipe_tag` | 17,073 (0) | 41,657 (18,560) | +57.2 / +537.8 ps | +80.7 / +39.0 ps | 148.0 um, by its pins | 188 s | met |
 | `tsp_mshr` | 18,886 (18) | 38,082 (11,801) | +270.8 / +641.3 ps | +110.3 / +53.0 ps | 137.8 um | 289 s | met |
 | `tsp_color_mon` | 19,450 (0) | 28,577 (7,627) | +413.6 / +707.2 ps | +114.6 / +55.3 ps | 92.6 um | 268 s | met |
 | `tsp_wbb` | 21,033 (18) | 38,503 (10,963) | +151.5 / +582.4 ps | +76.3 / +51.4 ps | 138.9 um | 156 s | met |
 | `tsp_slice_ingress` | 23,410 (0) | 49,128 (16,664) | +66.5 / +500.0 ps | +115.8 / +54.2 ps | 198.0 um, by its pins | 248 s | met |
 | `tsp_data_array` | 28,736 (48) | 58,783 (19,470) | +826.8 / +1,286.9 ps | +84.5 / +16.3 ps | 592.5 um | 281 s | met |
 | `tsp_slice_egress` | 35,861 (0) | 66,084 (23,755) | +647.1 / +820.1 ps | +90.6 / +42.7 ps | 123.5 um | 3,285 s | met |
-| `tsp_hot_tracker` | 47,691 (0) | 59,575 (5,096) | +882.8 / +1,334.5 ps | +114.0 / +53.9 ps | 136.3 um | 231 s | met |
-| `tsp_tag_array` | 76,522 (20) | 139,752 (53,179) | +817.8 / +1,275.3 ps | +54.9 / +31.5 ps | 330.3 um | 398 s | met |
-| `tsp_page_filter` | 66,638 (0) | 128,460 (46,248) | +451.0 / +725.4 ps | +75.0 / +43.3 ps | 336.0 um, by its pins | 189 s | met |
+| `tsp_hot_tracker` | 54,877 (0) | 69,299 (6,521) | +898.3 / +1,339.0 ps | +122.2 / +52.4 ps | 145.6 um | 199 s | met |
+| `tsp_page_filter` | 59,758 (0) | 120,011 (46,555) | +449.6 / +728.1 ps | +78.7 / +37.4 ps | 336.0 um, by its pins | 726 s | met |
+| `tsp_tag_array` | 92,054 (20) | 160,923 (53,243) | +537.4 / +1,166.3 ps | +71.1 / +34.6 ps | 337.2 um | 795 s | met |
 | `tsp_tt` (top level) | 17,615 (8) | 30,149 (9,173) | +1,027.5 / +1,460.7 ps | +91.5 / +31.2 ps | 253.2 um | 129 s | met |
-| `tsp_mig_engine` (top level) | 35,049 (8) | 74,431 (14,430) | +108.9 / +496.4 ps | +67.7 / +24.8 ps | 510.0 um, by its pins | 366 s | met |
+| `tsp_mig_engine` (top level) | 34,854 (8) | 75,644 (14,192) | +175.6 / +554.7 ps | +89.2 / +27.9 ps | 510.0 um, by its pins | 332 s | met |
 
 Each routed netlist above was proved equal to its RTL by `make equiv EQUIV_TOP=<unit>`, which exits 0 only on a proof.
 Every unknown value of the RTL was left free (`EQUIV_X_DONT_CARE` at its default of 0), so each proof holds whatever value such an x takes, and the reference step found no unknown constant in any of the 18 units.
@@ -176,21 +184,21 @@ Every unknown value of the RTL was left free (`EQUIV_X_DONT_CARE` at its default
 | `tsp_fault_merge` | 73 | 5 s |
 | `tsp_slice_pipe_data` | 3,568 | 3 s |
 | `tsp_snoop_eng` | 2,468 | 4 s |
-| `tsp_replay_q` | 3,000 | 22 s |
-| `tsp_slice_arb` | 1,490 | 8 s |
+| `tsp_replay_q` | 3,000 | 17 s |
 | `tsp_slice_io_rsp` | 533 | 4 s |
-| `tsp_slice_pipe_tag` | 3,859 | 13 s |
+| `tsp_slice_arb` | 1,490 | 8 s |
+| `tsp_slice_pipe_tag` | 3,898 | 16 s |
 | `tsp_mshr` | 5,279 | 24 s |
 | `tsp_color_mon` | 289 | 31 s |
 | `tsp_wbb` | 4,971 | 7 s |
 | `tsp_slice_ingress` | 2,774 | 9 s |
 | `tsp_data_array` | 13,426 | 15 s |
 | `tsp_slice_egress` | 624 | 57 s |
-| `tsp_hot_tracker` | 162 | 23 s |
-| `tsp_tag_array` | 6,518 | 49 s |
-| `tsp_page_filter` | 3,622 | 26 s |
+| `tsp_hot_tracker` | 162 | 33 s |
+| `tsp_page_filter` | 3,926 | 54 s |
+| `tsp_tag_array` | 6,662 | 83 s |
 | `tsp_tt` | 2,673 | 9 s |
-| `tsp_mig_engine` | 11,931 | 14 s |
+| `tsp_mig_engine` | 11,931 | 13 s |
 
 The move figures were measured by the team simulator, seed 1, at the reset settings, `TOKEN_RATE` 0x2D and `TOKEN_DEPTH` 16, which `doc/architecture.rst` (move budget) derives from the budget and from runs of `mig_bandwidth` at other settings.
 The Murphi figures are from the models of the rename protocol, run single-threaded on a machine shared with other jobs.
@@ -201,13 +209,14 @@ The Murphi figures are from the models of the rename protocol, run single-thread
 | --- | --- |
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
-| Full-size timing is not closed, and the layout slice has less setup slack than in release 1.0 | `make synth` misses 2.60 ns at every seed: -146.1 ps at `SYNTH_SEED` 0, mostly on the I/O bridge's paths and on the engine's operation queue into the slices' page filters, -468.4 ps at seed 1 on the I/O paths from the write path's output slot into the names of both paths, and -35.8 ps at seed 2 on the fault log's lost count and the slices' tag row write. `make synth-slice` misses by 149.7, 111.0 and 141.9 ps at seeds 0 to 2, every failing endpoint on the victim exclusion path, from the copies of the filter entry tags through the T3 compare and the victim choice into the tag row write register, the replay queue's wakeup flags and free count and the writeback buffer's entry states. Release 1.0 gave -72.3, -79.6 and +32.8 ps for the layout slice, so each seed is worse by 31 to 175 ps. The loss was traced to the row write of the T3 decision, which comes after the victim choice and was the load enable of the 1,104 flops of the tag row write register. That register now loads in every T3 pass, which alone gave -32.1, -27.7 and +5.9 ps. The terms of the first-lookup replacement rule then cost the rest, through the late enqueue enable of the replay queue, the allocation enables of the writeback buffer and the MSHRs, and the aging select of a line install, which depends on the victim. Three further trials kept the behaviour and did not help over the seeds: the allocation decided ahead of the WriteBack wait with a flat allocation term, the payload registers of the writeback buffer and the MSHRs loaded on an early enable, and the MSHR compare of the replay queue's wakeup in the enqueue cycle taken out (-320.0, -158.0 and -260.9 ps). That compare can never fire in the slice, because an MSHR retire and an enqueue come from the one operation in T3, but it was kept. The slack of these paths moves by 80 to 300 ps between seeds and between revisions of unrelated text, and the synthesis estimate of the layout, which buffers the high-fanout enables, is positive at every seed of the layout slice (+1.7, +9.2 and +11.6 ps). Each unit of the layout slice meets the clock in its own layout, `tsp_slice_pipe_tag` with +52.9 ps at WC. The changes left are registers on the T3 enables of the replay queue, the writeback buffer and the MSHRs, the exclusion compare on the row that enters the T3 register, a register on the engine's operation before the slices' filters, and the I/O read path's target slice taken from a register |
+| Full-size timing misses 2.60 ns at `SYNTH_SEED` 2, below the figure of the revision `6397bf3` | `make synth` gives +77.0 ps at seed 0 and +66.8 ps at seed 1, with no failing endpoint, but -50.3 ps at seed 2, with 512 failing endpoints, all in the slices' tag row write registers, from the page filter's retire flags through the victim exclusion, the victim choice and the row update of T3. The revision `6397bf3` gave +77.7 ps at seed 2, so that seed stays 128.0 ps below it, and the target of 0 or more is missed there. Within 150 ps at seed 2 lie, on the same path, the replay queue's register of the last enqueue (+19.9 ps), the writeback buffer's entry states, flags, lines and partitions (+36.7 to +92.8 ps) and the MSHRs' done flags (+108.3 ps). The layout slice meets the clock at every seed in its own synthesis (+73.3, +99.0 and +36.6 ps), but the full top synthesizes each slice within it, places no buffers on the high-fanout enables, and comes out shorter on these paths. The synthesis estimate of the top's layout misses by 24.9 to 28.3 ps at every seed, on the hot tracker's register read data and the control registers' partition masks into the slices. Several changes were made and measured for this revision (the commit messages give each step's figures); the one left for this path is to apply the victim's new entry and the aging step of the row write after the tag row register, from registers of the victim's one-hot, its entry and the step, and to load the writeback buffer's line and partition on an early enable |
 | The saturating migration test accepts fewer requests unloaded than before the issue checks were taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.350 requests per cycle to S and D against 1.478 on the revision before that change, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates and `mig_bandwidth` rose from 0.83 to 0.853. Trials that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request did not change it, and the cause was not traced |
 | Top test `mig_one_slice` fails: a move between two colors of one slice leaves the demand 79.5% of its unloaded figure (target 80%) | each line of such a move costs two passes of one pipeline (design review row 14), so 400 cycles and an 80% share cannot both hold at a saturating load. The test offers the two colors of slice 6 a demand that does not saturate it, 0.613 requests per cycle unloaded, below the 0.85 at which 128 passes and an 80% share no longer fit in 400 cycles, yet only 0.487 per cycle is accepted until the end of RELEASE (386 cycles after the push, seed 1 under the team simulator; 77.6% under Verilator). The cause of the lost share was not traced. The test is listed as a known issue |
-| The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 608,487 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, on an earlier revision of 535,531 cells, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic, the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check, was 1,433 cells, 426 of them registers, on an earlier revision, counted by one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
+| The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 616,637 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, on an earlier revision of 535,531 cells, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic, the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check, was 1,433 cells, 426 of them registers, on an earlier revision, counted by one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
 | Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 13,332 ports on `tsp_page_filter`, which needs a perimeter of 1,279.9 um), so their dies are sized 2% to 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
 | The hold repair after global routing reaches its buffer cap in eight units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing. In `tsp_page_filter`, `tsp_replay_q`, `tsp_slice_arb`, `tsp_slice_egress`, `tsp_slice_io_rsp`, `tsp_slice_pipe_data`, `tsp_slice_pipe_tag` and `tsp_tag_array` it stops at the flow's cap of buffers (25,557 in `tsp_tag_array`) with paths still under the margin. Every unit meets hold at both corners, with +16.3 ps at BC in `tsp_data_array` and +17.0 ps in `tsp_mig_engine` the least, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
-| The I/O paths are proved equal to their form before `tsp_io_accept` only through the netlist of the new form | `make equiv-old` proves the netlists of synthesis of this revision's `tsp_io_wr_path` and `tsp_io_rd_path` against the RTL before the change, and `make equiv` proves the same netlists against this revision's RTL. Mode replace checks one way, that every power-up of the netlist acts as some power-up of the RTL, so the two forms of the RTL are not compared with each other directly. The check the other way round, of a netlist of the old write path against this revision's RTL (synthesized by hand, outside the make targets), ended without an answer (exit status 2) after 129 s, because the old register names lack the instance `u_accept` and the registers paired by behaviour with the wrong bits. With the names aligned by hand it again ended without an answer, after 463 s, because the old form counts its burst numbers in registers of its own (`split_num_q` and `resp_num_q`) that the new form takes from the burst table's pointers, and a power-up of the old netlist with those counters apart from the pointers is no power-up of the new RTL |
+| The I/O paths and the I/O bridge are no longer proved equal to their earlier forms | `make equiv` proves this revision's netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to this revision's RTL. Their proof against the RTL before the address acceptance moved into `tsp_io_accept` (`make equiv-old`) was made on the revision before this one. Since then the read path's check of a write to the same line takes the write path's own load terms through two new ports, so the old form has other ports and that proof cannot be run. A proof of this revision's netlist of `tsp_io_bridge` (77,000 cells) against the RTL of the revision before, run by hand outside the make targets, ended without an answer after 2,200 s, with no difference found. The same proof of `tsp_fault_log` passed. The bridge's behaviour at its ports rests on its unit bench and the top tests, which all pass as before, and on three I/O-heavy top runs whose logs are the same as the revision before's, byte for byte |
+| The migration engine's operation payload may differ from the revision before while no operation is offered | `mig_o` now leaves from a head register without reset. While every `mig_valid_o` is low, after a reset and until two operations have entered the queue since, it shows the leftover content of that register where the revision before showed the other entry of its two-entry ring. A side-by-side proof of the old and new operation stage, run by hand and not committed, passed by k-induction: every control output and `mig_valid_o` are equal in every cycle, and `mig_o` is equal whenever a valid is raised |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
 | The crosses of the scoreboard's covergroups are not measured | Verilator does not count covergroups declared in classes. The test plan's cover points are cover properties in `dv/tb/tsp_tb_cover.sv`, which `make coverage` checks, and they leave out the crosses of request kind, hit and snoop state |
 | `cover_data_grant_m` is not hit and is listed in `dv/coverage/cover_waivers.tsv` | `doc/interface.rst` grants only S or E with Data, because a core makes an E line M by writing it, so no grant of M exists to be covered. `ecc_snoop` hits `cover_srsp_poison`, and `mig_tt_full_victim` hits `cover_victim_l1_data`, now written for a line held in M that the victim move renames and that its core later writes back under the new name |
@@ -222,7 +231,7 @@ The Murphi figures are from the models of the rename protocol, run single-thread
 | Some cases of the issue checks taken a cycle ahead are covered only in part | a completion or replay that enters an empty candidate stage is checked in its first cycle instead of a cycle ahead, which costs that cycle. The replay stage never holds two replays of one set, so `issue_replay_pop` reaches the correction of a replacing replay for its filter match and its room but never for the popped op's set. `issue_credit_pop` checks that a waiting head issues in the first cycle the credit allows only while the request class alone waits. A SnpRename can wait behind Retries that were queued before its rename was taken. `issue_same_edge` reaches the correction of an ended entry with old-name reads after their core's fence, which the protocol does not produce. The arbiter's direct-check assertion shares the set-hazard function with the check taken ahead, so it is not fully independent of it |
 | Two deliberate test bugs survive the tests and are not in the mutant table | a fault that drops the retire term from the victim exclusion compare (`tsp_filter_exclude`) survives `page_filter` `retire`, because it shows only for an op marked just before its entry starts to retire, and the specification gives no cycle for that start. A fault that drops the valid term from the data queue's set compare of the arbiter's set hazard (`tsp_arb_set_hazard`) survives `slice_smoke`, because a drained slot keeps its set and stalls only a request to that set. Both were written beside the table's rows and kept out of it until a test catches them |
 | Some design review rows are covered only in part | no test makes a held or retried grant and then checks that its set is not busy (row 22), nothing checks that the completion of a writeback back-invalidation takes no pipeline pass (row 11), the slice's `wb_stream` only reports its rate and the check of row 12 rests on the top test `mem_stream`, and `mig_io_moving` bounds the wait by the end of COMMIT where row 29 speaks of RELEASE |
-| `tsp_page_filter.sv` (859 lines) is past the file size of about 600 lines of logic | the filter's check and victim exclusion were split out (`tsp_filter_check.sv`, `tsp_filter_exclude.sv`), but the rest was not split further. The slice arbiter (`tsp_slice_arb.sv`, 574 lines) keeps the class checks and the round robin, and its candidate stage, reservation counts, room checks and set hazard are separate modules (`tsp_arb_stage`, `tsp_arb_held`, `tsp_arb_room`, `tsp_arb_set_hazard`) |
+| `tsp_page_filter.sv` (875 lines) is past the file size of about 600 lines of logic | the filter's check and victim exclusion were split out (`tsp_filter_check.sv`, `tsp_filter_exclude.sv`), but the rest was not split further. The slice arbiter (`tsp_slice_arb.sv`, 574 lines) keeps the class checks and the round robin, and its candidate stage, reservation counts, room checks and set hazard are separate modules (`tsp_arb_stage`, `tsp_arb_held`, `tsp_arb_room`, `tsp_arb_set_hazard`) |
 | Some migration and reset checks leave a window untested | `mig_victim_edge` pushes a `MIGRATE` that needs a victim in every cycle from 12 before to 8 after the one in which the completion of the victim's previous move raises `irq_o`, and on seeds 1 and 2 under both simulators every run moved the victim after that completion. The engine accepts a command some cycles after its push, and that delay is not seen at the ports, so the sweep aims at the completion edge only through this margin. `mig_busy_edge` sweeps a `MIGRATE` of the page itself across the same completion and checks that no push made after `irq_o` rose gets `BUSY_PAGE`. On seeds 1 and 2 under both simulators, a push that landed 4 or more cycles before the completion's `irq_o` got `BUSY_PAGE` and a later one moved the page. The model accepts either outcome in that window. `reset_wr_open` resets with 15 or 16 memory writes waiting for their B on the four ports, and no read after the reset returned stale data. The testbench memory takes a write's data when both AW and W have arrived, so no write with its AW taken and its W not yet taken at the reset was forced. The scoreboard accepts either Retry or a color for a TtLookup of a moving page, except in `mig_victim_marked` |
 | A known issue of the top test list cannot be marked for one simulator, and the team simulator's draws depend on the order of the bench's processes | a seed that fails under one simulator is listed for both and reported as passing under the other. Adding an initial block ahead of the test's initial block in `tb_top` changes the team simulator's random draws, so unrelated edits to the bench can shift `hit_rate`'s set orders |
 | A poisoned word with one more bit error can lose its poison | poison is two flipped check bits, so a third flip decodes as a single error |
@@ -236,3 +245,4 @@ The Murphi figures are from the models of the rename protocol, run single-thread
 | Some cases of the egress reserve, `MIGRATE` and WriteBack race tests are covered only in part | at one read every third cycle, `dn_fill` brings only the TT answer to the last egress slot above the reserve, and the Error, snoop and victim kinds reach it only in the sweep at one read per cycle, once each. The slice and top checks of that edge take the specification's figures (16 slots, a reserve of 10), so a change of `EGRESS_RSP_RESERVE` must be followed in the benches. The engine bench's `bad_arg_color` passes on the engine before the `BAD_ARG` mend as well, because the fault lay in the translation table's answer, which the TT bench and `mig_same_color` check. `wb_victim_race` sweeps one WriteBack of an M line against one evicting miss, and does not sweep an `Evict` of an E line, several WriteBacks in flight or a full writeback buffer |
 | Some cases of the I/O response FIFO and replacement tests are covered only in part | the slice bench's `io_room` and `io_room_retry` take hits and misses from the way they choose their lines, not from a model, and infer from the order of the answers how full the FIFO was, because its count is not seen at the ports. They do not check the data of a denied answer, and `io_room_retry` leaves its filter entry set at its end. The elaboration check of `ROOM_LEAD` compares a constant with 1, so a second register stage of the room checks would need the constant changed by hand, and `IoSideLeavesRoom_A` reads the same in-flight count as the logic it checks (that count is checked by `HeldCountsExact_A`). The slice bench's `rrpv_*` tests read the set after a fixed 40 cycles instead of after the exact pass, accept either the old or the new RRPVs in a row written between two readouts, and choose the same victim at the first lookup and at the replay, so a replay that chooses again from a set without a way at 3 is not reached. No test drives a wait for a way reserved after an uncorrectable tag error, a RdUnique, Upgrade or I/O read hit that waits, or a line install against the rule. The top test `rrpv_io_merge` relies on the test keeping every other request away from the sets of its ordered bursts, which nothing checks, and the model's I/O paths with sharers are written but not reached. The load of the tag row write register in every T3 pass costs power that was not measured |
 | A way rebuilt after an uncorrectable tag error can count usage twice in one epoch | the rebuild writes the touched bit clear with the rest of the entry, so the line's next hit in the same epoch counts usage again. Found by reading the RTL, no test reaches it |
+| The registers that took paths off the cycle are checked by assertions and the existing tests, not by tests of their own | each new register has an assertion that ties it to the value it stands for (the tag array's compares of the row entering T3, the replay queue's slot bits with the last enqueue applied, the hot tracker's order and half totals, the engine's head and valids, the I/O bridge's target slices and choices), and every test of the check run passes as before. No test was written for them, and whether the random tests reach each same-cycle case of the replay queue's registered enqueue (a wakeup, an error or a new request in the cycle after an enqueue) was not measured. The replay queue's proof covers those cases with four slots |
