@@ -68,6 +68,7 @@ Unit                      Instantiated in                           Function
 ``tsp_snoop_eng``         ``tsp_slice``                             snoop issue, acknowledgement counting and data capture
 ``tsp_slice_egress``      ``tsp_slice``                             ordered DN FIFO for responses and snoops
 ``tsp_slice_io_rsp``      ``tsp_slice``                             I/O response FIFO toward the I/O bridge
+``tsp_slice_link``        ``tsp_slice``                             I/O response select, SRSP split and registers between units
 ``tsp_page_filter``       ``tsp_slice``                             page filter entries and migration operations
 ``tsp_filter_check``      ``tsp_page_filter``                       filter check at stage A, hold write register and I/O Retry slot
 ``tsp_filter_exclude``    ``tsp_page_filter``                       victim exclusion of filtered pages at T3
@@ -467,7 +468,7 @@ page filter              ``IO_RSP_RETRY`` of a request for a filtered page
 =======================  ====================================================================
 
 The arbiter issues an I/O operation only while the free entries cover every I/O operation in T1 to E and the new one, a check that is taken a cycle ahead as for egress.
-The ingress and the page filter write only in a cycle without a pipeline write, the ingress first.
+The ingress and the page filter write only in a cycle without a pipeline write, the ingress first, through the select of ``tsp_slice_link``.
 Such a side answer enters only while the free entries are at least the I/O operations in T1 to E plus ``IO_SIDE_MARGIN`` in ``tsp_arb_pkg``, which is ``ROOM_LEAD_ISSUES + 1`` (3).
 It thereby leaves room for the operation in A, the operation issued in the next cycle on room taken before the answer, and the answer itself.
 The assertion ``IoSideLeavesRoom_A`` in ``tsp_slice`` checks every side answer against the responses still owed.

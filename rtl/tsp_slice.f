@@ -32,4 +32,5 @@ rtl/slice/tsp_page_filter.sv
 rtl/slice/tsp_color_mon.sv
 rtl/slice/tsp_fault_merge.sv
 rtl/slice/tsp_slice_io_rsp.sv
+rtl/slice/tsp_slice_link.sv
 rtl/slice/tsp_slice.sv

@@ -43,6 +43,7 @@ DIE_SIDE_tsp_slice_pipe_tag  = 148
 DIE_SIDE_tsp_slice_ingress   = 198
 DIE_SIDE_tsp_mig_engine      = 510
 DIE_SIDE_tsp_page_filter     = 336
+DIE_SIDE_tsp_slice_link      = 74
 
 DIE_SIDE := $(DIE_SIDE_$(DESIGN_NAME))
 ifneq ($(DIE_SIDE),)

@@ -173,7 +173,6 @@ module tsp_slice
       .wq_set_o   (data_wq_set)
   );
 
-  assign init_done   = tag_init_done && data_init_done;
   assign init_done_o = init_done;
 
   // ==========================================================================
@@ -261,8 +260,6 @@ module tsp_slice
   tsp_slice_op_t                        mig_cand_op;
   logic                                 mig_next_valid;
   tsp_slice_op_t                        mig_next_op;
-
-  assign io_rsp_free = IO_CNT_W'(IO_RSP_FIFO_DEPTH) - io_rsp_count;
 
   tsp_slice_arb u_arb (
       .clk_i           (clk_i),
@@ -475,36 +472,12 @@ module tsp_slice
   // I/O responses
   // ==========================================================================
 
-  // The arbiter takes its I/O room a cycle ahead, so an ingress denial or a
-  // filter Retry also leaves room for the ops that issue on room taken before
-  // it (IO_SIDE_MARGIN). Neither writes beside the E stage, and a denial goes
-  // ahead of a Retry.
+  // the writers' select and room check are in tsp_slice_link
   logic        io_fifo_valid;
   tsp_io_rsp_t io_fifo_in;
-  logic        io_side_room;
-  logic        io_side_write;
   logic        filt_io_rsp_valid;
   logic        filt_io_rsp_ready;
   tsp_io_rsp_t filt_io_rsp;
-
-  assign io_side_room = !pipe_io_rsp_valid &&
-      ({1'b0, io_rsp_free} >=
-       ({1'b0, io_inflight} + (IO_CNT_W + 1)'(tsp_arb_pkg::IO_SIDE_MARGIN)));
-  assign ing_io_rsp_ready = io_side_room;
-  assign filt_io_rsp_ready = io_side_room && !ing_io_rsp_valid;
-  assign io_side_write = (ing_io_rsp_valid && ing_io_rsp_ready) ||
-                         (filt_io_rsp_valid && filt_io_rsp_ready);
-  assign io_fifo_valid = pipe_io_rsp_valid || io_side_write;
-
-  always_comb begin
-    if (pipe_io_rsp_valid) begin
-      io_fifo_in = pipe_io_rsp;
-    end else if (ing_io_rsp_valid) begin
-      io_fifo_in = ing_io_rsp;
-    end else begin
-      io_fifo_in = filt_io_rsp;
-    end
-  end
 
   tsp_slice_io_rsp u_io_rsp_fifo (
       .clk_i      (clk_i),
@@ -647,8 +620,6 @@ module tsp_slice
   // rename answers share SRSP but belong to the page filter
   logic snoop_rsp_valid;
 
-  assign snoop_rsp_valid = srsp_valid_i && srsp_i.kind == SRSP_SNOOP;
-
   tsp_snoop_eng u_snoop_eng (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -683,21 +654,6 @@ module tsp_slice
   tsp_core_id_t ack_src;
   tsp_snp_tag_t ack_tag;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ack_valid <= 1'b0;
-    end else begin
-      ack_valid <= srsp_valid_i && srsp_ready_o && srsp_i.kind == SRSP_RENAME;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (srsp_valid_i && srsp_ready_o) begin
-      ack_src <= srsp_i.src;
-      ack_tag <= srsp_i.snp_tag;
-    end
-  end
-
   logic          filt_dn_valid;
   logic          filt_dn_ready;
   tsp_dn_msg_t   filt_dn;
@@ -708,10 +664,7 @@ module tsp_slice
   tsp_page_t     filter_set_s_page;
 
   // responses written at E, core and I/O, for the filter's invariant checks
-  assign rsp_check_valid = pipe_rsp_valid || pipe_io_rsp_valid;
   assign rsp_check_op = pipe_e_op;
-  assign rsp_check_dn    = pipe_rsp_valid ? pipe_rsp.op :
-      (pipe_io_rsp.status == IO_RSP_RETRY ? DN_RETRY : DN_DATA);
 
   tsp_page_filter u_page_filter (
       .clk_i            (clk_i),
@@ -845,22 +798,9 @@ module tsp_slice
       .rd_data_o         (trk_rd_data_o)
   );
 
-  // Fault records are registered on their way to the merge, which keeps the
-  // merge's slot logic off the paths of the units that raise them.
+  // fault records, registered in tsp_slice_link
   logic       [NUM_FAULT_SRCS-1:0] fault_src_valid_q;
   tsp_fault_t [NUM_FAULT_SRCS-1:0] fault_src_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_src_valid_q <= '0;
-    end else begin
-      fault_src_valid_q <= fault_src_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fault_src_q <= fault_src;
-  end
 
   tsp_fault_merge u_fault_merge (
       .clk_i             (clk_i),
@@ -876,6 +816,48 @@ module tsp_slice
   );
 
   // ==========================================================================
+  // Links between the units
+  // ==========================================================================
+
+  tsp_slice_link u_link (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .tag_init_done_i    (tag_init_done),
+      .data_init_done_i   (data_init_done),
+      .init_done_o        (init_done),
+      .pipe_io_rsp_valid_i(pipe_io_rsp_valid),
+      .pipe_io_rsp_i      (pipe_io_rsp),
+      .ing_io_rsp_valid_i (ing_io_rsp_valid),
+      .ing_io_rsp_ready_o (ing_io_rsp_ready),
+      .ing_io_rsp_i       (ing_io_rsp),
+      .filt_io_rsp_valid_i(filt_io_rsp_valid),
+      .filt_io_rsp_ready_o(filt_io_rsp_ready),
+      .filt_io_rsp_i      (filt_io_rsp),
+      .io_inflight_i      (io_inflight),
+      .io_rsp_count_i     (io_rsp_count),
+      .io_rsp_free_o      (io_rsp_free),
+      .io_fifo_valid_o    (io_fifo_valid),
+      .io_fifo_o          (io_fifo_in),
+      .srsp_valid_i       (srsp_valid_i),
+      .srsp_ready_i       (srsp_ready_o),
+      .srsp_kind_i        (srsp_i.kind),
+      .srsp_src_i         (srsp_i.src),
+      .srsp_snp_tag_i     (srsp_i.snp_tag),
+      .snoop_rsp_valid_o  (snoop_rsp_valid),
+      .ack_valid_o        (ack_valid),
+      .ack_src_o          (ack_src),
+      .ack_tag_o          (ack_tag),
+      .pipe_rsp_valid_i   (pipe_rsp_valid),
+      .pipe_rsp_op_i      (pipe_rsp.op),
+      .rsp_check_valid_o  (rsp_check_valid),
+      .rsp_check_dn_o     (rsp_check_dn),
+      .fault_valid_i      (fault_src_valid),
+      .fault_i            (fault_src),
+      .fault_valid_o      (fault_src_valid_q),
+      .fault_o            (fault_src_q)
+  );
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -883,7 +865,11 @@ module tsp_slice
 
 `ifndef SYNTHESIS
   // responses owed after a side write: T1..E, the op in A and the next issue
+  logic              io_side_write;
   logic [IO_CNT_W:0] io_rsp_owed;
+
+  assign io_side_write = (ing_io_rsp_valid && ing_io_rsp_ready) ||
+                         (filt_io_rsp_valid && filt_io_rsp_ready);
 
   assign io_rsp_owed = {1'b0, io_inflight} +
       (IO_CNT_W + 1)'(issue_valid && issue_op.dest == DEST_IO) + (IO_CNT_W + 1)'(1);
