@@ -38,6 +38,7 @@ export equiv_job
 .PHONY: equiv
 
 equiv:
+	@test -n "$(EQUIV_TOP)" || { echo "EQUIV_TOP names no unit"; exit 1; }
 	@test -f $(EQUIV_NETLIST) || { echo "$(EQUIV_NETLIST) is missing: run make pnr first"; exit 1; }
 	@test -d $(EQUIV_STAGES) || { echo "$(EQUIV_STAGES) is missing: run synthesis first"; exit 1; }
 	rm -rf $(EQUIV_DIR)

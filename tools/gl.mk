@@ -2,9 +2,9 @@
 # gl.mk : poppy gate-level tests of synthesized netlists
 # ============================================================================
 
-# The netlist of synthesis by default; GL_NETLIST=$(PNR_RESULTS)/6_final.v
-# runs the routed one.
-GL_NETLIST     ?= $(PNR_NETLIST)
+# The netlist of synthesis of the layout slice by default; GL_NETLIST names
+# another, such as a routed one.
+GL_NETLIST     ?= $(SYNTH_DIR)/tsp_slice/tsp_slice.v
 GL_TOP_NETLIST ?= $(SYNTH_TOP_NETLIST)
 GL_SEED        ?= 1
 GL_DIR         := $(BUILD)/gl

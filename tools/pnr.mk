@@ -1,10 +1,23 @@
 # ============================================================================
-# pnr.mk : laypnr layout of the layout slice under the stock flow
+# pnr.mk : laypnr layout of every unit under the stock flow
 # ============================================================================
 
-# PNR_TOP=tsp_data_array (after make synth-unit SYNTH_UNIT=tsp_data_array)
-# lays out one unit with the same settings.
-PNR_TOP      ?= tsp_slice
+# Units laid out by make pnr: those of the layout slice, then the engine and
+# the translation table of the top at full size. The longest runs go first.
+PNR_SLICE_UNITS := tsp_slice_egress tsp_tag_array tsp_page_filter tsp_data_array \
+                   tsp_hot_tracker tsp_mshr tsp_color_mon tsp_slice_ingress tsp_slice_pipe_tag \
+                   tsp_wbb tsp_slice_arb tsp_snoop_eng tsp_replay_q tsp_slice_pipe_data \
+                   tsp_slice_io_rsp tsp_slice_link tsp_fault_merge
+PNR_TOP_UNITS   := tsp_mig_engine tsp_tt
+PNR_ALL_UNITS   := $(PNR_SLICE_UNITS) $(PNR_TOP_UNITS)
+PNR_UNITS       ?= $(PNR_ALL_UNITS)
+
+# units side by side, and the cores of each
+PNR_JOBS     ?= 2
+PNR_CORES    ?= $(shell n=$$(( $(JOBS) / $(PNR_JOBS) )); echo $$(( n > 0 ? n : 1 )))
+
+# make pnr-unit PNR_TOP=<unit> lays out one unit after make synth-unit
+PNR_TOP      ?=
 PNR_CONFIG   := syn/config.mk
 PNR_REPORT   := syn/pnr_report.tcl
 PNR_RESULTS_CHECK := syn/layout_results.py
@@ -13,7 +26,7 @@ PNR_WORK     := $(abspath $(BUILD)/pnr)
 PNR_RESULTS   = $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
 PNR_LOGS      = $(PNR_WORK)/logs/asap7/$(PNR_TOP)/base
 PNR_REPORTS   = $(PNR_WORK)/reports/asap7/$(PNR_TOP)/base
-PNR_CORES    ?= 3
+PNR_UNIT_DIR := $(PNR_WORK)/units
 PNR_EXE      := $(shell command -v $(TEAM_PNR))
 
 # the stock flow with laypnr in place of openroad and the netlist of synthesis
@@ -24,14 +37,73 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr pnr-report pnr-report-test pnr-clean
+.PHONY: pnr pnr-unit pnr-report pnr-report-test pnr-clean
+
+# ============================================================================
+# Every unit
+# ============================================================================
+
+# Each unit is synthesized afresh, laid out and proved equal to its RTL, with
+# its messages in units/<unit>.log and its outcome in units/<unit>.status. A
+# unit with no status, or with any step short of a pass, fails the run. A
+# negative slack of the unit's own synthesis is reported, and the layout still
+# goes on, because the slack of the routed layout is the one signed off.
+pnr:
+	@test -n "$(PNR_UNITS)" || { echo "PNR_UNITS is empty"; exit 1; }
+	@test -z "$(filter-out $(PNR_ALL_UNITS),$(PNR_UNITS))" \
+	  || { echo "not a unit of the layout: $(filter-out $(PNR_ALL_UNITS),$(PNR_UNITS))"; exit 1; }
+	rm -rf $(PNR_UNIT_DIR)
+	@mkdir -p $(PNR_UNIT_DIR)
+	@echo "$(words $(PNR_UNITS)) units, $(PNR_JOBS) side by side with $(PNR_CORES) cores each"
+	-$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-chain-,$(PNR_UNITS))
+	@fail=0; echo; \
+	echo "| Unit | Cells after synthesis | Cells after repair | Hold buffers | Setup slack | Hold slack | Unrouted | DRC | Die | Flow time |"; \
+	echo "| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |"; \
+	for unit in $(PNR_UNITS); do \
+	  status=$(PNR_UNIT_DIR)/$$unit.status; \
+	  if [ ! -f $$status ]; then echo "$$unit: no outcome, see $(PNR_UNIT_DIR)/$$unit.log"; fail=1; continue; fi; \
+	  grep '^| ' $$status || echo "$$unit: no results row"; \
+	done; echo; \
+	for unit in $(PNR_UNITS); do \
+	  status=$(PNR_UNIT_DIR)/$$unit.status; \
+	  test -f $$status || continue; \
+	  grep -v '^| ' $$status | tr '\n' ' '; echo; \
+	  grep -qx 'outcome met' $$status || fail=1; \
+	done; \
+	if [ $$fail -ne 0 ]; then echo "make pnr: a unit misses, see $(PNR_UNIT_DIR)"; exit 1; fi; \
+	echo "make pnr: all $(words $(PNR_UNITS)) units routed, DRC clean, timed and proved equal to their RTL"
+
+# one unit: synthesis, layout and the equivalence proof of the routed netlist
+pnr-chain-%:
+	@echo "$*: started $$(date +%T)"
+	@status=$(PNR_UNIT_DIR)/$*.status; log=$(PNR_UNIT_DIR)/$*.log; \
+	rm -rf $(SYNTH_DIR)/$*; \
+	$(MAKE) --no-print-directory synth-unit SYNTH_UNIT=$* SYNTH_THREADS=$(PNR_CORES) > $$log 2>&1; synth=$$?; \
+	echo "unit $*" > $$status; \
+	echo "synthesis_exit $$synth" >> $$status; \
+	grep '^wns' $(SYNTH_DIR)/$*/summary.rpt | sed 's/^/synthesis_/' >> $$status; \
+	if [ ! -s $(SYNTH_DIR)/$*/$*.v ]; then echo "outcome no netlist" >> $$status; exit 1; fi; \
+	$(MAKE) --no-print-directory pnr-unit PNR_TOP=$* PNR_CORES=$(PNR_CORES) >> $$log 2>&1; layout=$$?; \
+	echo "layout_exit $$layout" >> $$status; \
+	grep "^| $* |" $$log >> $$status; \
+	$(MAKE) --no-print-directory equiv EQUIV_TOP=$* EQUIV_THREADS=$(PNR_CORES) >> $$log 2>&1; equiv=$$?; \
+	echo "equiv_exit $$equiv" >> $$status; \
+	if [ $$layout -eq 0 ] && [ $$equiv -eq 0 ]; then echo "outcome met" >> $$status; \
+	else echo "outcome missed" >> $$status; fi; \
+	echo "$*: $$(tail -n 1 $$status) $$(date +%T)"; \
+	grep -qx 'outcome met' $$status
+
+# ============================================================================
+# One unit
+# ============================================================================
 
 # Every run starts from an empty folder, because the flow's steps do not
 # depend on the config or the hooks and would keep an older layout.
-pnr:
+pnr-unit:
+	@test -n "$(PNR_TOP)" || { echo "PNR_TOP names no unit"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set: the stock flow is not found"; exit 1; }
 	@test -n "$(PNR_EXE)" || { echo "missing tool: $(TEAM_PNR)"; exit 1; }
-	@test -f $(PNR_NETLIST) || { echo "$(PNR_NETLIST) is missing: run synthesis first"; exit 1; }
+	@test -f $(PNR_NETLIST) || { echo "$(PNR_NETLIST) is missing: run make synth-unit SYNTH_UNIT=$(PNR_TOP) first"; exit 1; }
 	rm -rf $(PNR_RESULTS) $(PNR_LOGS) $(PNR_REPORTS)
 	@mkdir -p $(PNR_RESULTS) $(PNR_LOGS) $(PNR_REPORTS)
 	cp -p $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
@@ -48,6 +120,7 @@ pnr:
 # an error tell success. The results check then reads every report of the
 # layout and fails on a missing section, an unparsed line or a missed target.
 pnr-report:
+	@test -n "$(PNR_TOP)" || { echo "PNR_TOP names no unit"; exit 1; }
 	rm -f $(PNR_REPORTS)/pnr_summary.rpt
 	$(PNR_FLOW) run RUN_SCRIPT=$(abspath $(PNR_REPORT)) RUN_LOG_NAME_STEM=pnr_report \
 	  > $(PNR_LOGS)/pnr_report.log 2>&1
