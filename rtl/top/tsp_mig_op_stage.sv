@@ -193,8 +193,32 @@ module tsp_mig_op_stage
   end
 
   assign mig_valid_o = port_valid_q;
+  // The kind, context and role of the head decide the target slice's ready,
+  // which returns to the pop in the same cycle. Each port shows its own copy
+  // of them, so that the head register does not drive all 16 slices on that
+  // path, and the keep attribute stops synthesis from joining the copies.
+  typedef struct packed {
+    tsp_mig_op_e          op;
+    logic [MIG_CTX_W-1:0] ctx;
+    logic                 role_dest;
+  } port_ctrl_t;
+
+  port_ctrl_t [NUM_SLICES-1:0] port_ctrl_q;
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_op_port
-    assign mig_o[s] = op_head_q.op;
+    (* keep *)
+    always_ff @(posedge clk_i) begin
+      port_ctrl_q[s].op        <= op_head_d.op.op;
+      port_ctrl_q[s].ctx       <= op_head_d.op.ctx;
+      port_ctrl_q[s].role_dest <= op_head_d.op.role_dest;
+    end
+
+    always_comb begin
+      mig_o[s]           = op_head_q.op;
+      mig_o[s].op        = port_ctrl_q[s].op;
+      mig_o[s].ctx       = port_ctrl_q[s].ctx;
+      mig_o[s].role_dest = port_ctrl_q[s].role_dest;
+    end
   end
 
   // ==========================================================================
@@ -215,6 +239,9 @@ module tsp_mig_op_stage
 
   // queue registers
   `TSP_ASSERT(PortValid_A, port_valid_q == (op_valid ? (NUM_SLICES'(1) << op_head_q.slice) : '0))
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_ctrl_assert
+    `TSP_ASSERT(PortCtrl_A, port_ctrl_q[s] == {op_head_q.op.op, op_head_q.op.ctx, op_head_q.op.role_dest})
+  end
   `TSP_ASSERT(NoLoadWhenFull_A, op_load |-> op_free)
   `TSP_ASSERT(CountInRange_A, op_count_q <= 2'd2)
 
