@@ -30,8 +30,10 @@ PNR_UNIT_DIR := $(PNR_WORK)/units
 PNR_EXE      := $(shell command -v $(TEAM_PNR))
 
 # the stock flow with laypnr in place of openroad and the netlist of synthesis
-# in place of its own; -o keeps make from running the flow's synthesis
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# in place of its own; -o keeps make from running the flow's synthesis. The
+# flow makes some files beside others, so it runs one job at a time and stops
+# at its first error, whatever make pnr runs under.
+PNR_FLOW = $(MAKE) -j 1 -S --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_TOP) \
   WORK_HOME=$(PNR_WORK) FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
@@ -81,7 +83,7 @@ pnr-chain-%:
 	$(MAKE) --no-print-directory synth-unit SYNTH_UNIT=$* SYNTH_THREADS=$(PNR_CORES) > $$log 2>&1; synth=$$?; \
 	echo "unit $*" > $$status; \
 	echo "synthesis_exit $$synth" >> $$status; \
-	grep '^wns' $(SYNTH_DIR)/$*/summary.rpt | sed 's/^/synthesis_/' >> $$status; \
+	awk '$$1 == "wns" { print "synthesis_wns", $$2 }' $(SYNTH_DIR)/$*/summary.rpt >> $$status; \
 	if [ ! -s $(SYNTH_DIR)/$*/$*.v ]; then echo "outcome no netlist" >> $$status; exit 1; fi; \
 	$(MAKE) --no-print-directory pnr-unit PNR_TOP=$* PNR_CORES=$(PNR_CORES) >> $$log 2>&1; layout=$$?; \
 	echo "layout_exit $$layout" >> $$status; \
