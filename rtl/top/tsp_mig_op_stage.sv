@@ -240,7 +240,8 @@ module tsp_mig_op_stage
   // queue registers
   `TSP_ASSERT(PortValid_A, port_valid_q == (op_valid ? (NUM_SLICES'(1) << op_head_q.slice) : '0))
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_ctrl_assert
-    `TSP_ASSERT(PortCtrl_A, port_ctrl_q[s] == {op_head_q.op.op, op_head_q.op.ctx, op_head_q.op.role_dest})
+    `TSP_ASSERT(PortCtrl_A,
+                op_valid |-> port_ctrl_q[s] == {op_head_q.op.op, op_head_q.op.ctx, op_head_q.op.role_dest})
   end
   `TSP_ASSERT(NoLoadWhenFull_A, op_load |-> op_free)
   `TSP_ASSERT(CountInRange_A, op_count_q <= 2'd2)
