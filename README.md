@@ -63,7 +63,8 @@ The replay queue writes a request's op, set and dependency in every T3 pass, and
 The hot-page tracker keeps the pairwise order of its entries' totals in registers, and the page filter decodes a context's rename clears beside its ready.
 At the top level, the migration engine's operation ports leave from a head register and a valid register per slice, and the I/O bridge and the fault log take their slot, load, response and lost-count choices from registers.
 These changes keep the block's ports as they were in every cycle, with the exceptions listed in the known issues.
-With them the layout slice meets 2.60 ns at every seed (+73.3, +99.0 and +36.6 ps at `SYNTH_SEED` 0 to 2, against -72.3, -79.6 and +32.8 ps in release 1.0), and the full top gives +77.0 and +66.8 ps at seeds 0 and 1 but -50.3 ps at seed 2, which stays below the +77.7 ps of the revision `6397bf3` (known issues).
+The selects and registers that the slice held between its units form the unit `tsp_slice_link`, so that every cell of the layout slice lies in a unit that `make pnr` lays out and proves, and each slice port of the engine shows its own copy of the op's kind, context and role, which decide the slice's ready.
+With them the layout slice meets 2.60 ns at every seed (+76.6, +40.3 and +85.0 ps at `SYNTH_SEED` 0 to 2, against -72.3, -79.6 and +32.8 ps in release 1.0), and so does the full top (+109.9, +82.4 and +28.2 ps, against -298.0, -271.0 and -53.0 ps).
 Every figure of the tables below was measured by the make target named beside it, on this revision or on an earlier one in which the files that the figure depends on (the unit's RTL, the constraints and layout settings, the bench and its tests, the models) are the same.
 Figures that were not measured again after these changes are marked as figures of release 1.0.
 
@@ -99,14 +100,18 @@ A unit bench is built under Verilator only for the copies of `make mutants` and 
 `make coverage` merges the line, branch and cover point data of the top bench's Verilator runs in `make test`, compares line and branch coverage with the target and checks that every cover point of `doc/test_plan.rst` is hit or waived with its reason in `dv/coverage/cover_waivers.tsv`.
 `make mig-2000` runs 2,000 random page moves under traffic in the top bench under Verilator, and `make mig-2000-team` the same run under the team simulator, both outside CI.
 `make model` runs the Murphi models, and `make synth-slice` and `make synth` run synthesis; these three are outside CI.
-`make pnr` places and routes a netlist of synthesis under the stock OpenROAD flow at the slow (WC) and fast (BC) ASAP7 corners, with the settings of `syn/config.mk` and the constraints of `syn/constraints.sdc`, and reports routing, router DRC and the slack of each corner.
+`make pnr` takes the layout block of the requirements, one slice of 256 sets with the migration engine and the translation table, unit by unit, and needs no step before it.
+Each of its 19 units is synthesized, placed and routed under the stock OpenROAD flow at the slow (WC) and fast (BC) ASAP7 corners, with the settings of `syn/config.mk` and the constraints of `syn/constraints.sdc`, and its routed netlist is proved equal to its RTL.
+The run prints every unit's routing, router DRC and slack at each corner, and fails when a unit misses a target or one of its steps fails (`tools/README.rst`).
 `make equiv` proves a routed or synthesized netlist equal to its RTL whatever value an unknown (x) of the RTL holds, `make equiv-old` proves a unit's netlist of synthesis against the RTL of an older revision (by default the I/O paths before `tsp_io_accept` took their address acceptance), and `make gl-slice` runs the slice smoke bench without its backdoor error injection (`dv/gl/tb_slice_gl.f`) on the netlist of the layout slice from unknown values.
 `make gl-top` runs the top smoke bench on the top netlist of `make synth SYNTH_NETLIST=1`, and `make gl-unit-tsp_mig_engine` and `make gl-unit-tsp_tt` run the engine and translation table benches on their netlists of `make synth-unit`, also from unknown values.
 Every gate-level bench fails on any cycle after reset with an unknown valid, ready or handshake output, and each has an RTL twin (`make gl-slice-rtl`, `make gl-top-rtl` and `make gl-rtl-unit-<module>`) that runs it on the RTL from unknown values.
 These also run outside CI.
-The layout slice has 616,637 cells after synthesis (`make synth-slice`), past the 40,000 cells that one layout or proof may take, so layout and proof go unit by unit with `make synth-unit SYNTH_UNIT=<module>`, `make pnr PNR_TOP=<module>` and `make equiv EQUIV_TOP=<module>`.
+The layout slice has 617,768 cells after synthesis (`make synth-slice`), past the 40,000 cells that one layout or proof may take, so `make pnr` lays it out and proves it unit by unit.
+Its units are the 16 units of the pipeline and `tsp_slice_link`, which holds the selects and registers between them, so that `tsp_slice` itself holds only wiring and assertions.
+The engine and the translation table are laid out whole, at full size.
+One unit is laid out by `make pnr PNR_UNITS=<unit>`, or step by step with `make synth-unit SYNTH_UNIT=<unit>`, `make pnr-unit PNR_TOP=<unit>` and `make equiv EQUIV_TOP=<unit>`.
 A unit keeps the slice's clock and port delays at its own ports, timed from the clock at one of its own flops, which stands in for the register of the neighbouring unit on the same clock tree (`syn/constraints.sdc`).
-A module of `rtl/top` such as `tsp_tt` is built the same way at full size.
 The tools behind each step are listed in `tools/README.rst`.
 
 ## Measured results
@@ -131,74 +136,77 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Demand to S and D during that move, share of unloaded | at least 80% | 98.0% at 0.880 requests per cycle unloaded, counted from the push | `make test` (top bench, `mig_bandwidth`) |
 | The same move with S and D each offered a request in every cycle, on lines spread over their sets and banks | at most 400 cycles, and a demand share of at least 80% | seed 1: RELEASE ended 384 cycles after the push, share 86.7% (1.161 of 1.340 requests per cycle), completion after 711 cycles; seed 2: 384 cycles, share 94.7% (1.273 of 1.345), completion after 984 cycles | `make test` (top bench, `mig_bandwidth_sat`) |
 | Page move between two colors of one slice | 400 cycles and 80%, a known limit at a saturating load | 386 cycles, completion 615 cycles after the push, demand share 79.5% at 0.613 requests per cycle unloaded (seed 1; under Verilator 384 cycles and 77.6% at 0.608), a listed known issue | `make test` (top bench, `mig_one_slice`) |
-| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 97.3% of line points (1,139 of 1,171), 97.6% of branch points (1,788 of 1,832), 109 runs, in the check run named in the last row | `make coverage` |
+| Line and branch coverage of the RTL, the top-level Verilator runs of `make test` | at least 90% | 97.3% of line points (1,141 of 1,173), 97.6% of branch points (1,788 of 1,832), 109 runs, in the check run named in the last row | `make coverage` |
 | Cover points of the test plan, the same runs | every point hit, or listed with its reason | 49 of 50 hit, `cover_data_grant_m` listed in `dv/coverage/cover_waivers.tsv` | `make coverage` |
 | Advisor results equal to the model, random counter sets | every one of 10,000 | 3 seeds of 10,000, all equal | `make test` (unit bench `advisor`) |
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
-| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | +73.3 ps after synthesis (616,637 cells), no failing endpoint, the worst into the replay queue's register of the last enqueue (its woken bit) from the page filter's retire flags through the victim exclusion and the T3 decision (+3.5 ps by the synthesis estimate of the layout). With `SYNTH_SEED` 1: +99.0 ps (618,508 cells), the worst inside the MSHRs, from an entry's valid bit into the registered compare of the line lookup (+4.5 ps by the estimate). With `SYNTH_SEED` 2: +36.6 ps (616,186 cells), on the same MSHR path (+10.1 ps by the estimate). Release 1.0 gave -72.3, -79.6 and +32.8 ps at seeds 0 to 2, and the previous revision `9ad0efc` -149.7, -111.0 and -141.9 ps | `make synth-slice` |
-| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | +77.0 ps after synthesis (10,072,981 cells), no failing endpoint, the worst into the slices' writeback buffer entry states from the page filter's retire flags through the victim exclusion and the T3 decision (-24.9 ps by the layout estimate, which leaves out paths between modules). With `SYNTH_SEED` 1: +66.8 ps (10,070,313 cells), no failing endpoint, the worst inside the slices' MSHRs, from an entry's valid bit into the registered compare of the line lookup (-28.3 ps by the estimate). With `SYNTH_SEED` 2: -50.3 ps (10,069,908 cells), 512 failing endpoints, all in the slices' tag row write registers on the same path through the victim exclusion, the victim choice and the row update (-26.4 ps by the estimate; known issues). Release 1.0 gave -298.0, -271.0 and -53.0 ps at seeds 0 to 2, the revision `6397bf3` -186.7, -138.9 and +77.7 ps, and the previous revision `9ad0efc` -146.1, -468.4 and -35.8 ps | `make synth` |
-| Layouts of the 16 units of the layout slice and of `tsp_tt` and `tsp_mig_engine` of the top level, ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | every net routed and no DRC violation in all 18, and setup and hold met by all 18. The eleven units changed since release 1.0 (`tsp_slice_egress`, `tsp_slice_ingress`, `tsp_slice_pipe_tag`, `tsp_slice_pipe_data`, `tsp_replay_q`, `tsp_wbb`, `tsp_tag_array`, `tsp_page_filter`, `tsp_hot_tracker`, `tsp_tt` and `tsp_mig_engine`) were laid out again after their last change, `tsp_slice_pipe_tag`, `tsp_replay_q`, `tsp_tag_array`, `tsp_page_filter`, `tsp_hot_tracker` and `tsp_mig_engine` on this revision, and the other seven are figures of release 1.0. The package of `tsp_slice_egress` and `tsp_slice_arb` changed since their layouts only in the names of the constants behind the egress reserve, and both synthesize to the same netlist, byte for byte, as before that change, so their figures stand | `make synth-unit SYNTH_UNIT=<unit>`, then `make pnr PNR_TOP=<unit>` |
-| Routed netlists of the 18 units above equal to their RTL | proved, exit status 0 | every one proved equivalent, with every unknown value of the RTL free (table below) | `make equiv EQUIV_TOP=<unit>` |
+| Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | +76.6 ps after synthesis (617,768 cells), no failing endpoint, the worst inside the MSHRs, from an entry's valid bit into the registered compare of the line lookup (+5.2 ps by the synthesis estimate of the layout). With `SYNTH_SEED` 1: +40.3 ps (617,904 cells), the worst into the writeback buffer's entry states from the page filter's retire flags through the victim exclusion and the T3 decision (+9.4 ps by the estimate). With `SYNTH_SEED` 2: +85.0 ps (616,757 cells), on the same writeback buffer path (+5.8 ps by the estimate). The revision `014537d` gave +73.3, +99.0 and +36.6 ps at seeds 0 to 2, and release 1.0 -72.3, -79.6 and +32.8 ps | `make synth-slice` |
+| Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | +109.9 ps after synthesis (10,081,966 cells), no failing endpoint, the worst inside the slices' MSHRs, from an entry's valid bit into the registered compare of the line lookup (-35.5 ps by the layout estimate, which leaves out paths between modules). With `SYNTH_SEED` 1: +82.4 ps (10,099,710 cells), the worst into the slices' writeback buffer entry states from the page filter's retire flags through the victim exclusion and the T3 decision (-24.9 ps by the estimate). With `SYNTH_SEED` 2: +28.2 ps (10,097,745 cells), the worst into the slices' tag row write registers on the same path through the victim exclusion, the victim choice and the row update (-25.9 ps by the estimate; known issues). The revision `014537d` gave +77.0, +66.8 and -50.3 ps at seeds 0 to 2, and release 1.0 -298.0, -271.0 and -53.0 ps | `make synth` |
+| Layouts of the 19 units of the layout block (the 17 units of the layout slice, and `tsp_mig_engine` and `tsp_tt` of the top level), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | every net routed and no DRC violation in all 19, and setup and hold met by all 19, in one run of `make pnr` from a clean clone after `make synth` (table below) | `make pnr` |
+| Routed netlists of the 19 units above equal to their RTL | proved, exit status 0 | every one proved equivalent in the same run, with every unknown value of the RTL free (table below) | `make pnr` |
 | Netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to their RTL | proved, exit status 0 | both proved equivalent on this revision, the write path with 2,208 compare points in 8 s and the read path with 1,620 in 18 s. Both were also proved equal to their RTL before the address acceptance moved into `tsp_io_accept` on the revision before this one; their ports have changed since, so that proof no longer applies (known issues) | `make synth-unit SYNTH_UNIT=<unit>`, then `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
-| Gate-level test, netlist of synthesis of the layout slice (616,637 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,765 checks passed and 0 failed, control outputs known on all 6,132 cycles after reset (seed 1). The same bench on the RTL from unknown values passes the same checks (`make gl-slice-rtl`) | `make synth-slice`, then `make gl-slice` |
-| Gate-level test, top netlist of synthesis (10,072,981 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | the top smoke bench passed 1,047 checks and failed 0, with control outputs known on all 1,211 cycles after reset (seed 1), under a limit of 16 GiB of virtual memory (`GL_TOP_MEMORY=16777216`), on one thread and with the platform's plain model of the flops without reset (known issues). Its wall time and resident memory were not recorded on this revision. The same bench on the RTL from unknown values passes its 1,047 checks (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top GL_TOP_MEMORY=16777216` |
-| Gate-level test, netlist of `tsp_mig_engine` (34,854 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 31 of 32 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle. The same list on the RTL from unknown values gives the same (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
-| Gate-level test, netlist of `tsp_tt` (17,615 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 870,328 checks passed and 0 failed, without the RAM backdoor's error injection (seed 1), 3 s. The same bench on the RTL from unknown values passes the same checks (`make gl-rtl-unit-tsp_tt`) | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
-| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 68 rows in the check run: 64 killed, M38 and M73 proved, and M12 and M13 waived. M89 moved with the victim exclusion compare into the tag array, and M101 and M102 were added on the lines that took the late T3 terms off the slice's longest path | `make formal`, then `make mutants` |
+| Gate-level test, netlist of synthesis of the layout slice (617,768 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,765 checks passed and 0 failed, control outputs known on all 6,132 cycles after reset (seed 1). The same bench on the RTL from unknown values passes the same checks (`make gl-slice-rtl`) | `make synth-slice`, then `make gl-slice` |
+| Gate-level test, top netlist of synthesis (10,081,966 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | the top smoke bench passed 1,047 checks and failed 0, with control outputs known on all 1,211 cycles after reset (seed 1), under a limit of 16 GiB of virtual memory (`GL_TOP_MEMORY=16777216`), on one thread and with the platform's plain model of the flops without reset (known issues), in 62 s of wall time with at most 10.8 GiB resident. The same bench on the RTL from unknown values passes its 1,047 checks (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top GL_TOP_MEMORY=16777216` |
+| Gate-level test, netlist of `tsp_mig_engine` (34,901 cells), four-state from unknown values | every test of the bench passes, every control output known from the first edge after reset | 31 of 32 runs passed, `budget` failed as its known issue does on the RTL, control outputs and messages known on every checked cycle. The same list on the RTL from unknown values gives the same (`make gl-rtl-unit-tsp_mig_engine`) | `make synth-unit SYNTH_UNIT=tsp_mig_engine`, then `make gl-unit-tsp_mig_engine` |
+| Gate-level test, netlist of `tsp_tt` (17,615 cells), four-state from unknown values | the bench passes, every control output known from the first edge after reset | 870,328 checks passed and 0 failed, without the RAM backdoor's error injection (seed 1), 4 s, on the netlist of the `make pnr` run. The same bench on the RTL from unknown values passes the same checks (`make gl-rtl-unit-tsp_tt`) | `make synth-unit SYNTH_UNIT=tsp_tt`, then `make gl-unit-tsp_tt` |
+| Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 68 rows in the check run: 64 killed, M38 and M73 proved, and M12 and M13 waived. No row lies on a line that this revision moved | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 131 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 3,277,246 in 241 s, safety and deadlock only | `make model` |
-| `make check` on a clean clone with CI set and an empty HOME | about half an hour | passed on revision `014537d` in 2,977 s of wall time, with 556 test runs passed and 0 failed (3 known issues ran and failed as listed), on a machine shared with synthesis and layout runs. That revision has the RTL, benches and tests of this one, and only the documents changed after it | `.ci/run` |
+| `make check` on a clean clone with CI set and an empty HOME | about half an hour | passed on revision `e08428e` in 4,770 s of wall time, with 556 test runs passed and 0 failed (3 known issues ran and failed as listed), line coverage 97.3% (1,141 of 1,173 points) and branch coverage 97.6% (1,788 of 1,832), on an 8-core machine shared with the `make pnr` run and synthesis runs. That revision has the RTL, benches and tests of this one, and only the documents changed after it | `.ci/run` |
 
-Every unit of the layout slice and the two units of the top level (`tsp_tt` and `tsp_mig_engine`, at full size) were laid out alone with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`.
+One run of `make pnr` laid out and proved all 19 units of the layout block from a clean clone of revision `df89947` after `make synth`, with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`.
 Each layout routed every net with no router DRC violation, and recovery and removal were timed from clock tree synthesis on.
-All 18 meet setup and hold at both corners.
-Six units whose ports need more die edge than a 40% core gives have a square die set by their pins (`DIE_SIDE_<unit>` in `syn/config.mk`).
-The flow time is the wall time of `make pnr` with two or three cores on a machine shared with other jobs.
+All 19 meet setup and hold at both corners.
+The one later change of the RTL is an assertion of the engine, which synthesis does not read, and the engine's netlist of synthesis was checked to be the same byte for byte after it.
+Seven units whose ports need more die edge than a 40% core gives have a square die set by their pins (`DIE_SIDE_<unit>` in `syn/config.mk`).
+The run took 3,250 s with two units side by side on four cores each, on an 8-core machine shared with a check run, and the flow time below is each unit's own.
 
 | Unit | Cells after synthesis (macros) | Cells after repair (hold buffers) | Setup slack WC / BC | Hold slack WC / BC | Die | Flow time | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tsp_fault_merge` | 3,190 (0) | 5,364 (1,474) | +597.0 / +1,206.0 ps | +113.4 / +58.4 ps | 38.7 um | 102 s | met |
-| `tsp_slice_pipe_data` | 7,942 (0) | 22,221 (10,110) | +656.8 / +834.6 ps | +54.4 / +27.3 ps | 124.0 um, by its pins | 107 s | met |
-| `tsp_snoop_eng` | 8,411 (3) | 16,395 (6,144) | +791.1 / +893.2 ps | +108.0 / +51.3 ps | 124.0 um | 122 s | met |
-| `tsp_replay_q` | 11,872 (10) | 24,063 (8,416) | +515.4 / +760.6 ps | +72.9 / +46.1 ps | 105.5 um | 105 s | met |
-| `tsp_slice_io_rsp` | 14,914 (0) | 29,372 (12,722) | +1,151.3 / +1,457.0 ps | +95.2 / +45.8 ps | 78.5 um | 63 s | met |
-| `tsp_slice_arb` | 15,599 (0) | 33,401 (11,746) | +112.0 / +553.8 ps | +76.4 / +43.9 ps | 162.0 um, by its pins | 150 s | met |
-| `tsp_slice_pipe_tag` | 17,073 (0) | 41,657 (18,560) | +57.2 / +537.8 ps | +80.7 / +39.0 ps | 148.0 um, by its pins | 188 s | met |
-| `tsp_mshr` | 18,886 (18) | 38,082 (11,801) | +270.8 / +641.3 ps | +110.3 / +53.0 ps | 137.8 um | 289 s | met |
-| `tsp_color_mon` | 19,450 (0) | 28,577 (7,627) | +413.6 / +707.2 ps | +114.6 / +55.3 ps | 92.6 um | 268 s | met |
-| `tsp_wbb` | 21,033 (18) | 38,503 (10,963) | +151.5 / +582.4 ps | +76.3 / +51.4 ps | 138.9 um | 156 s | met |
-| `tsp_slice_ingress` | 23,410 (0) | 49,128 (16,664) | +66.5 / +500.0 ps | +115.8 / +54.2 ps | 198.0 um, by its pins | 248 s | met |
-| `tsp_data_array` | 28,736 (48) | 58,783 (19,470) | +826.8 / +1,286.9 ps | +84.5 / +16.3 ps | 592.5 um | 281 s | met |
-| `tsp_slice_egress` | 35,861 (0) | 66,084 (23,755) | +647.1 / +820.1 ps | +90.6 / +42.7 ps | 123.5 um | 3,285 s | met |
-| `tsp_hot_tracker` | 54,877 (0) | 69,299 (6,521) | +898.3 / +1,339.0 ps | +122.2 / +52.4 ps | 145.6 um | 199 s | met |
-| `tsp_page_filter` | 59,758 (0) | 120,011 (46,555) | +449.6 / +728.1 ps | +78.7 / +37.4 ps | 336.0 um, by its pins | 726 s | met |
-| `tsp_tag_array` | 92,054 (20) | 160,923 (53,243) | +537.4 / +1,166.3 ps | +71.1 / +34.6 ps | 337.2 um | 795 s | met |
-| `tsp_tt` (top level) | 17,615 (8) | 30,149 (9,173) | +1,027.5 / +1,460.7 ps | +91.5 / +31.2 ps | 253.2 um | 129 s | met |
-| `tsp_mig_engine` (top level) | 34,854 (8) | 75,644 (14,192) | +175.6 / +554.7 ps | +89.2 / +27.9 ps | 510.0 um, by its pins | 332 s | met |
+| `tsp_slice_link` | 1,433 (0) | 7,194 (2,687) | +535.0 / +762.9 ps | +80.7 / +39.6 ps | 74.0 um, by its pins | 120 s | met |
+| `tsp_fault_merge` | 3,190 (0) | 5,364 (1,474) | +597.0 / +1,206.0 ps | +113.4 / +58.4 ps | 38.7 um | 85 s | met |
+| `tsp_slice_pipe_data` | 7,942 (0) | 22,221 (10,110) | +656.8 / +834.6 ps | +54.4 / +27.3 ps | 124.0 um, by its pins | 142 s | met |
+| `tsp_snoop_eng` | 8,411 (3) | 16,395 (6,144) | +791.1 / +893.2 ps | +108.0 / +51.3 ps | 124.0 um | 128 s | met |
+| `tsp_replay_q` | 11,872 (10) | 24,063 (8,416) | +515.4 / +760.6 ps | +72.9 / +46.1 ps | 105.5 um | 119 s | met |
+| `tsp_slice_io_rsp` | 14,914 (0) | 29,372 (12,722) | +1,151.3 / +1,457.0 ps | +95.2 / +45.8 ps | 78.5 um | 105 s | met |
+| `tsp_slice_arb` | 15,599 (0) | 33,401 (11,746) | +112.0 / +553.8 ps | +76.4 / +43.9 ps | 162.0 um, by its pins | 266 s | met |
+| `tsp_slice_pipe_tag` | 17,073 (0) | 41,657 (18,560) | +57.2 / +537.8 ps | +80.7 / +39.0 ps | 148.0 um, by its pins | 271 s | met |
+| `tsp_mshr` | 18,886 (18) | 38,082 (11,801) | +270.8 / +641.3 ps | +110.3 / +53.0 ps | 137.8 um | 282 s | met |
+| `tsp_color_mon` | 19,450 (0) | 28,577 (7,627) | +413.6 / +707.2 ps | +114.6 / +55.3 ps | 92.6 um | 217 s | met |
+| `tsp_wbb` | 21,033 (18) | 38,503 (10,963) | +151.5 / +582.4 ps | +76.3 / +51.4 ps | 138.9 um | 237 s | met |
+| `tsp_slice_ingress` | 23,410 (0) | 49,128 (16,664) | +66.5 / +500.0 ps | +115.8 / +54.2 ps | 198.0 um, by its pins | 466 s | met |
+| `tsp_data_array` | 28,736 (48) | 58,783 (19,470) | +826.8 / +1,286.9 ps | +84.5 / +16.3 ps | 592.5 um | 766 s | met |
+| `tsp_slice_egress` | 35,861 (0) | 66,084 (23,755) | +647.1 / +820.1 ps | +90.6 / +42.7 ps | 123.5 um | 157 s | met |
+| `tsp_hot_tracker` | 54,877 (0) | 69,299 (6,521) | +898.3 / +1,339.0 ps | +122.2 / +52.4 ps | 145.6 um | 622 s | met |
+| `tsp_page_filter` | 59,758 (0) | 120,011 (46,555) | +449.6 / +728.1 ps | +78.7 / +37.4 ps | 336.0 um, by its pins | 373 s | met |
+| `tsp_tag_array` | 92,054 (20) | 160,923 (53,243) | +537.4 / +1,166.3 ps | +71.1 / +34.6 ps | 337.2 um | 370 s | met |
+| `tsp_tt` (top level) | 17,615 (8) | 30,149 (9,173) | +1,027.5 / +1,460.7 ps | +91.5 / +31.2 ps | 253.2 um | 162 s | met |
+| `tsp_mig_engine` (top level) | 34,901 (8) | 73,575 (14,260) | +265.2 / +589.5 ps | +98.7 / +24.3 ps | 510.0 um, by its pins | 438 s | met |
 
-Each routed netlist above was proved equal to its RTL by `make equiv EQUIV_TOP=<unit>`, which exits 0 only on a proof.
-Every unknown value of the RTL was left free (`EQUIV_X_DONT_CARE` at its default of 0), so each proof holds whatever value such an x takes, and the reference step found no unknown constant in any of the 18 units.
+The same run proved each routed netlist above equal to its RTL, and `make pnr` counts a unit as met only on exit status 0 of that proof.
+Every unknown value of the RTL was left free (`EQUIV_X_DONT_CARE` at its default of 0), so each proof holds whatever value such an x takes, and the reference step found no unknown constant in any of the 19 units.
 
 | Unit | Compare points | Time |
 | --- | --- | --- |
-| `tsp_fault_merge` | 73 | 5 s |
+| `tsp_slice_link` | 967 | 2 s |
+| `tsp_fault_merge` | 73 | 3 s |
 | `tsp_slice_pipe_data` | 3,568 | 3 s |
-| `tsp_snoop_eng` | 2,468 | 4 s |
-| `tsp_replay_q` | 3,000 | 17 s |
-| `tsp_slice_io_rsp` | 533 | 4 s |
-| `tsp_slice_arb` | 1,490 | 8 s |
-| `tsp_slice_pipe_tag` | 3,898 | 16 s |
-| `tsp_mshr` | 5,279 | 24 s |
-| `tsp_color_mon` | 289 | 31 s |
-| `tsp_wbb` | 4,971 | 7 s |
-| `tsp_slice_ingress` | 2,774 | 9 s |
-| `tsp_data_array` | 13,426 | 15 s |
-| `tsp_slice_egress` | 624 | 57 s |
-| `tsp_hot_tracker` | 162 | 33 s |
-| `tsp_page_filter` | 3,926 | 54 s |
-| `tsp_tag_array` | 6,662 | 83 s |
-| `tsp_tt` | 2,673 | 9 s |
-| `tsp_mig_engine` | 11,931 | 13 s |
+| `tsp_snoop_eng` | 2,468 | 5 s |
+| `tsp_replay_q` | 3,000 | 18 s |
+| `tsp_slice_io_rsp` | 533 | 8 s |
+| `tsp_slice_arb` | 1,490 | 14 s |
+| `tsp_slice_pipe_tag` | 3,898 | 17 s |
+| `tsp_mshr` | 5,279 | 45 s |
+| `tsp_color_mon` | 289 | 19 s |
+| `tsp_wbb` | 4,971 | 16 s |
+| `tsp_slice_ingress` | 2,774 | 15 s |
+| `tsp_data_array` | 13,426 | 44 s |
+| `tsp_slice_egress` | 624 | 32 s |
+| `tsp_hot_tracker` | 162 | 89 s |
+| `tsp_page_filter` | 3,926 | 60 s |
+| `tsp_tag_array` | 6,662 | 131 s |
+| `tsp_tt` | 2,673 | 11 s |
+| `tsp_mig_engine` | 11,931 | 15 s |
 
 The move figures were measured by the team simulator, seed 1, at the reset settings, `TOKEN_RATE` 0x2D and `TOKEN_DEPTH` 16, which `doc/architecture.rst` (move budget) derives from the budget and from runs of `mig_bandwidth` at other settings.
 The Murphi figures are from the models of the rename protocol, run single-threaded on a machine shared with other jobs.
@@ -209,12 +217,13 @@ The Murphi figures are from the models of the rename protocol, run single-thread
 | --- | --- |
 | A SnpInv of a line without exact tracking is checked only against bounds | for a moved page, an I/O line or a failing fill, every core holding the line in its L1 must be a target and every target must have been granted the line since its last SnpInv. A holder with its own request for the line open may be the requester, and a holder with a snoop of the line on its way may already have lost its copy, so neither is required. Cores drop S lines silently and the order of these lines' requests is not seen at the ports, so the bench cannot tell which possible sharers still have their directory bit, and a wrong choice among them is not caught. A SnpShr of such a line goes only to the owner and is checked exactly: one target, which must have been granted E since it was last snooped |
 | A request held by a page move and accepted before the `MIGRATE` push is checked exactly only in `mig_held_early` | D looks it up again after the RenameAcks, and other cores' held requests for the line may go first, so in random runs the grant it gets (Data S or E for a RdShared, Ack or Data E for an Upgrade) is not compared with the model, while a RdUnique must still get Data E and a WriteBack or Evict an Ack. `mig_held_early` holds one RdShared, RdUnique, Upgrade, WriteBack and Evict in S's replay queue across the push, with no other request of their lines open, and compares each grant with the model's outcome at acceptance. |
-| Full-size timing misses 2.60 ns at `SYNTH_SEED` 2, below the figure of the revision `6397bf3` | `make synth` gives +77.0 ps at seed 0 and +66.8 ps at seed 1, with no failing endpoint, but -50.3 ps at seed 2, with 512 failing endpoints, all in the slices' tag row write registers, from the page filter's retire flags through the victim exclusion, the victim choice and the row update of T3. The revision `6397bf3` gave +77.7 ps at seed 2, so that seed stays 128.0 ps below it, and the target of 0 or more is missed there. Within 150 ps at seed 2 lie, on the same path, the replay queue's register of the last enqueue (+19.9 ps), the writeback buffer's entry states, flags, lines and partitions (+36.7 to +92.8 ps) and the MSHRs' done flags (+108.3 ps). The layout slice meets the clock at every seed in its own synthesis (+73.3, +99.0 and +36.6 ps), but the full top synthesizes each slice within it, places no buffers on the high-fanout enables, and comes out shorter on these paths. The synthesis estimate of the top's layout misses by 24.9 to 28.3 ps at every seed, on the hot tracker's register read data and the control registers' partition masks into the slices. Several changes were made and measured for this revision (the commit messages give each step's figures); the one left for this path is to apply the victim's new entry and the aging step of the row write after the tag row register, from registers of the victim's one-hot, its entry and the step, and to load the writeback buffer's line and partition on an early enable |
+| Full-size timing meets 2.60 ns at `SYNTH_SEED` 2 by a small margin, and its synthesis estimate of the layout misses at every seed | `make synth` gives +109.9, +82.4 and +28.2 ps at seeds 0 to 2, with no failing endpoint. At seed 2 the worst path is the slices' tag row write registers, from the page filter's retire flags through the victim exclusion, the victim choice and the row update of T3, which gave -50.3 ps on the revision `014537d`. Any edit of the text draws the cells anew and moves such a path by up to about 200 ps, so a later change can take it below 0 again. The change left for that path is to apply the victim's new entry and the aging step of the row write after the tag row register, from registers of the victim's one-hot, its entry and the step, and to load the writeback buffer's line and partition on an early enable. The full top synthesizes each slice within it and places no buffers on high-fanout nets, so it comes out shorter on these paths than the layout slice in its own synthesis (+76.6, +40.3 and +85.0 ps). The synthesis estimate of the top's layout misses by 35.5, 24.9 and 25.9 ps at seeds 0 to 2, on the registered read data of the hot tracker and the color monitor leaving the slice. `make synth` fails on a negative slack of synthesis, not on the estimate |
 | The saturating migration test accepts fewer requests unloaded than before the issue checks were taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.350 requests per cycle to S and D against 1.478 on the revision before that change, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates and `mig_bandwidth` rose from 0.83 to 0.853. Trials that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request did not change it, and the cause was not traced |
 | Top test `mig_one_slice` fails: a move between two colors of one slice leaves the demand 79.5% of its unloaded figure (target 80%) | each line of such a move costs two passes of one pipeline (design review row 14), so 400 cycles and an 80% share cannot both hold at a saturating load. The test offers the two colors of slice 6 a demand that does not saturate it, 0.613 requests per cycle unloaded, below the 0.85 at which 128 passes and an 80% share no longer fit in 400 cycles, yet only 0.487 per cycle is accepted until the end of RELEASE (386 cycles after the push, seed 1 under the team simulator; 77.6% under Verilator). The cause of the lost share was not traced. The test is listed as a known issue |
-| The layout slice is laid out unit by unit, not as one block, and some of its cells are in no unit | it has 616,637 cells after synthesis. Under `make pnr` the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, on an earlier revision of 535,531 cells, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so its 16 units are laid out and proved one at a time. The slice's I/O response FIFO is the unit `tsp_slice_io_rsp`. The wiring between the units and the logic that `tsp_slice` holds itself are in no layout or proof. That logic, the registers of the fault records on their way to `tsp_fault_merge`, the registered RenameAck from SRSP and the select in front of the I/O response FIFO with its room check, was 1,433 cells, 426 of them registers, on an earlier revision, counted by one synthesis of `tsp_slice` with its 16 units as black boxes, which no make target runs |
-| Six units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 13,332 ports on `tsp_page_filter`, which needs a perimeter of 1,279.9 um), so their dies are sized 2% to 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
-| The hold repair after global routing reaches its buffer cap in eight units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing. In `tsp_page_filter`, `tsp_replay_q`, `tsp_slice_arb`, `tsp_slice_egress`, `tsp_slice_io_rsp`, `tsp_slice_pipe_data`, `tsp_slice_pipe_tag` and `tsp_tag_array` it stops at the flow's cap of buffers (25,557 in `tsp_tag_array`) with paths still under the margin. Every unit meets hold at both corners, with +16.3 ps at BC in `tsp_data_array` and +17.0 ps in `tsp_mig_engine` the least, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
+| The layout slice is laid out unit by unit, not as one block, and the wiring between its units is in no layout | it has 617,768 cells after synthesis. Under the layout flow the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, on an earlier revision of 535,531 cells, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so `make pnr` lays out and proves its 17 units one at a time. Every cell of the slice is in one of these units, and `tsp_slice` itself holds only the wiring between them and assertions. That wiring, and the wires between the slice, the engine and the translation table, are in no layout, so no layout times a path from a register of one unit to a register of another. Each unit takes 30% of the period on either side of its ports for its neighbours instead |
+| The MSHR unit's own synthesis misses the clock, although its layout meets it | in `make pnr`, `tsp_mshr` synthesized alone gives -650.5 ps (140 failing endpoints) from an entry's valid bit to the registered compare of the line lookup, because synthesis takes ideal wires and puts no buffer on a gate that drives 19 loads. `make pnr` prints that slack and goes on, and the routed layout meets the clock with +270.8 ps at WC. The same path gives +76.6 ps in the layout slice and +109.9 ps in the full top at seed 0. `make synth-unit SYNTH_UNIT=tsp_mshr` ends with exit status 1 on it |
+| Seven units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter`, `tsp_slice_link` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 13,332 ports on `tsp_page_filter`, which needs a perimeter of 1,279.9 um, and 2,998 on `tsp_slice_link`, which needs 287.8 um), so their dies are sized 2% to 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
+| The hold repair after global routing reaches its buffer cap in eight units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing. In `tsp_page_filter`, `tsp_replay_q`, `tsp_slice_arb`, `tsp_slice_egress`, `tsp_slice_io_rsp`, `tsp_slice_link`, `tsp_slice_pipe_data` and `tsp_slice_pipe_tag` it stops at the flow's cap of buffers (21,745 in `tsp_page_filter`) with paths still under the margin, the least at 40.9 ps in `tsp_slice_egress`. Every unit meets hold at both corners, with +16.3 ps at BC in `tsp_data_array` and +24.3 ps in `tsp_mig_engine` the least, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
 | The I/O paths and the I/O bridge are no longer proved equal to their earlier forms | `make equiv` proves this revision's netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to this revision's RTL. Their proof against the RTL before the address acceptance moved into `tsp_io_accept` (`make equiv-old`) was made on the revision before this one. Since then the read path's check of a write to the same line takes the write path's own load terms through two new ports, so the old form has other ports and that proof cannot be run. A proof of this revision's netlist of `tsp_io_bridge` (77,000 cells) against the RTL of the revision before, run by hand outside the make targets, ended without an answer after 2,200 s, with no difference found. The same proof of `tsp_fault_log` passed. The bridge's behaviour at its ports rests on its unit bench and the top tests, which all pass as before, and on three I/O-heavy top runs whose logs are the same as the revision before's, byte for byte |
 | The migration engine's operation payload may differ from the revision before while no operation is offered | `mig_o` now leaves from a head register without reset. While every `mig_valid_o` is low, after a reset and until two operations have entered the queue since, it shows the leftover content of that register where the revision before showed the other entry of its two-entry ring. A side-by-side proof of the old and new operation stage, run by hand and not committed, passed by k-induction: every control output and `mig_valid_o` are equal in every cycle, and `mig_o` is equal whenever a valid is raised |
 | The team simulator can stop making progress after an internal fault | a run of `mig_random` (seed 7) of the top bench on a loaded machine reported an internal fault of the simulator after initialization, restarted, and had not ended after 49 minutes, and a mutant run of the slice smoke bench (M24) did the same after its assertions had failed and was stopped at its time-out. In `make test` such a run fails at the 30-minute limit of `dv/run_tests.sh` |
