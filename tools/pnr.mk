@@ -2,14 +2,14 @@
 # pnr.mk : laypnr layout of every unit under the stock flow
 # ============================================================================
 
-# Units laid out by make pnr: those of the layout slice, then the engine and
-# the translation table of the top at full size. The longest runs go first.
+# Units laid out by make pnr: the blocks of the top at full size, then those of
+# the layout slice. The longest runs go first.
 PNR_SLICE_UNITS := tsp_slice_egress tsp_tag_array tsp_page_filter tsp_data_array \
                    tsp_hot_tracker tsp_mshr tsp_color_mon tsp_slice_ingress tsp_slice_pipe_tag \
                    tsp_wbb tsp_slice_arb tsp_snoop_eng tsp_replay_q tsp_slice_pipe_data \
                    tsp_slice_io_rsp tsp_slice_link tsp_fault_merge
-PNR_TOP_UNITS   := tsp_mig_engine tsp_tt
-PNR_ALL_UNITS   := $(PNR_SLICE_UNITS) $(PNR_TOP_UNITS)
+PNR_TOP_UNITS   := tsp_io_bridge tsp_ctrl tsp_mig_engine tsp_tt tsp_mem_master tsp_rst_sync
+PNR_ALL_UNITS   := $(PNR_TOP_UNITS) $(PNR_SLICE_UNITS)
 PNR_UNITS       ?= $(PNR_ALL_UNITS)
 
 # units side by side, and the cores of each
