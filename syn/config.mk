@@ -44,6 +44,13 @@ DIE_SIDE_tsp_slice_ingress   = 198
 DIE_SIDE_tsp_mig_engine      = 510
 DIE_SIDE_tsp_page_filter     = 336
 DIE_SIDE_tsp_slice_link      = 74
+DIE_SIDE_tsp_io_bridge       = 497
+DIE_SIDE_tsp_ctrl            = 324
+DIE_SIDE_tsp_mem_master      = 148
+
+# The reset synchronizer's few cells leave a core too narrow for the power
+# straps, so it gets the smallest die that takes them.
+DIE_SIDE_tsp_rst_sync        = 20
 
 DIE_SIDE := $(DIE_SIDE_$(DESIGN_NAME))
 ifneq ($(DIE_SIDE),)
