@@ -100,16 +100,19 @@ A unit bench is built under Verilator only for the copies of `make mutants` and 
 `make coverage` merges the line, branch and cover point data of the top bench's Verilator runs in `make test`, compares line and branch coverage with the target and checks that every cover point of `doc/test_plan.rst` is hit or waived with its reason in `dv/coverage/cover_waivers.tsv`.
 `make mig-2000` runs 2,000 random page moves under traffic in the top bench under Verilator, and `make mig-2000-team` the same run under the team simulator, both outside CI.
 `make model` runs the Murphi models, and `make synth-slice` and `make synth` run synthesis; these three are outside CI.
-`make pnr` takes the layout block of the requirements, one slice of 256 sets with the migration engine and the translation table, unit by unit, and needs no step before it.
-Each of its 19 units is synthesized, placed and routed under the stock OpenROAD flow at the slow (WC) and fast (BC) ASAP7 corners, with the settings of `syn/config.mk` and the constraints of `syn/constraints.sdc`, and its routed netlist is proved equal to its RTL.
+`make pnr` takes every block of the design, the six blocks of the top level outside the slices at full size and the layout slice of 256 sets unit by unit, and needs no step before it.
+Each of its 23 units is synthesized, placed and routed under the stock OpenROAD flow at the slow (WC) and fast (BC) ASAP7 corners, with the settings of `syn/config.mk` and the constraints of `syn/constraints.sdc`, and its routed netlist is proved equal to its RTL.
 The run prints every unit's routing, router DRC and slack at each corner, and fails when a unit misses a target or one of its steps fails (`tools/README.rst`).
 `make equiv` proves a routed or synthesized netlist equal to its RTL whatever value an unknown (x) of the RTL holds, `make equiv-old` proves a unit's netlist of synthesis against the RTL of an older revision (by default the I/O paths before `tsp_io_accept` took their address acceptance), and `make gl-slice` runs the slice smoke bench without its backdoor error injection (`dv/gl/tb_slice_gl.f`) on the netlist of the layout slice from unknown values.
 `make gl-top` runs the top smoke bench on the top netlist of `make synth SYNTH_NETLIST=1`, and `make gl-unit-tsp_mig_engine` and `make gl-unit-tsp_tt` run the engine and translation table benches on their netlists of `make synth-unit`, also from unknown values.
 Every gate-level bench fails on any cycle after reset with an unknown valid, ready or handshake output, and each has an RTL twin (`make gl-slice-rtl`, `make gl-top-rtl` and `make gl-rtl-unit-<module>`) that runs it on the RTL from unknown values.
 These also run outside CI.
-The layout slice has 617,768 cells after synthesis (`make synth-slice`), past the 40,000 cells that one layout or proof may take, so `make pnr` lays it out and proves it unit by unit.
+The layout slice has 617,768 cells after synthesis (`make synth-slice`), far past the 40,000 cells beyond which a block may be laid out at reduced size or unit by unit, and more than the router and the equivalence check could take on this machine (known issues), so `make pnr` lays it out and proves it unit by unit.
 Its units are the 16 units of the pipeline and `tsp_slice_link`, which holds the selects and registers between them, so that `tsp_slice` itself holds only wiring and assertions.
-The engine and the translation table are laid out whole, at full size.
+The blocks of the top level are laid out whole, at full size.
+The I/O bridge (77,020 cells) and the control block (61,387 cells, with the advisor, the fault log, the registers and the command queue) are past 40,000 cells but each fits one layout and one proof.
+The four memory masters are one module with the same parameters, and one of them is laid out.
+Besides its wiring, `tsp_llc_top` itself holds only the register that records the end of initialization and the gates that hold the mesh and AXI ports until then, which lie in no layout (known issues).
 One unit is laid out by `make pnr PNR_UNITS=<unit>`, or step by step with `make synth-unit SYNTH_UNIT=<unit>`, `make pnr-unit PNR_TOP=<unit>` and `make equiv EQUIV_TOP=<unit>`.
 A unit keeps the slice's clock and port delays at its own ports, timed from the clock at one of its own flops, which stands in for the register of the neighbouring unit on the same clock tree (`syn/constraints.sdc`).
 The tools behind each step are listed in `tools/README.rst`.
@@ -142,8 +145,8 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Token bucket rate, engine bench | 45/256 moves per cycle (0.175781) | 0.175824 | `make test` (unit bench `mig_engine`, `rate_reset`) |
 | Worst setup slack, layout slice, ASAP7 slow corner, 2.60 ns | 0 or more | +76.6 ps after synthesis (617,768 cells), no failing endpoint, the worst inside the MSHRs, from an entry's valid bit into the registered compare of the line lookup (+5.2 ps by the synthesis estimate of the layout). With `SYNTH_SEED` 1: +40.3 ps (617,904 cells), the worst into the writeback buffer's entry states from the page filter's retire flags through the victim exclusion and the T3 decision (+9.4 ps by the estimate). With `SYNTH_SEED` 2: +85.0 ps (616,757 cells), on the same writeback buffer path (+5.8 ps by the estimate). The revision `014537d` gave +73.3, +99.0 and +36.6 ps at seeds 0 to 2, and release 1.0 -72.3, -79.6 and +32.8 ps | `make synth-slice` |
 | Worst setup slack, full top, ASAP7 slow corner, 2.60 ns | 0 or more | +109.9 ps after synthesis (10,081,966 cells), no failing endpoint, the worst inside the slices' MSHRs, from an entry's valid bit into the registered compare of the line lookup (-35.5 ps by the layout estimate, which leaves out paths between modules). With `SYNTH_SEED` 1: +82.4 ps (10,099,710 cells), the worst into the slices' writeback buffer entry states from the page filter's retire flags through the victim exclusion and the T3 decision (-24.9 ps by the estimate). With `SYNTH_SEED` 2: +28.2 ps (10,097,745 cells), the worst into the slices' tag row write registers on the same path through the victim exclusion, the victim choice and the row update (-25.9 ps by the estimate; known issues). The revision `014537d` gave +77.0, +66.8 and -50.3 ps at seeds 0 to 2, and release 1.0 -298.0, -271.0 and -53.0 ps | `make synth` |
-| Layouts of the 19 units of the layout block (the 17 units of the layout slice, and `tsp_mig_engine` and `tsp_tt` of the top level), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | every net routed and no DRC violation in all 19, and setup and hold met by all 19, in one run of `make pnr` from a clean clone after `make synth` (table below) | `make pnr` |
-| Routed netlists of the 19 units above equal to their RTL | proved, exit status 0 | every one proved equivalent in the same run, with every unknown value of the RTL free (table below) | `make pnr` |
+| Layouts of the 23 units of the design (the six blocks of the top level outside the slices, and the 17 units of the layout slice), ASAP7 WC and BC, 2.60 ns | every net routed, no router DRC violation, setup and hold slack 0 or more at both corners | every net routed and no DRC violation in all 23, and setup and hold met by all 23, in one run of `make pnr` from a clean clone after `make synth` (table below) | `make pnr` |
+| Routed netlists of the 23 units above equal to their RTL | proved, exit status 0 | every one proved equivalent in the same run, with every unknown value of the RTL free (table below) | `make pnr` |
 | Netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to their RTL | proved, exit status 0 | both proved equivalent on this revision, the write path with 2,208 compare points in 8 s and the read path with 1,620 in 18 s. Both were also proved equal to their RTL before the address acceptance moved into `tsp_io_accept` on the revision before this one; their ports have changed since, so that proof no longer applies (known issues) | `make synth-unit SYNTH_UNIT=<unit>`, then `make equiv EQUIV_TOP=<unit> EQUIV_NETLIST=build/synth/<unit>/<unit>.v` |
 | Gate-level test, netlist of synthesis of the layout slice (617,768 cells), four-state from unknown values | passes, every control output known from the first edge after reset | the slice smoke bench without its backdoor error injection: 2,765 checks passed and 0 failed, control outputs known on all 6,132 cycles after reset (seed 1). The same bench on the RTL from unknown values passes the same checks (`make gl-slice-rtl`) | `make synth-slice`, then `make gl-slice` |
 | Gate-level test, top netlist of synthesis (10,081,966 cells), four-state from unknown values | one top-level test passes, every control output known from the first edge after reset | the top smoke bench passed 1,047 checks and failed 0, with control outputs known on all 1,211 cycles after reset (seed 1), under a limit of 16 GiB of virtual memory (`GL_TOP_MEMORY=16777216`), on one thread and with the platform's plain model of the flops without reset (known issues), in 62 s of wall time with at most 10.8 GiB resident. The same bench on the RTL from unknown values passes its 1,047 checks (`make gl-top-rtl`) | `make synth SYNTH_NETLIST=1`, then `make gl-top GL_TOP_MEMORY=16777216` |
@@ -152,61 +155,69 @@ Simulation figures come from the team simulator unless the Verilator run is name
 | Mutant rows of the units in CI killed, or proved equivalent | every row, at most two waived | 68 rows in the check run: 64 killed, M38 and M73 proved, and M12 and M13 waived. No row lies on a line that this revision moved | `make formal`, then `make mutants` |
 | Message model, states explored without error | within 5 minutes | 4,749,184 in 131 s, safety and deadlock only | `make model` |
 | Pipeline model, states explored without error | within 5 minutes | 3,277,246 in 241 s, safety and deadlock only | `make model` |
-| `make check` on a clean clone with CI set and an empty HOME | about half an hour | passed on revision `e08428e` in 4,770 s of wall time, with 556 test runs passed and 0 failed (3 known issues ran and failed as listed), line coverage 97.3% (1,141 of 1,173 points) and branch coverage 97.6% (1,788 of 1,832), on an 8-core machine shared with the `make pnr` run and synthesis runs. That revision has the RTL, benches and tests of this one, and only the documents changed after it | `.ci/run` |
+| `make check` on a clean clone with CI set and an empty HOME | about half an hour | passed on revision `a71db45` in 4,504 s of wall time, with 556 test runs passed and 0 failed (3 known issues ran and failed as listed), line coverage 97.3% (1,141 of 1,173 points) and branch coverage 97.6% (1,788 of 1,832), on an 8-core machine shared with the `make pnr` run. That revision has the RTL, benches, tests and scripts of this one, and only the documents changed after it | `.ci/run` |
 
-One run of `make pnr` laid out and proved all 19 units of the layout block from a clean clone of revision `df89947` after `make synth`, with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`.
+One run of `make pnr` laid out and proved all 23 units from a clean clone of revision `a71db45` after `make synth`, with the one config `syn/config.mk` and the one constraints file `syn/constraints.sdc`.
 Each layout routed every net with no router DRC violation, and recovery and removal were timed from clock tree synthesis on.
-All 19 meet setup and hold at both corners.
-The one later change of the RTL is an assertion of the engine, which synthesis does not read, and the engine's netlist of synthesis was checked to be the same byte for byte after it.
-Seven units whose ports need more die edge than a 40% core gives have a square die set by their pins (`DIE_SIDE_<unit>` in `syn/config.mk`).
-The run took 3,250 s with two units side by side on four cores each, on an 8-core machine shared with a check run, and the flow time below is each unit's own.
+All 23 meet setup and hold at both corners.
+Ten units whose ports need more die edge than a 40% core gives have a square die set by their pins, and the reset synchronizer has the smallest die that takes the power straps (`DIE_SIDE_<unit>` in `syn/config.mk`).
+The run took 3,279 s with two units side by side on four cores each, on an 8-core machine shared with a check run, and the flow time below is each unit's own.
 
 | Unit | Cells after synthesis (macros) | Cells after repair (hold buffers) | Setup slack WC / BC | Hold slack WC / BC | Die | Flow time | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tsp_slice_link` | 1,433 (0) | 7,194 (2,687) | +535.0 / +762.9 ps | +80.7 / +39.6 ps | 74.0 um, by its pins | 120 s | met |
-| `tsp_fault_merge` | 3,190 (0) | 5,364 (1,474) | +597.0 / +1,206.0 ps | +113.4 / +58.4 ps | 38.7 um | 85 s | met |
-| `tsp_slice_pipe_data` | 7,942 (0) | 22,221 (10,110) | +656.8 / +834.6 ps | +54.4 / +27.3 ps | 124.0 um, by its pins | 142 s | met |
-| `tsp_snoop_eng` | 8,411 (3) | 16,395 (6,144) | +791.1 / +893.2 ps | +108.0 / +51.3 ps | 124.0 um | 128 s | met |
-| `tsp_replay_q` | 11,872 (10) | 24,063 (8,416) | +515.4 / +760.6 ps | +72.9 / +46.1 ps | 105.5 um | 119 s | met |
-| `tsp_slice_io_rsp` | 14,914 (0) | 29,372 (12,722) | +1,151.3 / +1,457.0 ps | +95.2 / +45.8 ps | 78.5 um | 105 s | met |
-| `tsp_slice_arb` | 15,599 (0) | 33,401 (11,746) | +112.0 / +553.8 ps | +76.4 / +43.9 ps | 162.0 um, by its pins | 266 s | met |
-| `tsp_slice_pipe_tag` | 17,073 (0) | 41,657 (18,560) | +57.2 / +537.8 ps | +80.7 / +39.0 ps | 148.0 um, by its pins | 271 s | met |
-| `tsp_mshr` | 18,886 (18) | 38,082 (11,801) | +270.8 / +641.3 ps | +110.3 / +53.0 ps | 137.8 um | 282 s | met |
-| `tsp_color_mon` | 19,450 (0) | 28,577 (7,627) | +413.6 / +707.2 ps | +114.6 / +55.3 ps | 92.6 um | 217 s | met |
-| `tsp_wbb` | 21,033 (18) | 38,503 (10,963) | +151.5 / +582.4 ps | +76.3 / +51.4 ps | 138.9 um | 237 s | met |
-| `tsp_slice_ingress` | 23,410 (0) | 49,128 (16,664) | +66.5 / +500.0 ps | +115.8 / +54.2 ps | 198.0 um, by its pins | 466 s | met |
-| `tsp_data_array` | 28,736 (48) | 58,783 (19,470) | +826.8 / +1,286.9 ps | +84.5 / +16.3 ps | 592.5 um | 766 s | met |
-| `tsp_slice_egress` | 35,861 (0) | 66,084 (23,755) | +647.1 / +820.1 ps | +90.6 / +42.7 ps | 123.5 um | 157 s | met |
-| `tsp_hot_tracker` | 54,877 (0) | 69,299 (6,521) | +898.3 / +1,339.0 ps | +122.2 / +52.4 ps | 145.6 um | 622 s | met |
-| `tsp_page_filter` | 59,758 (0) | 120,011 (46,555) | +449.6 / +728.1 ps | +78.7 / +37.4 ps | 336.0 um, by its pins | 373 s | met |
-| `tsp_tag_array` | 92,054 (20) | 160,923 (53,243) | +537.4 / +1,166.3 ps | +71.1 / +34.6 ps | 337.2 um | 370 s | met |
-| `tsp_tt` (top level) | 17,615 (8) | 30,149 (9,173) | +1,027.5 / +1,460.7 ps | +91.5 / +31.2 ps | 253.2 um | 162 s | met |
-| `tsp_mig_engine` (top level) | 34,901 (8) | 73,575 (14,260) | +265.2 / +589.5 ps | +98.7 / +24.3 ps | 510.0 um, by its pins | 438 s | met |
+| `tsp_slice_link` | 1,433 (0) | 7,194 (2,687) | +535.0 / +762.9 ps | +80.7 / +39.6 ps | 74.0 um, by its pins | 74 s | met |
+| `tsp_fault_merge` | 3,190 (0) | 5,364 (1,474) | +597.0 / +1,206.0 ps | +113.4 / +58.4 ps | 38.7 um | 45 s | met |
+| `tsp_slice_pipe_data` | 7,942 (0) | 22,221 (10,110) | +656.8 / +834.6 ps | +54.4 / +27.3 ps | 124.0 um, by its pins | 112 s | met |
+| `tsp_snoop_eng` | 8,411 (3) | 16,395 (6,144) | +791.1 / +893.2 ps | +108.0 / +51.3 ps | 124.0 um | 95 s | met |
+| `tsp_replay_q` | 11,872 (10) | 24,063 (8,416) | +515.4 / +760.6 ps | +72.9 / +46.1 ps | 105.5 um | 91 s | met |
+| `tsp_slice_io_rsp` | 14,914 (0) | 29,372 (12,722) | +1,151.3 / +1,457.0 ps | +95.2 / +45.8 ps | 78.5 um | 73 s | met |
+| `tsp_slice_arb` | 15,599 (0) | 33,401 (11,746) | +112.0 / +553.8 ps | +76.4 / +43.9 ps | 162.0 um, by its pins | 176 s | met |
+| `tsp_slice_pipe_tag` | 17,073 (0) | 41,657 (18,560) | +57.2 / +537.8 ps | +80.7 / +39.0 ps | 148.0 um, by its pins | 166 s | met |
+| `tsp_mshr` | 18,886 (18) | 38,082 (11,801) | +270.8 / +641.3 ps | +110.3 / +53.0 ps | 137.8 um | 152 s | met |
+| `tsp_color_mon` | 19,450 (0) | 28,577 (7,627) | +413.6 / +707.2 ps | +114.6 / +55.3 ps | 92.6 um | 110 s | met |
+| `tsp_wbb` | 21,033 (18) | 38,503 (10,963) | +151.5 / +582.4 ps | +76.3 / +51.4 ps | 138.9 um | 144 s | met |
+| `tsp_slice_ingress` | 23,410 (0) | 49,128 (16,664) | +66.5 / +500.0 ps | +115.8 / +54.2 ps | 198.0 um, by its pins | 269 s | met |
+| `tsp_data_array` | 28,736 (48) | 58,783 (19,470) | +826.8 / +1,286.9 ps | +84.5 / +16.3 ps | 592.5 um | 381 s | met |
+| `tsp_slice_egress` | 35,861 (0) | 66,084 (23,755) | +647.1 / +820.1 ps | +90.6 / +42.7 ps | 123.5 um | 213 s | met |
+| `tsp_hot_tracker` | 54,877 (0) | 69,299 (6,521) | +898.3 / +1,339.0 ps | +122.2 / +52.4 ps | 145.6 um | 311 s | met |
+| `tsp_page_filter` | 59,758 (0) | 120,011 (46,555) | +449.6 / +728.1 ps | +78.7 / +37.4 ps | 336.0 um, by its pins | 333 s | met |
+| `tsp_tag_array` | 92,054 (20) | 160,923 (53,243) | +537.4 / +1,166.3 ps | +71.1 / +34.6 ps | 337.2 um | 527 s | met |
+| `tsp_io_bridge` (top level) | 77,020 (2) | 148,229 (39,607) | +327.1 / +720.8 ps | +92.2 / +50.1 ps | 497.0 um, by its pins | 787 s | met |
+| `tsp_ctrl` (top level) | 61,387 (0) | 111,959 (26,536) | +472.1 / +753.7 ps | +68.6 / +42.2 ps | 324.0 um, by its pins | 641 s | met |
+| `tsp_mem_master` (top level) | 9,102 (0) | 20,018 (6,273) | +506.3 / +748.8 ps | +82.2 / +46.6 ps | 148.0 um, by its pins | 165 s | met |
+| `tsp_rst_sync` (top level) | 5 (0) | 20 (10) | +1,576.8 / +1,680.2 ps | +121.7 / +63.0 ps | 20.0 um, by its power straps | 83 s | met |
+| `tsp_tt` (top level) | 17,615 (8) | 30,149 (9,173) | +1,027.5 / +1,460.7 ps | +91.5 / +31.2 ps | 253.2 um | 192 s | met |
+| `tsp_mig_engine` (top level) | 34,901 (8) | 73,575 (14,260) | +265.2 / +589.5 ps | +98.7 / +24.3 ps | 510.0 um, by its pins | 553 s | met |
 
 The same run proved each routed netlist above equal to its RTL, and `make pnr` counts a unit as met only on exit status 0 of that proof.
-Every unknown value of the RTL was left free (`EQUIV_X_DONT_CARE` at its default of 0), so each proof holds whatever value such an x takes, and the reference step found no unknown constant in any of the 19 units.
+Every unknown value of the RTL was left free (`EQUIV_X_DONT_CARE` at its default of 0), so each proof holds whatever value such an x takes.
+The reference step found one unknown constant, in `tsp_io_bridge`: the default of the select that it builds for the read path's slot register, whose output is used only while one of the register's two loads is on.
 
 | Unit | Compare points | Time |
 | --- | --- | --- |
-| `tsp_slice_link` | 967 | 2 s |
-| `tsp_fault_merge` | 73 | 3 s |
+| `tsp_slice_link` | 967 | 1 s |
+| `tsp_fault_merge` | 73 | 2 s |
 | `tsp_slice_pipe_data` | 3,568 | 3 s |
-| `tsp_snoop_eng` | 2,468 | 5 s |
-| `tsp_replay_q` | 3,000 | 18 s |
-| `tsp_slice_io_rsp` | 533 | 8 s |
-| `tsp_slice_arb` | 1,490 | 14 s |
-| `tsp_slice_pipe_tag` | 3,898 | 17 s |
-| `tsp_mshr` | 5,279 | 45 s |
-| `tsp_color_mon` | 289 | 19 s |
-| `tsp_wbb` | 4,971 | 16 s |
-| `tsp_slice_ingress` | 2,774 | 15 s |
-| `tsp_data_array` | 13,426 | 44 s |
-| `tsp_slice_egress` | 624 | 32 s |
-| `tsp_hot_tracker` | 162 | 89 s |
-| `tsp_page_filter` | 3,926 | 60 s |
-| `tsp_tag_array` | 6,662 | 131 s |
-| `tsp_tt` | 2,673 | 11 s |
-| `tsp_mig_engine` | 11,931 | 15 s |
+| `tsp_snoop_eng` | 2,468 | 3 s |
+| `tsp_replay_q` | 3,000 | 16 s |
+| `tsp_slice_io_rsp` | 533 | 5 s |
+| `tsp_slice_arb` | 1,490 | 8 s |
+| `tsp_slice_pipe_tag` | 3,898 | 9 s |
+| `tsp_mshr` | 5,279 | 17 s |
+| `tsp_color_mon` | 289 | 11 s |
+| `tsp_wbb` | 4,971 | 10 s |
+| `tsp_slice_ingress` | 2,774 | 10 s |
+| `tsp_data_array` | 13,426 | 17 s |
+| `tsp_slice_egress` | 624 | 43 s |
+| `tsp_hot_tracker` | 162 | 35 s |
+| `tsp_page_filter` | 3,926 | 28 s |
+| `tsp_tag_array` | 6,662 | 50 s |
+| `tsp_io_bridge` | 11,411 | 60 s |
+| `tsp_ctrl` | 4,447 | 61 s |
+| `tsp_mem_master` | 2,892 | 7 s |
+| `tsp_rst_sync` | 1 | 1 s |
+| `tsp_tt` | 2,673 | 13 s |
+| `tsp_mig_engine` | 11,931 | 14 s |
 
 The move figures were measured by the team simulator, seed 1, at the reset settings, `TOKEN_RATE` 0x2D and `TOKEN_DEPTH` 16, which `doc/architecture.rst` (move budget) derives from the budget and from runs of `mig_bandwidth` at other settings.
 The Murphi figures are from the models of the rename protocol, run single-threaded on a machine shared with other jobs.
@@ -220,9 +231,9 @@ The Murphi figures are from the models of the rename protocol, run single-thread
 | Full-size timing meets 2.60 ns at `SYNTH_SEED` 2 by a small margin, and its synthesis estimate of the layout misses at every seed | `make synth` gives +109.9, +82.4 and +28.2 ps at seeds 0 to 2, with no failing endpoint. At seed 2 the worst path is the slices' tag row write registers, from the page filter's retire flags through the victim exclusion, the victim choice and the row update of T3, which gave -50.3 ps on the revision `014537d`. Any edit of the text draws the cells anew and moves such a path by up to about 200 ps, so a later change can take it below 0 again. The change left for that path is to apply the victim's new entry and the aging step of the row write after the tag row register, from registers of the victim's one-hot, its entry and the step, and to load the writeback buffer's line and partition on an early enable. The full top synthesizes each slice within it and places no buffers on high-fanout nets, so it comes out shorter on these paths than the layout slice in its own synthesis (+76.6, +40.3 and +85.0 ps). The synthesis estimate of the top's layout misses by 35.5, 24.9 and 25.9 ps at seeds 0 to 2, on the registered read data of the hot tracker and the color monitor leaving the slice. `make synth` fails on a negative slack of synthesis, not on the estimate |
 | The saturating migration test accepts fewer requests unloaded than before the issue checks were taken a cycle ahead | before the move, `mig_bandwidth_sat` (seed 1) accepts 1.350 requests per cycle to S and D against 1.478 on the revision before that change, while the slice bench's hit and miss streams (`measure`, `wb_stream`) keep their rates and `mig_bandwidth` rose from 0.83 to 0.853. Trials that took the set hazard or the tag queue room from the current state, checked a new completion or replay head in its first cycle, or answered a TtLookup ahead of an older request did not change it, and the cause was not traced |
 | Top test `mig_one_slice` fails: a move between two colors of one slice leaves the demand 79.5% of its unloaded figure (target 80%) | each line of such a move costs two passes of one pipeline (design review row 14), so 400 cycles and an 80% share cannot both hold at a saturating load. The test offers the two colors of slice 6 a demand that does not saturate it, 0.613 requests per cycle unloaded, below the 0.85 at which 128 passes and an 80% share no longer fit in 400 cycles, yet only 0.487 per cycle is accepted until the end of RELEASE (386 cycles after the push, seed 1 under the team simulator; 77.6% under Verilator). The cause of the lost share was not traced. The test is listed as a known issue |
-| The layout slice is laid out unit by unit, not as one block, and the wiring between its units is in no layout | it has 617,768 cells after synthesis. Under the layout flow the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, on an earlier revision of 535,531 cells, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so `make pnr` lays out and proves its 17 units one at a time. Every cell of the slice is in one of these units, and `tsp_slice` itself holds only the wiring between them and assertions. That wiring, and the wires between the slice, the engine and the translation table, are in no layout, so no layout times a path from a register of one unit to a register of another. Each unit takes 30% of the period on either side of its ports for its neighbours instead |
+| The layout slice is laid out unit by unit, not as one block, and the wiring between its units and between the top's blocks is in no layout | it has 617,768 cells after synthesis. Under the layout flow the router was killed by the machine's out-of-memory killer in global placement, after 7 minutes at 4.4 GB, on an earlier revision of 535,531 cells, and `make equiv` on its netlist of synthesis was stopped at 7.8 GB before an answer, so `make pnr` lays out and proves its 17 units one at a time. Every cell of the slice is in one of these units, and `tsp_slice` itself holds only the wiring between them and assertions. That wiring, the wires between the blocks of the top level and the top's own register of the end of initialization and its gates on the mesh and AXI ports are in no layout, so no layout times a path from a register of one unit to a register of another. Each unit takes 30% of the period on either side of its ports for its neighbours instead |
 | The MSHR unit's own synthesis misses the clock, although its layout meets it | in `make pnr`, `tsp_mshr` synthesized alone gives -650.5 ps (140 failing endpoints) from an entry's valid bit to the registered compare of the line lookup, because synthesis takes ideal wires and puts no buffer on a gate that drives 19 loads. `make pnr` prints that slack and goes on, and the routed layout meets the clock with +270.8 ps at WC. The same path gives +76.6 ps in the layout slice and +109.9 ps in the full top at seed 0. `make synth-unit SYNTH_UNIT=tsp_mshr` ends with exit status 1 on it |
-| Seven units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter`, `tsp_slice_link` and `tsp_mig_engine` have more ports than the edge of a 40% core holds at every second track (for example 13,332 ports on `tsp_page_filter`, which needs a perimeter of 1,279.9 um, and 2,998 on `tsp_slice_link`, which needs 287.8 um), so their dies are sized 2% to 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine cross a 510 um die, so its paths from the response ports of the 16 slices to its response register are timed over wires far longer than in the block, where these units sit beside their neighbours |
+| Ten units have dies set by their pins, not by their cells | `tsp_slice_pipe_data`, `tsp_slice_arb`, `tsp_slice_pipe_tag`, `tsp_slice_ingress`, `tsp_page_filter`, `tsp_slice_link`, `tsp_mig_engine`, `tsp_io_bridge`, `tsp_ctrl` and `tsp_mem_master` have more ports than the edge of a 40% core holds at every second track (for example 20,112 ports on `tsp_io_bridge`, 13,332 on `tsp_page_filter`, which needs a perimeter of 1,279.9 um, and 2,998 on `tsp_slice_link`, which needs 287.8 um), so their dies are sized 2% to 5% above the perimeter that pin placement asks for. Their cells fill far less than 40% of the core, and the port wires of the engine and the I/O bridge cross dies of 510 um and 497 um, so their paths from the ports of the 16 slices to their response registers are timed over wires far longer than in the block, where these units sit beside their neighbours |
 | The hold repair after global routing reaches its buffer cap in eight units | `syn/hold_repair.tcl` repairs setup at a 40 ps margin and then hold at 60 ps, because hold slack at BC has come out up to 54 ps below the estimate of global routing. In `tsp_page_filter`, `tsp_replay_q`, `tsp_slice_arb`, `tsp_slice_egress`, `tsp_slice_io_rsp`, `tsp_slice_link`, `tsp_slice_pipe_data` and `tsp_slice_pipe_tag` it stops at the flow's cap of buffers (21,745 in `tsp_page_filter`) with paths still under the margin, the least at 40.9 ps in `tsp_slice_egress`. Every unit meets hold at both corners, with +16.3 ps at BC in `tsp_data_array` and +24.3 ps in `tsp_mig_engine` the least, so the margin was left as it is. Port delays count from one flop, the first that the timer lists, and the skew between it and the other flops is left to repair |
 | The I/O paths and the I/O bridge are no longer proved equal to their earlier forms | `make equiv` proves this revision's netlists of synthesis of `tsp_io_wr_path` and `tsp_io_rd_path` equal to this revision's RTL. Their proof against the RTL before the address acceptance moved into `tsp_io_accept` (`make equiv-old`) was made on the revision before this one. Since then the read path's check of a write to the same line takes the write path's own load terms through two new ports, so the old form has other ports and that proof cannot be run. A proof of this revision's netlist of `tsp_io_bridge` (77,000 cells) against the RTL of the revision before, run by hand outside the make targets, ended without an answer after 2,200 s, with no difference found. The same proof of `tsp_fault_log` passed. The bridge's behaviour at its ports rests on its unit bench and the top tests, which all pass as before, and on three I/O-heavy top runs whose logs are the same as the revision before's, byte for byte |
 | The migration engine's operation payload may differ from the revision before while no operation is offered | `mig_o` now leaves from a head register without reset. While every `mig_valid_o` is low, after a reset and until two operations have entered the queue since, it shows the leftover content of that register where the revision before showed the other entry of its two-entry ring. A side-by-side proof of the old and new operation stage, run by hand and not committed, passed by k-induction: every control output and `mig_valid_o` are equal in every cycle, and `mig_o` is equal whenever a valid is raised |
