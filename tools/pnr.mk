@@ -3,7 +3,8 @@
 # ============================================================================
 
 # Units laid out by make pnr: the blocks of the top at full size, then those of
-# the layout slice. The longest runs go first.
+# the layout slice. The I/O bridge and the control block take longest, so they
+# go first, and the slice's units follow from the longest run down.
 PNR_SLICE_UNITS := tsp_slice_egress tsp_tag_array tsp_page_filter tsp_data_array \
                    tsp_hot_tracker tsp_mshr tsp_color_mon tsp_slice_ingress tsp_slice_pipe_tag \
                    tsp_wbb tsp_slice_arb tsp_snoop_eng tsp_replay_q tsp_slice_pipe_data \
